@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+"""Stimulus and reference model for the channel estimator unit test."""
+import argparse
+import sys
+
+import numpy as np
+
+CARRIERS = {0: 1705, 1: 3409, 2: 6817}
+FIR_SET_OF_BANK = {0: 1, 1: 2}
+COEF_ONE = 2**14
+
+
+def coefficient_sets():
+    """Four windowed-sinc polyphase sets, eight taps, phases 0..2 (Q2.14)."""
+    sets = []
+    for width in (2.0, 3.0, 4.0, 6.0):
+        phases = []
+        for ph in range(3):
+            t = np.arange(8) - 3 - ph / 3.0
+            taps = np.sinc(t) * np.exp(-((t / width) ** 2))
+            taps = taps / taps.sum()
+            phases.append([int(v) for v in np.round(taps * COEF_ONE)])
+        sets.append(phases)
+    return sets
+
+
+def channel(rng, k, n_fft, taps):
+    h = np.zeros(len(k), complex)
+    for gain, delay in taps:
+        h += gain * np.exp(-2j * np.pi * k * delay / n_fft)
+    return h
+
+
+def generate(path, coef_path, seed, mode, scenario):
+    rng = np.random.default_rng(seed)
+    n_fft = 2048 << mode
+    n_car = CARRIERS[mode]
+    kc = (n_car - 1) // 2
+    lines = []
+    taps = [(rng.normal() + 1j * rng.normal(), rng.uniform(0, 40)) for _ in range(4)]
+    window = 0
+    phase = 0.0
+
+    def pilots(index, shift, exponent):
+        nonlocal window
+        window += shift
+        k = np.arange(3 * (index % 4), n_car, 12)
+        # Slowly moving channel, seen through the window and common phase
+        for i in range(len(taps)):
+            taps[i] = (taps[i][0] * np.exp(0.05j * rng.normal()), taps[i][1])
+        h = channel(rng, k, n_fft, taps) * np.exp(2j * np.pi * (k - kc) * window / n_fft)
+        h *= np.exp(1j * phase)
+        h = h / np.max(np.abs(h)) * 2.0**rng.uniform(12.5, 14.5)
+        h += rng.normal(scale=20, size=h.shape) + 1j * rng.normal(scale=20, size=h.shape)
+        lines.append(f"P {index} {shift} {exponent} {mode} {len(k)}")
+        for v in h:
+            lines.append(f"{int(np.clip(np.round(v.real), -32768, 32767))} "
+                         f"{int(np.clip(np.round(v.imag), -32768, 32767))}")
+
+    def cpe(value):
+        nonlocal phase
+        phase += value / 2**16 * 2 * np.pi
+        lines.append(f"E {value}")
+
+    def request(index):
+        lines.append(f"R {index} {int(rng.integers(0, 2))} {mode}")
+
+    def run(first, count, drain):
+        for n in range(count):
+            index = first + n
+            shift = int(rng.choice([0, 0, 0, 1, -1, 2, -2, 5]))
+            pilots(index, shift, int(rng.integers(2, 6)))
+            if n > 0:
+                cpe(int(rng.integers(-3000, 3000)))
+            if n >= 3:
+                request(index - 3)
+        for n in range(drain):
+            request(first + count - drain + n)
+
+    lines.append("C")
+    if scenario == "full":
+        # Lone symbol after a clear, then a clear and a normal run
+        pilots(40, 0, 3)
+        request(40)
+        lines.append("C")
+        run(100, 12, 3)
+        # Gap and clear, then the first symbols again
+        lines.append("C")
+        window = int(rng.integers(-50, 50))
+        run(205, 6, 2)
+    else:
+        run(7, 8, 3)
+    with open(path, "w") as f:
+        f.write("\n".join(lines) + "\nX\n")
+    with open(coef_path, "w") as f:
+        for s in coefficient_sets():
+            for ph in s:
+                f.write(" ".join(str(c) for c in ph) + "\n")
+
+
+class Model:
+    """Grid, symbol table and interpolation as the estimator is specified."""
+
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.slots = {}
+        self.window = 0
+        self.phase = 0
+        self.last = None
+        self.grid = {}
+
+    def pilots(self, index, shift, exponent, values):
+        self.window += shift
+        self.slots[index % 8] = dict(index=index, exponent=exponent,
+                                     window=self.window, phase=self.phase)
+        self.last = index % 8
+        for i, v in enumerate(values):
+            self.grid[(index // 4) % 2, index % 4 + 4 * i] = v
+
+    def cpe(self, value):
+        self.phase += value
+        self.slots[self.last]["phase"] = self.phase
+
+    def estimate(self, index, mode, coefs):
+        n_fft = 2048 << mode
+        n_car = CARRIERS[mode]
+        kc = (n_car - 1) // 2
+        last_pos = (n_car - 1) // 3
+        d = self.slots[index % 8]
+        exp_out = max(s["exponent"] for s in self.slots.values())
+        positions = np.zeros(last_pos + 1, complex)
+        for p in range(last_pos + 1):
+            held = []
+            for bank in range(2):
+                slot = self.slots.get(bank * 4 + p % 4)
+                if slot is not None and (bank, p) in self.grid:
+                    held.append(slot | dict(value=self.grid[bank, p]))
+            if len(held) == 2:
+                held.sort(key=lambda s: s["index"])
+                older = min(max(held[1]["index"] - index, 0), 4) / 4
+                weights = [older, 1 - older]
+            else:
+                weights = [1.0] * len(held)
+            for w, s in zip(weights, held):
+                delta = d["window"] - s["window"]
+                angle = 2 * np.pi * ((3 * p - kc) * delta / n_fft + (d["phase"] - s["phase"]) / 2**16)
+                positions[p] += w * s["value"] * 2.0**s["exponent"] * np.exp(1j * angle)
+        estimate = np.zeros(n_car, complex)
+        for k in range(n_car):
+            j, ph = divmod(k, 3)
+            for t in range(8):
+                q = min(max(j - 3 + t, 0), last_pos)
+                estimate[k] += coefs[ph][t] / COEF_ONE * positions[q]
+        return estimate, exp_out + 1
+
+
+def check(stim_path, coef_path, out_path, result_path):
+    sets = []
+    with open(coef_path) as f:
+        rows = [[int(v) for v in line.split()] for line in f]
+    for s in range(4):
+        sets.append(rows[3 * s:3 * s + 3])
+    with open(out_path) as f:
+        out_lines = [line.split() for line in f if line.strip()]
+    model = Model()
+    errors = []
+    requests = 0
+    worst = 0.0
+    sq_err = 0.0
+    sq_ref = 0.0
+    cursor = 0
+    with open(stim_path) as f:
+        lines = [line.split() for line in f]
+    n = 0
+    while n < len(lines):
+        cmd = lines[n]
+        n += 1
+        if cmd[0] == "C":
+            model.clear()
+        elif cmd[0] == "P":
+            index, shift, exponent, _, count = (int(v) for v in cmd[1:])
+            values = [complex(int(lines[n + i][0]), int(lines[n + i][1])) for i in range(count)]
+            n += count
+            model.pilots(index, shift, exponent, values)
+        elif cmd[0] == "E":
+            model.cpe(int(cmd[1]))
+        elif cmd[0] == "R":
+            index, bank, mode = (int(v) for v in cmd[1:])
+            coefs = sets[FIR_SET_OF_BANK[bank]]
+            # A position carries at most half an LSB of rounding per rail and
+            # a few hundredths of truncation, so below one LSB in complex
+            # magnitude. The FIR scales that by its tap sum and adds its own
+            # rounding of 0.71 LSB.
+            tolerance = [0.71 + sum(abs(c) for c in ph) / COEF_ONE for ph in coefs]
+            reference, exponent = model.estimate(index, mode, coefs)
+            requests += 1
+            beats = out_lines[cursor:cursor + len(reference)]
+            cursor += len(reference)
+            if len(beats) != len(reference):
+                errors.append(f"request {index}: {len(beats)} beats, {len(reference)} expected")
+                break
+            for k, beat in enumerate(beats):
+                re, im, exp, carrier, first, last = (int(v) for v in beat)
+                if (carrier, first, last) != (k, int(k == 0), int(k == len(reference) - 1)):
+                    errors.append(f"request {index} beat {k}: carrier {carrier} first {first} last {last}")
+                    break
+                if exp != exponent:
+                    errors.append(f"request {index}: exponent {exp}, expected {exponent}")
+                    break
+                error = abs(complex(re, im) * 2.0**exp - reference[k]) / 2.0**exp
+                worst = max(worst, error)
+                sq_err += error**2
+                sq_ref += abs(reference[k] / 2.0**exp) ** 2
+                if error > tolerance[k % 3]:
+                    errors.append(f"request {index} carrier {k}: ({re},{im})*2^{exp}, "
+                                  f"reference {reference[k] / 2.0**exp:.2f}*2^{exp}, error {error:.2f} LSB")
+    if cursor != len(out_lines):
+        errors.append(f"{len(out_lines) - cursor} unexpected beats")
+    sqnr = 10 * np.log10(sq_ref / sq_err) if sq_err > 0 else float("inf")
+    summary = f"{requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB"
+    print(summary)
+    for e in errors[:20]:
+        print(e)
+    with open(result_path, "w") as f:
+        if errors or requests == 0:
+            f.write(f"FAIL\n{errors[0] if errors else 'no requests'}\n")
+        else:
+            f.write(f"PASS\n{summary}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    g = sub.add_parser("gen")
+    g.add_argument("stim")
+    g.add_argument("coef")
+    g.add_argument("--seed", type=int, default=1)
+    g.add_argument("--mode", type=int, default=0)
+    g.add_argument("--scenario", default="full")
+    c = sub.add_parser("check")
+    c.add_argument("stim")
+    c.add_argument("coef")
+    c.add_argument("out")
+    c.add_argument("result")
+    args = parser.parse_args()
+    if args.cmd == "gen":
+        generate(args.stim, args.coef, args.seed, args.mode, args.scenario)
+    else:
+        check(args.stim, args.coef, args.out, args.result)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

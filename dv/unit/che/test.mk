@@ -1,0 +1,24 @@
+# Channel estimator unit tests: 2K on the 2K-maximum build, 8K on the full build
+
+TESTS += che_unit_2k che_unit_8k
+
+CHE_DIR := $(BUILD)/che
+CHE_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv $(shell cat rtl/che/files.f) dv/unit/che/tb_che.sv
+CHE_MODE_2k := 0
+CHE_MODE_8k := 2
+CHE_NMAX_2k := 2048
+CHE_NMAX_8k := 8192
+CHE_SCENARIO_2k := full
+CHE_SCENARIO_8k := short
+
+$(BUILD)/results/che_unit_%.result: $(CHE_SRC) rtl/che/files.f dv/unit/che/che_model.py
+	@mkdir -p $(CHE_DIR)/$* $(@D)
+	@rm -f $@ $(CHE_DIR)/$*/che_out.txt
+	@( $(PYTHON) dv/unit/che/che_model.py gen $(CHE_DIR)/$*/che_stim.txt $(CHE_DIR)/$*/che_coef.txt \
+	    --seed 11 --mode $(CHE_MODE_$*) --scenario $(CHE_SCENARIO_$*) && \
+	  $(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_che -GNMAX=$(CHE_NMAX_$*) --Mdir $(CHE_DIR)/$*/obj \
+	    -o tb_che $(CHE_SRC) && \
+	  cd $(CHE_DIR)/$* && ./obj/tb_che $(VL_RUN_FLAGS) ) > $(BUILD)/results/che_unit_$*.log 2>&1 \
+	  && $(PYTHON) dv/unit/che/che_model.py check $(CHE_DIR)/$*/che_stim.txt $(CHE_DIR)/$*/che_coef.txt \
+	    $(CHE_DIR)/$*/che_out.txt $@ >> $(BUILD)/results/che_unit_$*.log 2>&1 ; \
+	  test -s $@ || printf 'FAIL\nbuild or simulation failed\n' > $@

@@ -1,0 +1,148 @@
+#!/usr/bin/env python3
+"""Stimulus and reference model for the equalizer unit test."""
+import argparse
+import sys
+
+import numpy as np
+
+OUT_FRAC = 9
+OUT_MAX = 2047
+BANKS = [
+    # boost (Q2.14), CSI gain
+    (21845, 40),
+    (16384, 200),
+]
+
+
+def generate(path, seed, symbols):
+    rng = np.random.default_rng(seed)
+    rows = []
+    for index in range(symbols):
+        bank = int(rng.integers(0, 2))
+        # Mostly short symbols so that several sit in the pipeline at once
+        length = int(rng.choice([1, 2, 3, 5, 17, 40, 120]))
+        boost = BANKS[bank][0] / 2**14
+        for carrier in range(length):
+            kind = rng.random()
+            h_mag = 2 ** rng.uniform(0, 15)
+            h = h_mag * np.exp(2j * np.pi * rng.random())
+            h_re = int(np.clip(np.round(h.real), -32768, 32767))
+            h_im = int(np.clip(np.round(h.imag), -32768, 32767))
+            h_exp = int(rng.integers(-6, 12))
+            if kind < 0.02:
+                h_re, h_im = 0, 0
+            h_val = complex(h_re, h_im) * 2.0**h_exp
+            if kind < 0.1 or h_val == 0:
+                # Arbitrary data, mostly saturating
+                y_exp = int(rng.integers(-20, 20))
+                y_re, y_im = (int(v) for v in rng.integers(-32768, 32768, 2))
+            else:
+                # Data around the output range (|X| up to 4.5 saturates)
+                x = rng.uniform(0, 4.5) * np.exp(2j * np.pi * rng.random())
+                y_true = x * h_val / boost
+                y_norm = 2 ** rng.uniform(4, 14.9)
+                y_exp = int(np.ceil(np.log2(max(abs(y_true), 1e-30) / y_norm)))
+                y_exp = int(np.clip(y_exp, -32, 31))
+                y = y_true / 2.0**y_exp
+                y_re = int(np.clip(np.round(y.real), -32768, 32767))
+                y_im = int(np.clip(np.round(y.imag), -32768, 32767))
+            if kind > 0.98:
+                y_re, y_im = 0, 0
+            rows.append((y_re, y_im, y_exp, h_re, h_im, h_exp, carrier,
+                         int(carrier == 0), int(carrier == length - 1),
+                         bank, index))
+    with open(path, "w") as f:
+        f.write(f"{len(rows)}\n")
+        for row in rows:
+            f.write(" ".join(str(v) for v in row) + "\n")
+
+
+def reference(row):
+    y_re, y_im, y_exp, h_re, h_im, h_exp, _, _, _, bank, _ = row
+    boost = BANKS[bank][0] / 2**14
+    gain = BANKS[bank][1]
+    h = complex(h_re, h_im) * 2.0**h_exp
+    y = complex(y_re, y_im) * 2.0**y_exp
+    if h == 0:
+        return 0, 0, 0, 0.0
+    x = y * boost / h * 2**OUT_FRAC
+    out_re = int(np.clip(np.floor(x.real + 0.5), -OUT_MAX - 1, OUT_MAX))
+    out_im = int(np.clip(np.floor(x.imag + 0.5), -OUT_MAX - 1, OUT_MAX))
+    csi = int(min(255, np.floor(gain * abs(h / boost) ** 2 / 2.0**36)))
+    return out_re, out_im, csi, abs(x)
+
+
+def check(stim_path, out_path, result_path):
+    rows = []
+    with open(stim_path) as f:
+        count = int(f.readline())
+        for _ in range(count):
+            rows.append(tuple(int(v) for v in f.readline().split()))
+    outputs = []
+    with open(out_path) as f:
+        for line in f:
+            outputs.append(tuple(int(v) for v in line.split()))
+    errors = []
+    if len(outputs) != len(rows):
+        errors.append(f"{len(outputs)} beats out, {len(rows)} expected")
+    worst_iq = 0
+    worst_csi = 0
+    saturated = 0
+    csi_spread = set()
+    for n, (row, out) in enumerate(zip(rows, outputs)):
+        re, im, csi, carrier, first, last, tag_index, tag_bank = out
+        ref_re, ref_im, ref_csi, magnitude = reference(row)
+        # One LSB, plus the relative precision of the 16-bit datapath, which
+        # only shows on the unsaturated rail of a far out-of-range carrier
+        tolerance = 1 + magnitude / 2**14
+        if abs(ref_re) > OUT_MAX - 1 or abs(ref_im) > OUT_MAX - 1:
+            saturated += 1
+        csi_spread.add(ref_csi // 32)
+        worst_iq = max(worst_iq, abs(re - ref_re), abs(im - ref_im))
+        worst_csi = max(worst_csi, abs(csi - ref_csi))
+        if (carrier, first, last) != row[6:9]:
+            errors.append(f"beat {n}: carrier/first/last {carrier} {first} {last}, expected {row[6:9]}")
+        if first and (tag_index, tag_bank) != (row[10], row[9]):
+            errors.append(f"beat {n}: tag {tag_index}/{tag_bank}, expected {row[10]}/{row[9]}")
+        if abs(re - ref_re) > tolerance or abs(im - ref_im) > tolerance:
+            errors.append(f"beat {n}: X=({re},{im}), reference ({ref_re},{ref_im})")
+        if abs(csi - ref_csi) > 1:
+            errors.append(f"beat {n}: CSI {csi}, reference {ref_csi}")
+    # The stimulus must reach saturation and most of the CSI range
+    if saturated < len(rows) // 20:
+        errors.append(f"only {saturated} saturated beats")
+    if len(csi_spread) < 6:
+        errors.append(f"CSI covers only {len(csi_spread)} of 8 octants")
+    summary = (f"{len(outputs)} beats, worst I/Q error {worst_iq} LSB, worst CSI error {worst_csi}, "
+               f"{saturated} saturated")
+    print(summary)
+    for e in errors[:20]:
+        print(e)
+    with open(result_path, "w") as f:
+        if errors:
+            f.write(f"FAIL\n{errors[0]}\n")
+        else:
+            f.write(f"PASS\n{summary}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    g = sub.add_parser("gen")
+    g.add_argument("stim")
+    g.add_argument("--seed", type=int, default=1)
+    g.add_argument("--symbols", type=int, default=400)
+    c = sub.add_parser("check")
+    c.add_argument("stim")
+    c.add_argument("out")
+    c.add_argument("result")
+    args = parser.parse_args()
+    if args.cmd == "gen":
+        generate(args.stim, args.seed, args.symbols)
+    else:
+        check(args.stim, args.out, args.result)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

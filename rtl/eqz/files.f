@@ -1,0 +1,2 @@
+rtl/eqz/erd_eqz_recip.sv
+rtl/eqz/erd_eqz.sv
