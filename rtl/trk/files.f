@@ -1,0 +1,1 @@
+rtl/trk/erd_trk.sv
