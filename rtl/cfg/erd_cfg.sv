@@ -1,40 +1,598 @@
+// Register file of the receiver. APB writes land in a shadow bank, and a commit
+// copies the shadow into the idle one of two committed banks at a symbol
+// boundary, once no symbol in flight is still tagged with that bank. The
+// carrier map has its own pair of banks, and a commit flips it only when the
+// idle map bank was written since the previous commit.
 module erd_cfg
   import erd_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
     // APB4
-    input  logic                         i_psel,
-    input  logic                         i_penable,
-    input  logic                         i_pwrite,
-    input  logic        [    APB_AW-1:0] i_paddr,
-    input  logic        [    APB_DW-1:0] i_pwdata,
-    input  logic        [           3:0] i_pstrb,
-    output logic        [    APB_DW-1:0] o_prdata,
-    output logic                         o_pready,
-    output logic                         o_pslverr,
-    output logic                         o_irq,
+    input  logic                     i_psel,
+    input  logic                     i_penable,
+    input  logic                     i_pwrite,
+    input  logic        [APB_AW-1:0] i_paddr,
+    input  logic        [APB_DW-1:0] i_pwdata,
+    input  logic        [       3:0] i_pstrb,
+    output logic        [APB_DW-1:0] o_prdata,
+    output logic                     o_pready,
+    output logic                     o_pslverr,
+    output logic                     o_irq,
     // Banks
-    output cfg_bank_t   [           1:0] o_bank,
-    output cfg_sel_t                     o_sel,
-    output logic                         o_enable,
-    output logic                         o_restart,
-    input  logic                         i_boundary,
-    input  logic                         i_timing_valid,
-    input  hold_t                        i_hold,
+    output cfg_bank_t   [       1:0] o_bank,
+    output cfg_sel_t                 o_sel,
+    output logic                     o_enable,
+    output logic                     o_restart,
+    input  logic                     i_boundary,
+    input  logic                     i_timing_valid,
+    input  hold_t                    i_hold,
     // Carrier-map RAM
-    input  logic                         i_map_rd_en,
-    input  logic                         i_map_rd_bank,
-    input  logic        [    MAP_AW-1:0] i_map_rd_addr,
-    output logic        [     BIN_W-1:0] o_map_rd_data,
+    input  logic                     i_map_rd_en,
+    input  logic                     i_map_rd_bank,
+    input  logic        [MAP_AW-1:0] i_map_rd_addr,
+    output logic        [ BIN_W-1:0] o_map_rd_data,
     // Interpolator coefficients
-    input  logic        [           1:0] i_coef_set,
-    input  logic        [           1:0] i_coef_phase,
-    input  logic        [           2:0] i_coef_tap,
-    output logic signed [    COEF_W-1:0] o_coef,
+    input  logic        [       1:0] i_coef_set,
+    input  logic        [       1:0] i_coef_phase,
+    input  logic        [       2:0] i_coef_tap,
+    output logic signed [COEF_W-1:0] o_coef,
     // Status and events
-    input  acq_status_t                  i_acq_status,
-    input  logic                         i_pwr_ready,
-    input  event_t                       i_event
+    input  acq_status_t              i_acq_status,
+    input  logic                     i_pwr_ready,
+    input  event_t                   i_event
 );
+
+  localparam int unsigned IRQ_W = EVENTS + 1;
+  localparam int unsigned COEF_WORDS = FIR_SETS * FIR_PHASES * FIR_TAPS;
+  localparam int unsigned COEF_WORD_W = $clog2(COEF_WORDS);
+  localparam int unsigned SET_WORDS = FIR_PHASES * FIR_TAPS;
+  localparam int unsigned GAIN_REGS = 12;
+
+  // Reset contents of the shadow and of both banks
+  function automatic cfg_bank_t bank_reset();
+    cfg_bank_t bank;
+    bank = '0;
+    bank.mode = MODE_2K;
+    bank.guard = GUARD_1_32;
+    bank.bw = BW_8MHZ;
+    bank.sp_spacing = 5'd12;
+    bank.sp_shift = 5'd3;
+    bank.boost = BOOST_4_3;
+    bank.prbs_poly = 11'h005;
+    bank.prbs_seed = 11'h7FF;
+    bank.l_fine = 4'd4;
+    bank.rho = 8'hE6;
+    bank.l_det = 4'd4;
+    bank.n_loss = 4'd4;
+    bank.lock_frac = 8'h80;
+    bank.dc_shift = 4'd10;
+    bank.csi_gain = 8'h40;
+    bank.trk_f = 7'd1;
+    bank.trk_m = 6'd30;
+    for (int b = 0; b < 3; b++) begin
+      bank.ratio[b] = RATIO_ONE;
+      bank.recip[b] = RATIO_ONE;
+    end
+    for (int m = 0; m < 3; m++) begin
+      for (int l = 0; l < 2; l++) begin
+        for (int g = 0; g < 2; g++) begin
+          bank.kp[m][l][g] = GAIN_W'(16'h1000 << m);
+          bank.ki[m][l][g] = GAIN_W'(16'h0800 << m);
+        end
+      end
+    end
+    return bank;
+  endfunction
+
+  // Register word of a shadow register
+  function automatic logic [APB_DW-1:0] shadow_word(cfg_bank_t bank, logic [APB_AW-1:0] addr);
+    logic [APB_DW-1:0] word;
+    logic [3:0] gain;
+    word = '0;
+    gain = addr[5:2];
+    case (addr[11:4])
+      8'h05: word = bank.ratio[addr[3:2]];
+      8'h06: word = bank.recip[addr[3:2]];
+      8'h08, 8'h09, 8'h0A:
+      word = {bank.ki[gain[3:2]][gain[1]][gain[0]], bank.kp[gain[3:2]][gain[1]][gain[0]]};
+      default: begin
+        case (addr)
+          REG_MODE: word[5:0] = {bank.bw, bank.guard, bank.mode};
+          REG_PILOT: word[12:0] = {bank.sp_shift, 3'b000, bank.sp_spacing};
+          REG_BOOST: word[15:0] = bank.boost;
+          REG_PRBS: word[26:0] = {bank.prbs_seed, 5'b00000, bank.prbs_poly};
+          REG_CP_COUNT: word[24:0] = {bank.cp_count_8k, bank.cp_count_4k, 1'b0, bank.cp_count_2k};
+          REG_CPC: word[15:0] = {bank.l_det, bank.rho, bank.l_fine};
+          REG_ACQ: word[11:0] = {bank.lock_frac, bank.n_loss};
+          REG_DC: word[3:0] = bank.dc_shift;
+          REG_CSI: word[7:0] = bank.csi_gain;
+          REG_CHE: word[1:0] = bank.fir_set;
+          REG_TRK: word[13:0] = {bank.trk_m, 1'b0, bank.trk_f};
+          default: word = '0;
+        endcase
+      end
+    endcase
+    return word;
+  endfunction
+
+  // Shadow bank after a write of a shadow register
+  function automatic cfg_bank_t shadow_write(cfg_bank_t bank, logic [APB_AW-1:0] addr,
+                                             logic [APB_DW-1:0] data);
+    cfg_bank_t next;
+    logic [3:0] gain;
+    next = bank;
+    gain = addr[5:2];
+    case (addr[11:4])
+      8'h05: next.ratio[addr[3:2]] = data;
+      8'h06: next.recip[addr[3:2]] = data;
+      8'h08, 8'h09, 8'h0A: begin
+        next.kp[gain[3:2]][gain[1]][gain[0]] = data[15:0];
+        next.ki[gain[3:2]][gain[1]][gain[0]] = data[31:16];
+      end
+      default: begin
+        case (addr)
+          REG_MODE: begin
+            next.mode  = mode_e'(data[1:0]);
+            next.guard = guard_e'(data[3:2]);
+            next.bw    = bw_e'(data[5:4]);
+          end
+          REG_PILOT: begin
+            next.sp_spacing = data[4:0];
+            next.sp_shift   = data[12:8];
+          end
+          REG_BOOST: next.boost = data[15:0];
+          REG_PRBS: begin
+            next.prbs_poly = data[10:0];
+            next.prbs_seed = data[26:16];
+          end
+          REG_CP_COUNT: begin
+            next.cp_count_2k = data[6:0];
+            next.cp_count_4k = data[15:8];
+            next.cp_count_8k = data[24:16];
+          end
+          REG_CPC: begin
+            next.l_fine = data[3:0];
+            next.rho    = data[11:4];
+            next.l_det  = data[15:12];
+          end
+          REG_ACQ: begin
+            next.n_loss    = data[3:0];
+            next.lock_frac = data[11:4];
+          end
+          REG_DC:  next.dc_shift = data[3:0];
+          REG_CSI: next.csi_gain = data[7:0];
+          REG_CHE: next.fir_set = data[1:0];
+          REG_TRK: begin
+            next.trk_f = data[6:0];
+            next.trk_m = data[13:8];
+          end
+          default: next = bank;
+        endcase
+      end
+    endcase
+    return next;
+  endfunction
+
+  // Values that a shadow register refuses
+  function automatic logic refused(logic [APB_AW-1:0] addr, logic [APB_DW-1:0] data);
+    logic [6:0] trk_f;
+    logic [5:0] trk_m;
+    trk_f = data[6:0];
+    trk_m = data[13:8];
+    case (addr[11:4])
+      8'h05, 8'h06: return data == '0;
+      8'h08, 8'h09, 8'h0A: return 1'b0;
+      default: begin
+        case (addr)
+          REG_MODE: return data[1:0] == 2'd3 || data[5:4] == 2'd3;
+          REG_PILOT: return data[12:8] == '0 || 7'(data[4:0]) != {data[12:8], 2'b00};
+          REG_BOOST: return data[15:0] == '0;
+          REG_PRBS: return data[26:16] == '0;
+          REG_CP_COUNT: return data[6:0] > 7'd64 || data[15:8] > 8'd128 || data[24:16] > 9'd256;
+          REG_CPC: return data[3:0] == '0 || data[15:12] == '0;
+          REG_ACQ: return data[3:0] == '0;
+          REG_TRK: begin
+            return trk_f == '0 || trk_f > 7'd64 || trk_m < 6'd2 || trk_m > 6'd32 ||
+                (trk_f > 7'd8 && trk_m != 6'd2);
+          end
+          default: return 1'b0;
+        endcase
+      end
+    endcase
+  endfunction
+
+  // Interpolator set of a coefficient word
+  function automatic logic [1:0] coef_set_of(logic [COEF_WORD_W-1:0] word);
+    if (32'(word) >= 3 * SET_WORDS) return 2'd3;
+    if (32'(word) >= 2 * SET_WORDS) return 2'd2;
+    if (32'(word) >= SET_WORDS) return 2'd1;
+    return 2'd0;
+  endfunction
+
+  // State
+  cfg_bank_t shadow_r;
+  cfg_bank_t [1:0] bank_r;
+  cfg_sel_t sel_r;
+  logic enable_r;
+  logic pending_r;
+  logic map_dirty_r;
+  logic restart_r;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_mask_r;
+  logic irq_r;
+  logic [EVENTS-1:0][COUNT_W-1:0] count_r;
+  logic map_data_ok_r;
+
+  // Address decode
+  logic aligned;
+  logic is_id;
+  logic is_ctrl;
+  logic is_commit;
+  logic is_status;
+  logic is_irq_status;
+  logic is_irq_mask;
+  logic is_shadow;
+  logic is_count;
+  logic is_estimate;
+  logic is_fir;
+  logic is_map;
+  logic mapped;
+  logic read_only;
+  logic [3:0] count_index;
+  logic [COEF_WORD_W-1:0] coef_word;
+  logic [MAP_AW-1:0] map_addr;
+
+  assign aligned = i_paddr[1:0] == 2'b00;
+  assign is_id = i_paddr == REG_ID;
+  assign is_ctrl = i_paddr == REG_CTRL;
+  assign is_commit = i_paddr == REG_COMMIT;
+  assign is_status = i_paddr == REG_STATUS;
+  assign is_irq_status = i_paddr == REG_IRQ_STATUS;
+  assign is_irq_mask = i_paddr == REG_IRQ_MASK;
+  assign is_estimate = i_paddr == REG_CFO_EST || i_paddr == REG_TIMING_EST || i_paddr == REG_INT_EST;
+  assign count_index = i_paddr[5:2];
+  assign is_count = aligned && i_paddr[11:6] == REG_COUNT[11:6] && 32'(count_index) < EVENTS;
+  assign coef_word = i_paddr[COEF_WORD_W+1:2];
+  assign is_fir = aligned && i_paddr[11:10] == REG_FIR[11:10] && i_paddr[9:COEF_WORD_W+2] == '0 &&
+      32'(coef_word) < COEF_WORDS;
+  assign map_addr = i_paddr[MAP_AW+1:2];
+  assign is_map = aligned && i_paddr[11] == REG_MAP[11];
+
+  always_comb begin
+    is_shadow = 1'b0;
+    if (aligned) begin
+      case (i_paddr[11:4])
+        8'h01, 8'h02, 8'h03: is_shadow = i_paddr >= REG_MODE && i_paddr <= REG_CHE;
+        8'h04: is_shadow = i_paddr == REG_TRK;
+        8'h05, 8'h06: is_shadow = i_paddr[3:2] != 2'b11;
+        8'h08, 8'h09, 8'h0A: is_shadow = 32'(i_paddr[5:2]) < GAIN_REGS;
+        default: is_shadow = 1'b0;
+      endcase
+    end
+  end
+
+  assign read_only = is_id || is_status || is_estimate;
+  assign mapped = is_id || is_ctrl || is_commit || is_status || is_irq_status || is_irq_mask ||
+      is_shadow || is_count || is_estimate || is_fir || is_map;
+
+  // Access phases
+  logic access;
+  logic map_read;
+  logic map_rd_grant;
+  logic transfer;
+  logic map_busy;
+  logic coef_in_use;
+  logic error;
+  logic write_ok;
+  logic [BIN_W-1:0] map_rdata;
+  logic [COEF_W-1:0] coef_rdata;
+
+  assign access = i_psel && i_penable;
+  assign map_read = i_psel && !i_pwrite && is_map;
+  assign o_pready = i_rst_n && !(map_read && !map_data_ok_r);
+  assign transfer = access && o_pready;
+  assign map_busy = i_hold.map_bank[!sel_r.map_bank];
+
+  assign coef_in_use = coef_set_of(
+      coef_word
+  ) == bank_r[0].fir_set || coef_set_of(
+      coef_word
+  ) == bank_r[1].fir_set;
+
+  always_comb begin
+    error = 1'b0;
+    if (!mapped) begin
+      error = 1'b1;
+    end else if (i_pwrite) begin
+      if (i_pstrb != 4'hF || read_only) begin
+        error = 1'b1;
+      end else if (is_shadow) begin
+        error = pending_r || refused(i_paddr, i_pwdata);
+      end else if (is_map) begin
+        error = pending_r || map_busy;
+      end else if (is_fir) begin
+        error = coef_in_use;
+      end
+    end
+  end
+
+  assign write_ok  = transfer && i_pwrite && !error;
+  assign o_pslverr = transfer && error;
+
+  // Commit
+  logic idle_bank;
+  logic commit_write;
+  logic commit_take;
+  logic restart_needed;
+
+  assign idle_bank = !sel_r.bank;
+  assign commit_write = write_ok && is_commit && i_pwdata[0];
+  assign commit_take = (pending_r || commit_write) && !i_hold.bank[idle_bank] &&
+      (i_boundary || !i_timing_valid);
+  // Fields that force a restart when they differ from the active bank
+  cfg_bank_t active;
+
+  assign active = bank_r[sel_r.bank];
+
+  always_comb begin
+    restart_needed = map_dirty_r ||
+        {shadow_r.mode, shadow_r.guard, shadow_r.bw} != {active.mode, active.guard, active.bw} ||
+        {shadow_r.sp_spacing, shadow_r.sp_shift} != {active.sp_spacing, active.sp_shift} ||
+        shadow_r.boost != active.boost ||
+        {shadow_r.prbs_poly, shadow_r.prbs_seed} != {active.prbs_poly, active.prbs_seed} ||
+        {shadow_r.cp_count_2k, shadow_r.cp_count_4k, shadow_r.cp_count_8k} !=
+        {active.cp_count_2k, active.cp_count_4k, active.cp_count_8k} ||
+        {shadow_r.trk_f, shadow_r.trk_m} != {active.trk_f, active.trk_m} ||
+        shadow_r.ratio != active.ratio || shadow_r.recip != active.recip;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_r[0]   <= bank_reset();
+      bank_r[1]   <= bank_reset();
+      sel_r       <= '0;
+      pending_r   <= 1'b0;
+      map_dirty_r <= 1'b0;
+      restart_r   <= 1'b0;
+    end else begin
+      restart_r <= commit_take && restart_needed;
+      if (commit_take) begin
+        bank_r[idle_bank] <= shadow_r;
+        sel_r.bank <= idle_bank;
+        sel_r.epoch <= sel_r.epoch + 1'b1;
+        if (map_dirty_r) begin
+          sel_r.map_bank <= !sel_r.map_bank;
+        end
+        map_dirty_r <= 1'b0;
+        pending_r   <= 1'b0;
+      end else begin
+        pending_r <= pending_r || commit_write;
+        if (write_ok && is_map) begin
+          map_dirty_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Shadow and control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r   <= bank_reset();
+      enable_r   <= 1'b0;
+      irq_mask_r <= '0;
+    end else if (write_ok) begin
+      if (is_shadow) begin
+        shadow_r <= shadow_write(shadow_r, i_paddr, i_pwdata);
+      end
+      if (is_ctrl) begin
+        enable_r <= i_pwdata[0];
+      end
+      if (is_irq_mask) begin
+        irq_mask_r <= i_pwdata[IRQ_W-1:0];
+      end
+    end
+  end
+
+  // Events, interrupts and counters
+  event_t event_in;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+
+  // The top level also feeds o_restart back as an event, and both arrive in
+  // the same cycle, so the restart is counted once.
+  always_comb begin
+    event_in = i_event;
+    event_in.restart = i_event.restart || restart_r;
+  end
+
+  assign irq_set   = {commit_take, event_in};
+  assign irq_clear = (write_ok && is_irq_status) ? i_pwdata[IRQ_W-1:0] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_r <= 1'b0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+      irq_r <= |(irq_status_r & irq_mask_r);
+    end
+  end
+
+  for (genvar e = 0; e < EVENTS; e++) begin : g_count
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        count_r[e] <= '0;
+      end else if (write_ok && is_count && 32'(count_index) == e) begin
+        count_r[e] <= COUNT_W'(event_in[e]);
+      end else if (event_in[e] && count_r[e] != '1) begin
+        count_r[e] <= count_r[e] + 1'b1;
+      end
+    end
+  end
+
+  // Carrier map
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_data_ok_r <= 1'b0;
+    end else if (!i_psel || transfer) begin
+      map_data_ok_r <= 1'b0;
+    end else if (map_rd_grant) begin
+      map_data_ok_r <= 1'b1;
+    end
+  end
+
+  erd_cfg_map u_map (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_apb_bank    (!sel_r.map_bank),
+      .i_apb_addr    (map_addr),
+      .i_apb_wr_en   (write_ok && is_map),
+      .i_apb_wdata   (i_pwdata[BIN_W-1:0]),
+      .i_apb_rd_req  (i_rst_n && map_read && !map_data_ok_r),
+      .o_apb_rd_grant(map_rd_grant),
+      .o_apb_rdata   (map_rdata),
+      .i_rd_en       (i_map_rd_en),
+      .i_rd_bank     (i_map_rd_bank),
+      .i_rd_addr     (i_map_rd_addr),
+      .o_rd_data     (o_map_rd_data)
+  );
+
+  // Coefficients
+  erd_cfg_coef u_coef (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_wr_en(write_ok && is_fir),
+      .i_word (coef_word),
+      .i_wdata(i_pwdata[COEF_W-1:0]),
+      .o_rdata(coef_rdata),
+      .i_set  (i_coef_set),
+      .i_phase(i_coef_phase),
+      .i_tap  (i_coef_tap),
+      .o_coef (o_coef)
+  );
+
+  // Read data
+  logic [APB_DW-1:0] status;
+  logic [APB_DW-1:0] read_data;
+
+  always_comb begin
+    status = '0;
+    status[0] = i_acq_status.lock;
+    status[1] = i_timing_valid;
+    status[2] = pending_r;
+    status[3] = sel_r.bank;
+    status[4] = sel_r.map_bank;
+    status[5] = map_busy;
+    status[6] = i_pwr_ready;
+    status[11:8] = i_acq_status.state;
+    status[23:16] = sel_r.epoch;
+  end
+
+  always_comb begin
+    read_data = '0;
+    if (is_id) begin
+      read_data = ERD_ID;
+    end else if (is_ctrl) begin
+      read_data[0] = enable_r;
+    end else if (is_status) begin
+      read_data = status;
+    end else if (is_irq_status) begin
+      read_data[IRQ_W-1:0] = irq_status_r;
+    end else if (is_irq_mask) begin
+      read_data[IRQ_W-1:0] = irq_mask_r;
+    end else if (is_shadow) begin
+      read_data = shadow_word(shadow_r, i_paddr);
+    end else if (is_count) begin
+      read_data[COUNT_W-1:0] = count_r[count_index];
+    end else if (i_paddr == REG_CFO_EST) begin
+      read_data = i_acq_status.freq;
+    end else if (i_paddr == REG_TIMING_EST) begin
+      read_data[BIN_W:0] = i_acq_status.timing;
+    end else if (i_paddr == REG_INT_EST) begin
+      read_data[INT_OFS_W-1:0] = i_acq_status.int_offset;
+    end else if (is_fir) begin
+      read_data[COEF_W-1:0] = coef_rdata;
+    end else if (is_map) begin
+      read_data[BIN_W-1:0] = map_rdata;
+    end
+  end
+
+  assign o_prdata = (transfer && !i_pwrite && !error) ? read_data : '0;
+
+  // Outputs
+  assign o_bank = bank_r;
+  assign o_sel = sel_r;
+  assign o_enable = enable_r;
+  assign o_restart = restart_r;
+  assign o_irq = irq_r;
+
+  // Only the restart fields of the active bank are compared, and STATUS takes
+  // TIMING_VALID from i_timing_valid, which also gates the commit
+  logic unused_fields;
+  assign unused_fields = ^{i_acq_status.timing_valid, active};
+
+`ifndef SYNTHESIS
+  // APB protocol
+  a_penable_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_penable
+  ) |-> $past(
+      i_psel && !i_penable
+  ))
+  else $error("erd_cfg: PENABLE without a setup phase");
+
+  a_penable_needs_psel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel)
+  else $error("erd_cfg: PENABLE without PSEL");
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !i_penable) |=> (i_psel && i_penable))
+  else $error("erd_cfg: setup phase not followed by an access phase");
+
+  a_stable_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_psel && !(i_penable && o_pready)) |=>
+      $stable(
+      i_paddr
+  ) && $stable(
+      i_pwrite
+  ) && $stable(
+      i_pwdata
+  ) && $stable(
+      i_pstrb
+  ))
+  else $error("erd_cfg: address or data changed during an access");
+
+  // Commit atomicity
+  a_sel_only_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(commit_take) |-> $stable(sel_r))
+  else $error("erd_cfg: bank selection changed outside a commit");
+
+  a_bank_with_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      sel_r.epoch
+  ) == $changed(
+      sel_r.bank
+  ))
+  else $error("erd_cfg: bank and epoch changed apart");
+
+  a_banks_only_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(commit_take) |-> $stable(bank_r))
+  else $error("erd_cfg: committed bank written outside a commit");
+
+  // Hold rule
+  a_bank_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_take |-> !i_hold.bank[idle_bank])
+  else $error("erd_cfg: commit into a held bank");
+
+  a_map_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_ok && is_map) |-> !map_busy)
+  else $error("erd_cfg: map write into a held bank");
+
+  a_unit_reads_live_map :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_rd_en |->
+      (i_map_rd_bank == sel_r.map_bank || i_hold.map_bank[i_map_rd_bank]))
+  else $error("erd_cfg: unit read of an idle map bank that no symbol holds");
+`endif
+
 endmodule

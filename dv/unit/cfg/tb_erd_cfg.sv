@@ -1,0 +1,917 @@
+// Unit testbench of erd_cfg against a cycle model of the register map
+`timescale 1ns / 1ps
+
+module tb_erd_cfg;
+  import erd_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned SEED = 20261220;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [APB_AW-1:0] paddr = '0;
+  logic [APB_DW-1:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [APB_DW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+  cfg_bank_t [1:0] bank;
+  cfg_sel_t sel;
+  logic enable;
+  logic restart;
+  logic boundary = 1'b0;
+  logic timing_valid = 1'b0;
+  hold_t hold = '0;
+  logic map_rd_en = 1'b0;
+  logic map_rd_bank = 1'b0;
+  logic [MAP_AW-1:0] map_rd_addr = '0;
+  logic [BIN_W-1:0] map_rd_data;
+  logic [1:0] coef_set = '0;
+  logic [1:0] coef_phase = '0;
+  logic [2:0] coef_tap = '0;
+  logic signed [COEF_W-1:0] coef;
+  acq_status_t acq_status = '0;
+  logic pwr_ready = 1'b0;
+  event_t events = '0;
+
+  always #5 clk = !clk;
+
+  erd_cfg u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_psel        (psel),
+      .i_penable     (penable),
+      .i_pwrite      (pwrite),
+      .i_paddr       (paddr),
+      .i_pwdata      (pwdata),
+      .i_pstrb       (pstrb),
+      .o_prdata      (prdata),
+      .o_pready      (pready),
+      .o_pslverr     (pslverr),
+      .o_irq         (irq),
+      .o_bank        (bank),
+      .o_sel         (sel),
+      .o_enable      (enable),
+      .o_restart     (restart),
+      .i_boundary    (boundary),
+      .i_timing_valid(timing_valid),
+      .i_hold        (hold),
+      .i_map_rd_en   (map_rd_en),
+      .i_map_rd_bank (map_rd_bank),
+      .i_map_rd_addr (map_rd_addr),
+      .o_map_rd_data (map_rd_data),
+      .i_coef_set    (coef_set),
+      .i_coef_phase  (coef_phase),
+      .i_coef_tap    (coef_tap),
+      .o_coef        (coef),
+      .i_acq_status  (acq_status),
+      .i_pwr_ready   (pwr_ready),
+      .i_event       (events)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model of the register map
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    K_NONE,
+    K_ID,
+    K_CTRL,
+    K_COMMIT,
+    K_STATUS,
+    K_IRQ_STATUS,
+    K_IRQ_MASK,
+    K_SHADOW,
+    K_COUNT,
+    K_EST,
+    K_FIR,
+    K_MAP
+  } kind_e;
+
+  bit [31:0] m_shadow[int];
+  bit [31:0] m_bank[2][int];
+  bit m_bank_sel;
+  bit m_map_sel;
+  bit [7:0] m_epoch;
+  bit m_pending;
+  bit m_dirty;
+  bit m_enable;
+  bit m_restart;
+  bit [11:0] m_irq_status;
+  bit [11:0] m_irq_mask;
+  bit m_irq;
+  int unsigned m_count[11];
+  bit [15:0] m_fir[96];
+  bit [12:0] m_map[2][512];
+  bit m_map_known[2][512];
+  int m_commits;
+  int m_restarts;
+
+  // Expected unit-port data for the next cycle
+  bit exp_map_valid;
+  bit exp_map_known;
+  bit [12:0] exp_map;
+  bit [15:0] exp_coef;
+  bit exp_coef_valid;
+
+  int shadow_addrs[$];
+
+  function automatic bit [31:0] field_mask(int addr);
+    if (addr >= 'h50 && addr <= 'h68) return 32'hFFFF_FFFF;
+    if (addr >= 'h80 && addr <= 'hAC) return 32'hFFFF_FFFF;
+    case (addr)
+      'h18: return 32'h0000_003F;
+      'h1C: return 32'h0000_1F1F;
+      'h20: return 32'h0000_FFFF;
+      'h24: return 32'h07FF_07FF;
+      'h28: return 32'h01FF_FF7F;
+      'h2C: return 32'h0000_FFFF;
+      'h30: return 32'h0000_0FFF;
+      'h34: return 32'h0000_000F;
+      'h38: return 32'h0000_00FF;
+      'h3C: return 32'h0000_0003;
+      'h40: return 32'h0000_3F7F;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic bit [31:0] shadow_reset(int addr);
+    if (addr >= 'h50 && addr <= 'h68) return 32'h4000_0000;
+    if (addr >= 'h80 && addr <= 'hAC) begin
+      case ((addr - 'h80) / 16)
+        0: return 32'h0800_1000;
+        1: return 32'h1000_2000;
+        default: return 32'h2000_4000;
+      endcase
+    end
+    case (addr)
+      'h1C: return 32'h0000_030C;
+      'h20: return 32'h0000_5555;
+      'h24: return 32'h07FF_0005;
+      'h2C: return 32'h0000_4E64;
+      'h30: return 32'h0000_0804;
+      'h34: return 32'h0000_000A;
+      'h38: return 32'h0000_0040;
+      'h40: return 32'h0000_1E01;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  function automatic kind_e kind_of(int addr);
+    if (addr[1:0] != 0) return K_NONE;
+    if (addr >= 'h800) return K_MAP;
+    if (addr >= 'h400 && addr <= 'h57C) return K_FIR;
+    if (addr >= 'hC0 && addr <= 'hE8) return K_COUNT;
+    if (addr inside {'hF0, 'hF4, 'hF8}) return K_EST;
+    if (addr >= 'h18 && addr <= 'h40) return K_SHADOW;
+    if (addr inside {'h50, 'h54, 'h58, 'h60, 'h64, 'h68}) return K_SHADOW;
+    if (addr >= 'h80 && addr <= 'hAC) return K_SHADOW;
+    case (addr)
+      'h00: return K_ID;
+      'h04: return K_CTRL;
+      'h08: return K_COMMIT;
+      'h0C: return K_STATUS;
+      'h10: return K_IRQ_STATUS;
+      'h14: return K_IRQ_MASK;
+      default: return K_NONE;
+    endcase
+  endfunction
+
+  function automatic bit is_refused(int addr, bit [31:0] d);
+    int f;
+    int m;
+    if (addr >= 'h50 && addr <= 'h68) return d == 0;
+    case (addr)
+      'h18: return d[1:0] == 3 || d[5:4] == 3;
+      'h1C: return !(d[12:8] >= 1 && int'(d[4:0]) == 4 * int'(d[12:8]));
+      'h20: return d[15:0] == 0;
+      'h24: return d[26:16] == 0;
+      'h28: return d[6:0] > 64 || d[15:8] > 128 || d[24:16] > 256;
+      'h2C: return d[3:0] == 0 || d[15:12] == 0;
+      'h30: return d[3:0] == 0;
+      'h40: begin
+        f = int'(d[6:0]);
+        m = int'(d[13:8]);
+        return !(f >= 1 && f <= 64 && m >= 2 && m <= 32 && (f <= 8 || m == 2));
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic void model_reset();
+    foreach (shadow_addrs[i]) begin
+      m_shadow[shadow_addrs[i]]  = shadow_reset(shadow_addrs[i]);
+      m_bank[0][shadow_addrs[i]] = shadow_reset(shadow_addrs[i]);
+      m_bank[1][shadow_addrs[i]] = shadow_reset(shadow_addrs[i]);
+    end
+    m_bank_sel = 0;
+    m_map_sel = 0;
+    m_epoch = 0;
+    m_pending = 0;
+    m_dirty = 0;
+    m_enable = 0;
+    m_restart = 0;
+    m_irq_status = 0;
+    m_irq_mask = 0;
+    m_irq = 0;
+    foreach (m_count[i]) m_count[i] = 0;
+    foreach (m_fir[i]) m_fir[i] = 0;
+    m_fir[3] = 16'h4000;
+    m_fir[8+3] = 16'h2AAB;
+    m_fir[8+4] = 16'h1555;
+    m_fir[16+3] = 16'h1555;
+    m_fir[16+4] = 16'h2AAB;
+    exp_map_valid = 0;
+    exp_coef_valid = 0;
+  endfunction
+
+  function automatic bit restart_differs();
+    int restart_addrs[$] = '{
+        'h18,
+        'h1C,
+        'h20,
+        'h24,
+        'h28,
+        'h40,
+        'h50,
+        'h54,
+        'h58,
+        'h60,
+        'h64,
+        'h68
+    };
+    foreach (restart_addrs[i]) begin
+      if (m_shadow[restart_addrs[i]] != m_bank[m_bank_sel][restart_addrs[i]]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit [31:0] status_word();
+    bit [31:0] w = 0;
+    w[0] = acq_status.lock;
+    w[1] = timing_valid;
+    w[2] = m_pending;
+    w[3] = m_bank_sel;
+    w[4] = m_map_sel;
+    w[5] = hold.map_bank[!m_map_sel];
+    w[6] = pwr_ready;
+    w[11:8] = acq_status.state;
+    w[23:16] = m_epoch;
+    return w;
+  endfunction
+
+  // Compares the committed bank outputs with the model's register words
+  function automatic void check_bank(int b);
+    bit [31:0] w[int];
+    cfg_bank_t o = bank[b];
+    w = m_bank[b];
+    checks++;
+    if (o.mode != w['h18][1:0] || o.guard != w['h18][3:2] || o.bw != w['h18][5:4])
+      fail($sformatf("bank %0d MODE fields", b));
+    if (o.sp_spacing != w['h1C][4:0] || o.sp_shift != w['h1C][12:8])
+      fail($sformatf("bank %0d PILOT fields", b));
+    if (o.boost != w['h20][15:0]) fail($sformatf("bank %0d BOOST", b));
+    if (o.prbs_poly != w['h24][10:0] || o.prbs_seed != w['h24][26:16])
+      fail($sformatf("bank %0d PRBS fields", b));
+    if (o.cp_count_2k != w['h28][6:0] || o.cp_count_4k != w['h28][15:8] ||
+        o.cp_count_8k != w['h28][24:16])
+      fail($sformatf("bank %0d CP_COUNT fields", b));
+    if (o.l_fine != w['h2C][3:0] || o.rho != w['h2C][11:4] || o.l_det != w['h2C][15:12])
+      fail($sformatf("bank %0d CPC fields", b));
+    if (o.n_loss != w['h30][3:0] || o.lock_frac != w['h30][11:4])
+      fail($sformatf("bank %0d ACQ fields", b));
+    if (o.dc_shift != w['h34][3:0]) fail($sformatf("bank %0d DC", b));
+    if (o.csi_gain != w['h38][7:0]) fail($sformatf("bank %0d CSI", b));
+    if (o.fir_set != w['h3C][1:0]) fail($sformatf("bank %0d CHE", b));
+    if (o.trk_f != w['h40][6:0] || o.trk_m != w['h40][13:8])
+      fail($sformatf("bank %0d TRK fields", b));
+    for (int i = 0; i < 3; i++) begin
+      if (o.ratio[i] != w['h50+4*i]) fail($sformatf("bank %0d RATIO %0d", b, i));
+      if (o.recip[i] != w['h60+4*i]) fail($sformatf("bank %0d RECIP %0d", b, i));
+    end
+    for (int m = 0; m < 3; m++)
+    for (int l = 0; l < 2; l++)
+    for (int g = 0; g < 2; g++) begin
+      if (o.kp[m][l][g] != w['h80+4*(4*m+2*l+g)][15:0] ||
+          o.ki[m][l][g] != w['h80+4*(4*m+2*l+g)][31:16])
+        fail($sformatf("bank %0d GAIN %0d %0d %0d", b, m, l, g));
+    end
+  endfunction
+
+  // Outputs that the model fixes for the cycle that is ending
+  function automatic void check_outputs();
+    checks++;
+    if (sel.bank != m_bank_sel || sel.map_bank != m_map_sel || sel.epoch != m_epoch)
+      fail($sformatf(
+           "o_sel %0d/%0d/%0d, model %0d/%0d/%0d",
+           sel.bank,
+           sel.map_bank,
+           sel.epoch,
+           m_bank_sel,
+           m_map_sel,
+           m_epoch
+           ));
+    if (enable != m_enable) fail("o_enable");
+    if (restart != m_restart) fail($sformatf("o_restart %0d, model %0d", restart, m_restart));
+    if (irq != m_irq) fail($sformatf("o_irq %0d, model %0d", irq, m_irq));
+    if (exp_map_valid && exp_map_known && map_rd_data != exp_map)
+      fail($sformatf("map read %h, model %h", map_rd_data, exp_map));
+    if (exp_coef_valid && coef != exp_coef)
+      fail($sformatf("coef read %h, model %h", coef, exp_coef));
+  endfunction
+
+  // One clock of the model, from the inputs present before the edge
+  bit prev_unit_idle_read;
+  bit last_err;
+  bit [31:0] last_rdata;
+  bit last_done;
+
+  function automatic void model_cycle();
+    kind_e k = kind_of(int'(paddr));
+    int addr = int'(paddr);
+    bit transfer = psel && penable && pready;
+    bit err = 0;
+    bit [31:0] rdata = 0;
+    bit write_ok;
+    bit commit_write = 0;
+    bit [11:0] irq_clear = 0;
+    bit [11:0] ev_bits;
+    int count_clear = -1;
+    bit take;
+    bit [31:0] shadow_next[int];
+    bit unit_idle_read = map_rd_en && map_rd_bank == !m_map_sel;
+    bit map_write = 0;
+
+    // Wait states only for a map read that meets a unit read of the same bank
+    if (psel && penable && !pready) begin
+      checks++;
+      if (!(k == K_MAP && !pwrite && (unit_idle_read || prev_unit_idle_read)))
+        fail($sformatf("unexpected wait state at %h", addr));
+    end
+    prev_unit_idle_read = unit_idle_read;
+
+    // Unit ports read the state before this edge
+    exp_map_valid = map_rd_en;
+    exp_map_known = m_map_known[map_rd_bank][map_rd_addr];
+    exp_map = m_map[map_rd_bank][map_rd_addr];
+    exp_coef_valid = 1;
+    exp_coef = (coef_phase < 3) ? m_fir[24*coef_set+8*coef_phase+coef_tap] : 16'h0;
+
+    shadow_next = m_shadow;
+    if (transfer) begin
+      if (k == K_NONE) err = 1;
+      else if (pwrite) begin
+        if (pstrb != 4'hF) err = 1;
+        else if (k inside {K_ID, K_STATUS, K_EST}) err = 1;
+        else if (k == K_SHADOW && (m_pending || is_refused(addr, pwdata))) err = 1;
+        else if (k == K_MAP && (m_pending || hold.map_bank[!m_map_sel])) err = 1;
+        else if (k == K_FIR && ((addr - 'h400) / 4 / 24 == m_bank[0]['h3C][1:0] ||
+                                (addr - 'h400) / 4 / 24 == m_bank[1]['h3C][1:0]))
+          err = 1;
+      end else begin
+        case (k)
+          K_ID: rdata = 32'h4552_4401;
+          K_CTRL: rdata = {31'b0, m_enable};
+          K_STATUS: rdata = status_word();
+          K_IRQ_STATUS: rdata = {20'b0, m_irq_status};
+          K_IRQ_MASK: rdata = {20'b0, m_irq_mask};
+          K_SHADOW: rdata = m_shadow[addr];
+          K_COUNT: rdata = m_count[(addr-'hC0)/4];
+          K_EST: begin
+            if (addr == 'hF0) rdata = acq_status.freq;
+            else if (addr == 'hF4) rdata = 32'(acq_status.timing);
+            else rdata = {25'b0, acq_status.int_offset};
+          end
+          K_FIR: rdata = {16'b0, m_fir[(addr-'h400)/4]};
+          K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
+          default: rdata = 0;
+        endcase
+      end
+      checks++;
+      if (pslverr != err)
+        fail($sformatf("PSLVERR %0d, model %0d at %h write %0d", pslverr, err, addr, pwrite));
+      if (!pwrite && !err && prdata != rdata &&
+          !(k == K_MAP && !m_map_known[!m_map_sel][(addr-'h800)/4]))
+        fail($sformatf("read %h = %h, model %h", addr, prdata, rdata));
+      last_err   = err;
+      last_rdata = prdata;
+      last_done  = 1;
+      write_ok   = pwrite && !err;
+      if (write_ok) begin
+        case (k)
+          K_CTRL: m_enable = pwdata[0];
+          K_COMMIT: commit_write = pwdata[0];
+          K_IRQ_STATUS: irq_clear = pwdata[11:0];
+          K_IRQ_MASK: ;
+          K_SHADOW: shadow_next[addr] = pwdata & field_mask(addr);
+          K_COUNT: count_clear = (addr - 'hC0) / 4;
+          K_FIR: m_fir[(addr-'h400)/4] = pwdata[15:0];
+          K_MAP: map_write = 1;
+          default: ;
+        endcase
+      end
+    end
+
+    // Events and interrupts
+    ev_bits = {1'b0, 11'(events)};
+    ev_bits[6] = ev_bits[6] | m_restart;
+    take = (m_pending || commit_write) && !hold.bank[!m_bank_sel] && (boundary || !timing_valid);
+    ev_bits[11] = take;
+    m_irq = |(m_irq_status & m_irq_mask);
+    m_irq_status = (m_irq_status & ~irq_clear) | ev_bits;
+    for (int i = 0; i < 11; i++) begin
+      if (count_clear == i) m_count[i] = ev_bits[i];
+      else if (ev_bits[i] && m_count[i] < 16'hFFFF) m_count[i]++;
+    end
+    if (transfer && pwrite && !err && k == K_IRQ_MASK) m_irq_mask = pwdata[11:0];
+
+    // Commit
+    m_restart = take && (m_dirty || restart_differs());
+    if (take) begin
+      m_bank[!m_bank_sel] = m_shadow;
+      m_bank_sel = !m_bank_sel;
+      m_epoch++;
+      if (m_dirty) m_map_sel = !m_map_sel;
+      m_dirty   = 0;
+      m_pending = 0;
+      m_commits++;
+      if (m_restart) m_restarts++;
+    end else begin
+      m_pending = m_pending || commit_write;
+    end
+    if (map_write) begin
+      m_map[!m_map_sel][(addr-'h800)/4] = pwdata[12:0];
+      m_map_known[!m_map_sel][(addr-'h800)/4] = 1;
+      m_dirty = 1;
+    end
+    m_shadow = shadow_next;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (pready) fail("PREADY high in reset");
+      model_reset();
+    end else begin
+      check_outputs();
+      check_bank(0);
+      check_bank(1);
+      model_cycle();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  // One APB transfer, driven between falling edges. The model checks the
+  // response at the completing edge. Boundary and events can be pulsed in the
+  // access cycle to hit the simultaneous cases.
+  task automatic apb(input bit write, input int addr, input bit [31:0] data = 0,
+                     input bit [3:0] strb = 4'hF, input bit boundary_in_access = 0,
+                     input event_t events_in_access = '0);
+    psel = 1;
+    penable = 0;
+    pwrite = write;
+    paddr = APB_AW'(addr);
+    pwdata = data;
+    pstrb = write ? strb : 4'h0;
+    last_done = 0;
+    @(negedge clk);
+    penable = 1;
+    if (boundary_in_access) boundary = 1;
+    if (events_in_access != '0) events = events_in_access;
+    forever begin
+      #1;
+      if (pready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    if (boundary_in_access) boundary = 0;
+    if (events_in_access != '0) events = '0;
+    psel = 0;
+    penable = 0;
+    if (!last_done) fail("transfer not seen by the model");
+  endtask
+
+  task automatic wr(input int addr, input bit [31:0] data, input bit [3:0] strb = 4'hF);
+    apb(1, addr, data, strb);
+  endtask
+
+  task automatic rd(input int addr, output bit [31:0] data);
+    apb(0, addr);
+    data = last_rdata;
+  endtask
+
+  task automatic expect_wr(input int addr, input bit [31:0] data, input bit err);
+    wr(addr, data);
+    checks++;
+    if (last_err != err)
+      fail($sformatf("write %h = %h: PSLVERR %0d, expected %0d", addr, data, last_err, err));
+  endtask
+
+  task automatic expect_rd(input int addr, input bit [31:0] value);
+    bit [31:0] d;
+    rd(addr, d);
+    checks++;
+    if (last_err || d != value)
+      fail($sformatf("read %h = %h err %0d, expected %h", addr, d, last_err, value));
+  endtask
+
+  task automatic idle(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic pulse_boundary();
+    boundary = 1;
+    @(negedge clk);
+    boundary = 0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 0;
+    idle(4);
+    rst_n = 1;
+  endtask
+
+  task automatic expect_epoch(input int epoch, input string what);
+    checks++;
+    if (sel.epoch != 8'(epoch))
+      fail($sformatf("%s: epoch %0d, expected %0d", what, sel.epoch, epoch));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic test_reset_values();
+    bit [31:0] d;
+    // Every word address: mapped ones read their reset value, others fail
+    for (int a = 0; a < 'h800; a += 4) begin
+      rd(a, d);
+    end
+    expect_rd('h000, 32'h4552_4401);
+    expect_rd('h01C, 32'h0000_030C);
+    expect_rd('h024, 32'h07FF_0005);
+    expect_rd('h040, 32'h0000_1E01);
+    expect_rd('h0AC, 32'h2000_4000);
+    expect_rd('h42C, 32'h0000_2AAB);
+    expect_rd('h44C, 32'h0000_1555);
+    // Unaligned and unmapped
+    rd('h002, d);
+    if (!last_err) fail("unaligned read accepted");
+    rd('h044, d);
+    if (!last_err) fail("unmapped read accepted");
+    rd('h580, d);
+    if (!last_err) fail("read past the coefficient store accepted");
+  endtask
+
+  task automatic test_errors();
+    // Read-only and unmapped
+    expect_wr('h000, 32'h1, 1);
+    expect_wr('h00C, 32'h1, 1);
+    expect_wr('h0F0, 32'h1, 1);
+    expect_wr('h0F8, 32'h1, 1);
+    expect_wr('h044, 32'h1, 1);
+    expect_wr('h0EC, 32'h1, 1);
+    expect_wr('h5FC, 32'h1, 1);
+    // PSTRB
+    wr('h034, 32'h3, 4'h7);
+    if (!last_err) fail("PSTRB 7 accepted");
+    wr('h004, 32'h1, 4'h1);
+    if (!last_err) fail("PSTRB 1 accepted");
+    expect_rd('h034, 32'hA);
+    // Refused values at the legal edges
+    expect_wr('h040, {18'b0, 6'd3, 1'b0, 7'd8}, 0);
+    expect_wr('h040, {18'b0, 6'd3, 1'b0, 7'd9}, 1);
+    expect_wr('h040, {18'b0, 6'd2, 1'b0, 7'd64}, 0);
+    expect_wr('h040, {18'b0, 6'd2, 1'b0, 7'd65}, 1);
+    expect_wr('h040, {18'b0, 6'd1, 1'b0, 7'd4}, 1);
+    expect_wr('h040, {18'b0, 6'd2, 1'b0, 7'd0}, 1);
+    expect_wr('h040, {18'b0, 6'd32, 1'b0, 7'd1}, 0);
+    expect_wr('h040, {18'b0, 6'd33, 1'b0, 7'd1}, 1);
+    expect_rd('h040, {18'b0, 6'd32, 1'b0, 7'd1});
+    expect_wr('h018, 32'h0000_0003, 1);
+    expect_wr('h018, 32'h0000_0030, 1);
+    expect_wr('h018, 32'h0000_0026, 0);
+    expect_wr('h01C, 32'h0000_0000, 1);
+    expect_wr('h01C, 32'h0000_0410, 0);
+    expect_wr('h01C, 32'h0000_0411, 1);
+    expect_wr('h020, 32'h0000_0000, 1);
+    expect_wr('h024, 32'h0000_0005, 1);
+    expect_wr('h028, {7'b0, 9'd256, 8'd128, 1'b0, 7'd64}, 0);
+    expect_wr('h028, {7'b0, 9'd257, 8'd128, 1'b0, 7'd64}, 1);
+    expect_wr('h028, {7'b0, 9'd256, 8'd129, 1'b0, 7'd64}, 1);
+    expect_wr('h028, {7'b0, 9'd256, 8'd128, 1'b0, 7'd65}, 1);
+    expect_wr('h02C, 32'h0000_4E60, 1);
+    expect_wr('h02C, 32'h0000_0E61, 1);
+    expect_wr('h030, 32'h0000_0800, 1);
+    expect_wr('h050, 32'h0000_0000, 1);
+    expect_wr('h068, 32'h0000_0000, 1);
+    expect_wr('h068, 32'h5555_5555, 0);
+    // The committed banks both select set 0 after reset
+    expect_wr('h404, 32'h0000_1234, 1);
+    expect_wr('h460, 32'h0000_1234, 0);
+    expect_rd('h460, 32'h0000_1234);
+  endtask
+
+  task automatic test_commits();
+    bit [31:0] d;
+    int epoch0;
+    bit map0;
+    int restarts0;
+    do_reset();
+    timing_valid = 1;
+    idle(2);
+    epoch0 = int'(sel.epoch);
+    restarts0 = m_restarts;
+
+    // Commit waits for a boundary, then applies without a break
+    expect_wr('h038, 32'h0000_0077, 0);
+    expect_wr('h008, 32'h1, 0);
+    idle(5);
+    expect_epoch(epoch0, "before the boundary");
+    rd('h00C, d);
+    if (!d[2]) fail("COMMIT_PENDING not shown");
+    expect_wr('h038, 32'h0000_0011, 1);
+    pulse_boundary();
+    idle(1);
+    expect_epoch(epoch0 + 1, "boundary commit");
+    if (bank[sel.bank].csi_gain != 8'h77) fail("CSI gain not committed");
+    if (m_restarts != restarts0) fail("CSI commit restarted");
+
+    // Request in the boundary cycle itself
+    expect_wr('h034, 32'h0000_0005, 0);
+    apb(1, 'h008, 32'h1, 4'hF, 1);
+    expect_epoch(epoch0 + 2, "boundary-cycle commit");
+    if (bank[sel.bank].dc_shift != 4'd5) fail("DC shift not committed");
+
+    // Held idle bank: the commit waits even at boundaries
+    hold.bank[!sel.bank] = 1;
+    expect_wr('h038, 32'h0000_0022, 0);
+    expect_wr('h008, 32'h1, 0);
+    pulse_boundary();
+    idle(3);
+    pulse_boundary();
+    expect_epoch(epoch0 + 2, "held bank");
+    hold.bank = 0;
+    idle(3);
+    expect_epoch(epoch0 + 2, "released bank without a boundary");
+    pulse_boundary();
+    idle(1);
+    expect_epoch(epoch0 + 3, "released bank at a boundary");
+
+    // Without timing the commit is taken at once, once the bank is free
+    timing_valid = 0;
+    hold.bank[!sel.bank] = 1;
+    expect_wr('h020, 32'h0000_4000, 0);
+    expect_wr('h008, 32'h1, 0);
+    idle(4);
+    expect_epoch(epoch0 + 3, "held bank without timing");
+    hold.bank = 0;
+    idle(2);
+    expect_epoch(epoch0 + 4, "commit without timing");
+    if (m_restarts != restarts0 + 1) fail("boost commit did not restart");
+
+    // Map write then commit flips the map bank; a gain-only commit does not
+    map0 = sel.map_bank;
+    expect_wr('h800 + 4 * 7, 32'h0000_0123, 0);
+    expect_wr('h808, 32'h0000_0456, 0);
+    expect_rd('h800 + 4 * 7, 32'h0000_0123);
+    expect_wr('h008, 32'h1, 0);
+    idle(2);
+    if (sel.map_bank == map0 || m_restarts != restarts0 + 2) fail("map commit did not flip");
+    expect_wr('h084, 32'h0100_0200, 0);
+    expect_wr('h008, 32'h1, 0);
+    idle(2);
+    if (sel.map_bank == map0 || m_restarts != restarts0 + 2)
+      fail("gain commit flipped or restarted");
+    map_rd_en   = 1;
+    map_rd_bank = sel.map_bank;
+    map_rd_addr = 7;
+    @(negedge clk);
+    map_rd_en = 0;
+    #1;
+    if (map_rd_data != 13'h123) fail("unit read of the committed map");
+
+    // Writes refused while pending, map refused while its idle bank is held
+    timing_valid = 1;
+    expect_wr('h008, 32'h1, 0);
+    expect_wr('h0A0, 32'h1, 1);
+    expect_wr('h800, 32'h1, 1);
+    expect_wr('h004, 32'h0, 0);
+    pulse_boundary();
+    idle(1);
+    expect_wr('h808, 32'h0AB, 0);
+    hold.map_bank[!sel.map_bank] = 1;
+    expect_wr('h800, 32'h1, 1);
+    rd('h00C, d);
+    if (!d[5]) fail("MAP_BUSY not shown");
+    // APB read of the held idle bank while a unit reads it takes a wait state
+    map_rd_en   = 1;
+    map_rd_bank = !sel.map_bank;
+    map_rd_addr = 3;
+    fork
+      rd('h808, d);
+      begin
+        idle(2);
+        map_rd_en = 0;
+      end
+    join
+    if (d[12:0] != 13'h0AB) fail("map read behind a unit read");
+    hold.map_bank = 0;
+    expect_wr('h800, 32'h1, 0);
+
+    // Coefficient set in use by either bank
+    expect_wr('h03C, 32'h2, 0);
+    expect_wr('h008, 32'h1, 0);
+    pulse_boundary();
+    idle(1);
+    expect_wr('h400 + 4 * 48, 32'h7, 1);
+    expect_wr('h400 + 4 * 24, 32'h7, 0);
+    timing_valid = 0;
+  endtask
+
+  task automatic test_events();
+    bit [31:0] d;
+    event_t ev;
+    wr('h014, 32'hFFF);
+    events.dropout = 1;
+    idle(1);
+    events.dropout = 0;
+    idle(2);
+    if (!irq) fail("irq not raised");
+    // Event and W1C of its bit in the same cycle
+    ev = '0;
+    ev.dropout = 1;
+    ev.drift = 1;
+    apb(1, 'h010, 32'hFFF, 4'hF, 0, ev);
+    expect_rd('h010, 32'h0000_0018);
+    // Event and counter clear in the same cycle
+    ev = '0;
+    ev.dropout = 1;
+    apb(1, 'h0CC, 32'h0, 4'hF, 0, ev);
+    expect_rd('h0CC, 32'h1);
+    // Saturation
+    events.slip = 1;
+    idle(70000);
+    events.slip = 0;
+    expect_rd('h0E0, 32'hFFFF);
+    wr('h0E0, 32'h1234);
+    expect_rd('h0E0, 32'h0);
+    wr('h010, 32'hFFF);
+    wr('h014, 32'h0);
+  endtask
+
+  // Random traffic; the model checks every response and output
+  task automatic test_random(int n);
+    int addrs[$];
+    int a;
+    bit [31:0] d;
+    for (int i = 0; i < 'h100; i += 4) addrs.push_back(i);
+    for (int i = 0; i < 12; i++) addrs.push_back('h400 + 4 * $urandom_range(0, 95));
+    for (int i = 0; i < 12; i++) addrs.push_back('h800 + 4 * $urandom_range(0, 15));
+    addrs.push_back('h5FC);
+    addrs.push_back('h7FC);
+    addrs.push_back('h013);
+    for (int i = 0; i < n; i++) begin
+      a = addrs[$urandom_range(0, addrs.size()-1)];
+      if ($urandom_range(0, 9) < 6) begin
+        case ($urandom_range(
+            0, 5
+        ))
+          0: d = $urandom();
+          1: d = shadow_reset(a);
+          2: d = shadow_reset(a) ^ (32'h1 << $urandom_range(0, 15));
+          3: d = {$urandom_range(0, 40), 8'(0), $urandom_range(0, 70)} & 32'hFFFF;
+          4: d = 1;
+          default: d = 0;
+        endcase
+        if (a == 'h008 && $urandom_range(0, 3) != 0) d = 1;
+        wr(a, d, ($urandom_range(0, 15) == 0) ? 4'h3 : 4'hF);
+      end else begin
+        rd(a, d);
+      end
+      if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 3));
+    end
+  endtask
+
+  // Environment noise during the random phase
+  bit env_on = 0;
+
+  always @(posedge clk) begin
+    if (env_on) begin
+      boundary <= ($urandom_range(0, 30) == 0);
+      if ($urandom_range(0, 200) == 0) timing_valid <= !timing_valid;
+      if ($urandom_range(0, 40) == 0) hold.bank <= 2'($urandom());
+      if ($urandom_range(0, 40) == 0) hold.map_bank <= 2'($urandom());
+      events <= ($urandom_range(0, 3) == 0) ? event_t'($urandom() & $urandom() & $urandom()) : '0;
+      acq_status <= acq_status_t'({$urandom(), $urandom()});
+      pwr_ready <= 1'($urandom());
+      coef_set <= 2'($urandom());
+      coef_phase <= 2'($urandom_range(0, 2));
+      coef_tap <= 3'($urandom());
+      // Unit reads only from banks that are live
+      map_rd_addr <= MAP_AW'($urandom_range(0, 15));
+      map_rd_en <= ($urandom_range(0, 2) == 0);
+      map_rd_bank <= ($urandom_range(0, 1) == 0) ? u_dut.sel_r.map_bank : !u_dut.sel_r.map_bank;
+    end
+  end
+
+  // Keeps the unit read legal: an idle-bank read only while that bank is held
+  always @(negedge clk) begin
+    if (env_on && map_rd_en && map_rd_bank != sel.map_bank && !hold.map_bank[map_rd_bank])
+      map_rd_en <= 0;
+  end
+
+  initial begin
+    void'($urandom(SEED));
+    for (int a = 'h18; a <= 'h40; a += 4) shadow_addrs.push_back(a);
+    for (int a = 'h50; a <= 'h58; a += 4) shadow_addrs.push_back(a);
+    for (int a = 'h60; a <= 'h68; a += 4) shadow_addrs.push_back(a);
+    for (int a = 'h80; a <= 'hAC; a += 4) shadow_addrs.push_back(a);
+    model_reset();
+    @(negedge clk);
+
+    // Setup phase in the last reset cycle, access in the first cycle after it
+    rst_n = 0;
+    idle(3);
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 'h004;
+    pwdata = 1;
+    pstrb = 4'hF;
+    @(negedge clk);
+    rst_n = 1;
+    penable = 1;
+    last_done = 0;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    if (!last_done || last_err) fail("access in the first cycle after reset");
+    expect_rd('h004, 32'h1);
+    // Setup phase in the first cycle after reset
+    rst_n = 0;
+    idle(4);
+    rst_n = 1;
+    wr('h014, 32'h5);
+    expect_rd('h014, 32'h5);
+    do_reset();
+
+    $display("test: reset values");
+    test_reset_values();
+    $display("test: errors and refused values");
+    test_errors();
+    $display("test: commits");
+    test_commits();
+    $display("test: events");
+    test_events();
+    $display("test: random traffic");
+    env_on = 1;
+    test_random(6000);
+    env_on = 0;
+    idle(5);
+    $display("test: reset in mid-traffic");
+    env_on = 1;
+    fork
+      test_random(300);
+      begin
+        idle(400);
+        rst_n = 0;
+        idle(3);
+        rst_n = 1;
+      end
+    join
+    env_on   = 0;
+    boundary = 0;
+    idle(5);
+    test_random(50);
+
+    if (m_commits < 20) fail($sformatf("only %0d commits in the run", m_commits));
+    $display("commits %0d, restarts %0d, checks %0d", m_commits, m_restarts, checks);
+    if (errors == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("RESULT FAIL watchdog");
+    $finish;
+  end
+
+endmodule

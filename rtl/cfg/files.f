@@ -1,0 +1,3 @@
+rtl/cfg/erd_cfg_coef.sv
+rtl/cfg/erd_cfg_map.sv
+rtl/cfg/erd_cfg.sv
