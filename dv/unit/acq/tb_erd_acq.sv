@@ -1,0 +1,652 @@
+// Unit testbench of erd_acq: derotator, behavioural pilot-unit answers and checks
+module tb_erd_acq;
+  import erd_pkg::*;
+
+  parameter int unsigned NMAX = 8192;
+  localparam int unsigned WATCHDOG_CLOCKS = 6_000_000;
+  localparam int unsigned INT_DELAY = 5000;
+  localparam int unsigned PHASE_DELAY = 4000;
+  localparam int unsigned LOCK_DELAY = 3000;
+  localparam int unsigned N_LOSS = 3;
+  localparam real TWO_PI = 6.283185307179586;
+
+  // Scenarios: 0 = integer search fails once, then loss of lock and a second
+  // acquisition; 1 = restart commit while locked, a commit on a boundary, then
+  // disable; 2 = integer search fails four times, then an FFT overrun while
+  // locked
+  int scenario;
+  int phase_shift;
+  int first_symbol;
+  int phase_a_index;
+  int guard_arg;
+  int offset;
+  int cfo_micro;
+  real cfo_true;
+  int unsigned fft_size;
+  int unsigned guard_size;
+  int unsigned period;
+  int unsigned backoff;
+
+  logic clk;
+  logic rst_n;
+  logic enable;
+  logic valid;
+  cplx_t data;
+  cfg_bank_t [1:0] bank;
+  cfg_sel_t sel;
+  logic restart;
+  logic boundary;
+  logic timing_valid;
+  logic win_valid;
+  logic win_first;
+  cplx_t win_data;
+  sym_tag_t win_tag;
+  logic fft_overrun;
+  logic flush;
+  logic signed [PHASE_W-1:0] freq_acq;
+  logic slip_valid;
+  logic signed [3:0] slip_count;
+  logic int_done;
+  logic int_ok;
+  logic signed [INT_OFS_W-1:0] int_offset;
+  logic phase_done;
+  logic [1:0] phase;
+  logic lock_valid;
+  logic [31:0] lock_corr;
+  logic [31:0] lock_energy;
+  logic track_en;
+  logic est_clear;
+  acq_status_t status;
+  logic ev_lock_acquired;
+  logic ev_lock_lost;
+  logic ev_int_fail;
+
+  erd_acq #(
+      .NMAX(NMAX)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_enable          (enable),
+      .i_valid           (valid),
+      .i_data            (data),
+      .i_bank            (bank),
+      .i_sel             (sel),
+      .i_restart         (restart),
+      .o_boundary        (boundary),
+      .o_timing_valid    (timing_valid),
+      .o_win_valid       (win_valid),
+      .o_win_first       (win_first),
+      .o_win_data        (win_data),
+      .o_win_tag         (win_tag),
+      .i_fft_overrun     (fft_overrun),
+      .o_flush           (flush),
+      .o_freq_acq        (freq_acq),
+      .o_slip_valid      (slip_valid),
+      .o_slip_count      (slip_count),
+      .i_slip_busy       (1'b0),
+      .i_int_done        (int_done),
+      .i_int_ok          (int_ok),
+      .i_int_offset      (int_offset),
+      .i_phase_done      (phase_done),
+      .i_phase           (phase),
+      .i_lock_valid      (lock_valid),
+      .i_lock_corr       (lock_corr),
+      .i_lock_energy     (lock_energy),
+      .o_track_en        (track_en),
+      .o_est_clear       (est_clear),
+      .o_status          (status),
+      .o_ev_lock_acquired(ev_lock_acquired),
+      .o_ev_lock_lost    (ev_lock_lost),
+      .o_ev_int_fail     (ev_int_fail)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Error reporting
+  int errors;
+  initial errors = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("TB ERROR at %0t: %s", $time, text);
+  endfunction
+
+  function automatic int wrap(int value, int modulus);
+    int r;
+    r = value % modulus;
+    if (r < 0) r += modulus;
+    if (r >= modulus / 2) r -= modulus;
+    return r;
+  endfunction
+
+  // Transmitter symbol that a boundary sample starts, tolerant of one sample either side
+  function automatic int symbol_of(int boundary_index);
+    return (boundary_index + offset + 1) / int'(period);
+  endfunction
+
+  function automatic real residual(logic signed [PHASE_W-1:0] word);
+    return cfo_true - real'(word) * real'(fft_size) / 4294967296.0;
+  endfunction
+
+  // Configuration: bank 1 is active, bank 0 holds a different mode to catch a wrong bank
+  function automatic cfg_bank_t make_bank(mode_e mode, guard_e guard);
+    cfg_bank_t b;
+    b = '0;
+    b.mode = mode;
+    b.guard = guard;
+    b.l_fine = 4'd4;
+    b.rho = 8'd230;
+    b.n_loss = 4'(N_LOSS);
+    b.lock_frac = 8'd128;
+    return b;
+  endfunction
+
+  // Stimulus, derotated here as erd_rsmp would
+  int stim_re[$];
+  int stim_im[$];
+  int fed;
+  int drive_index;
+  logic [31:0] phase_acc;
+  logic [15:0] lfsr;
+  logic finished;
+  logic started;
+  logic overrun_done;
+
+  initial begin
+    string stim_path;
+    int fd;
+    int re;
+    int im;
+
+    if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "tb_erd_acq: +stim= is required");
+    if (!$value$plusargs("scenario=%d", scenario)) scenario = 0;
+    if (!$value$plusargs("phase_shift=%d", phase_shift)) phase_shift = 1;
+    if (!$value$plusargs("guard=%d", guard_arg)) guard_arg = 2;
+    if (!$value$plusargs("offset=%d", offset)) offset = 0;
+    if (!$value$plusargs("cfo_micro=%d", cfo_micro)) cfo_micro = 0;
+    cfo_true = real'(cfo_micro) / 1.0e6;
+    fd = $fopen(stim_path, "r");
+    if (fd == 0) $fatal(1, "tb_erd_acq: cannot open %s", stim_path);
+    while ($fscanf(
+        fd, "%d %d", re, im
+    ) == 2) begin
+      stim_re.push_back(re);
+      stim_im.push_back(im);
+    end
+    $fclose(fd);
+
+    fft_size = 2048;
+    guard_size = fft_size >> (5 - guard_arg);
+    period = fft_size + guard_size;
+    backoff = guard_size >> 3;
+    bank[0] = make_bank(MODE_8K, GUARD_1_4);
+    bank[1] = make_bank(MODE_2K, guard_e'(guard_arg));
+    sel.bank = 1'b1;
+    sel.map_bank = 1'b1;
+    sel.epoch = 8'd5;
+    rst_n = 1'b0;
+    valid = 1'b0;
+    data = '0;
+    restart = 1'b0;
+    fed = 0;
+    drive_index = -1;
+    phase_acc = '0;
+    lfsr = 16'h1D0F;
+    finished = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    started = 1'b1;
+    repeat (6) @(posedge clk);
+
+    while (fed < stim_re.size() && !finished) begin
+      real angle;
+      real x;
+      real y;
+      angle = TWO_PI * real'(phase_acc) / 4294967296.0;
+      x = real'(stim_re[fed]) * $cos(angle) + real'(stim_im[fed]) * $sin(angle);
+      y = real'(stim_im[fed]) * $cos(angle) - real'(stim_re[fed]) * $sin(angle);
+      data.re <= 16'($rtoi(x >= 0.0 ? x + 0.5 : x - 0.5));
+      data.im <= 16'($rtoi(y >= 0.0 ? y + 0.5 : y - 0.5));
+      valid   <= 1'b1;
+      drive_index = fed;
+      phase_acc   = phase_acc + 32'(freq_acq);
+      @(posedge clk);
+      valid <= 1'b0;
+      fed++;
+      lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+      repeat (7 + int'(lfsr[2:0])) @(posedge clk);
+    end
+    if (!finished) fail($sformatf("stimulus ran out after %0d samples", fed));
+    report();
+  end
+
+  // Port monitor
+  int last_sample;
+  int last_boundary;
+  int flushes;
+  int clears;
+  int lock_acquired;
+  int lock_lost;
+  int int_fails;
+  int acquisition;
+  int win_count;
+  int win_start;
+  int data_windows;
+  int windows_since_lock;
+  int phase_answered;
+  int int_answers;
+  int restart_done;
+  int epoch_boundary;
+  int disable_at;
+  logic data_seen;
+  real worst_residual;
+  int boundaries;
+  int boundaries_off;
+  logic lock_prev;
+  logic signed [PHASE_W-1:0] freq_prev;
+  logic signed [PHASE_W-1:0] int_freq;
+  logic signed [INT_OFS_W-1:0] int_expected;
+  sym_tag_t tag_prev;
+  int win_prev;
+  logic tag_prev_valid;
+  acq_state_e states[$];
+  cplx_t sample_seen;
+  int generation;
+
+  initial begin
+    last_sample = -1;
+    last_boundary = -1;
+    flushes = 0;
+    clears = 0;
+    lock_acquired = 0;
+    lock_lost = 0;
+    int_fails = 0;
+    acquisition = 0;
+    win_count = 0;
+    win_start = -1;
+    data_windows = 0;
+    windows_since_lock = 0;
+    phase_answered = 0;
+    int_answers = 0;
+    restart_done = 0;
+    epoch_boundary = -1;
+    disable_at = -1;
+    data_seen = 1'b0;
+    worst_residual = 0.0;
+    boundaries = 0;
+    boundaries_off = 0;
+    lock_prev = 1'b0;
+    freq_prev = '0;
+    tag_prev_valid = 1'b0;
+    generation = 0;
+    int_done = 1'b0;
+    int_ok = 1'b0;
+    int_offset = '0;
+    phase_done = 1'b0;
+    phase = '0;
+    lock_valid = 1'b0;
+    lock_corr = '0;
+    lock_energy = '0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // State order
+      if (states.size() == 0 || states[$] != status.state) states.push_back(status.state);
+
+      // Frequency changes only at boundaries
+      if (freq_acq != freq_prev && !boundary && timing_valid) begin
+        fail("frequency word changed away from a boundary");
+      end
+      freq_prev = freq_acq;
+      if (slip_valid || slip_count != 0) fail("slip requested");
+
+      if (flush) begin
+        flushes++;
+        generation++;
+        data_seen = 1'b0;
+        last_boundary = -1;
+        win_count = 0;
+      end
+      if (est_clear) clears++;
+      if (ev_int_fail) int_fails++;
+      if (ev_lock_acquired) begin
+        lock_acquired++;
+        windows_since_lock = 0;
+        if (lock_prev) fail("lock event while already locked");
+        if (!status.lock || status.state != ACQ_LOCKED) fail("lock event without the locked state");
+        if (abs_real(residual(freq_acq)) > worst_residual)
+          worst_residual = abs_real(residual(freq_acq));
+        if (abs_real(residual(freq_acq)) > 0.02) begin
+          fail($sformatf("residual offset %f carriers at lock", residual(freq_acq)));
+        end
+      end
+      if (ev_lock_lost) lock_lost++;
+      lock_prev = status.lock;
+
+      // Boundary against the true first guard sample
+      if (boundary) begin
+        if (!timing_valid) fail("boundary without valid timing");
+        if (last_boundary >= 0 && last_sample - last_boundary != int'(period)) begin
+          fail($sformatf("boundary after %0d samples", last_sample - last_boundary));
+        end
+        last_boundary = last_sample;
+        if (wrap(last_sample + offset, period) != 0) boundaries_off++;
+        boundaries++;
+        if (wrap(last_sample + offset, period) > 1 || wrap(last_sample + offset, period) < -1) begin
+          fail($sformatf(
+               "boundary at sample %0d, true boundary off by %0d",
+               last_sample,
+               wrap(
+                   last_sample + offset, period
+               )
+               ));
+        end
+        if (int'(status.timing) >= int'(period)) fail("timing outside the period");
+      end
+
+      // Windows
+      if (win_valid) begin
+        if (win_data != sample_seen) fail("window sample differs from the input");
+        if (win_first) begin
+          if (win_count != 0) fail($sformatf("window cut after %0d samples", win_count));
+          win_count = 1;
+          win_start = last_sample;
+          check_window();
+        end else begin
+          win_count++;
+          if (win_count > int'(fft_size)) fail("window longer than N");
+        end
+        if (win_count == int'(fft_size)) begin
+          window_end();
+          win_count = 0;
+        end
+      end
+
+      if (valid) begin
+        last_sample = drive_index;
+        sample_seen = data;
+      end
+    end
+  end
+
+  function automatic real abs_real(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // Tag checks at the first sample of a window
+  function automatic void check_window();
+    int symbol;
+    symbol = symbol_of(last_boundary);
+    if (win_start - last_boundary != int'(guard_size - backoff)) begin
+      fail($sformatf("window starts %0d samples after the boundary", win_start - last_boundary));
+    end
+    if (win_tag.mode != MODE_2K || win_tag.guard != guard_e'(guard_arg)) fail("tag mode or guard");
+    if (win_tag.bank != sel.bank || win_tag.map_bank != sel.map_bank) fail("tag bank");
+    if (win_tag.shift != 0 || win_tag.exponent != 0 || win_tag.drop)
+      fail("tag shift, exponent or drop");
+    if (epoch_boundary >= 0 && last_boundary >= epoch_boundary && win_tag.epoch != 8'd6) begin
+      fail($sformatf("tag epoch %0d after the commit at a boundary", win_tag.epoch));
+    end
+    if ((epoch_boundary < 0 || last_boundary < epoch_boundary) && win_tag.epoch != 8'd5) begin
+      fail($sformatf("tag epoch %0d before the commit", win_tag.epoch));
+    end
+
+    // Index and kind against the previous window
+    if (tag_prev_valid) begin
+      int periods;
+      periods = (win_start - win_prev) / int'(period);
+      if (win_tag.index - tag_prev.index == 0 || win_tag.index - tag_prev.index >= (1 << 19)) begin
+        fail("tag index not increasing");
+      end
+      case (win_tag.kind)
+        KIND_INT_B, KIND_PHASE_B: begin
+          if (tag_prev.kind != sym_kind_e'(win_tag.kind - 1) || periods != 1
+              || win_tag.index != tag_prev.index + 1) begin
+            fail($sformatf("kind %0d does not follow its first window", win_tag.kind));
+          end
+        end
+        KIND_INT_A: begin
+          if (tag_prev.kind == KIND_INT_B && periods < 2)
+            fail("integer search retried without a skip");
+        end
+        KIND_DATA: begin
+          if (tag_prev.kind == KIND_DATA && (periods != 1 || win_tag.index != tag_prev.index + 1)) begin
+            fail("data windows not one per period");
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (win_tag.kind == KIND_INT_A) int_freq = freq_acq;
+    if (win_tag.kind == KIND_PHASE_A) phase_a_index = int'(win_tag.index);
+
+    // Data symbols: gap on the first only, scattered-pilot phase from the index
+    if (win_tag.kind == KIND_DATA) begin
+      data_windows++;
+      windows_since_lock++;
+      if (!track_en) fail("data window without tracking");
+      if (win_tag.gap != !data_seen) fail($sformatf("gap flag %0d", win_tag.gap));
+      data_seen = 1'b1;
+      if (win_tag.index % 4 != (symbol + first_symbol) % 4) begin
+        fail($sformatf("index %0d on transmitter symbol %0d", win_tag.index, symbol + first_symbol
+             ));
+      end
+    end else begin
+      if (!win_tag.gap) fail("acquisition window without gap");
+      if (track_en) fail("acquisition window while tracking");
+    end
+    tag_prev = win_tag;
+    win_prev = win_start;
+    tag_prev_valid = 1'b1;
+  endfunction
+
+  // Behavioural pilot unit: answers after the window that completes a request
+  function automatic void window_end();
+    int symbol;
+    symbol = symbol_of(last_boundary);
+    case (tag_prev.kind)
+      KIND_INT_B: begin
+        real r;
+        r = residual(int_freq);
+        int_expected = INT_OFS_W'($rtoi(r >= 0.0 ? r + 0.5 : r - 0.5));
+        int_answers++;
+        fork
+          answer_int(generation,
+                     !(acquisition == 0 && (scenario == 2 || (scenario == 0 && int_answers == 1))),
+                     int_expected);
+        join_none
+      end
+      KIND_PHASE_B: begin
+        // The stream carries no pilots, so we number its symbols here such
+        // that the index must move by phase_shift (plus one per acquisition)
+        int p;
+        p = (phase_a_index + phase_shift + acquisition) % 4;
+        first_symbol = (p - (symbol - 1) % 4 + 4) % 4;
+        fork
+          answer_phase(generation, 2'(p));
+        join_none
+      end
+      KIND_DATA: begin
+        fork
+          answer_lock(generation, lock_passes());
+        join_none
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Lock reports: pass, except N_LOSS failures after four locked symbols in scenario 0
+  function automatic logic lock_passes();
+    return !(scenario == 0 && acquisition == 0 && lock_acquired == 1 && windows_since_lock > 4);
+  endfunction
+
+  task automatic answer_int(int gen, logic ok, logic signed [INT_OFS_W-1:0] value);
+    repeat (INT_DELAY) @(posedge clk);
+    if (gen == generation) begin
+      int_done <= 1'b1;
+      int_ok <= ok;
+      int_offset <= value;
+      @(posedge clk);
+      int_done <= 1'b0;
+    end
+  endtask
+
+  task automatic answer_phase(int gen, logic [1:0] value);
+    repeat (PHASE_DELAY) @(posedge clk);
+    if (gen == generation) begin
+      phase_done <= 1'b1;
+      phase <= value;
+      phase_answered++;
+      @(posedge clk);
+      phase_done <= 1'b0;
+    end
+  endtask
+
+  task automatic answer_lock(int gen, logic pass);
+    repeat (LOCK_DELAY) @(posedge clk);
+    if (gen == generation) begin
+      lock_valid  <= 1'b1;
+      lock_corr   <= pass ? 32'd900 : 32'd100;
+      lock_energy <= 32'd1000;
+      @(posedge clk);
+      lock_valid <= 1'b0;
+    end
+  endtask
+
+  // Scenario steps
+  initial begin
+    started = 1'b0;
+    overrun_done = 1'b0;
+    fft_overrun = 1'b0;
+    enable = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    enable <= started && disable_at < 0;
+    if (rst_n && !finished) begin
+      if (flush) acquisition++;
+
+      // Scenario 1: restart commit on the third locked symbol, then a commit
+      // on a boundary, then disable
+      if (scenario == 1 && acquisition == 0 && lock_acquired == 1 && windows_since_lock == 3
+          && restart_done == 0) begin
+        restart <= 1'b1;
+        restart_done = 1;
+      end else begin
+        restart <= 1'b0;
+        if (restart_done == 1) restart_done = 2;
+      end
+      if (scenario == 1 && acquisition == 1 && lock_acquired == 2 && epoch_boundary < 0 && boundary) begin
+        sel.epoch <= 8'd6;
+        epoch_boundary = last_sample;
+      end
+      if (scenario == 1 && epoch_boundary >= 0 && windows_since_lock >= 6 && disable_at < 0) begin
+        disable_at = last_sample;
+      end
+      if (scenario == 1 && disable_at >= 0 && last_sample > disable_at + 3 * int'(period)) begin
+        finished = 1'b1;
+      end
+      if (scenario == 0 && lock_acquired == 2 && windows_since_lock >= 4) finished = 1'b1;
+
+      // Scenario 2: FFT overrun on the second locked symbol
+      fft_overrun <= 1'b0;
+      if (scenario == 2 && acquisition == 1 && lock_acquired == 1 && windows_since_lock == 2 && !overrun_done) begin
+        fft_overrun <= 1'b1;
+        overrun_done = 1'b1;
+      end
+      if (scenario == 2 && acquisition == 2 && lock_acquired == 2 && windows_since_lock >= 2)
+        finished = 1'b1;
+    end
+  end
+
+  // Expected results
+  task automatic report();
+    acq_state_e expected[$];
+    expected = '{
+        ACQ_IDLE,
+        ACQ_DETECT,
+        ACQ_FINE,
+        ACQ_FRAC,
+        ACQ_INT,
+        ACQ_PHASE,
+        ACQ_FRAC2,
+        ACQ_TRACK,
+        ACQ_LOCKED,
+        ACQ_DETECT,
+        ACQ_FINE,
+        ACQ_FRAC,
+        ACQ_INT,
+        ACQ_PHASE,
+        ACQ_FRAC2,
+        ACQ_TRACK,
+        ACQ_LOCKED
+    };
+    if (scenario == 1) expected.push_back(ACQ_IDLE);
+    if (scenario == 2) begin
+      expected = '{
+          ACQ_IDLE,
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_PHASE,
+          ACQ_FRAC2,
+          ACQ_TRACK,
+          ACQ_LOCKED,
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_PHASE,
+          ACQ_FRAC2,
+          ACQ_TRACK,
+          ACQ_LOCKED
+      };
+    end
+    if (states.size() != expected.size()) begin
+      fail($sformatf("%0d state changes, expected %0d", states.size(), expected.size()));
+    end
+    foreach (states[i]) begin
+      if (i < expected.size() && states[i] != expected[i]) begin
+        fail($sformatf("state %0d is %0d, expected %0d", i, states[i], expected[i]));
+      end
+    end
+    if (int_fails != (scenario == 0 ? 1 : scenario == 2 ? 4 : 0)) begin
+      fail($sformatf("%0d integer failures", int_fails));
+    end
+    if (lock_acquired != 2) fail($sformatf("%0d lock events", lock_acquired));
+    if (lock_lost != (scenario == 0 ? 1 : 0)) fail($sformatf("%0d loss events", lock_lost));
+    if (flushes != (scenario == 0 ? 1 : 2)) fail($sformatf("%0d flushes", flushes));
+    if (scenario == 2 && !overrun_done) fail("overrun never raised");
+    if (clears != 2) fail($sformatf("%0d estimator clears", clears));
+    if (status.int_offset != int_expected) fail("integer offset in the status");
+    if (scenario == 1 && (timing_valid || track_en || status.state != ACQ_IDLE))
+      fail("not idle after disable");
+    if (scenario == 1 && epoch_boundary < 0) fail("commit on a boundary never made");
+    $display(
+        "TB figures: %0d data windows, %0d of %0d boundaries one sample off, residual at lock %.4f carriers, integer offset %0d",
+        data_windows, boundaries_off, boundaries, worst_residual, int'(int_expected));
+    if (errors == 0) $display("TB PASS scenario %0d", scenario);
+    else $display("TB FAIL %0d errors", errors);
+    $finish;
+  endtask
+
+  // Watchdog
+  int unsigned clocks;
+  initial clocks = 0;
+  always @(posedge clk) begin
+    clocks++;
+    if (clocks > WATCHDOG_CLOCKS) begin
+      $display("TB FAIL watchdog after %0d clocks", clocks);
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,182 @@
+// Unit testbench of erd_cpc: plays a stimulus file and logs every estimate
+module tb_erd_cpc;
+  import erd_pkg::*;
+
+  parameter int unsigned NMAX = 8192;
+  localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4);
+  localparam int unsigned METRIC_W = 17 + $clog2(NMAX / 4);
+  localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
+
+  logic clk;
+  logic rst_n;
+  logic run;
+  mode_e mode;
+  guard_e guard;
+  logic [7:0] rho;
+  logic [3:0] l_fine;
+  logic valid;
+  cplx_t data;
+  logic [POS_W-1:0] pos;
+  logic coarse_valid;
+  logic [POS_W-1:0] coarse_pos;
+  logic fine_valid;
+  logic [POS_W-1:0] fine_pos;
+  logic cfo_start;
+  logic cfo_valid;
+  logic signed [ANGLE_W-1:0] cfo_angle;
+  logic metric_valid;
+  logic [POS_W-1:0] metric_pos;
+  logic signed [METRIC_W-1:0] metric;
+
+  erd_cpc #(
+      .NMAX(NMAX)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_run         (run),
+      .i_mode        (mode),
+      .i_guard       (guard),
+      .i_rho         (rho),
+      .i_l_fine      (l_fine),
+      .i_valid       (valid),
+      .i_data        (data),
+      .i_pos         (pos),
+      .o_coarse_valid(coarse_valid),
+      .o_coarse_pos  (coarse_pos),
+      .o_fine_valid  (fine_valid),
+      .o_fine_pos    (fine_pos),
+      .i_cfo_start   (cfo_start),
+      .o_cfo_valid   (cfo_valid),
+      .o_cfo_angle   (cfo_angle),
+      .o_metric_valid(metric_valid),
+      .o_metric_pos  (metric_pos),
+      .o_metric      (metric)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Stimulus
+  cplx_t samples[$];
+  int out_fd;
+  int fed;
+  int unsigned period;
+  logic fine_seen;
+  logic angle_seen;
+  logic [15:0] lfsr;
+
+  initial begin
+    string stim_path;
+    string out_path;
+    int fd;
+    int mode_arg;
+    int guard_arg;
+    int rho_arg;
+    int lfine_arg;
+    int re;
+    int im;
+    int arm_delay;
+
+    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("out=%s", out_path)) begin
+      $fatal(1, "tb_erd_cpc: +stim= and +out= are required");
+    end
+    if (!$value$plusargs("mode=%d", mode_arg)) mode_arg = 0;
+    if (!$value$plusargs("guard=%d", guard_arg)) guard_arg = 0;
+    if (!$value$plusargs("rho=%d", rho_arg)) rho_arg = 230;
+    if (!$value$plusargs("lfine=%d", lfine_arg)) lfine_arg = 4;
+    if (!$value$plusargs("arm=%d", arm_delay)) arm_delay = 300;
+
+    fd = $fopen(stim_path, "r");
+    if (fd == 0) $fatal(1, "tb_erd_cpc: cannot open %s", stim_path);
+    while ($fscanf(
+        fd, "%h %h", re, im
+    ) == 2) begin
+      cplx_t sample;
+      sample.re = 16'(re);
+      sample.im = 16'(im);
+      samples.push_back(sample);
+    end
+    $fclose(fd);
+    out_fd = $fopen(out_path, "w");
+    if (out_fd == 0) $fatal(1, "tb_erd_cpc: cannot open %s", out_path);
+
+    mode = mode_e'(mode_arg);
+    guard = guard_e'(guard_arg);
+    rho = 8'(rho_arg);
+    l_fine = 4'(lfine_arg);
+    period = fft_n(mode) + guard_len(mode, guard);
+    rst_n = 1'b0;
+    run = 1'b0;
+    valid = 1'b0;
+    data = '0;
+    pos = '0;
+    cfo_start = 1'b0;
+    fed = 0;
+    lfsr = 16'hACE1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    run <= 1'b1;
+    @(posedge clk);
+
+    // One sample every 8 to 15 clocks; the estimate is asked for a while after fine timing
+    while (fed < samples.size() && !angle_seen) begin
+      valid <= 1'b1;
+      data  <= samples[fed];
+      pos   <= POS_W'(fed % period);
+      @(posedge clk);
+      valid <= 1'b0;
+      fed++;
+      lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+      repeat (7 + int'(lfsr[2:0])) @(posedge clk);
+      if (fine_seen && arm_delay >= 0) begin
+        if (arm_delay == 0) begin
+          cfo_start <= 1'b1;
+          $fdisplay(out_fd, "S %0d", fed);
+          @(posedge clk);
+          cfo_start <= 1'b0;
+        end
+        arm_delay--;
+      end
+    end
+    repeat (40) @(posedge clk);
+    if (angle_seen) $fdisplay(out_fd, "DONE");
+    else $fdisplay(out_fd, "EXHAUSTED");
+    $fclose(out_fd);
+    $finish;
+  end
+
+  // Estimates
+  initial begin
+    fine_seen  = 1'b0;
+    angle_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && run) begin
+      if (metric_valid) $fdisplay(out_fd, "M %0d %0d", metric_pos, metric);
+      if (coarse_valid) $fdisplay(out_fd, "C %0d", coarse_pos);
+      if (fine_valid) begin
+        $fdisplay(out_fd, "F %0d", fine_pos);
+        fine_seen = 1'b1;
+      end
+      if (cfo_valid) begin
+        $fdisplay(out_fd, "A %0d", cfo_angle);
+        angle_seen = 1'b1;
+      end
+    end
+  end
+
+  // Watchdog
+  int unsigned clocks;
+  initial clocks = 0;
+  always @(posedge clk) begin
+    clocks++;
+    if (clocks > WATCHDOG_CLOCKS) begin
+      $fdisplay(out_fd, "WATCHDOG");
+      $fclose(out_fd);
+      $fatal(1, "tb_erd_cpc: watchdog after %0d clocks", clocks);
+    end
+  end
+
+endmodule

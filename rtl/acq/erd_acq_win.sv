@@ -1,0 +1,121 @@
+// FFT window of N samples and its symbol tag
+module erd_acq_win
+  import erd_pkg::*;
+#(
+    parameter  int unsigned NMAX  = 8192,
+    localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4)
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_run,
+    // Samples, and the one that opens the window
+    input  logic                      i_valid,
+    input  cplx_t                     i_data,
+    input  logic                      i_start,
+    input  logic      [    POS_W-1:0] i_fft_size,
+    // Tag fields
+    input  logic                      i_sel_take,
+    input  cfg_sel_t                  i_sel,
+    input  cfg_bank_t [          1:0] i_bank,
+    input  logic      [SYM_IDX_W-1:0] i_index,
+    input  sym_kind_e                 i_kind,
+    input  logic                      i_gap,
+    // Window
+    output logic                      o_win_valid,
+    output logic                      o_win_first,
+    output cplx_t                     o_win_data,
+    output sym_tag_t                  o_win_tag
+);
+
+  // Sample count
+  logic active_r;
+  logic [POS_W-1:0] left_r;
+  logic valid_r;
+  logic first_r;
+  cplx_t data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      active_r <= 1'b0;
+      valid_r  <= 1'b0;
+      first_r  <= 1'b0;
+    end else begin
+      valid_r <= i_valid && (i_start || active_r);
+      first_r <= i_start;
+      if (i_start) begin
+        active_r <= 1'b1;
+      end else if (i_valid && active_r && left_r == POS_W'(1)) begin
+        active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      left_r <= i_fft_size - 1'b1;
+    end else if (i_valid && active_r) begin
+      left_r <= left_r - 1'b1;
+    end
+    if (i_valid) begin
+      data_r <= i_data;
+    end
+  end
+
+  // Tag
+  // The selection is sampled one clock after the boundary, because a commit
+  // taken in the boundary clock shows on i_sel only in the next one.
+  cfg_sel_t sel_r;
+  sym_tag_t tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_sel_take) begin
+      sel_r <= i_sel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      tag_r.index    <= i_index;
+      tag_r.epoch    <= sel_r.epoch;
+      tag_r.bank     <= sel_r.bank;
+      tag_r.map_bank <= sel_r.map_bank;
+      tag_r.mode     <= i_bank[sel_r.bank].mode;
+      tag_r.guard    <= i_bank[sel_r.bank].guard;
+      tag_r.kind     <= i_kind;
+      tag_r.shift    <= '0;
+      tag_r.exponent <= '0;
+      tag_r.gap      <= i_gap;
+      tag_r.drop     <= 1'b0;
+    end
+  end
+
+  assign o_win_valid = valid_r;
+  assign o_win_first = first_r;
+  assign o_win_data  = data_r;
+  assign o_win_tag   = tag_r;
+
+`ifndef SYNTHESIS
+  logic [POS_W:0] count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      count_r <= '0;
+    end else if (o_win_first) begin
+      count_r <= 1;
+    end else if (o_win_valid) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  a_window_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      (o_win_first |-> count_r == 0 || count_r == (POS_W + 1)'(i_fft_size))
+      and (o_win_valid && !o_win_first |-> count_r != 0 && count_r < (POS_W + 1)'(i_fft_size)))
+  else $error("erd_acq_win: window of other than N samples");
+
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> !active_r)
+  else $error("erd_acq_win: window opened inside another");
+`endif
+
+endmodule

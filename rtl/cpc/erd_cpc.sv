@@ -1,0 +1,391 @@
+// Cyclic-prefix correlator. It forms the maximum-likelihood metric
+// |gamma(m)| - rho*Phi(m) of the synchronization thesis (section 2.1) for
+// every 1x sample, finds coarse and then fine timing in the metric, and on
+// request sums gamma at the fine position over L_FINE periods and turns it
+// into the fractional frequency offset. One CORDIC serves both the metric
+// magnitude and the final angle, since samples leave at least seven idle
+// clocks between them.
+module erd_cpc
+  import erd_pkg::*;
+#(
+    parameter int unsigned NMAX = 8192,
+    parameter int unsigned LAG_SHIFT = 6,
+    localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4),
+    localparam int unsigned METRIC_W = 17 + $clog2(NMAX / 4)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_run,
+    // Configuration, held while running
+    input  mode_e                      i_mode,
+    input  guard_e                     i_guard,
+    input  logic        [         7:0] i_rho,
+    input  logic        [         3:0] i_l_fine,
+    // Samples
+    input  logic                       i_valid,
+    input  cplx_t                      i_data,
+    input  logic        [   POS_W-1:0] i_pos,
+    // Timing
+    output logic                       o_coarse_valid,
+    output logic        [   POS_W-1:0] o_coarse_pos,
+    output logic                       o_fine_valid,
+    output logic        [   POS_W-1:0] o_fine_pos,
+    // Fractional frequency offset
+    input  logic                       i_cfo_start,
+    output logic                       o_cfo_valid,
+    output logic signed [ ANGLE_W-1:0] o_cfo_angle,
+    // Metric stream
+    output logic                       o_metric_valid,
+    output logic        [   POS_W-1:0] o_metric_pos,
+    output logic signed [METRIC_W-1:0] o_metric
+);
+
+  localparam int unsigned GAMMA_W = 17 + $clog2(NMAX / 4);
+  localparam int unsigned PHI_W = 16 + $clog2(NMAX / 4);
+  localparam int unsigned SUM_W = GAMMA_W + 4;
+  localparam int unsigned CORDIC_W = 32;
+  localparam int unsigned CORDIC_STAGES = 16;
+  localparam int unsigned MAG_W = CORDIC_W + 2;
+  localparam int unsigned RHO_PROD_W = PHI_W + 8;
+  localparam int unsigned GAIN_FRAC = 14;
+  localparam int unsigned RHO_FRAC = 9;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned FIFO_AW = $clog2(FIFO_DEPTH);
+
+  // CORDIC gain 1.64676 in Q2.14. The rho term is scaled by it instead of
+  // dividing the magnitude, which keeps the metric at the CORDIC scale.
+  localparam logic [GAIN_FRAC:0] CORDIC_GAIN = 15'd26981;
+
+  typedef enum logic [2:0] {
+    CFO_IDLE,
+    CFO_ARMED,
+    CFO_RUN,
+    CFO_SUM,
+    CFO_ANGLE,
+    CFO_WAIT
+  } cfo_state_e;
+
+  // Mark bits carried with each sample through the sums
+  localparam int unsigned MARK_TAKE = 0;
+  localparam int unsigned MARK_LAST = 1;
+
+  logic [POS_W-1:0] period_last;
+  logic [3:0] passes;
+
+  assign period_last = POS_W'(fft_n(i_mode) + guard_len(i_mode, i_guard) - 1);
+  assign passes = (i_l_fine == '0) ? 4'd1 : i_l_fine;
+
+  // Gamma collection, marked at the input so that it starts with a whole period
+  cfo_state_e cfo_state_r;
+  logic [3:0] take_count_r;
+  logic [POS_W-1:0] theta_r;
+  logic theta_valid_r;
+  logic [1:0] mark;
+  logic take;
+  logic [POS_W-1:0] take_pos;
+
+  // The sum at position m is complete with the sample at m - 1
+  assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
+  assign take = i_valid && cfo_state_r == CFO_RUN && i_pos == take_pos;
+  assign mark[MARK_TAKE] = take;
+  assign mark[MARK_LAST] = take && take_count_r == passes - 1'b1;
+
+  // Correlator sums
+  logic sum_valid;
+  logic [POS_W-1:0] sum_pos;
+  logic [1:0] sum_mark;
+  logic signed [GAMMA_W-1:0] gamma_re;
+  logic signed [GAMMA_W-1:0] gamma_im;
+  logic [PHI_W-1:0] phi;
+
+  erd_cpc_sum #(
+      .NMAX     (NMAX),
+      .MARK_W   (2),
+      .LAG_SHIFT(LAG_SHIFT)
+  ) u_sum (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_run     (i_run),
+      .i_mode    (i_mode),
+      .i_guard   (i_guard),
+      .i_valid   (i_valid),
+      .i_data    (i_data),
+      .i_pos     (i_pos),
+      .i_mark    (mark),
+      .o_valid   (sum_valid),
+      .o_pos     (sum_pos),
+      .o_mark    (sum_mark),
+      .o_gamma_re(gamma_re),
+      .o_gamma_im(gamma_im),
+      .o_phi     (phi)
+  );
+
+  // Gamma sum at the fine position
+  logic signed [SUM_W-1:0] gsum_re_r;
+  logic signed [SUM_W-1:0] gsum_im_r;
+  logic take_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      cfo_state_r  <= CFO_IDLE;
+      take_count_r <= '0;
+      take_first_r <= 1'b0;
+    end else begin
+      case (cfo_state_r)
+        CFO_IDLE: begin
+          if (i_cfo_start && theta_valid_r) begin
+            cfo_state_r <= CFO_ARMED;
+          end
+        end
+        CFO_ARMED: begin
+          if (i_valid && i_pos == theta_r) begin
+            cfo_state_r  <= CFO_RUN;
+            take_count_r <= '0;
+            take_first_r <= 1'b1;
+          end
+        end
+        CFO_RUN: begin
+          if (take) begin
+            take_count_r <= take_count_r + 1'b1;
+            if (mark[MARK_LAST]) begin
+              cfo_state_r <= CFO_SUM;
+            end
+          end
+        end
+        CFO_SUM: begin
+          if (sum_valid && sum_mark[MARK_LAST]) begin
+            cfo_state_r <= CFO_ANGLE;
+          end
+        end
+        CFO_ANGLE: begin
+          if (!sum_valid) begin
+            cfo_state_r <= CFO_WAIT;
+          end
+        end
+        CFO_WAIT: begin
+          if (o_cfo_valid) begin
+            cfo_state_r <= CFO_IDLE;
+          end
+        end
+        default: cfo_state_r <= CFO_IDLE;
+      endcase
+      if (sum_valid && sum_mark[MARK_TAKE]) begin
+        take_first_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid && sum_mark[MARK_TAKE]) begin
+      gsum_re_r <= (take_first_r ? '0 : gsum_re_r) + SUM_W'(gamma_re);
+      gsum_im_r <= (take_first_r ? '0 : gsum_im_r) + SUM_W'(gamma_im);
+    end
+  end
+
+  // Shared CORDIC: metric magnitudes first, the angle in a free clock
+  logic angle_issue;
+  logic cordic_valid;
+  logic signed [CORDIC_W-1:0] cordic_re;
+  logic signed [CORDIC_W-1:0] cordic_im;
+  logic cordic_out_valid;
+  logic signed [ANGLE_W-1:0] cordic_angle;
+  // Samples are cut to +-127, so the magnitude never reaches the top bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MAG_W-1:0] cordic_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CORDIC_STAGES:0] angle_tag_r;
+  logic [CORDIC_STAGES:0] metric_tag_r;
+
+  assign angle_issue = cfo_state_r == CFO_ANGLE && !sum_valid;
+  assign cordic_valid = sum_valid || angle_issue;
+  assign cordic_re = sum_valid ? CORDIC_W'(gamma_re) : CORDIC_W'(gsum_re_r);
+  assign cordic_im = sum_valid ? CORDIC_W'(gamma_im) : CORDIC_W'(gsum_im_r);
+
+  erd_cordic_vec #(
+      .IN_W   (CORDIC_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES (CORDIC_STAGES)
+  ) u_cordic (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cordic_valid),
+      .i_re   (cordic_re),
+      .i_im   (cordic_im),
+      .o_valid(cordic_out_valid),
+      .o_angle(cordic_angle),
+      .o_mag  (cordic_mag)
+  );
+
+  // Results are claimed through these tags, which a restart clears, so that
+  // whatever is still inside the CORDIC from before is dropped
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      angle_tag_r  <= '0;
+      metric_tag_r <= '0;
+    end else begin
+      angle_tag_r  <= {angle_tag_r[CORDIC_STAGES-1:0], angle_issue};
+      metric_tag_r <= {metric_tag_r[CORDIC_STAGES-1:0], sum_valid};
+    end
+  end
+
+  // Rho term: rho * Phi' / 512 at the CORDIC scale, over two stages
+  logic r1_valid_r;
+  logic [RHO_PROD_W-1:0] r1_prod_r;
+  logic [POS_W-1:0] r1_pos_r;
+  logic r2_valid_r;
+  logic [RHO_PROD_W+GAIN_FRAC:0] r2_full;
+  logic [METRIC_W-1:0] r2_term;
+
+  assign r2_full = (RHO_PROD_W + GAIN_FRAC + 1)'(r1_prod_r) * (RHO_PROD_W + GAIN_FRAC + 1)'(CORDIC_GAIN);
+  assign r2_term = METRIC_W'(r2_full >> (RHO_FRAC + GAIN_FRAC));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      r1_valid_r <= 1'b0;
+      r2_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= sum_valid;
+      r2_valid_r <= r1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid) begin
+      r1_prod_r <= RHO_PROD_W'(i_rho) * RHO_PROD_W'(phi);
+      r1_pos_r  <= sum_pos;
+    end
+  end
+
+  // Rho terms wait here for their magnitude
+  logic [FIFO_DEPTH-1:0][METRIC_W-1:0] fifo_term_r;
+  logic [FIFO_DEPTH-1:0][POS_W-1:0] fifo_pos_r;
+  logic [FIFO_AW-1:0] fifo_wr_r;
+  logic [FIFO_AW-1:0] fifo_rd_r;
+  logic [FIFO_AW:0] fifo_count_r;
+  logic fifo_pop;
+  logic [POS_W-1:0] r2_pos_r;
+
+  assign fifo_pop = metric_tag_r[CORDIC_STAGES];
+
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      r2_pos_r <= r1_pos_r;
+    end
+    if (r2_valid_r) begin
+      fifo_term_r[fifo_wr_r] <= r2_term;
+      fifo_pos_r[fifo_wr_r]  <= r2_pos_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      fifo_wr_r    <= '0;
+      fifo_rd_r    <= '0;
+      fifo_count_r <= '0;
+    end else begin
+      if (r2_valid_r) begin
+        fifo_wr_r <= fifo_wr_r + 1'b1;
+      end
+      if (fifo_pop) begin
+        fifo_rd_r <= fifo_rd_r + 1'b1;
+      end
+      fifo_count_r <= fifo_count_r + (FIFO_AW + 1)'(r2_valid_r) - (FIFO_AW + 1)'(fifo_pop);
+    end
+  end
+
+  // Metric
+  logic metric_valid_r;
+  logic [POS_W-1:0] metric_pos_r;
+  logic signed [METRIC_W-1:0] metric_r;
+  logic cfo_valid_r;
+  logic signed [ANGLE_W-1:0] cfo_angle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      metric_valid_r <= 1'b0;
+      cfo_valid_r    <= 1'b0;
+    end else begin
+      metric_valid_r <= fifo_pop;
+      cfo_valid_r    <= angle_tag_r[CORDIC_STAGES] && cfo_state_r == CFO_WAIT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_pop) begin
+      metric_r     <= METRIC_W'(cordic_mag) - fifo_term_r[fifo_rd_r];
+      metric_pos_r <= fifo_pos_r[fifo_rd_r];
+    end
+    if (angle_tag_r[CORDIC_STAGES]) begin
+      cfo_angle_r <= cordic_angle;
+    end
+  end
+
+  // Coarse and fine timing
+  logic fine_valid;
+  logic [POS_W-1:0] fine_pos;
+
+  erd_cpc_peak #(
+      .NMAX    (NMAX),
+      .METRIC_W(METRIC_W)
+  ) u_peak (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_run         (i_run),
+      .i_mode        (i_mode),
+      .i_guard       (i_guard),
+      .i_l_fine      (i_l_fine),
+      .i_valid       (metric_valid_r),
+      .i_pos         (metric_pos_r),
+      .i_metric      (metric_r),
+      .o_coarse_valid(o_coarse_valid),
+      .o_coarse_pos  (o_coarse_pos),
+      .o_fine_valid  (fine_valid),
+      .o_fine_pos    (fine_pos)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      theta_valid_r <= 1'b0;
+    end else if (fine_valid) begin
+      theta_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fine_valid) begin
+      theta_r <= fine_pos;
+    end
+  end
+
+  assign o_fine_valid = fine_valid;
+  assign o_fine_pos = fine_pos;
+  assign o_cfo_valid = cfo_valid_r;
+  assign o_cfo_angle = cfo_angle_r;
+  assign o_metric_valid = metric_valid_r;
+  assign o_metric_pos = metric_pos_r;
+  assign o_metric = metric_r;
+
+`ifndef SYNTHESIS
+  a_fifo_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) r2_valid_r |-> fifo_count_r < (FIFO_AW + 1)'(FIFO_DEPTH))
+  else $error("erd_cpc: rho-term FIFO overflow");
+
+  a_fifo_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) fifo_pop |-> fifo_count_r != 0)
+  else $error("erd_cpc: magnitude without a rho term");
+
+  a_result_tags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      (angle_tag_r[CORDIC_STAGES] || metric_tag_r[CORDIC_STAGES]) |-> cordic_out_valid)
+  else $error("erd_cpc: CORDIC result missing");
+
+  a_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) !(angle_issue && sum_valid))
+  else $error("erd_cpc: angle and magnitude issued together");
+
+  a_cfo_start_with_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
+  else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
+`endif
+
+endmodule
