@@ -5,33 +5,33 @@ module erd_est
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
-    input  cfg_bank_t   [                  1:0]           i_bank,
+    input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
     input  logic                                          i_track_en,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
     output logic                                          o_map_rd_bank,
-    output logic        [           MAP_AW-1:0]           o_map_rd_addr,
-    input  logic        [            BIN_W-1:0]           i_map_rd_data,
+    output logic        [      MAP_AW-1:0]                o_map_rd_addr,
+    input  logic        [       BIN_W-1:0]                i_map_rd_data,
     // Interpolator coefficients, one clock after the address
-    output logic        [                  1:0]           o_coef_set,
-    output logic        [                  1:0]           o_coef_phase,
-    output logic        [                  2:0]           o_coef_tap,
-    input  logic signed [           COEF_W-1:0]           i_coef,
+    output logic        [             1:0]                o_coef_set,
+    output logic        [             1:0]                o_coef_phase,
+    output logic        [             2:0]                o_coef_tap,
+    input  logic signed [      COEF_W-1:0]                i_coef,
     // FFT results
     input  logic                                          i_fft_done,
-    input  logic        [        FFT_BUF_W-1:0]           i_fft_done_buf,
+    input  logic        [   FFT_BUF_W-1:0]                i_fft_done_buf,
     input  sym_tag_t                                      i_fft_done_tag,
-    output logic        [     FFT_RD_PORTS-1:0]           o_fft_rd_en,
-    output logic        [     FFT_RD_PORTS-1:0][FFT_BUF_W-1:0] o_fft_rd_buf,
-    output logic        [     FFT_RD_PORTS-1:0][    BIN_W-1:0] o_fft_rd_bin,
-    input  logic        [     FFT_RD_PORTS-1:0]           i_fft_rd_valid,
-    input  cplx_t       [     FFT_RD_PORTS-1:0]           i_fft_rd_data,
+    output logic        [FFT_RD_PORTS-1:0]                o_fft_rd_en,
+    output logic        [FFT_RD_PORTS-1:0][FFT_BUF_W-1:0] o_fft_rd_buf,
+    output logic        [FFT_RD_PORTS-1:0][    BIN_W-1:0] o_fft_rd_bin,
+    input  logic        [FFT_RD_PORTS-1:0]                i_fft_rd_valid,
+    input  cplx_t       [FFT_RD_PORTS-1:0]                i_fft_rd_data,
     output logic                                          o_fft_release,
-    output logic        [        FFT_BUF_W-1:0]           o_fft_release_buf,
+    output logic        [   FFT_BUF_W-1:0]                o_fft_release_buf,
     // Pass 1 finished
     output logic                                          o_pass1_done,
-    output logic        [        FFT_BUF_W-1:0]           o_pass1_buf,
+    output logic        [   FFT_BUF_W-1:0]                o_pass1_buf,
     output sym_tag_t                                      o_pass1_tag,
     // Channel estimate for the symbol that pass 2 is sending
     input  logic                                          i_est_start,
@@ -42,15 +42,109 @@ module erd_est
     // Acquisition results
     output logic                                          o_int_done,
     output logic                                          o_int_ok,
-    output logic signed [        INT_OFS_W-1:0]           o_int_offset,
+    output logic signed [   INT_OFS_W-1:0]                o_int_offset,
     output logic                                          o_phase_done,
-    output logic        [                  1:0]           o_phase,
+    output logic        [             1:0]                o_phase,
     output logic                                          o_lock_valid,
-    output logic        [                 31:0]           o_lock_corr,
-    output logic        [                 31:0]           o_lock_energy,
+    output logic        [            31:0]                o_lock_corr,
+    output logic        [            31:0]                o_lock_energy,
     // Loop outputs
-    output logic signed [          PHASE_W-1:0]           o_freq_trk,
-    output logic signed [          RATIO_W-1:0]           o_ratio_adj,
+    output logic signed [     PHASE_W-1:0]                o_freq_trk,
+    output logic signed [     RATIO_W-1:0]                o_ratio_adj,
     output hold_t                                         o_hold
 );
+
+  // Pass 1
+  logic sp_valid;
+  car_beat_t sp;
+  sym_tag_t sp_tag;
+  logic cpe_valid;
+  logic signed [ANGLE_W-1:0] cpe;
+  sym_tag_t cpe_tag;
+
+  erd_plt #(
+      .NMAX(NMAX)
+  ) u_plt (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_bank           (i_bank),
+      .i_clear          (i_clear),
+      .o_map_rd_en      (o_map_rd_en),
+      .o_map_rd_bank    (o_map_rd_bank),
+      .o_map_rd_addr    (o_map_rd_addr),
+      .i_map_rd_data    (i_map_rd_data),
+      .i_fft_done       (i_fft_done),
+      .i_fft_done_buf   (i_fft_done_buf),
+      .i_fft_done_tag   (i_fft_done_tag),
+      .o_fft_rd_en      (o_fft_rd_en),
+      .o_fft_rd_buf     (o_fft_rd_buf),
+      .o_fft_rd_bin     (o_fft_rd_bin),
+      .i_fft_rd_valid   (i_fft_rd_valid),
+      .i_fft_rd_data    (i_fft_rd_data),
+      .o_fft_release    (o_fft_release),
+      .o_fft_release_buf(o_fft_release_buf),
+      .o_pass1_done     (o_pass1_done),
+      .o_pass1_buf      (o_pass1_buf),
+      .o_pass1_tag      (o_pass1_tag),
+      .o_sp_valid       (sp_valid),
+      .o_sp             (sp),
+      .o_sp_tag         (sp_tag),
+      .o_cpe_valid      (cpe_valid),
+      .o_cpe            (cpe),
+      .o_cpe_tag        (cpe_tag),
+      .o_int_done       (o_int_done),
+      .o_int_ok         (o_int_ok),
+      .o_int_offset     (o_int_offset),
+      .o_phase_done     (o_phase_done),
+      .o_phase          (o_phase),
+      .o_lock_valid     (o_lock_valid),
+      .o_lock_corr      (o_lock_corr),
+      .o_lock_energy    (o_lock_energy),
+      .o_hold           (o_hold)
+  );
+
+  // Tracking loops
+  erd_trk u_trk (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bank     (i_bank),
+      .i_clear    (i_clear),
+      .i_track_en (i_track_en),
+      .i_cpe_valid(cpe_valid),
+      .i_cpe      (cpe),
+      .i_cpe_tag  (cpe_tag),
+      .o_freq_trk (o_freq_trk),
+      .o_ratio_adj(o_ratio_adj)
+  );
+
+  // Channel estimation
+  erd_che #(
+      .NMAX(NMAX)
+  ) u_che (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bank      (i_bank),
+      .i_clear     (i_clear),
+      .i_sp_valid  (sp_valid),
+      .i_sp        (sp),
+      .i_sp_tag    (sp_tag),
+      .i_cpe_valid (cpe_valid),
+      .i_cpe       (cpe),
+      .i_est_start (i_est_start),
+      .i_est_tag   (i_est_tag),
+      .o_h_valid   (o_h_valid),
+      .i_h_ready   (i_h_ready),
+      .o_h         (o_h),
+      .o_coef_set  (o_coef_set),
+      .o_coef_phase(o_coef_phase),
+      .o_coef_tap  (o_coef_tap),
+      .i_coef      (i_coef)
+  );
+
+`ifndef SYNTHESIS
+  a_cpe_after_pilots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpe_valid |-> !sp_valid)
+  else $error("erd_est: CPE and a scattered pilot in one clock");
+`endif
+
 endmodule

@@ -1,0 +1,292 @@
+#!/usr/bin/env python3
+"""FFT-buffer contents and expected pass-1 results for the erd_plt testbench."""
+
+import argparse
+import math
+import pathlib
+
+import numpy as np
+
+FFT_N = {0: 2048, 1: 4096, 2: 8192}
+ACTIVE = {0: 1705, 1: 3409, 2: 6817}
+CP_BASE = {0: 0, 1: 64, 2: 192}
+CP_TOTAL = {0: 45, 1: 89, 2: 177}
+KIND = {"data": 0, "int_a": 1, "int_b": 2, "phase_a": 3, "phase_b": 4}
+BOOST = 4.0 / 3.0
+SP_SPACING = 12
+SP_SHIFT = 3
+PRBS_POLY = 0x005
+SEEDS = {0: 0x7FF, 1: 0x2A5}
+ANGLE_FULL = 65536
+INV_RATIO = 16.0 / 9.0
+
+
+def centre(mode):
+    return (ACTIVE[mode] - 1) // 2
+
+
+def prbs_bits(mode, seed, poly=PRBS_POLY):
+    state = seed
+    bits = np.zeros(ACTIVE[mode], dtype=np.int64)
+    for k in range(ACTIVE[mode]):
+        bits[k] = state & 1
+        feedback = bin(state & poly).count("1") & 1
+        state = (feedback << 10) | (state >> 1)
+    return bits
+
+
+def carrier_map(rng):
+    """Test map: 0 and K-1, a run of three neighbours, the rest drawn at random."""
+    lists = {}
+    for mode in (0, 1, 2):
+        last = ACTIVE[mode] - 1
+        fixed = {0, last, 200, 201, 202}
+        pool = np.setdiff1d(np.arange(1, last), np.array(sorted(fixed)))
+        extra = rng.choice(pool, CP_TOTAL[mode] - len(fixed), replace=False)
+        lists[mode] = sorted(fixed | set(int(v) for v in extra))
+    return lists
+
+
+def sp_carriers(mode, phase):
+    k = np.arange(ACTIVE[mode])
+    return k[k % SP_SPACING == (SP_SHIFT * phase) % SP_SPACING]
+
+
+class Writer:
+    def __init__(self, out, rng, cp_lists):
+        self.out = out
+        self.rng = rng
+        self.cp = cp_lists
+        self.count = 0
+        self.script = []
+        self.sp = []
+        self.cpe = []
+        self.ints = []
+        self.phases = []
+        self.pass1 = []
+        self.next_buf = 0
+        self.prev = None
+
+    def buffer(self):
+        buf = self.next_buf
+        self.next_buf = (self.next_buf + 1) % 3
+        return buf
+
+    def channel(self, mode, taps=4):
+        n = FFT_N[mode]
+        k = np.arange(ACTIVE[mode])
+        delays = self.rng.uniform(0, n / 40, taps)
+        gains = (self.rng.normal(size=taps) + 1j * self.rng.normal(size=taps)) * np.exp(-np.arange(taps) / 2)
+        gains /= np.sqrt(np.sum(np.abs(gains) ** 2))
+        return np.exp(-2j * np.pi * np.outer(k, delays) / n) @ gains
+
+    def transmit(self, mode, pilots, bank):
+        """Carrier values: QPSK data, pilots at +-boost by the reference bit."""
+        k = ACTIVE[mode]
+        x = (self.rng.choice([-1, 1], k) + 1j * self.rng.choice([-1, 1], k)) / math.sqrt(2)
+        w = prbs_bits(mode, SEEDS[bank])
+        x[pilots] = BOOST * (1 - 2 * w[pilots])
+        return x
+
+    def spectrum(self, mode, carriers_value, offset=0, noise=0.02):
+        """FFT-buffer contents with carrier k in bin (k + offset - kc) mod N."""
+        n = FFT_N[mode]
+        spec = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
+        bins = (np.arange(ACTIVE[mode]) + offset - centre(mode)) % n
+        spec[bins] += carriers_value
+        return spec
+
+    def quantize(self, spec, level, exponent):
+        mant = spec * level / 2.0 ** exponent
+        re = np.clip(np.round(mant.real), -32768, 32767).astype(np.int64)
+        im = np.clip(np.round(mant.imag), -32768, 32767).astype(np.int64)
+        return re + 1j * im
+
+    def emit(self, kind, mode, index, shift, exponent, mant, bank=0, map_bank=0, wait=1, buf=None):
+        if buf is None:
+            buf = self.buffer()
+        name = f"sym_{self.count:03d}.hex"
+        self.count += 1
+        re = mant.real.astype(np.int64) & 0xFFFF
+        im = mant.imag.astype(np.int64) & 0xFFFF
+        words = (im << 16) | re
+        with open(self.out / name, "w") as f:
+            f.write("\n".join(f"{int(v):08x}" for v in words) + "\n")
+        self.script.append(f"sym {KIND[kind]} {buf} {mode} {index} {shift} {exponent} {bank} {map_bank} {wait} {name}")
+        return buf
+
+    def clear(self):
+        self.script.append("clear")
+        self.prev = None
+
+    # Data symbols: scattered-pilot stream, CPE and lock metric
+    def data_block(self, mode, first_index, shifts, exponents, phases, bank=0, map_bank=0, level=4000.0 * 16):
+        h = self.channel(mode)
+        cps = np.array(self.cp[mode])
+        n = FFT_N[mode]
+        kc = centre(mode)
+        k = np.arange(ACTIVE[mode])
+        w = prbs_bits(mode, SEEDS[bank])
+        sign = 1 - 2 * w
+        window = 0
+        for step, (shift, exponent, phase) in enumerate(zip(shifts, exponents, phases)):
+            index = first_index + step
+            window += shift
+            sp = sp_carriers(mode, index % 4)
+            pilots = np.union1d(sp, cps)
+            x = self.transmit(mode, pilots, bank)
+            ramp = np.exp(2j * np.pi * (k - kc) * window / n)
+            y = h * x * ramp * np.exp(2j * np.pi * phase)
+            mant = self.quantize(self.spectrum(mode, y), level, exponent)
+            buf = self.emit("data", mode, index, shift, exponent, mant, bank, map_bank)
+            carrier_vals = mant[(k - kc) % n]
+
+            # Scattered pilots, de-modulated by the reference sign
+            for pos, kk in enumerate(sp):
+                value = carrier_vals[kk] * sign[kk]
+                re = min(int(value.real), 32767)
+                im = min(int(value.imag), 32767)
+                self.sp.append(f"{kk} {re} {im} {int(pos == 0)} {int(pos == len(sp) - 1)} {exponent}")
+
+            # Continual pilots against the previous symbol
+            cur = carrier_vals[cps] * sign[cps]
+            if self.prev is not None and self.prev["index"] + 1 == index:
+                self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase))
+            self.prev = {"index": index, "pilots": cur, "exp": exponent, "phase": phase}
+            self.pass1.append(f"{buf} {index}")
+
+    def expect_cpe(self, mode, cps, cur, exponent, shift, phase):
+        prev = self.prev
+        diff = prev["exp"] - exponent
+        y = cur.copy()
+        p = prev["pilots"].copy()
+
+        def floor_shift(v, s):
+            s = min(s, 16)
+            return np.floor(v.real / 2 ** s) + 1j * np.floor(v.imag / 2 ** s)
+
+        if diff > 0:
+            y = floor_shift(y, diff)
+        elif diff < 0:
+            p = floor_shift(p, -diff)
+        theta = 2 * np.pi * (cps - centre(mode)) * shift / FFT_N[mode]
+        corr = np.sum(y * np.conj(p * np.exp(1j * theta)))
+        energy = int(np.sum(y.real ** 2 + y.imag ** 2 + p.real ** 2 + p.imag ** 2)) >> 1
+        lock_shift = max(0, energy.bit_length() - 32)
+        angle = math.atan2(corr.imag, corr.real) / (2 * math.pi) * ANGLE_FULL
+        truth = ((phase - prev["phase"] + 0.5) % 1.0 - 0.5) * ANGLE_FULL
+        assert abs(((angle - truth + 32768) % 65536) - 32768) < 200, "generator CPE far from the applied phase"
+        return f"{angle:.3f} {abs(corr) / 2 ** lock_shift:.1f} {energy >> lock_shift}"
+
+    # Integer search pairs
+    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0):
+        """Window A and B with the pattern at each offset, one common phase step apart."""
+        cps = np.array(self.cp[mode])
+        n = FFT_N[mode]
+        total_a = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
+        total_b = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
+        h = self.channel(mode)
+        step = np.exp(2j * np.pi * self.rng.uniform())
+        for offset, amp in zip(offsets, amplitudes):
+            xa = self.transmit(mode, cps, 0)
+            xb = self.transmit(mode, cps, 0)
+            xb[cps] = xa[cps]
+            total_a += amp * self.spectrum(mode, h * xa, offset, 0.0)
+            total_b += amp * self.spectrum(mode, h * xb * step, offset, 0.0)
+        mant_a = self.quantize(total_a, 6000.0, 0)
+        mant_b = self.quantize(total_b, 6000.0 * 2, 1)
+        buf_a = self.emit("int_a", mode, index, 0, 0, mant_a, wait=1)
+        self.emit("int_b", mode, index + 1, 0, 1, mant_b, wait=0)
+        del buf_a
+
+        cand = np.arange(-32, 33)
+        w = np.array([abs(np.sum(mant_b[(cps + i - centre(mode)) % n] * np.conj(mant_a[(cps + i - centre(mode)) % n])))
+                      for i in cand])
+        order = np.argsort(-w, kind="stable")
+        best, second = w[order[0]], w[order[1]]
+        ok = 9 * best > 16 * second
+        ratio = best / second if second > 0 else float("inf")
+        # Only a clear decision is checked: near ties or a ratio at 16/9 are left out
+        decided = ratio > 1.001 and abs(ratio - INV_RATIO) / INV_RATIO > 0.01
+        assert decided, f"ambiguous integer case, ratio {ratio:.4f}"
+        self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f}")
+
+    # Pilot-phase pairs
+    def phase_pair(self, mode, phase, exp_a, exp_b):
+        cps = np.array(self.cp[mode])
+        n = FFT_N[mode]
+        kc = centre(mode)
+        h = self.channel(mode)
+        mants = []
+        for step, exponent in enumerate((exp_a, exp_b)):
+            sp = sp_carriers(mode, (phase + step) % 4)
+            x = self.transmit(mode, np.union1d(sp, cps), 0)
+            mants.append(self.quantize(self.spectrum(mode, h * x), 4000.0 * 16, exponent))
+        self.emit("phase_a", mode, 0, 0, exp_a, mants[0], wait=1)
+        self.emit("phase_b", mode, 1, 0, exp_b, mants[1], wait=0)
+
+        k = np.arange(ACTIVE[mode])
+        energy = []
+        for mant, exponent in zip(mants, (exp_a, exp_b)):
+            power = np.abs(mant[(k - kc) % n]) ** 2 * 4.0 ** exponent
+            energy.append([np.sum(power[sp_carriers(mode, p)]) for p in range(4)])
+        total = [energy[0][p] + energy[1][(p + 1) % 4] for p in range(4)]
+        order = np.argsort(total)[::-1]
+        assert total[order[0]] > 1.05 * total[order[1]], "ambiguous phase case"
+        self.phases.append(f"{order[0]}")
+
+    def write(self, cp_lists):
+        image = np.zeros(512, dtype=np.int64)
+        for mode, base in CP_BASE.items():
+            image[base:base + len(cp_lists[mode])] = cp_lists[mode]
+        (self.out / "map.hex").write_text("\n".join(f"{int(v):04x}" for v in image) + "\n")
+        files = {"script.txt": self.script, "expect_sp.txt": self.sp, "expect_cpe.txt": self.cpe,
+                 "expect_int.txt": self.ints, "expect_phase.txt": self.phases, "expect_pass1.txt": self.pass1}
+        for name, lines in files.items():
+            (self.out / name).write_text("".join(line + "\n" for line in lines))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=20261220)
+    args = parser.parse_args()
+    out = pathlib.Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(args.seed)
+    cp_lists = carrier_map(rng)
+    gen = Writer(out, rng, cp_lists)
+
+    # 2K data with window shifts in both directions, every pilot phase and changing exponents
+    gen.clear()
+    gen.data_block(0, 100, [0, 0, 2, -3, 1, 0], [4, 4, 5, 3, 4, 4], [0.0, 0.11, 0.31, -0.2, 0.47, -0.48])
+    # A break in the index leaves the next symbol without a CPE
+    gen.data_block(0, 107, [0, 1], [4, 4], [0.05, 0.15])
+
+    # 8K data with the two-sample slips of the window-shift ramp case
+    gen.clear()
+    gen.data_block(2, 7, [0, 2, -2, 0], [5, 5, 6, 5], [0.1, 0.12, 0.14, 0.16])
+
+    # Bank 1 carries another PRBS seed and map bank 1 is selected
+    gen.clear()
+    gen.data_block(0, 40, [0, 0, -1], [4, 4, 4], [0.3, 0.2, 0.1], bank=1, map_bank=1)
+
+    # Integer search at the edges and the centre of the range
+    gen.clear()
+    for offset in (-32, -1, 0, 1, 32):
+        gen.int_pair(0, [offset], [1.0])
+    gen.int_pair(2, [5], [1.0])
+    # Reliability test: noise alone, and two patterns with ratios either side of 16/9
+    gen.int_pair(0, [], [], noise=1.0)
+    gen.int_pair(0, [3, -7], [1.0, 0.85])
+    gen.int_pair(0, [-3, 9], [1.0, 0.62])
+
+    # Pilot-phase test at every phase, with unequal exponents in the pair
+    for phase, (exp_a, exp_b) in enumerate([(4, 4), (4, 5), (5, 3), (3, 3)]):
+        gen.phase_pair(0, phase, exp_a, exp_b)
+
+    gen.write(cp_lists)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,28 @@
+# erd_plt pass 1 against NumPy spectra and expected results
+
+PLT_DIR := dv/unit/plt
+PLT_OUT := $(BUILD)/plt
+PLT_BIN := $(PLT_OUT)/obj/Vtb_erd_plt
+PLT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv \
+	$(filter rtl/plt/erd_plt%,$(shell cat rtl/plt/files.f)) $(PLT_DIR)/tb_erd_plt.sv
+TESTS += plt_pass1
+
+# A failed build leaves no binary, and the test then reports FAIL
+$(PLT_OUT)/build.stamp: $(PLT_SRC) rtl/plt/files.f $(PLT_DIR)/test.mk
+	@mkdir -p $(PLT_OUT)
+	@rm -f $(PLT_BIN)
+	-$(VERILATOR) $(VL_SIM_FLAGS) -Mdir $(PLT_OUT)/obj --top-module tb_erd_plt \
+		-o Vtb_erd_plt $(PLT_SRC) > $(PLT_OUT)/build.log 2>&1
+	@touch $@
+
+$(BUILD)/results/plt_pass1.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.py
+	@mkdir -p $(BUILD)/results $(PLT_OUT)/case
+	@rm -f $@
+	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --out $(PLT_OUT)/case && \
+	  test -x $(PLT_BIN) && \
+	  $(PLT_BIN) $(VL_RUN_FLAGS) +dir=$(PLT_OUT)/case +result=$@ ; } \
+		> $(BUILD)/results/plt_pass1.log 2>&1 || true
+	@test -s $@ || printf 'FAIL\nno verdict (build, stimulus or simulation failed)\n' > $@
+	@if grep -q '%Error' $(BUILD)/results/plt_pass1.log; then \
+	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
+	@head -n 1 $@ | sed 's/^/plt_pass1: /'

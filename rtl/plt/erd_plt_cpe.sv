@@ -1,0 +1,479 @@
+// Common phase error and lock metric from the continual pilots of a data
+// symbol. Each de-modulated pilot is stored in the pilot RAM, and the value
+// it replaces (the same pilot one symbol earlier) is brought to the common
+// exponent, turned by the window-shift ramp and correlated against the new
+// one. At the end of the symbol the sum goes through the shared vectoring
+// CORDIC, which gives the CPE angle and the correlation magnitude.
+module erd_plt_cpe
+  import erd_pkg::*;
+#(
+    parameter  int unsigned ACC_W  = 44,
+    parameter  int unsigned SLOT_W = 8,
+    localparam int unsigned MAG_W  = ACC_W + 2
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    // Symbol start
+    input  logic                      i_start,
+    input  sym_tag_t                  i_tag,
+    // De-modulated continual pilots, then the end marker
+    input  logic                      i_valid,
+    input  cplx_t                     i_value,
+    input  logic        [ SLOT_W-1:0] i_slot,
+    input  logic        [ANGLE_W-1:0] i_theta,
+    input  logic                      i_end,
+    // Shared vectoring CORDIC
+    output logic                      o_cordic_valid,
+    output logic signed [  ACC_W-1:0] o_cordic_re,
+    output logic signed [  ACC_W-1:0] o_cordic_im,
+    input  logic                      i_cordic_valid,
+    input  logic signed [ANGLE_W-1:0] i_cordic_angle,
+    input  logic        [  MAG_W-1:0] i_cordic_mag,
+    // Results
+    output logic                      o_cpe_valid,
+    output logic signed [ANGLE_W-1:0] o_cpe,
+    output logic                      o_lock_valid,
+    output logic        [       31:0] o_lock_corr,
+    output logic        [       31:0] o_lock_energy,
+    output logic                      o_done
+);
+
+  localparam int unsigned SLOTS = 1 << SLOT_W;
+  localparam int unsigned ROT_STAGES = 16;
+  localparam int unsigned ROT_LAT = ROT_STAGES + 2;
+  localparam int unsigned ROT_OUT_W = MANT_W + 2;
+  localparam int unsigned SHIFT_MAX = MANT_W;
+  localparam int unsigned SH_W = $clog2(SHIFT_MAX + 1);
+  localparam int unsigned PROD_W = MANT_W + ROT_OUT_W;
+  localparam int unsigned SQ_W = 2 * MANT_W;
+  localparam int unsigned LOCK_W = 32;
+  localparam int unsigned LS_W = $clog2(ACC_W);
+  localparam int unsigned INV_W = 16;
+  localparam logic [INV_W-1:0] INV_GAIN = 16'd39797;
+  localparam int unsigned CORR_HI_W = LOCK_W + 1 - INV_W;
+
+  // History of the previous data symbol
+  logic prev_valid_r;
+  logic [SYM_IDX_W-1:0] prev_index_r;
+  mode_e prev_mode_r;
+  logic prev_map_bank_r;
+  logic signed [EXP_W-1:0] prev_exp_r;
+
+  // Current symbol
+  logic busy_r;
+  logic linked_r;
+  logic cleared_r;
+  sym_tag_t tag_r;
+  logic [SH_W-1:0] shift_new_r;
+  logic [SH_W-1:0] shift_old_r;
+
+  logic linked;
+  logic signed [EXP_W:0] exp_diff;
+
+  assign linked = prev_valid_r && (prev_index_r + 1'b1 == i_tag.index) && prev_mode_r == i_tag.mode
+      && prev_map_bank_r == i_tag.map_bank;
+  assign exp_diff = (EXP_W + 1)'(prev_exp_r) - (EXP_W + 1)'(i_tag.exponent);
+
+  function automatic logic [SH_W-1:0] clamp_shift(logic signed [EXP_W:0] diff);
+    if (diff <= 0) begin
+      return '0;
+    end else if (diff >= (EXP_W + 1)'(SHIFT_MAX)) begin
+      return SH_W'(SHIFT_MAX);
+    end else begin
+      return SH_W'(diff);
+    end
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      linked_r <= 1'b0;
+      cleared_r <= 1'b0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+      linked_r <= linked && !i_clear;
+      cleared_r <= i_clear;
+    end else if (o_done) begin
+      busy_r <= 1'b0;
+      linked_r <= 1'b0;
+      cleared_r <= 1'b0;
+    end else if (i_clear) begin
+      cleared_r <= 1'b1;
+    end
+  end
+
+  // The pilot with the smaller exponent is shifted down to the other one
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      tag_r <= i_tag;
+      shift_new_r <= clamp_shift(exp_diff);
+      shift_old_r <= clamp_shift(-exp_diff);
+    end
+  end
+
+  // Pilot store: read the old value, write the new one a clock later
+  logic c1_valid_r;
+  logic [SLOT_W-1:0] c1_slot_r;
+  cplx_t c1_new_r;
+  logic [ANGLE_W-1:0] c1_theta_r;
+  logic c1_end_r;
+  cplx_t stored;
+
+  erd_ram_1r1w #(
+      .WIDTH($bits(cplx_t)),
+      .DEPTH(SLOTS)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_we   (c1_valid_r),
+      .i_waddr(c1_slot_r),
+      .i_wdata(c1_new_r),
+      .i_re   (i_valid),
+      .i_raddr(i_slot),
+      .o_rdata(stored)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c1_valid_r <= 1'b0;
+      c1_end_r   <= 1'b0;
+    end else begin
+      c1_valid_r <= i_valid;
+      c1_end_r   <= i_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      c1_slot_r  <= i_slot;
+      c1_new_r   <= i_value;
+      c1_theta_r <= i_theta;
+    end
+  end
+
+  // Exponent alignment
+  logic c2_valid_r;
+  logic c2_end_r;
+  cplx_t c2_new_r;
+  cplx_t c2_old_r;
+  logic [ANGLE_W-1:0] c2_theta_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+      c2_end_r   <= 1'b0;
+    end else begin
+      c2_valid_r <= c1_valid_r && linked_r;
+      c2_end_r   <= c1_end_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c1_valid_r) begin
+      c2_new_r.re <= c1_new_r.re >>> shift_new_r;
+      c2_new_r.im <= c1_new_r.im >>> shift_new_r;
+      c2_old_r.re <= stored.re >>> shift_old_r;
+      c2_old_r.im <= stored.im >>> shift_old_r;
+      c2_theta_r  <= c1_theta_r;
+    end
+  end
+
+  // Shift ramp on the previous pilot
+  logic rot_valid;
+  logic signed [ROT_OUT_W-1:0] rot_re;
+  logic signed [ROT_OUT_W-1:0] rot_im;
+
+  erd_plt_rot #(
+      .IN_W   (MANT_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES (ROT_STAGES)
+  ) u_rot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(c2_valid_r),
+      .i_re   (c2_old_r.re),
+      .i_im   (c2_old_r.im),
+      .i_angle(c2_theta_r),
+      .o_valid(rot_valid),
+      .o_re   (rot_re),
+      .o_im   (rot_im)
+  );
+
+  // The new pilot and the end marker wait for the rotation
+  cplx_t new_dly_r[ROT_LAT];
+  logic [ROT_LAT-1:0] end_dly_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_dly_r <= '0;
+    end else begin
+      end_dly_r <= {end_dly_r[ROT_LAT-2:0], c2_end_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    new_dly_r[0] <= c2_new_r;
+    for (int i = 1; i < ROT_LAT; i++) begin
+      new_dly_r[i] <= new_dly_r[i-1];
+    end
+  end
+
+  // Correlation products
+  logic p1_valid_r;
+  logic p1_end_r;
+  logic signed [PROD_W-1:0] prod_rr_r;
+  logic signed [PROD_W-1:0] prod_ii_r;
+  logic signed [PROD_W-1:0] prod_ir_r;
+  logic signed [PROD_W-1:0] prod_ri_r;
+  cplx_t new_cur;
+
+  assign new_cur = new_dly_r[ROT_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r <= 1'b0;
+      p1_end_r   <= 1'b0;
+    end else begin
+      p1_valid_r <= rot_valid;
+      p1_end_r   <= end_dly_r[ROT_LAT-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rot_valid) begin
+      prod_rr_r <= PROD_W'(new_cur.re) * PROD_W'(rot_re);
+      prod_ii_r <= PROD_W'(new_cur.im) * PROD_W'(rot_im);
+      prod_ir_r <= PROD_W'(new_cur.im) * PROD_W'(rot_re);
+      prod_ri_r <= PROD_W'(new_cur.re) * PROD_W'(rot_im);
+    end
+  end
+
+  // Y times the conjugate of the turned previous pilot
+  logic p2_valid_r;
+  logic p2_end_r;
+  logic signed [PROD_W:0] term_re_r;
+  logic signed [PROD_W:0] term_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r <= 1'b0;
+      p2_end_r   <= 1'b0;
+    end else begin
+      p2_valid_r <= p1_valid_r;
+      p2_end_r   <= p1_end_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) begin
+      term_re_r <= (PROD_W + 1)'(prod_rr_r) + (PROD_W + 1)'(prod_ii_r);
+      term_im_r <= (PROD_W + 1)'(prod_ir_r) - (PROD_W + 1)'(prod_ri_r);
+    end
+  end
+
+  // Energy of both pilots, taken before the rotation
+  logic e1_valid_r;
+  logic [SQ_W-1:0] sq_new_re_r;
+  logic [SQ_W-1:0] sq_new_im_r;
+  logic [SQ_W-1:0] sq_old_re_r;
+  logic [SQ_W-1:0] sq_old_im_r;
+  logic e2_valid_r;
+  logic [SQ_W+1:0] energy_term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e1_valid_r <= 1'b0;
+      e2_valid_r <= 1'b0;
+    end else begin
+      e1_valid_r <= c2_valid_r;
+      e2_valid_r <= e1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c2_valid_r) begin
+      sq_new_re_r <= SQ_W'(c2_new_r.re * c2_new_r.re);
+      sq_new_im_r <= SQ_W'(c2_new_r.im * c2_new_r.im);
+      sq_old_re_r <= SQ_W'(c2_old_r.re * c2_old_r.re);
+      sq_old_im_r <= SQ_W'(c2_old_r.im * c2_old_r.im);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e1_valid_r) begin
+      energy_term_r <= (SQ_W + 2)'(sq_new_re_r) + (SQ_W + 2)'(sq_new_im_r) + (SQ_W + 2)'(sq_old_re_r)
+          + (SQ_W + 2)'(sq_old_im_r);
+    end
+  end
+
+  // Accumulators
+  logic signed [ACC_W-1:0] corr_re_r;
+  logic signed [ACC_W-1:0] corr_im_r;
+  logic [ACC_W-1:0] energy_r;
+  logic acc_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      corr_re_r <= '0;
+      corr_im_r <= '0;
+      energy_r  <= '0;
+    end else begin
+      if (p2_valid_r) begin
+        corr_re_r <= corr_re_r + ACC_W'(term_re_r);
+        corr_im_r <= corr_im_r + ACC_W'(term_im_r);
+      end
+      if (e2_valid_r) begin
+        energy_r <= energy_r + ACC_W'(energy_term_r);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_end_r <= 1'b0;
+    end else begin
+      acc_end_r <= p2_end_r;
+    end
+  end
+
+  // Lock shift: the halved energy is brought under 2**32
+  logic [ACC_W-1:0] energy_half;
+  logic [ LS_W-1:0] lock_shift;
+
+  assign energy_half = energy_r >> 1;
+
+  always_comb begin
+    lock_shift = '0;
+    for (int b = LOCK_W; b < int'(ACC_W); b++) begin
+      if (energy_half[b]) begin
+        lock_shift = LS_W'(b - int'(LOCK_W) + 1);
+      end
+    end
+  end
+
+  // Finish: ask the CORDIC, or finish at once when there is no history
+  logic waiting_r;
+  logic [LS_W-1:0] lock_shift_r;
+  logic [LOCK_W-1:0] energy_out_r;
+  logic report;
+
+  assign report = acc_end_r && linked_r && !cleared_r && !i_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cordic_valid <= 1'b0;
+      waiting_r <= 1'b0;
+    end else begin
+      o_cordic_valid <= report;
+      if (report) begin
+        waiting_r <= 1'b1;
+      end else if (o_done) begin
+        waiting_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (report) begin
+      o_cordic_re  <= corr_re_r;
+      o_cordic_im  <= corr_im_r;
+      lock_shift_r <= lock_shift;
+      energy_out_r <= LOCK_W'(energy_half >> lock_shift);
+    end
+  end
+
+  // Magnitude: remove the CORDIC gain after the lock shift
+  logic m1_valid_r;
+  logic m2_valid_r;
+  logic [LOCK_W:0] mag_scaled;
+  logic [CORR_HI_W+INV_W-1:0] corr_hi_r;
+  logic [2*INV_W-1:0] corr_lo_r;
+  logic signed [ANGLE_W-1:0] angle_r;
+  logic [LOCK_W+INV_W:0] corr_sum;
+
+  assign mag_scaled = (LOCK_W + 1)'(i_cordic_mag >> lock_shift_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m1_valid_r <= 1'b0;
+      m2_valid_r <= 1'b0;
+    end else begin
+      m1_valid_r <= i_cordic_valid && waiting_r;
+      m2_valid_r <= m1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cordic_valid && waiting_r) begin
+      corr_hi_r <= mag_scaled[LOCK_W:INV_W] * INV_GAIN;
+      corr_lo_r <= mag_scaled[INV_W-1:0] * INV_GAIN;
+      angle_r   <= i_cordic_angle;
+    end
+  end
+
+  assign corr_sum = ((LOCK_W + INV_W + 1)'(corr_hi_r) << INV_W) + (LOCK_W + INV_W + 1)'(corr_lo_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cpe_valid  <= 1'b0;
+      o_lock_valid <= 1'b0;
+    end else begin
+      o_cpe_valid  <= m1_valid_r && !i_clear;
+      o_lock_valid <= m1_valid_r && !i_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (m1_valid_r) begin
+      o_cpe <= angle_r;
+      o_lock_energy <= energy_out_r;
+      o_lock_corr <= (corr_sum[LOCK_W+INV_W:INV_W] > (LOCK_W + 1)'({LOCK_W{1'b1}})) ? {LOCK_W{1'b1}}
+          : corr_sum[LOCK_W+INV_W-1:INV_W];
+    end
+  end
+
+  assign o_done = m2_valid_r || (acc_end_r && !report);
+
+  // History update
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+    end else if (i_clear) begin
+      prev_valid_r <= 1'b0;
+    end else if (o_done) begin
+      prev_valid_r <= !cleared_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_done) begin
+      prev_index_r <= tag_r.index;
+      prev_mode_r <= tag_r.mode;
+      prev_map_bank_r <= tag_r.map_bank;
+      prev_exp_r <= tag_r.exponent;
+    end
+  end
+
+  // Parts of the tag and the low product bits are not needed here
+  logic unused_bits;
+  assign unused_bits = ^{tag_r, corr_sum[INV_W-1:0]};
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r)
+  else $error("erd_plt_cpe: symbol started while the previous one is still open");
+
+  a_pilot_in_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> busy_r)
+  else $error("erd_plt_cpe: pilot outside a symbol");
+
+  a_cordic_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cordic_valid |-> ##[1:40] i_cordic_valid)
+  else $error("erd_plt_cpe: no CORDIC answer");
+
+  a_corr_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> o_lock_corr <= o_lock_energy + (o_lock_energy >> 8) + 32'd4)
+  else $error("erd_plt_cpe: correlation above the energy bound");
+`endif
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/plt/erd_plt_rot.sv
+rtl/plt/erd_plt_cplist.sv
+rtl/plt/erd_plt_cpe.sv
+rtl/plt/erd_plt_int.sv
+rtl/plt/erd_plt_phase.sv
+rtl/plt/erd_plt.sv
+rtl/top/erd_est.sv
