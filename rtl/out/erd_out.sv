@@ -1,21 +1,436 @@
+// Output framer and symbol buffer. Every symbol becomes a header word and K
+// carrier words in a buffer of two single-port banks split by address parity,
+// and a small prefetch FIFO feeds the 48-bit output stream from it. At the
+// first beat a symbol is admitted only if all K + 1 words fit in the free
+// space, and otherwise it is dropped whole and flagged in the next header.
 module erd_out
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // Equalized carriers
-    input  logic                  i_valid,
-    input  eq_beat_t              i_beat,
-    input  sym_tag_t              i_tag,
+    input  logic                      i_valid,
+    input  eq_beat_t                  i_beat,
+    input  sym_tag_t                  i_tag,
     // Output stream
-    output logic                  o_tvalid,
-    input  logic                  i_tready,
-    output logic [AXIS_OUT_W-1:0] o_tdata,
-    output logic                  o_tuser,
-    output logic                  o_tlast,
-    output logic                  o_ev_drop,
-    output hold_t                 o_hold
+    output logic                      o_tvalid,
+    input  logic                      i_tready,
+    output logic     [AXIS_OUT_W-1:0] o_tdata,
+    output logic                      o_tuser,
+    output logic                      o_tlast,
+    output logic                      o_ev_drop,
+    output hold_t                     o_hold
 );
+
+  // Buffer geometry
+  localparam int unsigned DEPTH = NMAX;
+  localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned BANK_DEPTH = DEPTH / 2;
+  localparam int unsigned BANK_AW = AW - 1;
+  localparam int unsigned USED_W = AW + 1;
+
+  // The bits above the carrier index are zero on the stream, so the buffer
+  // keeps the header and last marks there.
+  localparam int unsigned WORD_USER_BIT = AXIS_OUT_W - 1;
+  localparam int unsigned WORD_LAST_BIT = AXIS_OUT_W - 2;
+
+  localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned PREFETCH_AW = $clog2(PREFETCH_DEPTH);
+  localparam int unsigned PREFETCH_CW = $clog2(PREFETCH_DEPTH + 1);
+
+  // Symbols that can sit in the buffer at once, one more for the prefetch
+  // tail and one more for the symbol being written
+  localparam int unsigned SYMBOLS = DEPTH / (carriers(MODE_2K) + 1) + 2;
+  localparam int unsigned SYMBOL_AW = $clog2(SYMBOLS);
+  localparam int unsigned SYMBOL_CW = $clog2(SYMBOLS + 1);
+
+  typedef logic [AXIS_OUT_W-1:0] word_t;
+
+  typedef struct packed {
+    logic bank;
+    logic map_bank;
+  } sym_banks_t;
+
+  // Tag fields that reach the header or the bank holds
+  typedef struct packed {
+    logic [SYM_IDX_W-1:0] index;
+    logic [EPOCH_W-1:0]   epoch;
+    logic                 bank;
+    logic                 map_bank;
+    mode_e                mode;
+    guard_e               guard;
+    logic                 gap;
+    logic                 drop;
+  } head_tag_t;
+
+  // Words a symbol needs, header included
+  function automatic logic [USED_W-1:0] symbol_words(mode_e mode);
+    case (mode)
+      MODE_2K: return USED_W'(carriers(MODE_2K) + 1);
+      MODE_4K: return USED_W'(carriers(MODE_4K) + 1);
+      default: return USED_W'(carriers(MODE_8K) + 1);
+    endcase
+  endfunction
+
+  // Highest fill level at which a symbol of this mode still fits
+  function automatic logic [USED_W-1:0] fill_limit(mode_e mode);
+    int unsigned words;
+    case (mode)
+      MODE_2K: words = carriers(MODE_2K) + 1;
+      MODE_4K: words = carriers(MODE_4K) + 1;
+      default: words = carriers(MODE_8K) + 1;
+    endcase
+    return (words <= DEPTH) ? USED_W'(DEPTH - words) : '0;
+  endfunction
+
+  function automatic logic mode_fits(mode_e mode);
+    case (mode)
+      MODE_2K: return carriers(MODE_2K) + 1 <= DEPTH;
+      MODE_4K: return carriers(MODE_4K) + 1 <= DEPTH;
+      default: return carriers(MODE_8K) + 1 <= DEPTH;
+    endcase
+  endfunction
+
+  // Input register
+  logic in_valid_r;
+  eq_beat_t in_beat_r;
+  head_tag_t in_tag_r;
+
+  // Admission
+  logic in_symbol_r;
+  logic in_first;
+  logic admit;
+  logic drop;
+  logic drop_pending_r;
+  logic [USED_W-1:0] used_r;
+
+  // Buffer writes
+  word_t header_word;
+  word_t carrier_word;
+  logic write_carrier;
+  logic [AW-1:0] wr_ptr_r;
+  logic [AW-1:0] carrier_addr;
+  logic [1:0] bank_we;
+  logic [1:0][BANK_AW-1:0] bank_wr_addr;
+  word_t [1:0] bank_wdata;
+  logic [1:0] write_count;
+  logic [USED_W-1:0] avail_r;
+
+  // Buffer reads
+  logic rd_issue;
+  logic [AW-1:0] rd_ptr_r;
+  logic rd_inflight_r;
+  logic rd_bank_r;
+  word_t [1:0] bank_rdata;
+
+  // Prefetch FIFO
+  word_t prefetch_r[PREFETCH_DEPTH];
+  logic [PREFETCH_AW-1:0] prefetch_wr_r;
+  logic [PREFETCH_AW-1:0] prefetch_rd_r;
+  logic [PREFETCH_CW-1:0] prefetch_count_r;
+  word_t out_word;
+  logic out_pop;
+
+  // Symbols in the buffer
+  sym_banks_t symbol_banks_r[SYMBOLS];
+  logic [SYMBOL_AW-1:0] symbol_wr_r;
+  logic [SYMBOL_AW-1:0] symbol_rd_r;
+  logic [SYMBOL_CW-1:0] symbol_count_r;
+  logic symbol_leave;
+
+  // The kind, window shift and exponent of a tag end their use upstream
+  logic unused_tag;
+  assign unused_tag = ^{i_tag.kind, i_tag.shift, i_tag.exponent};
+
+  // Input register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      in_beat_r <= i_beat;
+    end
+    if (i_valid && i_beat.first) begin
+      in_tag_r <= '{
+          index: i_tag.index,
+          epoch: i_tag.epoch,
+          bank: i_tag.bank,
+          map_bank: i_tag.map_bank,
+          mode: i_tag.mode,
+          guard: i_tag.guard,
+          gap: i_tag.gap,
+          drop: i_tag.drop
+      };
+    end
+  end
+
+  // Whole-symbol admission. Beats that arrive outside an admitted symbol,
+  // such as the tail of a symbol cut by a reset, are ignored.
+  assign in_first = in_valid_r && in_beat_r.first;
+  assign admit = in_first && mode_fits(in_tag_r.mode) && used_r <= fill_limit(in_tag_r.mode);
+  assign drop = in_first && !admit;
+  assign write_carrier = in_valid_r && (admit || (in_symbol_r && !in_beat_r.first));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_symbol_r    <= 1'b0;
+      drop_pending_r <= 1'b0;
+      o_ev_drop      <= 1'b0;
+    end else begin
+      o_ev_drop <= drop;
+      if (in_first) begin
+        in_symbol_r <= admit && !in_beat_r.last;
+      end else if (in_valid_r && in_beat_r.last) begin
+        in_symbol_r <= 1'b0;
+      end
+      if (drop) begin
+        drop_pending_r <= 1'b1;
+      end else if (admit) begin
+        drop_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  // Header and carrier words
+  always_comb begin
+    header_word = '0;
+    header_word[WORD_USER_BIT] = 1'b1;
+    header_word[HDR_INDEX_LSB+:SYM_IDX_W] = in_tag_r.index;
+    header_word[HDR_MODE_LSB+:2] = in_tag_r.mode;
+    header_word[HDR_GUARD_LSB+:2] = in_tag_r.guard;
+    header_word[HDR_EPOCH_LSB+:EPOCH_W] = in_tag_r.epoch;
+    header_word[HDR_GAP_BIT] = in_tag_r.gap;
+    header_word[HDR_DROP_BIT] = in_tag_r.drop || drop_pending_r;
+
+    carrier_word = '0;
+    carrier_word[WORD_LAST_BIT] = in_beat_r.last;
+    carrier_word[CAR_I_LSB+:OUT_W] = in_beat_r.re;
+    carrier_word[CAR_Q_LSB+:OUT_W] = in_beat_r.im;
+    carrier_word[CAR_CSI_LSB+:CSI_W] = in_beat_r.csi;
+    carrier_word[CAR_INDEX_LSB+:BIN_W] = in_beat_r.carrier;
+  end
+
+  // Bank writes. An admitted first beat writes its header and its carrier in
+  // the same clock, one into each bank.
+  assign carrier_addr = admit ? wr_ptr_r + 1'b1 : wr_ptr_r;
+
+  always_comb begin
+    bank_we      = '0;
+    bank_wr_addr = '0;
+    bank_wdata   = '0;
+    if (write_carrier) begin
+      bank_we[carrier_addr[0]]      = 1'b1;
+      bank_wr_addr[carrier_addr[0]] = carrier_addr[AW-1:1];
+      bank_wdata[carrier_addr[0]]   = carrier_word;
+    end
+    if (admit) begin
+      bank_we[wr_ptr_r[0]]      = 1'b1;
+      bank_wr_addr[wr_ptr_r[0]] = wr_ptr_r[AW-1:1];
+      bank_wdata[wr_ptr_r[0]]   = header_word;
+    end
+  end
+
+  assign write_count = 2'(admit) + 2'(write_carrier);
+
+  // Buffer reads, whenever the bank is free and the prefetch FIFO has room
+  assign rd_issue = avail_r != '0 && !bank_we[rd_ptr_r[0]]
+      && 32'(prefetch_count_r) + 32'(rd_inflight_r) < PREFETCH_DEPTH;
+
+  // Fill levels. used_r counts words admitted and not yet read, so it
+  // includes words reserved for the rest of the symbol being written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r      <= '0;
+      rd_ptr_r      <= '0;
+      used_r        <= '0;
+      avail_r       <= '0;
+      rd_inflight_r <= 1'b0;
+    end else begin
+      wr_ptr_r      <= wr_ptr_r + AW'(write_count);
+      rd_ptr_r      <= rd_ptr_r + AW'(rd_issue);
+      used_r        <= used_r + (admit ? symbol_words(in_tag_r.mode) : '0) - USED_W'(rd_issue);
+      avail_r       <= avail_r + USED_W'(write_count) - USED_W'(rd_issue);
+      rd_inflight_r <= rd_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_issue) begin
+      rd_bank_r <= rd_ptr_r[0];
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic read_here;
+
+    assign read_here = rd_issue && rd_ptr_r[0] == 1'(bank);
+
+    erd_ram_sp #(
+        .WIDTH(AXIS_OUT_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_we[bank] || read_here),
+        .i_we   (bank_we[bank]),
+        .i_addr (bank_we[bank] ? bank_wr_addr[bank] : rd_ptr_r[AW-1:1]),
+        .i_wdata(bank_wdata[bank]),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  // Prefetch FIFO
+  assign out_pop = o_tvalid && i_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefetch_wr_r    <= '0;
+      prefetch_rd_r    <= '0;
+      prefetch_count_r <= '0;
+    end else begin
+      if (rd_inflight_r) begin
+        prefetch_wr_r <= prefetch_wr_r + 1'b1;
+      end
+      if (out_pop) begin
+        prefetch_rd_r <= prefetch_rd_r + 1'b1;
+      end
+      prefetch_count_r <= prefetch_count_r + PREFETCH_CW'(rd_inflight_r) - PREFETCH_CW'(out_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_inflight_r) begin
+      prefetch_r[prefetch_wr_r] <= bank_rdata[rd_bank_r];
+    end
+  end
+
+  assign out_word = prefetch_r[prefetch_rd_r];
+  assign o_tvalid = prefetch_count_r != '0;
+  assign o_tuser  = out_word[WORD_USER_BIT];
+  assign o_tlast  = out_word[WORD_LAST_BIT];
+
+  always_comb begin
+    o_tdata = out_word;
+    o_tdata[WORD_USER_BIT] = 1'b0;
+    o_tdata[WORD_LAST_BIT] = 1'b0;
+  end
+
+  // Banks of the symbols in the buffer, from admission to their last beat
+  assign symbol_leave = out_pop && o_tlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      symbol_wr_r    <= '0;
+      symbol_rd_r    <= '0;
+      symbol_count_r <= '0;
+    end else begin
+      if (admit) begin
+        symbol_wr_r <= (32'(symbol_wr_r) == SYMBOLS - 1) ? '0 : symbol_wr_r + 1'b1;
+      end
+      if (symbol_leave) begin
+        symbol_rd_r <= (32'(symbol_rd_r) == SYMBOLS - 1) ? '0 : symbol_rd_r + 1'b1;
+      end
+      symbol_count_r <= symbol_count_r + SYMBOL_CW'(admit) - SYMBOL_CW'(symbol_leave);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (admit) begin
+      symbol_banks_r[symbol_wr_r] <= '{bank: in_tag_r.bank, map_bank: in_tag_r.map_bank};
+    end
+  end
+
+  always_comb begin
+    logic [SYMBOL_AW-1:0] entry;
+    o_hold = '0;
+    entry  = symbol_rd_r;
+    for (int count = 0; count < SYMBOLS; count++) begin
+      if (count < 32'(symbol_count_r)) begin
+        o_hold.bank[symbol_banks_r[entry].bank]         = 1'b1;
+        o_hold.map_bank[symbol_banks_r[entry].map_bank] = 1'b1;
+      end
+      entry = (32'(entry) == SYMBOLS - 1) ? '0 : entry + 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Output framing, tracked from the stream alone
+  logic out_in_symbol_r;
+  logic [BIN_W:0] out_carriers_r;
+  logic [BIN_W:0] out_expected_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_in_symbol_r <= 1'b0;
+      out_carriers_r  <= '0;
+    end else if (out_pop) begin
+      if (o_tuser) begin
+        out_in_symbol_r <= 1'b1;
+        out_carriers_r  <= '0;
+        out_expected_r  <= (BIN_W + 1)'(carriers(mode_e'(o_tdata[HDR_MODE_LSB+:2])));
+      end else begin
+        out_carriers_r <= out_carriers_r + 1'b1;
+        if (o_tlast) begin
+          out_in_symbol_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_axis_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tuser
+  ) && $stable(
+      o_tlast
+  ))
+  else $error("erd_out: output changed before it was accepted");
+
+  a_header_between_symbols :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_tvalid && o_tuser |-> !out_in_symbol_r && !o_tlast)
+  else $error("erd_out: header inside a symbol");
+
+  a_carrier_inside_symbol :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid && !o_tuser |-> out_in_symbol_r)
+  else $error("erd_out: carrier beat without a header");
+
+  a_tlast_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_pop && !o_tuser |->
+                   o_tlast == (out_carriers_r + 1'b1 == out_expected_r))
+  else $error("erd_out: tlast not on exactly the last carrier of the symbol");
+
+  a_not_over_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(used_r) <= DEPTH && avail_r <= used_r)
+  else $error("erd_out: buffer over-full");
+
+  a_prefetch_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(prefetch_count_r) <= PREFETCH_DEPTH)
+  else $error("erd_out: prefetch FIFO overflow");
+
+  a_symbol_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   admit |-> 32'(symbol_count_r) < SYMBOLS || symbol_leave)
+  else $error("erd_out: too many symbols in the buffer");
+
+  a_write_one_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   admit && write_carrier |-> carrier_addr[0] != wr_ptr_r[0])
+  else $error("erd_out: header and carrier in the same bank");
+
+  a_input_framing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first |-> !in_symbol_r)
+  else $error("erd_out: new symbol started before the last beat of the previous one");
+`endif
+
 endmodule

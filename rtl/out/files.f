@@ -1,0 +1,1 @@
+rtl/out/erd_out.sv

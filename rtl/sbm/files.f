@@ -1,0 +1,3 @@
+rtl/sbm/erd_sbm_fifo.sv
+rtl/sbm/erd_sbm_pwr.sv
+rtl/sbm/erd_sbm.sv
