@@ -3,13 +3,45 @@ rtl/common/erd_ram_sp.sv
 rtl/common/erd_ram_1r1w.sv
 rtl/common/erd_sync.sv
 rtl/common/erd_cordic_vec.sv
+rtl/cfg/erd_cfg_coef.sv
+rtl/cfg/erd_cfg_map.sv
 rtl/cfg/erd_cfg.sv
+rtl/rsmp/erd_rsmp_dc.sv
+rtl/rsmp/erd_rsmp_nco.sv
+rtl/rsmp/erd_rsmp_farrow.sv
+rtl/rsmp/erd_rsmp_hb.sv
+rtl/rsmp/erd_rsmp_rot.sv
+rtl/rsmp/erd_rsmp_slip.sv
 rtl/rsmp/erd_rsmp.sv
+rtl/cpc/erd_cpc_sum.sv
+rtl/cpc/erd_cpc_peak.sv
+rtl/cpc/erd_cpc.sv
+rtl/acq/erd_acq_win.sv
 rtl/acq/erd_acq.sv
+rtl/fft/erd_fft_twiddle_rom.sv
+rtl/fft/erd_fft_twiddle.sv
+rtl/fft/erd_fft_lane.sv
+rtl/fft/erd_fft_butterfly.sv
+rtl/fft/erd_fft_engine.sv
 rtl/fft/erd_fft.sv
+rtl/che/erd_che_rot.sv
+rtl/che/erd_che_grid.sv
+rtl/che/erd_che_time.sv
+rtl/che/erd_che_fir.sv
 rtl/che/erd_che.sv
+rtl/trk/erd_trk.sv
+rtl/plt/erd_plt_rot.sv
+rtl/plt/erd_plt_cplist.sv
+rtl/plt/erd_plt_band.sv
+rtl/plt/erd_plt_cpe.sv
+rtl/plt/erd_plt_int.sv
+rtl/plt/erd_plt_phase.sv
+rtl/plt/erd_plt.sv
 rtl/top/erd_est.sv
+rtl/sbm/erd_sbm_fifo.sv
+rtl/sbm/erd_sbm_pwr.sv
 rtl/sbm/erd_sbm.sv
+rtl/eqz/erd_eqz_recip.sv
 rtl/eqz/erd_eqz.sv
 rtl/out/erd_out.sv
 rtl/top/erd_top.sv

@@ -62,6 +62,8 @@ module erd_plt
   localparam int unsigned SP_W = 5;
   localparam int unsigned PEND_DEPTH = 2;
   localparam int unsigned CORDIC_STAGES = 16;
+  localparam int unsigned SUBBANDS = 8;
+  localparam int unsigned BAND_W = $clog2(SUBBANDS);
   localparam logic signed [INT_OFS_W-1:0] OFS_LAST = INT_OFS_W'(signed'(INT_RANGE));
 
   typedef enum logic [3:0] {
@@ -89,9 +91,35 @@ module erd_plt
     logic [BIN_W-1:0]   carrier;
     logic [SLOT_W-1:0]  slot;
     logic [ANGLE_W-1:0] theta;
+    logic [BAND_W-1:0]  band;
     logic               first;
     logic               last;
   } meta_t;
+
+  // Sub-band b starts at carrier ceil(b K / SUBBANDS), so that k falls in
+  // floor(k SUBBANDS / K) by comparison alone
+  typedef logic [SUBBANDS-1:1][BIN_W-1:0] band_edges_t;
+
+  function automatic band_edges_t band_edges(mode_e mode);
+    band_edges_t edges;
+    for (int b = 1; b < int'(SUBBANDS); b++) begin
+      edges[b] = BIN_W'((b * int'(carriers(mode)) + int'(SUBBANDS) - 1) / int'(SUBBANDS));
+    end
+    return edges;
+  endfunction
+
+  localparam band_edges_t EDGES_2K = band_edges(MODE_2K);
+  localparam band_edges_t EDGES_4K = band_edges(MODE_4K);
+  localparam band_edges_t EDGES_8K = band_edges(MODE_8K);
+
+  function automatic logic [BAND_W-1:0] band_of(logic [BIN_W-1:0] carrier, band_edges_t edges);
+    logic [BAND_W-1:0] band;
+    band = '0;
+    for (int b = 1; b < int'(SUBBANDS); b++) begin
+      band += BAND_W'(carrier >= edges[b]);
+    end
+    return band;
+  endfunction
 
   state_e state_r;
   state_e state_nxt;
@@ -163,6 +191,7 @@ module erd_plt
   logic [1:0] sp_phase_r;
   logic [PRBS_W-1:0] poly_r;
   logic [ANGLE_W-1:0] theta_step_r;
+  band_edges_t edges_r;
 
   logic [BIN_W-1:0] kc_load;
   logic [LIST_W-1:0] cp_count_load;
@@ -212,6 +241,11 @@ module erd_plt
       sp_phase_r <= job_tag_r.index[1:0];
       poly_r <= job_bank.prbs_poly;
       theta_step_r <= shift_ext <<< angle_shift;
+      case (job_tag_r.mode)
+        MODE_2K: edges_r <= EDGES_2K;
+        MODE_4K: edges_r <= EDGES_4K;
+        default: edges_r <= EDGES_8K;
+      endcase
     end
   end
 
@@ -364,7 +398,9 @@ module erd_plt
     if (s1_valid_r) begin
       req_meta_nxt.valid = 1'b1;
       req_meta_nxt.first = s1_first_r;
-      req_meta_nxt.last  = s1_last_r;
+      req_meta_nxt.last = s1_last_r;
+      req_meta_nxt.band = band_of(i_map_rd_data, edges_r);
+      req_meta_nxt.carrier = i_map_rd_data;
     end else begin
       req_meta_nxt.valid = walk_read;
       req_meta_nxt.last_bin = state_r == ST_WALK_END;
@@ -375,6 +411,7 @@ module erd_plt
       req_meta_nxt.carrier = carrier_r;
       req_meta_nxt.slot = SLOT_W'(slot_r);
       req_meta_nxt.theta = theta_r;
+      req_meta_nxt.band = band_of(carrier_r, edges_r);
     end
   end
 
@@ -536,8 +573,9 @@ module erd_plt
   logic cpe_done;
 
   erd_plt_cpe #(
-      .ACC_W (ACC_W),
-      .SLOT_W(SLOT_W)
+      .ACC_W   (ACC_W),
+      .SLOT_W  (SLOT_W),
+      .SUBBANDS(SUBBANDS)
   ) u_cpe (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -548,6 +586,7 @@ module erd_plt
       .i_value       (r1_pilot_r),
       .i_slot        (r1_meta_r.slot),
       .i_theta       (r1_meta_r.theta),
+      .i_band        (r1_meta_r.band),
       .i_end         (r1_data_end),
       .o_cordic_valid(cpe_cordic_valid),
       .o_cordic_re   (cpe_cordic_re),
@@ -571,7 +610,9 @@ module erd_plt
   logic signed [INT_OFS_W-1:0] int_offset;
 
   erd_plt_int #(
-      .ACC_W(ACC_W)
+      .ACC_W     (ACC_W),
+      .SUBBANDS  (SUBBANDS),
+      .CORDIC_LAT(CORDIC_STAGES + 1)
   ) u_int (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -581,6 +622,7 @@ module erd_plt
       .i_a           (r1_other_r),
       .i_first       (r1_meta_r.first),
       .i_last        (r1_meta_r.last),
+      .i_band        (r1_meta_r.band),
       .o_cordic_valid(int_cordic_valid),
       .o_cordic_re   (int_cordic_re),
       .o_cordic_im   (int_cordic_im),
@@ -783,6 +825,20 @@ module erd_plt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_WALK && cp_pending && pref_have |-> pref_head >= carrier_r)
   else $error("erd_plt: continual-pilot list not ascending or out of range");
+
+  function automatic logic band_fits(logic [BAND_W-1:0] band, logic [BIN_W-1:0] carrier,
+                                     mode_e mode);
+    int unsigned scaled;
+    scaled = int'(carrier) * SUBBANDS;
+    return int'(band) * carriers(mode) <= scaled && scaled < (int'(band) + 1) * carriers(mode);
+  endfunction
+
+  a_band_of_carrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_meta_r.valid && (kind_data || kind == KIND_INT_B) |-> band_fits(
+      req_meta_r.band, req_meta_r.carrier, job_tag_r.mode
+  ))
+  else $error("erd_plt: carrier %0d put in sub-band %0d", req_meta_r.carrier, req_meta_r.band);
 
   a_port0_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_meta.valid == i_fft_rd_valid[0])

@@ -2,14 +2,16 @@
 // symbol. Each de-modulated pilot is stored in the pilot RAM, and the value
 // it replaces (the same pilot one symbol earlier) is brought to the common
 // exponent, turned by the window-shift ramp and correlated against the new
-// one. At the end of the symbol the sum goes through the shared vectoring
-// CORDIC, which gives the CPE angle and the correlation magnitude.
+// one. The products are summed per sub-band, and erd_plt_band turns the
+// eight sums into the CPE and the correlation magnitude.
 module erd_plt_cpe
   import erd_pkg::*;
 #(
-    parameter  int unsigned ACC_W  = 44,
-    parameter  int unsigned SLOT_W = 8,
-    localparam int unsigned MAG_W  = ACC_W + 2
+    parameter  int unsigned ACC_W    = 44,
+    parameter  int unsigned SLOT_W   = 8,
+    parameter  int unsigned SUBBANDS = 8,
+    localparam int unsigned MAG_W    = ACC_W + 2,
+    localparam int unsigned BAND_W   = $clog2(SUBBANDS)
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -22,6 +24,7 @@ module erd_plt_cpe
     input  cplx_t                     i_value,
     input  logic        [ SLOT_W-1:0] i_slot,
     input  logic        [ANGLE_W-1:0] i_theta,
+    input  logic        [ BAND_W-1:0] i_band,
     input  logic                      i_end,
     // Shared vectoring CORDIC
     output logic                      o_cordic_valid,
@@ -52,6 +55,7 @@ module erd_plt_cpe
   localparam int unsigned INV_W = 16;
   localparam logic [INV_W-1:0] INV_GAIN = 16'd39797;
   localparam int unsigned CORR_HI_W = LOCK_W + 1 - INV_W;
+  localparam int unsigned SUM_W = MAG_W + BAND_W;
 
   // History of the previous data symbol
   logic prev_valid_r;
@@ -117,6 +121,7 @@ module erd_plt_cpe
   logic [SLOT_W-1:0] c1_slot_r;
   cplx_t c1_new_r;
   logic [ANGLE_W-1:0] c1_theta_r;
+  logic [BAND_W-1:0] c1_band_r;
   logic c1_end_r;
   cplx_t stored;
 
@@ -148,6 +153,7 @@ module erd_plt_cpe
       c1_slot_r  <= i_slot;
       c1_new_r   <= i_value;
       c1_theta_r <= i_theta;
+      c1_band_r  <= i_band;
     end
   end
 
@@ -157,6 +163,7 @@ module erd_plt_cpe
   cplx_t c2_new_r;
   cplx_t c2_old_r;
   logic [ANGLE_W-1:0] c2_theta_r;
+  logic [BAND_W-1:0] c2_band_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,13 +182,20 @@ module erd_plt_cpe
       c2_old_r.re <= stored.re >>> shift_old_r;
       c2_old_r.im <= stored.im >>> shift_old_r;
       c2_theta_r  <= c1_theta_r;
+      c2_band_r   <= c1_band_r;
     end
   end
 
-  // Shift ramp on the previous pilot
+  // Shift ramp on the previous pilot. The rotator is idle once the symbol
+  // has ended, so the sub-band finish borrows it for its de-ramp.
   logic rot_valid;
   logic signed [ROT_OUT_W-1:0] rot_re;
   logic signed [ROT_OUT_W-1:0] rot_im;
+  logic finish_busy;
+  logic finish_rot_valid;
+  logic signed [MANT_W-1:0] finish_rot_re;
+  logic signed [MANT_W-1:0] finish_rot_im;
+  logic [ANGLE_W-1:0] finish_rot_angle;
 
   erd_plt_rot #(
       .IN_W   (MANT_W),
@@ -190,17 +204,18 @@ module erd_plt_cpe
   ) u_rot (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(c2_valid_r),
-      .i_re   (c2_old_r.re),
-      .i_im   (c2_old_r.im),
-      .i_angle(c2_theta_r),
+      .i_valid(c2_valid_r || finish_rot_valid),
+      .i_re   (finish_busy ? finish_rot_re : c2_old_r.re),
+      .i_im   (finish_busy ? finish_rot_im : c2_old_r.im),
+      .i_angle(finish_busy ? finish_rot_angle : c2_theta_r),
       .o_valid(rot_valid),
       .o_re   (rot_re),
       .o_im   (rot_im)
   );
 
-  // The new pilot and the end marker wait for the rotation
+  // The new pilot, its sub-band and the end marker wait for the rotation
   cplx_t new_dly_r[ROT_LAT];
+  logic [BAND_W-1:0] band_dly_r[ROT_LAT];
   logic [ROT_LAT-1:0] end_dly_r;
 
   always_ff @(posedge i_clk) begin
@@ -212,9 +227,11 @@ module erd_plt_cpe
   end
 
   always_ff @(posedge i_clk) begin
-    new_dly_r[0] <= c2_new_r;
+    new_dly_r[0]  <= c2_new_r;
+    band_dly_r[0] <= c2_band_r;
     for (int i = 1; i < ROT_LAT; i++) begin
-      new_dly_r[i] <= new_dly_r[i-1];
+      new_dly_r[i]  <= new_dly_r[i-1];
+      band_dly_r[i] <= band_dly_r[i-1];
     end
   end
 
@@ -225,6 +242,7 @@ module erd_plt_cpe
   logic signed [PROD_W-1:0] prod_ii_r;
   logic signed [PROD_W-1:0] prod_ir_r;
   logic signed [PROD_W-1:0] prod_ri_r;
+  logic [BAND_W-1:0] p1_band_r;
   cplx_t new_cur;
 
   assign new_cur = new_dly_r[ROT_LAT-1];
@@ -234,13 +252,14 @@ module erd_plt_cpe
       p1_valid_r <= 1'b0;
       p1_end_r   <= 1'b0;
     end else begin
-      p1_valid_r <= rot_valid;
+      p1_valid_r <= rot_valid && !finish_busy;
       p1_end_r   <= end_dly_r[ROT_LAT-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (rot_valid) begin
+      p1_band_r <= band_dly_r[ROT_LAT-1];
       prod_rr_r <= PROD_W'(new_cur.re) * PROD_W'(rot_re);
       prod_ii_r <= PROD_W'(new_cur.im) * PROD_W'(rot_im);
       prod_ir_r <= PROD_W'(new_cur.im) * PROD_W'(rot_re);
@@ -253,6 +272,7 @@ module erd_plt_cpe
   logic p2_end_r;
   logic signed [PROD_W:0] term_re_r;
   logic signed [PROD_W:0] term_im_r;
+  logic [BAND_W-1:0] p2_band_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,6 +286,7 @@ module erd_plt_cpe
 
   always_ff @(posedge i_clk) begin
     if (p1_valid_r) begin
+      p2_band_r <= p1_band_r;
       term_re_r <= (PROD_W + 1)'(prod_rr_r) + (PROD_W + 1)'(prod_ii_r);
       term_im_r <= (PROD_W + 1)'(prod_ir_r) - (PROD_W + 1)'(prod_ri_r);
     end
@@ -307,20 +328,22 @@ module erd_plt_cpe
   end
 
   // Accumulators
-  logic signed [ACC_W-1:0] corr_re_r;
-  logic signed [ACC_W-1:0] corr_im_r;
+  logic signed [ACC_W-1:0] band_re_r[SUBBANDS];
+  logic signed [ACC_W-1:0] band_im_r[SUBBANDS];
   logic [ACC_W-1:0] energy_r;
   logic acc_end_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      corr_re_r <= '0;
-      corr_im_r <= '0;
-      energy_r  <= '0;
+      for (int b = 0; b < int'(SUBBANDS); b++) begin
+        band_re_r[b] <= '0;
+        band_im_r[b] <= '0;
+      end
+      energy_r <= '0;
     end else begin
       if (p2_valid_r) begin
-        corr_re_r <= corr_re_r + ACC_W'(term_re_r);
-        corr_im_r <= corr_im_r + ACC_W'(term_im_r);
+        band_re_r[p2_band_r] <= band_re_r[p2_band_r] + ACC_W'(term_re_r);
+        band_im_r[p2_band_r] <= band_im_r[p2_band_r] + ACC_W'(term_im_r);
       end
       if (e2_valid_r) begin
         energy_r <= energy_r + ACC_W'(energy_term_r);
@@ -351,36 +374,50 @@ module erd_plt_cpe
     end
   end
 
-  // Finish: ask the CORDIC, or finish at once when there is no history
-  logic waiting_r;
+  // Finish on the sub-band sums, or at once when there is no history
   logic [LS_W-1:0] lock_shift_r;
   logic [LOCK_W-1:0] energy_out_r;
   logic report;
+  logic finish_valid;
+  logic signed [ANGLE_W-1:0] finish_cpe;
+  logic [SUM_W-1:0] finish_mag;
 
   assign report = acc_end_r && linked_r && !cleared_r && !i_clear;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_cordic_valid <= 1'b0;
-      waiting_r <= 1'b0;
-    end else begin
-      o_cordic_valid <= report;
-      if (report) begin
-        waiting_r <= 1'b1;
-      end else if (o_done) begin
-        waiting_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (report) begin
-      o_cordic_re  <= corr_re_r;
-      o_cordic_im  <= corr_im_r;
       lock_shift_r <= lock_shift;
       energy_out_r <= LOCK_W'(energy_half >> lock_shift);
     end
   end
+
+  erd_plt_band #(
+      .ACC_W   (ACC_W),
+      .SUBBANDS(SUBBANDS)
+  ) u_band (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (report),
+      .i_sum_re      (band_re_r),
+      .i_sum_im      (band_im_r),
+      .o_cordic_valid(o_cordic_valid),
+      .o_cordic_re   (o_cordic_re),
+      .o_cordic_im   (o_cordic_im),
+      .i_cordic_valid(i_cordic_valid),
+      .i_cordic_angle(i_cordic_angle),
+      .i_cordic_mag  (i_cordic_mag),
+      .o_rot_valid   (finish_rot_valid),
+      .o_rot_re      (finish_rot_re),
+      .o_rot_im      (finish_rot_im),
+      .o_rot_angle   (finish_rot_angle),
+      .i_rot_valid   (rot_valid && finish_busy),
+      .i_rot_re      (rot_re),
+      .i_rot_im      (rot_im),
+      .o_busy        (finish_busy),
+      .o_valid       (finish_valid),
+      .o_cpe         (finish_cpe),
+      .o_mag         (finish_mag)
+  );
 
   // Magnitude: remove the CORDIC gain after the lock shift
   logic m1_valid_r;
@@ -391,35 +428,36 @@ module erd_plt_cpe
   logic signed [ANGLE_W-1:0] angle_r;
   logic [LOCK_W+INV_W:0] corr_sum;
 
-  assign mag_scaled = (LOCK_W + 1)'(i_cordic_mag >> lock_shift_r);
+  assign mag_scaled = (LOCK_W + 1)'(finish_mag >> lock_shift_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       m1_valid_r <= 1'b0;
       m2_valid_r <= 1'b0;
     end else begin
-      m1_valid_r <= i_cordic_valid && waiting_r;
+      m1_valid_r <= finish_valid;
       m2_valid_r <= m1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_cordic_valid && waiting_r) begin
+    if (finish_valid) begin
       corr_hi_r <= mag_scaled[LOCK_W:INV_W] * INV_GAIN;
       corr_lo_r <= mag_scaled[INV_W-1:0] * INV_GAIN;
-      angle_r   <= i_cordic_angle;
+      angle_r   <= finish_cpe;
     end
   end
 
   assign corr_sum = ((LOCK_W + INV_W + 1)'(corr_hi_r) << INV_W) + (LOCK_W + INV_W + 1)'(corr_lo_r);
 
+  // A clear during the finish drops the result with the history
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cpe_valid  <= 1'b0;
       o_lock_valid <= 1'b0;
     end else begin
-      o_cpe_valid  <= m1_valid_r && !i_clear;
-      o_lock_valid <= m1_valid_r && !i_clear;
+      o_cpe_valid  <= m1_valid_r && !cleared_r && !i_clear;
+      o_lock_valid <= m1_valid_r && !cleared_r && !i_clear;
     end
   end
 
@@ -470,6 +508,15 @@ module erd_plt_cpe
   a_cordic_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cordic_valid |-> ##[1:40] i_cordic_valid)
   else $error("erd_plt_cpe: no CORDIC answer");
+
+  a_rotator_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c2_valid_r && finish_rot_valid))
+  else $error("erd_plt_cpe: rotator asked by a pilot and by the finish together");
+
+  a_finish_after_pilots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_busy |-> !p1_valid_r && !p2_valid_r
+      && !c2_valid_r)
+  else $error("erd_plt_cpe: pilot in flight during the sub-band finish");
 
   a_corr_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> o_lock_corr <= o_lock_energy + (o_lock_energy >> 8) + 32'd4)

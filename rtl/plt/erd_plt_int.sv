@@ -1,13 +1,16 @@
 // Integer-CFO correlation. For every candidate offset i the continual-pilot
-// products Y_B(k+i) Y_A*(k+i) are summed, the shared vectoring CORDIC turns
-// each sum into a magnitude W(i), and the best and second-best W are kept.
-// The search is reliable when the best exceeds 16/9 of the second best,
-// which we test as 9 best > 16 second to avoid a divide.
+// products Y_B(k+i) Y_A*(k+i) are summed per sub-band of the carrier k, the
+// shared vectoring CORDIC gives each sub-band magnitude, and W(i) is their
+// sum, which a timing drift between the windows cannot cancel. The best and
+// second-best W are kept, and the search is reliable when 9 best > 16 second.
 module erd_plt_int
   import erd_pkg::*;
 #(
-    parameter  int unsigned ACC_W = 44,
-    localparam int unsigned MAG_W = ACC_W + 2
+    parameter  int unsigned ACC_W      = 44,
+    parameter  int unsigned SUBBANDS   = 8,
+    parameter  int unsigned CORDIC_LAT = 17,
+    localparam int unsigned MAG_W      = ACC_W + 2,
+    localparam int unsigned BAND_W     = $clog2(SUBBANDS)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -18,6 +21,7 @@ module erd_plt_int
     input  cplx_t                       i_a,
     input  logic                        i_first,
     input  logic                        i_last,
+    input  logic        [   BAND_W-1:0] i_band,
     // Shared vectoring CORDIC
     output logic                        o_cordic_valid,
     output logic signed [    ACC_W-1:0] o_cordic_re,
@@ -31,7 +35,8 @@ module erd_plt_int
 );
 
   localparam int unsigned PROD_W = 2 * MANT_W;
-  localparam int unsigned TEST_W = MAG_W + 4;
+  localparam int unsigned SUM_W = MAG_W + BAND_W;
+  localparam int unsigned TEST_W = SUM_W + 4;
   localparam logic signed [INT_OFS_W-1:0] OFS_FIRST = -INT_OFS_W'(signed'(INT_RANGE));
   localparam logic signed [INT_OFS_W-1:0] OFS_LAST = INT_OFS_W'(signed'(INT_RANGE));
 
@@ -39,6 +44,7 @@ module erd_plt_int
   logic i1_valid_r;
   logic i1_first_r;
   logic i1_last_r;
+  logic [BAND_W-1:0] i1_band_r;
   logic signed [PROD_W-1:0] prod_rr_r;
   logic signed [PROD_W-1:0] prod_ii_r;
   logic signed [PROD_W-1:0] prod_ir_r;
@@ -56,6 +62,7 @@ module erd_plt_int
     if (i_valid) begin
       i1_first_r <= i_first;
       i1_last_r  <= i_last;
+      i1_band_r  <= i_band;
       prod_rr_r  <= PROD_W'(i_b.re) * PROD_W'(i_a.re);
       prod_ii_r  <= PROD_W'(i_b.im) * PROD_W'(i_a.im);
       prod_ir_r  <= PROD_W'(i_b.im) * PROD_W'(i_a.re);
@@ -67,6 +74,7 @@ module erd_plt_int
   logic i2_valid_r;
   logic i2_first_r;
   logic i2_last_r;
+  logic [BAND_W-1:0] i2_band_r;
   logic signed [PROD_W:0] term_re_r;
   logic signed [PROD_W:0] term_im_r;
 
@@ -82,38 +90,108 @@ module erd_plt_int
     if (i1_valid_r) begin
       i2_first_r <= i1_first_r;
       i2_last_r  <= i1_last_r;
+      i2_band_r  <= i1_band_r;
       term_re_r  <= (PROD_W + 1)'(prod_rr_r) + (PROD_W + 1)'(prod_ii_r);
       term_im_r  <= (PROD_W + 1)'(prod_ir_r) - (PROD_W + 1)'(prod_ri_r);
     end
   end
 
-  // Sum per offset, handed to the CORDIC the clock after its last term
+  // Sub-band sums. The list is in carrier order, so a sub-band is closed and
+  // sent when the next one starts, and the last one the clock after the last term.
   logic signed [ACC_W-1:0] sum_re_r;
   logic signed [ACC_W-1:0] sum_im_r;
+  logic [BAND_W-1:0] band_r;
+  logic band_change;
+  logic close_r;
+
+  assign band_change = i2_valid_r && !i2_first_r && i2_band_r != band_r;
 
   always_ff @(posedge i_clk) begin
     if (i2_valid_r) begin
-      sum_re_r <= (i2_first_r ? '0 : sum_re_r) + ACC_W'(term_re_r);
-      sum_im_r <= (i2_first_r ? '0 : sum_im_r) + ACC_W'(term_im_r);
+      band_r <= i2_band_r;
+      if (i2_first_r || band_change) begin
+        sum_re_r <= ACC_W'(term_re_r);
+        sum_im_r <= ACC_W'(term_im_r);
+      end else begin
+        sum_re_r <= sum_re_r + ACC_W'(term_re_r);
+        sum_im_r <= sum_im_r + ACC_W'(term_im_r);
+      end
+    end
+  end
+
+  logic ask_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_r <= 1'b0;
+      o_cordic_valid <= 1'b0;
+      ask_last_r <= 1'b0;
+    end else begin
+      close_r <= i2_valid_r && i2_last_r;
+      o_cordic_valid <= band_change || close_r;
+      ask_last_r <= close_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (band_change || close_r) begin
+      o_cordic_re <= sum_re_r;
+      o_cordic_im <= sum_im_r;
+    end
+  end
+
+  // Which answer closes its candidate, matched to the CORDIC latency
+  logic [CORDIC_LAT-1:0] ask_dly_r;
+  logic [CORDIC_LAT-1:0] last_dly_r;
+  logic answer_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ask_dly_r  <= '0;
+      last_dly_r <= '0;
+    end else begin
+      ask_dly_r  <= {ask_dly_r[CORDIC_LAT-2:0], o_cordic_valid};
+      last_dly_r <= {last_dly_r[CORDIC_LAT-2:0], o_cordic_valid && ask_last_r};
+    end
+  end
+
+  assign answer_last = last_dly_r[CORDIC_LAT-1];
+
+  // W(i) as the sum of the sub-band magnitudes
+  logic busy_r;
+  logic [SUM_W-1:0] partial_r;
+  logic [SUM_W-1:0] candidate;
+  logic cand_valid_r;
+  logic [SUM_W-1:0] cand_w_r;
+
+  assign candidate = partial_r + SUM_W'(i_cordic_mag);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      partial_r <= '0;
+    end else if (i_cordic_valid) begin
+      partial_r <= answer_last ? '0 : candidate;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_cordic_valid <= 1'b0;
+      cand_valid_r <= 1'b0;
     end else begin
-      o_cordic_valid <= i2_valid_r && i2_last_r;
+      cand_valid_r <= i_cordic_valid && answer_last && busy_r;
     end
   end
 
-  assign o_cordic_re = sum_re_r;
-  assign o_cordic_im = sum_im_r;
+  always_ff @(posedge i_clk) begin
+    if (i_cordic_valid && answer_last) begin
+      cand_w_r <= candidate;
+    end
+  end
 
   // Best and second best over the candidates, lowest offset first
-  logic busy_r;
   logic signed [INT_OFS_W-1:0] cand_r;
-  logic [MAG_W-1:0] best_r;
-  logic [MAG_W-1:0] second_r;
+  logic [SUM_W-1:0] best_r;
+  logic [SUM_W-1:0] second_r;
   logic signed [INT_OFS_W-1:0] best_ofs_r;
   logic last_cand;
 
@@ -124,7 +202,7 @@ module erd_plt_int
       busy_r <= 1'b0;
     end else if (i_start) begin
       busy_r <= 1'b1;
-    end else if (i_cordic_valid && last_cand) begin
+    end else if (cand_valid_r && last_cand) begin
       busy_r <= 1'b0;
     end
   end
@@ -135,14 +213,14 @@ module erd_plt_int
       best_r <= '0;
       second_r <= '0;
       best_ofs_r <= '0;
-    end else if (i_cordic_valid && busy_r) begin
+    end else if (cand_valid_r) begin
       cand_r <= cand_r + 1'b1;
-      if (i_cordic_mag > best_r) begin
-        best_r <= i_cordic_mag;
+      if (cand_w_r > best_r) begin
+        best_r <= cand_w_r;
         best_ofs_r <= cand_r;
         second_r <= best_r;
-      end else if (i_cordic_mag > second_r) begin
-        second_r <= i_cordic_mag;
+      end else if (cand_w_r > second_r) begin
+        second_r <= cand_w_r;
       end
     end
   end
@@ -157,7 +235,7 @@ module erd_plt_int
       f1_valid_r <= 1'b0;
       f2_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= i_cordic_valid && busy_r && last_cand;
+      f1_valid_r <= cand_valid_r && last_cand;
       f2_valid_r <= f1_valid_r;
     end
   end
@@ -191,6 +269,18 @@ module erd_plt_int
   a_no_stray_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cordic_valid |-> busy_r)
   else $error("erd_plt_int: CORDIC answer outside a search");
+
+  a_answer_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cordic_valid == ask_dly_r[CORDIC_LAT-1])
+  else $error("erd_plt_int: CORDIC answer out of step with the request");
+
+  a_one_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(band_change && close_r))
+  else $error("erd_plt_int: two sub-band sums closed in one clock");
+
+  a_band_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i2_valid_r && !i2_first_r |-> i2_band_r >= band_r)
+  else $error("erd_plt_int: sub-bands out of carrier order");
 
   a_second_below_best :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> second_r <= best_r)

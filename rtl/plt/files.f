@@ -1,5 +1,6 @@
 rtl/plt/erd_plt_rot.sv
 rtl/plt/erd_plt_cplist.sv
+rtl/plt/erd_plt_band.sv
 rtl/plt/erd_plt_cpe.sv
 rtl/plt/erd_plt_int.sv
 rtl/plt/erd_plt_phase.sv

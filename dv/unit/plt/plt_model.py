@@ -19,10 +19,32 @@ PRBS_POLY = 0x005
 SEEDS = {0: 0x7FF, 1: 0x2A5}
 ANGLE_FULL = 65536
 INV_RATIO = 16.0 / 9.0
+SUBBANDS = 8
 
 
 def centre(mode):
     return (ACTIVE[mode] - 1) // 2
+
+
+def subband(mode, carrier):
+    """Sub-band of a carrier position: floor(k * SUBBANDS / K)."""
+    return np.asarray(carrier) * SUBBANDS // ACTIVE[mode]
+
+
+def band_sums(mode, carriers, terms):
+    return np.array([np.sum(terms[subband(mode, carriers) == b]) for b in range(SUBBANDS)])
+
+
+def deramped_angle(sums):
+    """Common phase of the sub-band sums once the linear phase slope across the bands is removed.
+
+    The slope is the angle of the sum of neighbouring products S(b+1) S*(b), and band b is
+    turned back by (b - 3.5) slopes, which is its centre relative to the centre carrier."""
+    link = np.sum(sums[1:] * np.conj(sums[:-1]))
+    slope = math.atan2(link.imag, link.real) if link != 0 else 0.0
+    centred = np.arange(SUBBANDS) - (SUBBANDS - 1) / 2
+    total = np.sum(sums * np.exp(-1j * centred * slope))
+    return math.atan2(total.imag, total.real)
 
 
 def prbs_bits(mode, seed, poly=PRBS_POLY):
@@ -36,11 +58,12 @@ def prbs_bits(mode, seed, poly=PRBS_POLY):
 
 
 def carrier_map(rng):
-    """Test map: 0 and K-1, a run of three neighbours, the rest drawn at random."""
+    """Test map: 0 and K-1, a run of three neighbours, both sides of three sub-band edges, the rest at random."""
     lists = {}
     for mode in (0, 1, 2):
         last = ACTIVE[mode] - 1
-        fixed = {0, last, 200, 201, 202}
+        edges = [int(np.argmax(subband(mode, np.arange(ACTIVE[mode])) == b)) for b in (1, 4, 7)]
+        fixed = {0, last, 200, 201, 202} | {e - 1 for e in edges} | set(edges)
         pool = np.setdiff1d(np.arange(1, last), np.array(sorted(fixed)))
         extra = rng.choice(pool, CP_TOTAL[mode] - len(fixed), replace=False)
         lists[mode] = sorted(fixed | set(int(v) for v in extra))
@@ -120,7 +143,9 @@ class Writer:
         self.prev = None
 
     # Data symbols: scattered-pilot stream, CPE and lock metric
-    def data_block(self, mode, first_index, shifts, exponents, phases, bank=0, map_bank=0, level=4000.0 * 16):
+    def data_block(self, mode, first_index, shifts, exponents, phases, bank=0, map_bank=0, level=4000.0 * 16,
+                   drift=0.0):
+        """Symbols with tagged window shifts and an untagged timing drift of drift samples per symbol."""
         h = self.channel(mode)
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
@@ -131,7 +156,7 @@ class Writer:
         window = 0
         for step, (shift, exponent, phase) in enumerate(zip(shifts, exponents, phases)):
             index = first_index + step
-            window += shift
+            window += shift + drift
             sp = sp_carriers(mode, index % 4)
             pilots = np.union1d(sp, cps)
             x = self.transmit(mode, pilots, bank)
@@ -170,29 +195,34 @@ class Writer:
         elif diff < 0:
             p = floor_shift(p, -diff)
         theta = 2 * np.pi * (cps - centre(mode)) * shift / FFT_N[mode]
-        corr = np.sum(y * np.conj(p * np.exp(1j * theta)))
+        sums = band_sums(mode, cps, y * np.conj(p * np.exp(1j * theta)))
+        corr = np.sum(np.abs(sums))
         energy = int(np.sum(y.real ** 2 + y.imag ** 2 + p.real ** 2 + p.imag ** 2)) >> 1
         lock_shift = max(0, energy.bit_length() - 32)
-        angle = math.atan2(corr.imag, corr.real) / (2 * math.pi) * ANGLE_FULL
+        angle = deramped_angle(sums) / (2 * math.pi) * ANGLE_FULL
         truth = ((phase - prev["phase"] + 0.5) % 1.0 - 0.5) * ANGLE_FULL
-        assert abs(((angle - truth + 32768) % 65536) - 32768) < 200, "generator CPE far from the applied phase"
-        return f"{angle:.3f} {abs(corr) / 2 ** lock_shift:.1f} {energy >> lock_shift}"
+        return f"{angle:.3f} {corr / 2 ** lock_shift:.1f} {energy >> lock_shift} {truth:.3f}"
 
     # Integer search pairs
-    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0):
-        """Window A and B with the pattern at each offset, one common phase step apart."""
+    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0, drift=0.0):
+        """Window A and B with the pattern at each offset, one common phase step apart.
+
+        Window B is also drift samples later than A, which turns its bins by a ramp
+        across the band. With a drift the first offset is the true one and must be
+        found with the reliability test passed."""
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
         total_a = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
         total_b = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
         h = self.channel(mode)
         step = np.exp(2j * np.pi * self.rng.uniform())
+        ramp = np.exp(2j * np.pi * ((np.arange(n) + n // 2) % n - n // 2) * drift / n)
         for offset, amp in zip(offsets, amplitudes):
             xa = self.transmit(mode, cps, 0)
             xb = self.transmit(mode, cps, 0)
             xb[cps] = xa[cps]
             total_a += amp * self.spectrum(mode, h * xa, offset, 0.0)
-            total_b += amp * self.spectrum(mode, h * xb * step, offset, 0.0)
+            total_b += amp * self.spectrum(mode, h * xb * step, offset, 0.0) * ramp
         mant_a = self.quantize(total_a, 6000.0, 0)
         mant_b = self.quantize(total_b, 6000.0 * 2, 1)
         buf_a = self.emit("int_a", mode, index, 0, 0, mant_a, wait=1)
@@ -200,8 +230,10 @@ class Writer:
         del buf_a
 
         cand = np.arange(-32, 33)
-        w = np.array([abs(np.sum(mant_b[(cps + i - centre(mode)) % n] * np.conj(mant_a[(cps + i - centre(mode)) % n])))
-                      for i in cand])
+        w = np.zeros(len(cand))
+        for pos, i in enumerate(cand):
+            bins = (cps + i - centre(mode)) % n
+            w[pos] = np.sum(np.abs(band_sums(mode, cps, mant_b[bins] * np.conj(mant_a[bins]))))
         order = np.argsort(-w, kind="stable")
         best, second = w[order[0]], w[order[1]]
         ok = 9 * best > 16 * second
@@ -209,7 +241,8 @@ class Writer:
         # Only a clear decision is checked: near ties or a ratio at 16/9 are left out
         decided = ratio > 1.001 and abs(ratio - INV_RATIO) / INV_RATIO > 0.01
         assert decided, f"ambiguous integer case, ratio {ratio:.4f}"
-        self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f}")
+        truth = f"{offsets[0]} 1" if drift != 0.0 else "0 0"
+        self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f} {truth}")
 
     # Pilot-phase pairs
     def phase_pair(self, mode, phase, exp_a, exp_b):
@@ -276,14 +309,26 @@ def main():
     for offset in (-32, -1, 0, 1, 32):
         gen.int_pair(0, [offset], [1.0])
     gen.int_pair(2, [5], [1.0])
-    # Reliability test: noise alone, and two patterns with ratios either side of 16/9
+    # Reliability test: noise alone, and two patterns with ratios either side of 16/9. The
+    # sub-band magnitudes leave 2K with 45 pilots too little margin for a second pattern, so
+    # the pair above 16/9 is in 8K.
     gen.int_pair(0, [], [], noise=1.0)
     gen.int_pair(0, [3, -7], [1.0, 0.85])
     gen.int_pair(0, [-3, 9], [1.0, 0.62])
+    gen.int_pair(2, [-3, 9], [1.0, 0.62])
 
     # Pilot-phase test at every phase, with unequal exponents in the pair
     for phase, (exp_a, exp_b) in enumerate([(4, 4), (4, 5), (5, 3), (3, 3)]):
         gen.phase_pair(0, phase, exp_a, exp_b)
+
+    # 8K guard 1/4 at 117 ppm and 200 ppm: untagged drift of 1.2 and 2.05 samples per symbol
+    gen.clear()
+    gen.data_block(2, 20, [0, 0, 0, 0], [5, 5, 5, 5], [0.2, 0.25, 0.3, 0.35], drift=1.2)
+    gen.clear()
+    gen.data_block(2, 30, [0, 0, 2, 0], [5, 5, 5, 6], [-0.1, -0.05, 0.0, 0.05], drift=2.05)
+    gen.clear()
+    gen.int_pair(2, [-11], [1.0], drift=1.2)
+    gen.int_pair(2, [23], [1.0], drift=2.05)
 
     gen.write(cp_lists)
 

@@ -8,6 +8,10 @@ module tb_erd_plt;
   localparam int unsigned WATCHDOG_CYCLES = 600000;
   localparam int unsigned IDLE_LIMIT = 40000;
   localparam real CPE_TOL = 4.0;
+  // The sub-band de-ramp leaves a CPE bias that grows with the drift, about
+  // 2.3 degrees rms at 2.05 samples per symbol over random pilot maps and
+  // channels, so 6 degrees is allowed against the applied phase
+  localparam real TRUTH_TOL = 1092.0;
   localparam real CORR_TOL = 0.002;
 
   logic clk = 1'b0;
@@ -101,6 +105,7 @@ module tb_erd_plt;
   int counts[string];
   real worst_cpe = 0.0;
   real worst_corr = 0.0;
+  real worst_truth = 0.0;
 
   task automatic finish(string reason);
     int fd;
@@ -109,8 +114,8 @@ module tb_erd_plt;
       $fdisplay(fd, "PASS");
       $fdisplay(
           fd,
-          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, correlation %0.5f), %0d integer, %0d phase, %0d pass-1",
-          checks, counts["sp"], counts["cpe"], worst_cpe, worst_corr, counts["int"],
+          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.1f LSB from applied, correlation %0.5f), %0d integer, %0d phase, %0d pass-1",
+          checks, counts["sp"], counts["cpe"], worst_cpe, worst_truth, worst_corr, counts["int"],
           counts["phase"], counts["pass1"]);
     end else begin
       $fdisplay(fd, "FAIL");
@@ -286,14 +291,14 @@ module tb_erd_plt;
   always @(posedge clk) begin
     if (rst_n && cpe_valid) begin
       string line;
-      real angle, corr, energy, diff, rel;
+      real angle, corr, energy, truth, diff, rel;
       counts["cpe"]++;
       check(lock_valid, "CPE without lock metric");
       if (exp_cpe.size() == 0) begin
         check(1'b0, "unexpected CPE");
       end else begin
         line = exp_cpe.pop_front();
-        void'($sscanf(line, "%f %f %f", angle, corr, energy));
+        void'($sscanf(line, "%f %f %f %f", angle, corr, energy, truth));
         diff = real'(cpe) - angle;
         while (diff > 32768.0) diff -= 65536.0;
         while (diff < -32768.0) diff += 65536.0;
@@ -307,6 +312,20 @@ module tb_erd_plt;
         check(rel <= CORR_TOL && rel >= -CORR_TOL, $sformatf(
               "lock correlation %0d, expected %0.1f", lock_corr, corr));
         check(cpe_tag.kind == KIND_DATA, "CPE tag not data");
+
+        // Against the phase applied by the generator, and the default lock threshold of one half
+        diff = real'(cpe) - truth;
+        while (diff > 32768.0) diff -= 65536.0;
+        while (diff < -32768.0) diff += 65536.0;
+        check(diff <= TRUTH_TOL && diff >= -TRUTH_TOL, $sformatf(
+              "CPE %0d of symbol %0d, applied common phase %0.1f", cpe, cpe_tag.index, truth));
+        worst_truth = (diff > worst_truth) ? diff : (-diff > worst_truth) ? -diff : worst_truth;
+        check(2.0 * real'(lock_corr) >= real'(lock_energy), $sformatf(
+              "lock correlation %0d of symbol %0d below half the energy %0d",
+              lock_corr,
+              cpe_tag.index,
+              lock_energy
+              ));
       end
     end
     if (rst_n && lock_valid && !cpe_valid) begin
@@ -318,17 +337,21 @@ module tb_erd_plt;
   always @(posedge clk) begin
     if (rst_n && int_done) begin
       string line;
-      int offset, ok;
+      int offset, ok, truth, must;
       real ratio;
       counts["int"]++;
       if (exp_int.size() == 0) begin
         check(1'b0, "unexpected integer result");
       end else begin
         line = exp_int.pop_front();
-        void'($sscanf(line, "%d %d %f", offset, ok, ratio));
+        void'($sscanf(line, "%d %d %f %d %d", offset, ok, ratio, truth, must));
         check(int_ok == ok[0], $sformatf("integer reliability %0d, expected %s", int_ok, line));
         check(int_offset == INT_OFS_W'(offset), $sformatf(
               "integer offset %0d, expected %s", int_offset, line));
+        if (must != 0) begin
+          check(int_ok && int_offset == INT_OFS_W'(truth), $sformatf(
+                "integer offset %0d reliable %0d, applied offset %0d", int_offset, int_ok, truth));
+        end
       end
     end
     if (rst_n && phase_done) begin
