@@ -248,7 +248,13 @@ module erd_acq
       win_start_r <= (win_start_sum >= (POS_W + 1)'(period)) ? POS_W'(win_start_sum - (POS_W + 1)'(period))
                                                              : POS_W'(win_start_sum);
     end
-    if (state_r == ACQ_FINE && cpc_fine_valid) begin
+  end
+
+  // The estimate is readable in TIMING_EST, so it is reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      theta_r <= '0;
+    end else if (state_r == ACQ_FINE && cpc_fine_valid) begin
       theta_r <= cpc_fine_pos;
     end
   end
