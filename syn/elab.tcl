@@ -2,13 +2,16 @@
 yosys -import
 set nmax $::env(NMAX)
 set files [list]
-foreach line [split [read [open $::env(TOP_F)]] "\n"] {
-  if {[string trim $line] ne ""} { lappend files [string trim $line] }
+set list [open $::env(TOP_F)]
+foreach line [split [read $list] "\n"] {
+  set line [string trim $line]
+  if {$line ne ""} { lappend files $line }
 }
-read_slang -D SYNTHESIS -G NMAX=$nmax --top erd_top {*}$files
-hierarchy -check -top erd_top
-proc
-flatten
-opt_clean
-check -assert -noinit -mapped
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
+close $list
+yosys read_slang -D SYNTHESIS -G NMAX=$nmax --top erd_top {*}$files
+yosys hierarchy -check -top erd_top
+yosys proc
+yosys flatten
+yosys opt_clean
+yosys check -assert -noinit
+yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr}

@@ -1,0 +1,609 @@
+Erding-OFDM interface specification
+===================================
+
+``erd_top`` is one antenna branch of the receiver. It takes complex baseband
+from the digital front end at about twice the elementary sample rate and
+delivers, for every OFDM symbol, a header and the equalized active carriers
+with channel state information. This document is what the ports and
+registers show. It is written so that the block can be verified from it
+alone, and the testbench and reference model follow it.
+
+The block has one clock, ``i_clk`` at 320 MHz, and one synchronous
+active-low reset, ``i_rst_n``. The parameter ``NMAX`` selects the full
+build (8192, all of 2K, 4K and 8K) or the 2K-maximum build (2048, 2K only).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 320 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_s_axis_tvalid``
+     - in
+     - 1
+     - Input sample valid. There is no ready, so the stream is never stalled
+   * - ``i_s_axis_tdata``
+     - in
+     - 24
+     - Input sample, I in bits 11:0 and Q in bits 23:12, two's complement
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes. Every write must have all four set
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error response
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high level
+   * - ``o_m_axis_tvalid``
+     - out
+     - 1
+     - Output beat valid
+   * - ``i_m_axis_tready``
+     - in
+     - 1
+     - Output beat accepted by the sink
+   * - ``o_m_axis_tdata``
+     - out
+     - 48
+     - Output beat, header or carrier
+   * - ``o_m_axis_tuser``
+     - out
+     - 1
+     - High on a header beat
+   * - ``o_m_axis_tlast``
+     - out
+     - 1
+     - High on the last carrier beat of a symbol
+   * - ``o_pwr_req``
+     - out
+     - 5 x 2
+     - Requested power state per SRAM group
+   * - ``i_pwr_ack``
+     - in
+     - 5 x 2
+     - Power state reached per SRAM group, asynchronous
+   * - ``o_retune_req``
+     - out
+     - 1
+     - Retune request to the tuner
+   * - ``i_retune_ack``
+     - in
+     - 1
+     - Retune acknowledge from the tuner, asynchronous
+
+Input stream
+------------
+
+Samples arrive at twice the elementary rate of the channel. The elementary
+period T is 7/64 µs at 8 MHz, 1/8 µs at 7 MHz and 7/48 µs at 6 MHz. Two
+valid samples are at least 8 clocks apart, which is the rate that every mode
+sustains. The front end must keep its sample rate within 200 ppm of
+``2/T · W0``, where W0 is the nominal ratio programmed for the bandwidth
+(1.0 when the front end runs at exactly 2/T).
+
+A sample is taken when ``i_s_axis_tvalid`` is high, ``CTRL.ENABLE`` is set
+and SRAM power is up (``STATUS.PWR_READY``). Samples at any other time,
+including in reset, are ignored and have no effect.
+
+Output stream
+-------------
+
+Every symbol leaves the block as one header beat followed by K carrier
+beats, with K = 1705, 3409 and 6817 in 2K, 4K and 8K. Carriers come in
+ascending carrier index, from 0 to K − 1. The usual AXI4-Stream rules hold:
+a beat is transferred when ``o_m_axis_tvalid`` and ``i_m_axis_tready`` are
+both high, and once ``o_m_axis_tvalid`` is asserted, it and the beat stay
+unchanged until the transfer. Symbols never interleave and a symbol is never
+cut short.
+
+.. list-table:: Header beat (``o_m_axis_tuser`` = 1, ``o_m_axis_tlast`` = 0)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 19:0
+     - ``INDEX``
+     - Symbol index, counting transmitter symbols modulo 2^20
+   * - 21:20
+     - ``MODE``
+     - 0 = 2K, 1 = 4K, 2 = 8K
+   * - 23:22
+     - ``GUARD``
+     - 0 = 1/32, 1 = 1/16, 2 = 1/8, 3 = 1/4
+   * - 31:24
+     - ``EPOCH``
+     - Configuration epoch under which the symbol was processed
+   * - 32
+     - ``GAP``
+     - The symbol is the first after a break in the sequence
+   * - 33
+     - ``DROP``
+     - One or more symbols were dropped for lack of output buffer space
+       since the previous header
+   * - 47:34
+     - 
+     - Zero
+
+.. list-table:: Carrier beat (``o_m_axis_tuser`` = 0)
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``I``
+     - Equalized carrier, real part, signed
+   * - 23:12
+     - ``Q``
+     - Equalized carrier, imaginary part, signed
+   * - 31:24
+     - ``CSI``
+     - Channel state information, unsigned
+   * - 44:32
+     - ``CARRIER``
+     - Carrier index k, 0 to K − 1
+   * - 47:45
+     - 
+     - Zero
+
+An equalized carrier of value 1.0 is output as 512 (2^9) on I and Q, and
+values saturate at ±2047. Data carriers are taken to have unit average
+power, and pilots are output at ±boost (±683 for the default boost of 4/3).
+The CSI is ``min(255, floor(CSI_GAIN · |Ĥ/boost|² / 2^36))``, where Ĥ is the
+receiver's channel estimate in FFT output units (the carrier sum
+Σ x[n]·e^(−j2πnk/N) over the 1x samples, whose scale is 8 times the input
+sample value) and ``CSI_GAIN`` is the register field. The receiver's Ĥ is
+not visible at the ports, so a testbench can only check the CSI against its
+own channel estimate, to within the estimation error.
+
+Symbol index and flags
+^^^^^^^^^^^^^^^^^^^^^^
+
+The symbol index counts transmitter symbols. It goes up by one for every
+symbol period, including periods whose symbol is not output. Its value
+modulo 4 is the scattered-pilot phase of the symbol, so in symbol l the
+scattered pilots sit on the carriers k with
+``k mod SP_SPACING = SP_SHIFT · (l mod 4)``. Two consecutive headers
+therefore show indices that increase by exactly one, unless the later header
+has ``GAP`` or ``DROP`` set, in which case they increase by at least one.
+``GAP`` is set on the first symbol output after a cold start, a restart
+commit, a loss of lock or any other break of the symbol sequence.
+``DROP`` is set on the first symbol output after one or more symbols were
+dropped whole by the output buffer.
+
+Output buffer
+^^^^^^^^^^^^^
+
+The output buffer holds one symbol of the largest mode of the build, header
+included. A symbol is admitted when its first carrier reaches the buffer and
+only if the whole symbol fits in the free space at that moment. Otherwise the
+symbol is dropped whole, the ``OUT_DROP`` event is counted and raised, and
+the next admitted symbol carries ``DROP``. Because the buffer holds only
+one symbol, a sink sees no drop only if it takes every symbol in full before
+the first carrier of the next symbol arrives, which is about one symbol
+period later.
+
+Symbol latency
+^^^^^^^^^^^^^^
+
+Data are delayed by three symbols inside the block, because the channel
+estimate of symbol s uses scattered pilots up to symbol s + 3. The first
+symbol is output after the fourth data symbol of tracking has been
+captured.
+
+Registers
+---------
+
+The registers sit on APB4 with 32-bit data and 12-bit byte addresses. Every
+access completes in one access phase: ``o_pready`` is high in every access
+phase, except while ``i_rst_n`` is low, when it is low and no transfer is
+accepted. An access with error has no effect and returns ``o_pslverr`` high
+in its access phase. The error cases are:
+
+* an address outside the map below;
+* a write to a read-only register;
+* a write with ``i_pstrb`` other than ``4'hF``;
+* a write of a refused value (given per register);
+* a write to a shadow register or to the ``MAP`` window while a commit is
+  pending (``STATUS.COMMIT_PENDING``);
+* a write to the ``MAP`` window while the idle map bank is still held by
+  symbols in flight (``STATUS.MAP_BUSY``);
+* a write to a ``FIR`` coefficient of a set that either committed bank
+  selects.
+
+Reads of the write-only ``COMMIT`` register return zero without error.
+Reserved bits read as zero and are ignored on write.
+
+Register kinds
+^^^^^^^^^^^^^^
+
+*Immediate* registers act at once. *Shadow* registers are written by
+firmware and used by the block only after a commit copies them into a
+committed bank (see `Commit`_). A shadow register marked *restart* causes a
+restart commit when its committed value changes. One marked *no break*
+applies from the next symbol without disturbing the symbol sequence.
+Reads of a shadow register return the shadow value.
+
+Register map
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 14 13 49
+
+   * - Offset
+     - Name
+     - Kind
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - read-only
+     - 0x4552_4401
+     - Block identifier
+   * - 0x004
+     - ``CTRL``
+     - immediate
+     - 0
+     - [0] ``ENABLE``. 1 runs the receiver. 0 stops it, flushes every
+       symbol in flight and returns the synchronizer to idle
+   * - 0x008
+     - ``COMMIT``
+     - write-only
+     - 
+     - [0] ``REQ``. Writing 1 requests a commit
+   * - 0x00C
+     - ``STATUS``
+     - read-only
+     - 
+     - [0] ``LOCK``, [1] ``TIMING_VALID``, [2] ``COMMIT_PENDING``,
+       [3] ``BANK`` (active bank), [4] ``MAP_BANK`` (active map bank),
+       [5] ``MAP_BUSY``, [6] ``PWR_READY``, [11:8] ``ACQ_STATE``,
+       [23:16] ``EPOCH``
+   * - 0x010
+     - ``IRQ_STATUS``
+     - write 1 to clear
+     - 0
+     - One sticky bit per event: [0] ``LOCK_ACQUIRED``, [1] ``LOCK_LOST``,
+       [2] ``OUT_DROP``, [3] ``DROPOUT``, [4] ``DRIFT``,
+       [5] ``MODE_CHANGE``, [6] ``RESTART``, [7] ``INT_FAIL``, [8] ``SLIP``,
+       [9] ``PWR_TIMEOUT``, [10] ``RETUNE_TIMEOUT``, [11] ``COMMIT_DONE``
+   * - 0x014
+     - ``IRQ_MASK``
+     - immediate
+     - 0
+     - Same bit positions. ``o_irq`` is the registered OR of
+       ``IRQ_STATUS & IRQ_MASK``
+   * - 0x018
+     - ``MODE``
+     - shadow, restart
+     - 0
+     - [1:0] ``MODE`` (3 refused), [3:2] ``GUARD``, [5:4] ``BW``
+       (0 = 8 MHz, 1 = 7 MHz, 2 = 6 MHz, 3 refused)
+   * - 0x01C
+     - ``PILOT``
+     - shadow, restart
+     - 0x0000_030C
+     - [4:0] ``SP_SPACING``, [12:8] ``SP_SHIFT``. Refused unless
+       ``SP_SHIFT`` ≥ 1 and ``SP_SPACING`` = 4 · ``SP_SHIFT``
+   * - 0x020
+     - ``BOOST``
+     - shadow, restart
+     - 0x0000_5555
+     - [15:0] pilot boost, unsigned Q2.14 (0x5555 is 4/3). 0 refused
+   * - 0x024
+     - ``PRBS``
+     - shadow, restart
+     - 0x07FF_0005
+     - [10:0] ``POLY``, [26:16] ``SEED``. ``SEED`` = 0 refused
+   * - 0x028
+     - ``CP_COUNT``
+     - shadow, restart
+     - 0
+     - Continual pilots per mode list: [6:0] ``N2K`` (at most 64),
+       [15:8] ``N4K`` (at most 128), [24:16] ``N8K`` (at most 256).
+       Larger values refused
+   * - 0x02C
+     - ``CPC``
+     - shadow
+     - 0x0000_4E64
+     - [3:0] ``L_FINE``, symbols of fine timing and CFO averaging
+       (0 refused), [11:4] ``RHO``, unsigned Q0.8, [15:12] ``L_DET``
+       (0 refused)
+   * - 0x030
+     - ``ACQ``
+     - shadow
+     - 0x0000_0804
+     - [3:0] ``N_LOSS`` (0 refused), [11:4] ``LOCK_FRAC``, unsigned Q0.8
+   * - 0x034
+     - ``DC``
+     - shadow
+     - 0x0000_000A
+     - [3:0] ``DC_SHIFT``. The DC-removal pole is 2^−DC_SHIFT, and 0
+       turns DC removal off
+   * - 0x038
+     - ``CSI``
+     - shadow, no break
+     - 0x0000_0040
+     - [7:0] ``CSI_GAIN``
+   * - 0x03C
+     - ``CHE``
+     - shadow, no break
+     - 0
+     - [1:0] ``FIR_SET``, the frequency-interpolator coefficient set
+   * - 0x040
+     - ``TRK``
+     - shadow, restart
+     - 0x0000_1E01
+     - [6:0] ``F``, [13:8] ``M``. Refused unless 1 ≤ F ≤ 64, 2 ≤ M ≤ 32
+       and (F ≤ 8 or M = 2)
+   * - 0x050, 0x054, 0x058
+     - ``RATIO_8M``, ``RATIO_7M``, ``RATIO_6M``
+     - shadow, restart
+     - 0x4000_0000
+     - Nominal interpolator ratio W0 (output rate over input rate) per
+       bandwidth, unsigned Q2.30. 0 refused
+   * - 0x060, 0x064, 0x068
+     - ``RECIP_8M``, ``RECIP_7M``, ``RECIP_6M``
+     - shadow, restart
+     - 0x4000_0000
+     - 1/W0 per bandwidth, unsigned Q2.30. 0 refused
+   * - 0x080 + 16·mode + 8·loop + 4·gear
+     - ``GAIN``
+     - shadow, no break
+     - 2K 0x0800_1000, 4K 0x1000_2000, 8K 0x2000_4000
+     - [15:0] ``KP``, [31:16] ``KI``, unsigned Q0.16. Mode 0 to 2, loop 0
+       (CFO) or 1 (SCO), gear 0 or 1
+   * - 0x0C0 + 4·i
+     - ``COUNT``
+     - read-only, write clears
+     - 0
+     - [15:0] saturating count of event i, in the bit order of
+       ``IRQ_STATUS``, i = 0 to 10. A write of any value clears the counter
+       and is not an error
+   * - 0x0F0
+     - ``CFO_EST``
+     - read-only
+     - 0
+     - Total frequency word of the derotator, acquisition plus tracking
+       loop, signed
+   * - 0x0F4
+     - ``TIMING_EST``
+     - read-only
+     - 0
+     - [13:0] fine timing estimate, in 1x samples within the symbol period
+   * - 0x0F8
+     - ``INT_EST``
+     - read-only
+     - 0
+     - [6:0] integer CFO estimate in carriers, signed
+   * - 0x400 + 4·(24·set + 8·phase + tap)
+     - ``FIR``
+     - direct
+     - see below
+     - [15:0] frequency-interpolator coefficient, signed Q1.14. Set 0 to 3,
+       phase 0 to 2, tap 0 to 7
+   * - 0x800 + 4·i
+     - ``MAP``
+     - direct, idle map bank
+     - not reset
+     - [12:0] continual-pilot carrier index, entry i = 0 to 511
+
+Number formats
+^^^^^^^^^^^^^^
+
+A frequency word is the phase step per 1x sample of the derotator, with
+2^32 for a full turn, so a received carrier offset of ε carriers is removed
+by ``round(ε / N · 2^32)``. A loop gain of 1/16 is 0x1000 in Q0.16.
+
+Carrier map and pilots
+^^^^^^^^^^^^^^^^^^^^^^
+
+Each map bank holds the continual-pilot carrier indices of all three modes
+in ascending order: the 2K list from entry 0, the 4K list from entry 64 and
+the 8K list from entry 192. ``CP_COUNT`` gives the length of each list.
+Firmware writes the idle map bank through the ``MAP`` window, and the next
+commit makes it active (see `Commit`_).
+
+The reference sequence comes from an 11-bit register s[10:0] that is loaded
+with ``SEED`` at carrier 0 of every symbol. For each carrier k from 0 to
+K − 1 the reference bit is w_k = s[0], after which f = XOR(s & ``POLY``)
+and s = {f, s[10:1]}. Bit i of ``POLY`` stands for the term x^i, with x^11
+implied, so the default 0x005 is X^11 + X^2 + 1 and the default seed is all
+ones. A pilot on carrier k is transmitted as the real value
+boost · 2 · (1/2 − w_k).
+
+Frequency interpolator
+^^^^^^^^^^^^^^^^^^^^^^
+
+The channel estimate at carrier 3j + phase is formed from the pilot-grid
+positions 3(j − 3 + tap), tap 0 to 7, with coefficient (set, phase, tap).
+At the band edges a position outside 0 to K − 1 takes the value of the
+nearest position inside. Set 0 resets to linear interpolation (phase 0: tap
+3 = 0x4000; phase 1: tap 3 = 0x2AAB, tap 4 = 0x1555; phase 2: tap 3 =
+0x1555, tap 4 = 0x2AAB) and every other coefficient resets to zero.
+
+Commit
+------
+
+Writing 1 to ``COMMIT.REQ`` sets ``STATUS.COMMIT_PENDING``. The commit is
+taken at the next symbol boundary at which the idle bank is not held by any
+symbol in flight. A symbol boundary is the start of a symbol's guard
+interval, as placed by the synchronizer. While the block has no valid
+symbol timing (``STATUS.TIMING_VALID`` = 0, for example while disabled,
+idle or early in cold acquisition) the commit is taken at once, in the first
+clock in which the idle bank is free. This keeps a block that cannot find
+symbols, for instance because it is set for the wrong bandwidth, open to
+reconfiguration.
+
+Taking a commit does the following in one clock:
+
+1. every shadow register is copied into the idle bank, which becomes active;
+2. ``EPOCH`` increments, wrapping at 256;
+3. the active map bank flips if the idle map bank was written since the last
+   commit, and stays otherwise;
+4. ``COMMIT_PENDING`` clears and ``IRQ_STATUS.COMMIT_DONE`` is set.
+
+The commit is a restart commit if a *restart* field differs from the bank
+that was active before, or if the map bank flipped. Every symbol in flight
+is then flushed, acquisition restarts cold under the new bank, the
+``RESTART`` event is counted and raised, and the first symbol output under
+the new epoch carries ``GAP``. Other commits apply from the symbol that
+starts at the boundary, and the sequence goes on without a break. Every
+symbol is processed under exactly one bank, the one its header's epoch
+names.
+
+While a commit is pending, writes to shadow registers and to the ``MAP``
+window are refused with ``PSLVERR``. Without that rule a firmware update
+that overlaps a slow commit would be torn, and a bank would run with half
+of one update and half of the next.
+
+After reset both banks and the shadow registers hold the reset values,
+bank 0 and map bank 0 are active, and ``EPOCH`` is 0.
+
+Requests that meet
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Outcome
+   * - ``COMMIT`` write whose access phase is in the boundary clock
+     - Taken at that boundary
+   * - Commit taken in the clock of a ``STATUS`` read
+     - The read returns the state before the commit
+   * - Event in the clock of a write of 1 to its ``IRQ_STATUS`` bit
+     - The bit stays set
+   * - Event in the clock of a write to its ``COUNT`` register
+     - The counter reads 1 afterwards
+   * - Two events of one kind in one clock
+     - Cannot happen, every event is one pulse from one place
+   * - ``MAP`` write and a unit read of the other map bank
+     - Independent, because they address different banks
+
+Interrupt
+---------
+
+``o_irq`` is high while any bit of ``IRQ_STATUS & IRQ_MASK`` is set, one
+clock after the bit or mask changes. Firmware clears a bit by writing 1 to
+it.
+
+SRAM power handshake
+--------------------
+
+The memories form five groups, each with its own request and acknowledge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Group
+     - Name
+     - Contents
+   * - 0
+     - cpc
+     - Correlator lag lines and fine-timing accumulator
+   * - 1
+     - fft
+     - FFT buffers
+   * - 2
+     - est
+     - Pilot store, channel estimator grid, tracking reference store
+   * - 3
+     - sbm
+     - Three-symbol delay
+   * - 4
+     - out
+     - Output buffer
+
+``o_pwr_req[g]`` and ``i_pwr_ack[g]`` take the values 0 (off), 1
+(retention) and 2 (on). The power controller outside the block moves the
+group and then sets the acknowledge equal to the request. The acknowledge
+may come from another clock domain and is synchronized inside. The block
+changes a request only when the acknowledge equals it, and it accesses a
+group only while both read on. After reset every request is off. The block
+then requests on for the groups one at a time in the order 0 to 4, each
+after the previous one has acknowledged. Input is accepted once all five
+acknowledge on (``STATUS.PWR_READY``). An acknowledge that takes longer than
+4096 clocks raises ``PWR_TIMEOUT`` once, and the block keeps waiting.
+
+Tuner handshake
+---------------
+
+``o_retune_req`` asks the tuner to retune for a background scan, and
+``i_retune_ack`` answers it. Scan contexts are not built yet, so
+``o_retune_req`` stays low and ``i_retune_ack`` is ignored.
+
+Reset
+-----
+
+The block has one clock domain, so ``i_rst_n`` resets all of it. While
+``i_rst_n`` is low:
+
+* ``o_m_axis_tvalid``, ``o_irq`` and ``o_retune_req`` are low and
+  ``o_pwr_req`` is off for every group, from the first clock edge in reset;
+* ``o_pready`` is low, so no APB transfer completes;
+* input samples are ignored.
+
+In the first clock after ``i_rst_n`` rises, an APB access completes normally
+and sees the reset values, and an input sample is ignored because power is
+not up yet. Every symbol that was in flight when reset came is lost, and
+after power-up the block starts cold, without a header for any earlier
+symbol.
+
+Not built yet
+-------------
+
+The following are specified by the architecture but are not in this
+release, so the ports and registers above show them only as reserved
+behaviour: blind mode and guard detection and the tracking monitor, the
+sampling-clock loop (``o_ratio`` stays at the nominal W0), gear 1 and window
+drift management, sleep and wake, scan contexts and the tuner handshake,
+recovery from input dropouts and drift past the guard, and the ``DROPOUT``,
+``DRIFT``, ``MODE_CHANGE``, ``SLIP`` and ``RETUNE_TIMEOUT`` events.
