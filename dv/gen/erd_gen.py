@@ -44,7 +44,11 @@ DEFAULTS = {
     "prbs_poly": 0x005,
     "prbs_seed": 0x7FF,
     "carrier_map": "carrier_map.json",
+    "fir": "sinc",
 }
+
+# Frequency-interpolator set that firmware programs: the reset set 0, or set 1 loaded
+FIR_CHOICES = {"linear": (0, genie.LINEAR_SET), "sinc": (1, None)}
 
 
 def seed_value(name):
@@ -356,6 +360,12 @@ def generate(case, out_dir, map_dir):
     with open(out_dir / "params.txt", "w") as handle:
         for key, value in params.items():
             handle.write(f"{key} {float(value)!r}\n" if isinstance(value, float) else f"{key} {value}\n")
+    fir_set, rows = FIR_CHOICES[case["fir"]]
+    rows = rows or genie.sinc_set()
+    with open(out_dir / "fir.txt", "w") as handle:
+        for phase, row in enumerate(rows):
+            for tap, value in enumerate(row):
+                handle.write(f"{fir_set} {phase} {tap} {value}\n")
     with open(out_dir / "map.txt", "w") as handle:
         for mode, base in ((0, 0), (1, 64), (2, 192)):
             for offset, position in enumerate(carrier_map[mode]):
@@ -400,7 +410,8 @@ def main():
           f"{params['clipped']} clipped rails, delay spread {params['delay_spread_us']:.2f} us")
     if not args.no_genie:
         result = genie.run(out_dir)
-        print(f"{case['name']}: genie MER {result['mer_db']:.2f} dB over {result['data_carriers']} data carriers")
+        print(f"{case['name']}: genie MER {result['mer_db']:.2f} dB, true channel "
+              f"{result['perfect_mer_db']:.2f} dB over {result['data_carriers']} data carriers")
     return 0
 
 

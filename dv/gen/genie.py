@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Floating-point OFDM receiver with genie timing, frequency, sampling clock and channel."""
+"""Floating-point OFDM receiver with genie timing, frequency and sampling clock."""
 
 import argparse
 import json
@@ -9,6 +9,45 @@ import sys
 import numpy as np
 
 FFT_SIZE = {0: 2048, 1: 4096, 2: 8192}
+FIR_PHASES = 3
+FIR_TAPS = 8
+FIR_ONE = 1 << 14
+LINEAR_SET = [[0, 0, 0, 0x4000, 0, 0, 0, 0],
+              [0, 0, 0, 0x2AAB, 0x1555, 0, 0, 0],
+              [0, 0, 0, 0x1555, 0x2AAB, 0, 0, 0]]
+
+
+def sinc_set(bandwidth=1.0, beta=4.0):
+    """Windowed-sinc frequency interpolator in Q1.14, one row per phase.
+
+    Phase p estimates carrier 3j + p from grid positions 3(j - 3 + tap), which sit
+    d = tap - 3 - p/3 grid steps away. Each tap is bandwidth * sinc(bandwidth * d) times a
+    Kaiser window of half-width 4 steps, the row is scaled to unit DC gain, rounded, and the
+    rounding residue goes to the largest tap so that every row sums to exactly 1.0.
+    """
+    rows = []
+    for phase in range(FIR_PHASES):
+        distance = np.arange(FIR_TAPS) - 3 - phase / FIR_PHASES
+        window = np.i0(beta * np.sqrt(np.clip(1.0 - (distance / 4.0) ** 2, 0.0, None))) / np.i0(beta)
+        taps = bandwidth * np.sinc(bandwidth * distance) * window
+        taps = np.round(taps / taps.sum() * FIR_ONE).astype(int)
+        taps[np.argmax(np.abs(taps))] += FIR_ONE - taps.sum()
+        rows.append([int(tap) for tap in taps])
+    return rows
+
+
+def read_fir(case_dir):
+    """Coefficient set that firmware programs, or the reset set 0 for older case folders."""
+    path = case_dir / "fir.txt"
+    if not path.exists():
+        return 0, np.array(LINEAR_SET) / FIR_ONE
+    coefficients = np.zeros((FIR_PHASES, FIR_TAPS))
+    fir_set = 0
+    with open(path) as handle:
+        for line in handle:
+            fir_set, phase, tap, value = (int(field) for field in line.split())
+            coefficients[phase, tap] = value / FIR_ONE
+    return fir_set, coefficients
 
 
 def read_params(case_dir):
@@ -71,7 +110,8 @@ def prbs_reference(count, poly, seed, boost):
     return boost * (1.0 - 2.0 * np.array(bits[:count]))
 
 
-def equalize(stream, params, symbol):
+def receive(stream, params, symbol):
+    """Genie FFT of one symbol at the active carriers, in front-end LSB per unit carrier."""
     size = FFT_SIZE[symbol["mode"]]
     rate = 1.0 + params["sco_ppm"] * 1e-6
     useful_tx = symbol["useful"] * 2.0 / rate
@@ -82,7 +122,67 @@ def equalize(stream, params, symbol):
     spectrum = np.fft.fft(window) / (2 * size)
     count = len(symbol["values"])
     bins = (np.arange(count) - (count - 1) // 2) % (2 * size)
-    return spectrum[bins] / symbol["channel"]
+    return spectrum[bins]
+
+
+def pilot_grid(received, params, symbol, boost):
+    """LS estimates Y * sign(ref) / boost at the scattered pilots of one symbol."""
+    count = len(symbol["values"])
+    k = np.arange(count)
+    scattered = (k % int(params["sp_spacing"])) == int(params["sp_shift"]) * (symbol["index"] % 4)
+    reference = prbs_reference(count, int(params["prbs_poly"]), int(params["prbs_seed"]), boost)
+    return {int(position): received[position] * np.sign(reference[position]) / boost
+            for position in k[scattered]}
+
+
+def estimate_channel(grids, index, first, count, coefficients):
+    """Channel estimate of symbol index from the pilot grids of symbols first..index+3.
+
+    Every grid position 3m takes the two latest pilots four symbols apart, weighted by
+    distance in time, or the latest alone until two exist. The polyphase FIR then fills
+    carrier 3j + phase from positions 3(j - 3 + tap), clamped to the band.
+    """
+    positions = (count - 1) // 3 + 1
+    grid = np.zeros(positions, dtype=complex)
+    missing = 0
+    for m in range(positions):
+        latest = [symbol for symbol in range(index + 3, first - 1, -1)
+                  if symbol in grids and 3 * m in grids[symbol]][:2]
+        if not latest:
+            missing += 1
+            continue
+        if len(latest) == 1 or latest[0] - latest[1] != 4:
+            grid[m] = grids[latest[0]][3 * m]
+        else:
+            older = (latest[0] - index) / 4.0
+            grid[m] = older * grids[latest[1]][3 * m] + (1.0 - older) * grids[latest[0]][3 * m]
+    carrier = np.arange(count)
+    estimate = np.zeros(count, dtype=complex)
+    for tap in range(FIR_TAPS):
+        source = np.clip(carrier // 3 - 3 + tap, 0, positions - 1)
+        estimate += coefficients[carrier % 3, tap] * grid[source]
+    return estimate, missing
+
+
+def estimate_noise_gain(index, first, count, coefficients, grids):
+    """Variance of the channel estimate per unit pilot-grid noise, carrier by carrier."""
+    positions = (count - 1) // 3 + 1
+    variance = np.ones(positions)
+    for m in range(positions):
+        latest = [symbol for symbol in range(index + 3, first - 1, -1)
+                  if symbol in grids and 3 * m in grids[symbol]][:2]
+        if len(latest) == 2 and latest[0] - latest[1] == 4:
+            older = (latest[0] - index) / 4.0
+            variance[m] = older ** 2 + (1.0 - older) ** 2
+    carrier = np.arange(count)
+    sources = np.stack([np.clip(carrier // 3 - 3 + tap, 0, positions - 1) for tap in range(FIR_TAPS)], 1)
+    weights = coefficients[carrier % 3]
+    gain = np.zeros(count)
+    for tap in range(FIR_TAPS):
+        for other in range(FIR_TAPS):
+            same = sources[:, tap] == sources[:, other]
+            gain += weights[:, tap] * weights[:, other] * same * variance[sources[:, tap]]
+    return gain
 
 
 def run(case_dir):
@@ -91,45 +191,76 @@ def run(case_dir):
     symbols = read_symbols(case_dir)
     stream = read_stream(case_dir)
     boost = params["boost_q14"] / 16384.0
+    _, coefficients = read_fir(case_dir)
+    noise = 10 ** (-params["snr_db"] / 10)
+
+    # Received carriers and scattered-pilot grids; history restarts when the mode changes
+    received = []
+    grids = {}
+    first = []
+    for position, symbol in enumerate(symbols):
+        received.append(receive(stream, params, symbol) / params["amplitude"])
+        grids[symbol["index"]] = pilot_grid(received[-1], params, symbol, boost)
+        if position == 0 or symbol["mode"] != symbols[position - 1]["mode"]:
+            first.append(symbol["index"])
+        else:
+            first.append(first[-1])
 
     signal = 0.0
     error = 0.0
+    perfect_error = 0.0
     expected_error = 0.0
-    noise = 10 ** (-params["snr_db"] / 10)
+    expected_pilot_error = 0.0
     data_carriers = 0
     pilot_value_errors = 0
     pilot_sign_errors = 0
+    missing_pilots = 0
     per_symbol = []
     with open(case_dir / "genie.txt", "w") as handle:
-        for symbol in symbols:
-            equalized = equalize(stream, params, symbol)
+        for position, symbol in enumerate(symbols):
+            count = len(symbol["values"])
+            channel = symbol["channel"] / params["amplitude"]
+            estimate, missing = estimate_channel(grids, symbol["index"], first[position], count, coefficients)
+            missing_pilots += missing
+            if missing:
+                estimate = np.where(estimate == 0, channel, estimate)
+            equalized = received[position] / estimate
+            perfect = received[position] / channel
             data = symbol["kinds"] == 0
-            symbol_error = np.sum(np.abs(equalized[data] - symbol["values"][data]) ** 2)
             symbol_signal = np.sum(np.abs(symbol["values"][data]) ** 2)
+            symbol_error = np.sum(np.abs(equalized[data] - symbol["values"][data]) ** 2)
             per_symbol.append(10 * np.log10(symbol_signal / symbol_error))
             signal += symbol_signal
             error += symbol_error
-            gain = np.abs(symbol["channel"][data] / params["amplitude"]) ** 2
-            expected_error += np.sum(noise / gain)
+            perfect_error += np.sum(np.abs(perfect[data] - symbol["values"][data]) ** 2)
+
+            # Zero forcing adds 1 / |H|^2 of noise, and the pilot-based estimate its own share
+            enhancement = noise / np.abs(channel[data]) ** 2
+            expected_error += np.sum(enhancement)
+            gain = estimate_noise_gain(symbol["index"], first[position], count, coefficients, grids)
+            expected_pilot_error += np.sum(enhancement * (1.0 + gain[data] / boost ** 2))
             data_carriers += int(np.sum(data))
 
             # Pilot positions and values against the PRBS rule
-            count = len(symbol["values"])
             k = np.arange(count)
             scattered = (k % int(params["sp_spacing"])) == int(params["sp_shift"]) * (symbol["index"] % 4)
             reference = prbs_reference(count, int(params["prbs_poly"]), int(params["prbs_seed"]), boost)
             pilots = symbol["kinds"] > 0
             pilot_value_errors += int(np.sum(~pilots[scattered]))
             pilot_value_errors += int(np.sum(np.abs(symbol["values"][pilots] - reference[pilots]) > 1e-6))
-            pilot_sign_errors += int(np.sum(np.sign(equalized[pilots].real) != np.sign(reference[pilots])))
+            pilot_sign_errors += int(np.sum(np.sign(perfect[pilots].real) != np.sign(reference[pilots])))
 
             handle.write(f"S {symbol['index']}\n")
-            np.savetxt(handle, np.column_stack([equalized.real, equalized.imag]), fmt="%.6f")
+            np.savetxt(handle, np.column_stack([received[position].real, received[position].imag,
+                                                equalized.real, equalized.imag,
+                                                perfect.real, perfect.imag]), fmt="%.7f")
 
-    # Zero forcing on the true channel: noise enhancement of 1 / |H|^2 per carrier
     result = {"mer_db": float(10 * np.log10(signal / error)),
-              "theory_db": float(10 * np.log10(signal / expected_error)), "data_carriers": data_carriers,
-              "symbols": len(symbols), "worst_symbol_db": float(min(per_symbol)),
+              "theory_db": float(10 * np.log10(signal / expected_pilot_error)),
+              "perfect_mer_db": float(10 * np.log10(signal / perfect_error)),
+              "perfect_theory_db": float(10 * np.log10(signal / expected_error)),
+              "data_carriers": data_carriers, "symbols": len(symbols),
+              "worst_symbol_db": float(min(per_symbol)), "missing_pilots": missing_pilots,
               "pilot_value_errors": pilot_value_errors, "pilot_sign_errors": pilot_sign_errors}
     with open(case_dir / "genie_summary.txt", "w") as handle:
         for key, value in result.items():
@@ -138,17 +269,29 @@ def run(case_dir):
 
 
 def check(result, params, tolerance, result_path):
-    """Genie MER against theory and pilots against the PRBS rule."""
+    """Genie MER against theory and pilots against the PRBS rule.
+
+    The true-channel MER is always held to its zero-forcing prediction. The pilot-based MER
+    is held to its own prediction only on a flat channel, because the interpolator bias on
+    multipath is not part of that prediction.
+    """
     failures = []
-    if abs(result["mer_db"] - result["theory_db"]) > tolerance:
-        failures.append(f"MER {result['mer_db']:.2f} dB, theory {result['theory_db']:.2f} dB")
+    flat = params["fm_tu"] == 0 and params["delay_spread_us"] == 0
+    if abs(result["perfect_mer_db"] - result["perfect_theory_db"]) > tolerance:
+        failures.append(f"true-channel MER {result['perfect_mer_db']:.2f} dB, "
+                        f"theory {result['perfect_theory_db']:.2f} dB")
+    if flat and abs(result["mer_db"] - result["theory_db"]) > tolerance:
+        failures.append(f"pilot-based MER {result['mer_db']:.2f} dB, theory {result['theory_db']:.2f} dB")
+    if result["missing_pilots"]:
+        failures.append(f"{result['missing_pilots']} grid positions without a pilot")
     if result["pilot_value_errors"]:
         failures.append(f"{result['pilot_value_errors']} pilots off the PRBS rule")
-    if params["fm_tu"] == 0 and params["delay_spread_us"] == 0 and result["pilot_sign_errors"]:
+    if flat and result["pilot_sign_errors"]:
         failures.append(f"{result['pilot_sign_errors']} received pilots of the wrong sign")
     if result["symbols"] == 0:
         failures.append("no symbols")
-    summary = (f"genie MER {result['mer_db']:.2f} dB, theory {result['theory_db']:.2f} dB, "
+    summary = (f"genie MER {result['mer_db']:.2f} dB (theory {result['theory_db']:.2f} dB), "
+               f"true channel {result['perfect_mer_db']:.2f} dB (theory {result['perfect_theory_db']:.2f} dB), "
                f"{result['symbols']} symbols")
     verdict = "FAIL" if failures else "PASS"
     reason = "; ".join(failures) if failures else summary

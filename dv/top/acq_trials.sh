@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Runs a block of seeded timing-acquisition trials and writes one line per trial.
+# Usage: acq_trials.sh BUILD_DIR GUARD FIRST COUNT RUN_FLAGS
+set -u
+build=$1
+guard=$2
+first=$3
+count=$4
+run_flags=$5
+out=$build/top/acq/g${guard}_$first.txt
+mkdir -p "$build/top/acq" "$build/gen/acq"
+: > "$out.tmp"
+
+sim=$build/top/sim_full
+if [ "$(cat "$sim/stamp" 2>/dev/null)" != ok ]; then
+  echo "error simulator build full failed" > "$out"
+  rm -f "$out.tmp"
+  exit 0
+fi
+
+for trial in $(seq "$first" $((first + count - 1))); do
+  name=$(printf 'acq-4k-g%d-%03d' "$guard" "$trial")
+  dir=$build/gen/acq/$name
+  if ! ${PYTHON:-python3} dv/gen/erd_gen.py dv/tests/cases/acq_4k.json -o "$dir" --no-genie \
+      --set guard="$guard" --set seed="$name" > "$dir.log" 2>&1; then
+    echo "$name error generation" >> "$out.tmp"
+    continue
+  fi
+  # shellcheck disable=SC2086
+  "$sim/obj/erd_tb" $run_flags +TEST=acq_trial +CASE="$dir" +MAX_KCYCLES=3000 > "$dir.sim.log" 2>&1
+  line=$(grep -m1 '^TRIAL ' "$dir.sim.log")
+  echo "$name ${line:-error no trial result}" >> "$out.tmp"
+done
+mv "$out.tmp" "$out"

@@ -1,0 +1,3 @@
+dv/top/erd_tb_if.sv
+dv/top/erd_tb_pkg.sv
+dv/top/erd_tb_top.sv
