@@ -1,0 +1,179 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second review of the plan followed. Each
+row gives the failing case that the review showed, its severity, the fix now
+in the design or the specification, and the test or run that covers it.
+Tests are make targets of ``make test`` unless the row says otherwise. A row
+marked *not yet run* covers a feature that is not built yet, and its test
+is listed in ``verification.rst``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Integer CFO on pilot energy: with a 4/3 boost a wrong offset keeps
+       at least 9/16 of the right one's energy, so a 16/9 reliability test
+       never passes and cold acquisition stalls
+     - serious
+     - Continual-pilot correlation over two consecutive symbols, with the
+       FFT holding both results
+     - ``top_int_offset_*`` (−32, −1, 0, +1, +32), ``top_cold_2k`` (2.45 carriers), ``plt_pass1``
+   * - DR-02
+     - Farrow NCO without an integer bit: at W = 1.0002 the extra output due
+       every 5,000 inputs is lost and that SCO sign is never corrected
+     - serious
+     - η has an integer bit and one input slot can produce two outputs
+     - ``rsmp_count_plus``, ``rsmp_count_minus``. SCO tracking at both signs not yet run (SCO loop not built)
+   * - DR-03
+     - LS fit against k puts the slope into the intercept, 3.8 Hz per ppm of
+       residual SCO and 112 Hz for one slip in 8K
+     - serious
+     - Fit against k − kc, known shift ramps removed before the fit
+     - not yet run (SCO estimator not built)
+   * - DR-04
+     - After a slip the channel estimate mixes pilots of two window frames,
+       up to ±2.6 rad at the 2K band edges
+     - serious
+     - Every contributing pilot is rotated into the data symbol's window by
+       the net tagged shift, in either direction
+     - ``che_unit_2k``, ``che_unit_8k`` (shifts in both directions). ``top_slip_200ppm_*`` fails until drift management is built
+   * - DR-05
+     - The first symbols after a start or clear interpolate with grid values
+       that were never written
+     - serious
+     - A valid bit per stored value, and the latest value alone until two
+       exist
+     - ``che_unit_2k`` (first symbols after a clear), ``top_first_symbols_2k``
+   * - DR-06
+     - The CPE of symbol s is needed by the estimator before it exists
+     - minor
+     - Accumulated phase kept per symbol and applied at interpolation time
+     - ``che_unit_2k``, ``top_track_2k``
+   * - DR-07
+     - A mode or map commit mid-stream leaves held symbols interpolated with
+       the new configuration
+     - serious
+     - Restart commits flush and restart under the new bank, and every unit
+       reads the bank named in the tag
+     - ``cfg_unit``, ``acq_2k_g32_restart``, ``top_commit_sweep``, ``top_mode_change``
+   * - DR-08
+     - The map bank flips on every commit, so a gain-only commit after a map
+       commit selects the stale map
+     - serious
+     - Map bank bit of its own, flipped only when the idle map bank was
+       written since the last commit
+     - ``cfg_unit``, ``top_regs``
+   * - DR-09
+     - The CPE ignores window shifts, and a 2-sample slip in 8K reads near π
+     - serious
+     - Previous continual pilots rotated by the tag's shift ramp
+     - ``plt_pass1`` (8K slips of ±2 samples)
+   * - DR-10
+     - A sequence break strands or misorders held symbols
+     - serious
+     - Every break flushes the delay, releases bank holds and clears history.
+       Slots go by arrival order
+     - ``sbm_unit`` (flush cases), ``acq_2k_g16_breaks``, ``top_reset_traffic``. ``top_dropout`` fails until dropout recovery is built
+   * - DR-11
+     - The scattered-pilot phase is never acquired, so three starts in four
+       use data carriers as pilots
+     - serious
+     - Pilot-phase step after the integer step, and a symbol index that
+       counts through gaps
+     - ``top_sp_phase_0`` to ``top_sp_phase_3``, ``acq_2k_g8``
+   * - DR-12
+     - F = 4, M = 1 is accepted and the slope denominator is zero
+     - minor
+     - 1 ≤ F ≤ 64, 2 ≤ M ≤ 32, and F ≤ 8 or M = 2, anything else refused
+       with PSLVERR
+     - ``cfg_unit``, ``top_regs``
+   * - DR-13
+     - The incremental loop form integrates only through KI and needs 130
+       symbols in 2K to reach 2 Hz
+     - serious
+     - Loop filter (KP + KI·z⁻¹)/(1 − z⁻¹)
+     - ``trk_cfo_loop``, ``top_track_2k``
+   * - DR-14
+     - Pass 2 and the output buffer need two accesses per clock on
+       single-port RAMs
+     - minor
+     - Parity-banked delay slots and output buffer with a prefetch
+     - ``sbm_unit`` (pass-2 throughput assertion), ``out_unit``, ``top_backpressure``
+   * - DR-15
+     - Larger-rail scaling with three guard bits leaves 8K at about 60 dB
+       SQNR
+     - minor
+     - Magnitude-estimate scaling with two guard bits and two extra bits in
+       the butterfly
+     - ``fft_sqnr_2k``, ``fft_sqnr_4k``, ``fft_sqnr_8k``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - 8K, guard 1/4, 117 ppm SCO at cold start: timing drifts 1.2 samples
+       per symbol, the continual-pilot product turns a full turn across the
+       band and the sum cancels, so the integer search and the lock test
+       fail inside the required SCO range
+     - serious
+     - The continual-pilot correlation is summed in sub-bands. The integer search and the lock test use the sum of sub-band magnitudes, and the CPE is taken after removing the phase slope between neighbouring sub-bands
+     - ``plt_pass1`` (8K with 1.2 and 2.05 samples of drift per symbol)
+   * - SR-2
+     - Restoring a parked scan context starts a warm verify while the tuner
+       is still on the scanned channel, and the fallback to cold
+       acquisition locks to that channel
+     - serious
+     - Restore raises a retune request for the parked channel, keeps the
+       parked symbol timer running, and starts warm verify only after the
+       acknowledge (specified, scan not built)
+     - not yet run (scan contexts not built)
+   * - SR-3
+     - 8K drain at sleep with a sink at one beat in 8 clocks: the three
+       drained symbols arrive 7,000 clocks apart and all three are dropped
+       by the output buffer
+     - serious
+     - Each drain pass starts only when the output buffer has room for the
+       whole symbol, with a timeout for a stalled sink, and power-down waits
+       for the drain (specified, drain not built)
+     - not yet run (drain passes not built)
+   * - SR-4
+     - A commit requested before any symbol timing exists waits for a
+       boundary that never comes, for instance a block set for 8 MHz on a
+       7 MHz channel
+     - serious
+     - Without valid symbol timing a commit is taken at once
+     - ``top_commit_no_timing``, ``cfg_unit``
+   * - SR-5
+     - A 2-sample shift within four symbols in 8K makes the unwrapped LS
+       intercept a full turn off, a false 223 Hz error in gear 1
+     - serious
+     - The intercept is wrapped into ±π before it is divided by four
+       (specified, gear 1 not built)
+     - not yet run (gear 1 not built)
+   * - SR-6
+     - Shadow writes during a pending commit are copied at the boundary, so
+       the new epoch runs with half of one update and half of the next
+     - serious
+     - Shadow and map writes are refused with PSLVERR while a commit is
+       pending, shown in ``STATUS.COMMIT_PENDING``
+     - ``top_commit_pending``, ``cfg_unit``
