@@ -62,7 +62,7 @@ module erd_plt
   localparam int unsigned SP_W = 5;
   localparam int unsigned PEND_DEPTH = 2;
   localparam int unsigned CORDIC_STAGES = 16;
-  localparam int unsigned SUBBANDS = 8;
+  localparam int unsigned SUBBANDS = 8;  // 8K, the most of any mode
   localparam int unsigned BAND_W = $clog2(SUBBANDS);
   localparam logic signed [INT_OFS_W-1:0] OFS_LAST = INT_OFS_W'(signed'(INT_RANGE));
 
@@ -96,14 +96,30 @@ module erd_plt
     logic               last;
   } meta_t;
 
-  // Sub-band b starts at carrier ceil(b K / SUBBANDS), so that k falls in
-  // floor(k SUBBANDS / K) by comparison alone
+  // Sub-bands per mode: 2, 4 and 8 keep about 22 continual pilots in each
+  function automatic int unsigned mode_bands(mode_e mode);
+    case (mode)
+      MODE_2K: return 2;
+      MODE_4K: return 4;
+      default: return SUBBANDS;
+    endcase
+  endfunction
+
+  // Sub-band b starts at carrier ceil(b K / SUB), so that k falls in
+  // floor(k SUB / K) by comparison alone. Edges past the last sub-band of the
+  // mode are all ones and never reached.
   typedef logic [SUBBANDS-1:1][BIN_W-1:0] band_edges_t;
 
   function automatic band_edges_t band_edges(mode_e mode);
     band_edges_t edges;
+    int bands;
+    bands = int'(mode_bands(mode));
     for (int b = 1; b < int'(SUBBANDS); b++) begin
-      edges[b] = BIN_W'((b * int'(carriers(mode)) + int'(SUBBANDS) - 1) / int'(SUBBANDS));
+      if (b < bands) begin
+        edges[b] = BIN_W'((b * int'(carriers(mode)) + bands - 1) / bands);
+      end else begin
+        edges[b] = '1;
+      end
     end
     return edges;
   endfunction
@@ -192,6 +208,7 @@ module erd_plt
   logic [PRBS_W-1:0] poly_r;
   logic [ANGLE_W-1:0] theta_step_r;
   band_edges_t edges_r;
+  logic [BAND_W-1:0] band_last_r;
 
   logic [BIN_W-1:0] kc_load;
   logic [LIST_W-1:0] cp_count_load;
@@ -241,6 +258,7 @@ module erd_plt
       sp_phase_r <= job_tag_r.index[1:0];
       poly_r <= job_bank.prbs_poly;
       theta_step_r <= shift_ext <<< angle_shift;
+      band_last_r <= BAND_W'(mode_bands(job_tag_r.mode) - 1);
       case (job_tag_r.mode)
         MODE_2K: edges_r <= EDGES_2K;
         MODE_4K: edges_r <= EDGES_4K;
@@ -587,6 +605,7 @@ module erd_plt
       .i_slot        (r1_meta_r.slot),
       .i_theta       (r1_meta_r.theta),
       .i_band        (r1_meta_r.band),
+      .i_band_last   (band_last_r),
       .i_end         (r1_data_end),
       .o_cordic_valid(cpe_cordic_valid),
       .o_cordic_re   (cpe_cordic_re),
@@ -829,7 +848,7 @@ module erd_plt
   function automatic logic band_fits(logic [BAND_W-1:0] band, logic [BIN_W-1:0] carrier,
                                      mode_e mode);
     int unsigned scaled;
-    scaled = int'(carrier) * SUBBANDS;
+    scaled = int'(carrier) * mode_bands(mode);
     return int'(band) * carriers(mode) <= scaled && scaled < (int'(band) + 1) * carriers(mode);
   endfunction
 

@@ -1,14 +1,16 @@
-// End of the continual-pilot correlation of a data symbol, done on the eight
-// sub-band sums S(b). The CORDIC first gives every |S(b)|, whose sum is the
-// lock correlation. The phase slope across the band is the angle of the sum
-// of S(b+1) S*(b), band b is turned back by (b - 3.5) slopes to take out an
-// untagged timing drift, and the angle of the turned sum is the CPE.
+// End of the continual-pilot correlation of a data symbol, done on the SUB
+// sub-band sums S(b) of its mode (2, 4 or 8). The CORDIC first gives every
+// |S(b)|, whose sum is the lock correlation. The phase slope across the band
+// is the angle of the sum of S(b+1) S*(b), band b is turned back by
+// (b - (SUB - 1) / 2) slopes to take out an untagged timing drift, and the
+// angle of the turned sum is the CPE.
 module erd_plt_band
   import erd_pkg::*;
 #(
     parameter  int unsigned ACC_W     = 44,
     parameter  int unsigned SUBBANDS  = 8,
     localparam int unsigned MAG_W     = ACC_W + 2,
+    localparam int unsigned BAND_W    = $clog2(SUBBANDS),
     localparam int unsigned SUM_W     = MAG_W + $clog2(SUBBANDS),
     localparam int unsigned ROT_OUT_W = MANT_W + 2
 ) (
@@ -16,6 +18,7 @@ module erd_plt_band
     input  logic                        i_rst_n,
     // Sub-band sums, steady from the start until done
     input  logic                        i_start,
+    input  logic        [   BAND_W-1:0] i_band_last,
     input  logic signed [    ACC_W-1:0] i_sum_re      [SUBBANDS],
     input  logic signed [    ACC_W-1:0] i_sum_im      [SUBBANDS],
     // Shared vectoring CORDIC
@@ -40,15 +43,12 @@ module erd_plt_band
     output logic        [    SUM_W-1:0] o_mag
 );
 
-  localparam int unsigned BAND_W = $clog2(SUBBANDS);
   localparam int unsigned SH_W = $clog2(ACC_W);
   localparam int unsigned PROD_W = 2 * MANT_W;
   localparam int unsigned LINK_W = PROD_W + 1 + BAND_W;
   localparam int unsigned TURN_W = ANGLE_W + BAND_W + 1;
   localparam int unsigned TOTAL_W = ROT_OUT_W + BAND_W;
   localparam int unsigned RET_W = $clog2(SUBBANDS + 2);
-  localparam logic [BAND_W-1:0] BAND_LAST = BAND_W'(SUBBANDS - 1);
-  localparam logic [RET_W-1:0] RET_SLOPE = RET_W'(SUBBANDS);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -68,7 +68,7 @@ module erd_plt_band
   logic cpe_ret;
   logic total_send;
 
-  assign band_end = band_r == BAND_LAST;
+  assign band_end = band_r == i_band_last;
 
   always_comb begin
     state_nxt = state_r;
@@ -151,7 +151,8 @@ module erd_plt_band
     end
   end
 
-  // Both registers settle during the eight magnitude requests
+  // Both registers settle during the magnitude requests, two at the least.
+  // Sums past the last sub-band of the mode stay at zero.
   always_ff @(posedge i_clk) begin
     magnitude_or_r <= magnitude_or;
     norm_shift_r   <= norm_shift;
@@ -191,10 +192,10 @@ module erd_plt_band
     end
   end
 
-  // Turn of band b is (3.5 - b) slopes, kept doubled so that it stays exact
+  // Turn of band b is ((SUB - 1) / 2 - b) slopes, kept doubled so that it stays exact
   always_ff @(posedge i_clk) begin
     if (slope_ret) begin
-      turn_r <= (TURN_W'(slope) <<< BAND_W) - TURN_W'(slope);
+      turn_r <= TURN_W'(slope) * TURN_W'(signed'({1'b0, i_band_last}));
     end else if (state_r == ST_TURN) begin
       turn_r <= turn_r - (TURN_W'(slope_r) <<< 1);
     end
@@ -298,7 +299,7 @@ module erd_plt_band
       turned_r <= 1'b0;
     end else if (i_rot_valid) begin
       rot_count_r <= rot_count_r + 1'b1;
-      if (rot_count_r == BAND_LAST) begin
+      if (rot_count_r == i_band_last) begin
         turned_r <= 1'b1;
       end
     end
@@ -314,7 +315,7 @@ module erd_plt_band
     end
   end
 
-  // CORDIC requests: eight sums, then the slope link, then the turned total
+  // CORDIC requests: the sums, then the slope link, then the turned total
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cordic_valid <= 1'b0;
@@ -338,10 +339,12 @@ module erd_plt_band
 
   // CORDIC answers come back in request order
   logic [RET_W-1:0] ret_count_r;
+  logic [RET_W-1:0] ret_slope;
   logic link_zero;
 
-  assign slope_ret = i_cordic_valid && ret_count_r == RET_SLOPE;
-  assign cpe_ret   = i_cordic_valid && ret_count_r == RET_SLOPE + 1'b1;
+  assign ret_slope = RET_W'(i_band_last) + 1'b1;
+  assign slope_ret = i_cordic_valid && ret_count_r == ret_slope;
+  assign cpe_ret   = i_cordic_valid && ret_count_r == ret_slope + 1'b1;
   assign link_zero = link_re_r == '0 && link_im_r == '0;
 
   always_ff @(posedge i_clk) begin
@@ -367,7 +370,7 @@ module erd_plt_band
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       o_mag <= '0;
-    end else if (i_cordic_valid && ret_count_r < RET_SLOPE) begin
+    end else if (i_cordic_valid && ret_count_r < ret_slope) begin
       o_mag <= o_mag + SUM_W'(i_cordic_mag);
     end
   end
@@ -387,6 +390,14 @@ module erd_plt_band
   end
 
 `ifndef SYNTHESIS
+  a_bands_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> $stable(i_band_last))
+  else $error("erd_plt_band: sub-band count changed during the finish");
+
+  a_two_bands :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_band_last != '0)
+  else $error("erd_plt_band: fewer than two sub-bands");
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE)
   else $error("erd_plt_band: start while the previous symbol is still finishing");

@@ -2,8 +2,8 @@
 // symbol. Each de-modulated pilot is stored in the pilot RAM, and the value
 // it replaces (the same pilot one symbol earlier) is brought to the common
 // exponent, turned by the window-shift ramp and correlated against the new
-// one. The products are summed per sub-band, and erd_plt_band turns the
-// eight sums into the CPE and the correlation magnitude.
+// one. The products are summed per sub-band (2, 4 or 8 by mode), and
+// erd_plt_band turns the sums into the CPE and the correlation magnitude.
 module erd_plt_cpe
   import erd_pkg::*;
 #(
@@ -25,6 +25,7 @@ module erd_plt_cpe
     input  logic        [ SLOT_W-1:0] i_slot,
     input  logic        [ANGLE_W-1:0] i_theta,
     input  logic        [ BAND_W-1:0] i_band,
+    input  logic        [ BAND_W-1:0] i_band_last,
     input  logic                      i_end,
     // Shared vectoring CORDIC
     output logic                      o_cordic_valid,
@@ -398,6 +399,7 @@ module erd_plt_cpe
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (report),
+      .i_band_last   (i_band_last),
       .i_sum_re      (band_re_r),
       .i_sum_im      (band_im_r),
       .o_cordic_valid(o_cordic_valid),
@@ -500,6 +502,10 @@ module erd_plt_cpe
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r)
   else $error("erd_plt_cpe: symbol started while the previous one is still open");
+
+  a_band_in_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_band <= i_band_last)
+  else $error("erd_plt_cpe: pilot in sub-band %0d past the last one", i_band);
 
   a_pilot_in_symbol :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> busy_r)

@@ -2,6 +2,7 @@
 """FFT-buffer contents and expected pass-1 results for the erd_plt testbench."""
 
 import argparse
+import json
 import math
 import pathlib
 
@@ -19,30 +20,35 @@ PRBS_POLY = 0x005
 SEEDS = {0: 0x7FF, 1: 0x2A5}
 ANGLE_FULL = 65536
 INV_RATIO = 16.0 / 9.0
-SUBBANDS = 8
+INT_RANGE_MAX = 32
+SUBBANDS = {0: 2, 1: 4, 2: 8}
 
 
 def centre(mode):
     return (ACTIVE[mode] - 1) // 2
 
 
-def subband(mode, carrier):
-    """Sub-band of a carrier position: floor(k * SUBBANDS / K)."""
-    return np.asarray(carrier) * SUBBANDS // ACTIVE[mode]
+def subband(mode, carrier, bands=None):
+    """Sub-band of a carrier position: floor(k * SUB / K), with SUB = 2, 4, 8 in 2K, 4K, 8K."""
+    bands = SUBBANDS[mode] if bands is None else bands
+    return np.asarray(carrier) * bands // ACTIVE[mode]
 
 
-def band_sums(mode, carriers, terms):
-    return np.array([np.sum(terms[subband(mode, carriers) == b]) for b in range(SUBBANDS)])
+def band_sums(mode, carriers, terms, bands=None):
+    """Sub-band sums of per-pilot terms. A last axis of terms runs over the pilots."""
+    bands = SUBBANDS[mode] if bands is None else bands
+    index = subband(mode, carriers, bands)
+    return np.stack([np.sum(terms[..., index == b], axis=-1) for b in range(bands)], axis=-1)
 
 
 def deramped_angle(sums):
     """Common phase of the sub-band sums once the linear phase slope across the bands is removed.
 
     The slope is the angle of the sum of neighbouring products S(b+1) S*(b), and band b is
-    turned back by (b - 3.5) slopes, which is its centre relative to the centre carrier."""
+    turned back by (b - (SUB - 1) / 2) slopes, which is its centre relative to the centre carrier."""
     link = np.sum(sums[1:] * np.conj(sums[:-1]))
     slope = math.atan2(link.imag, link.real) if link != 0 else 0.0
-    centred = np.arange(SUBBANDS) - (SUBBANDS - 1) / 2
+    centred = np.arange(len(sums)) - (len(sums) - 1) / 2
     total = np.sum(sums * np.exp(-1j * centred * slope))
     return math.atan2(total.imag, total.real)
 
@@ -62,7 +68,8 @@ def carrier_map(rng):
     lists = {}
     for mode in (0, 1, 2):
         last = ACTIVE[mode] - 1
-        edges = [int(np.argmax(subband(mode, np.arange(ACTIVE[mode])) == b)) for b in (1, 4, 7)]
+        bands = SUBBANDS[mode]
+        edges = [int(np.argmax(subband(mode, np.arange(ACTIVE[mode])) == b)) for b in (1, bands // 2, bands - 1)]
         fixed = {0, last, 200, 201, 202} | {e - 1 for e in edges} | set(edges)
         pool = np.setdiff1d(np.arange(1, last), np.array(sorted(fixed)))
         extra = rng.choice(pool, CP_TOTAL[mode] - len(fixed), replace=False)
@@ -144,8 +151,10 @@ class Writer:
 
     # Data symbols: scattered-pilot stream, CPE and lock metric
     def data_block(self, mode, first_index, shifts, exponents, phases, bank=0, map_bank=0, level=4000.0 * 16,
-                   drift=0.0):
-        """Symbols with tagged window shifts and an untagged timing drift of drift samples per symbol."""
+                   drift=0.0, noise=0.02, signal=True):
+        """Symbols with tagged window shifts and an untagged timing drift of drift samples per symbol.
+
+        Without signal the symbols hold noise alone, and their lock metric must stay under half the energy."""
         h = self.channel(mode)
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
@@ -161,8 +170,8 @@ class Writer:
             pilots = np.union1d(sp, cps)
             x = self.transmit(mode, pilots, bank)
             ramp = np.exp(2j * np.pi * (k - kc) * window / n)
-            y = h * x * ramp * np.exp(2j * np.pi * phase)
-            mant = self.quantize(self.spectrum(mode, y), level, exponent)
+            y = h * x * ramp * np.exp(2j * np.pi * phase) if signal else np.zeros(len(k))
+            mant = self.quantize(self.spectrum(mode, y, noise=noise), level, exponent)
             buf = self.emit("data", mode, index, shift, exponent, mant, bank, map_bank)
             carrier_vals = mant[(k - kc) % n]
 
@@ -176,11 +185,11 @@ class Writer:
             # Continual pilots against the previous symbol
             cur = carrier_vals[cps] * sign[cps]
             if self.prev is not None and self.prev["index"] + 1 == index:
-                self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase))
-            self.prev = {"index": index, "pilots": cur, "exp": exponent, "phase": phase}
+                self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase, signal))
+            self.prev = {"index": index, "pilots": cur, "exp": exponent, "phase": phase, "signal": signal}
             self.pass1.append(f"{buf} {index}")
 
-    def expect_cpe(self, mode, cps, cur, exponent, shift, phase):
+    def expect_cpe(self, mode, cps, cur, exponent, shift, phase, signal):
         prev = self.prev
         diff = prev["exp"] - exponent
         y = cur.copy()
@@ -201,15 +210,16 @@ class Writer:
         lock_shift = max(0, energy.bit_length() - 32)
         angle = deramped_angle(sums) / (2 * math.pi) * ANGLE_FULL
         truth = ((phase - prev["phase"] + 0.5) % 1.0 - 0.5) * ANGLE_FULL
-        return f"{angle:.3f} {corr / 2 ** lock_shift:.1f} {energy >> lock_shift} {truth:.3f}"
+        both = int(signal and prev["signal"])
+        return f"{angle:.3f} {corr / 2 ** lock_shift:.1f} {energy >> lock_shift} {truth:.3f} {both}"
 
     # Integer search pairs
-    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0, drift=0.0):
+    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0, drift=0.0, must=False):
         """Window A and B with the pattern at each offset, one common phase step apart.
 
         Window B is also drift samples later than A, which turns its bins by a ramp
-        across the band. With a drift the first offset is the true one and must be
-        found with the reliability test passed."""
+        across the band. With a drift, or with must set, the first offset is the true
+        one and must be found with the reliability test passed."""
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
         total_a = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
@@ -241,7 +251,7 @@ class Writer:
         # Only a clear decision is checked: near ties or a ratio at 16/9 are left out
         decided = ratio > 1.001 and abs(ratio - INV_RATIO) / INV_RATIO > 0.01
         assert decided, f"ambiguous integer case, ratio {ratio:.4f}"
-        truth = f"{offsets[0]} 1" if drift != 0.0 else "0 0"
+        truth = f"{offsets[0]} 1" if drift != 0.0 or must else "0 0"
         self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f} {truth}")
 
     # Pilot-phase pairs
@@ -279,15 +289,203 @@ class Writer:
             (self.out / name).write_text("".join(line + "\n" for line in lines))
 
 
+# Margins of the sub-band rule, in floating point on the team's carrier map
+MARGIN_SEED = 20261221
+NOISE_PAIRS = 200
+NOISE_P99_LIMIT = 0.35
+INT_TRIALS = 100
+DRIFT_TRIALS = 40
+DRIFT_CPE_LIMIT = 6.0
+GUARD_1_4_PPM = 200.0
+
+
+def lock_ratio(mode, cps, new, old, bands=None):
+    """Lock metric over energy for pilot rows new and old: sum of |S(b)| against half the energy."""
+    corr = np.sum(np.abs(band_sums(mode, cps, new * np.conj(old), bands)), axis=-1)
+    energy = 0.5 * np.sum(np.abs(new) ** 2 + np.abs(old) ** 2, axis=-1)
+    return corr / energy
+
+
+def noise_floor(mode, cps, rng, bands=None):
+    """99th percentile of the lock metric over energy with noise alone in both symbols."""
+    shape = (NOISE_PAIRS, len(cps))
+    new = rng.normal(size=shape) + 1j * rng.normal(size=shape)
+    old = rng.normal(size=shape) + 1j * rng.normal(size=shape)
+    return float(np.percentile(lock_ratio(mode, cps, new, old, bands), 99))
+
+
+def random_channel(mode, rng, carriers, taps=4):
+    n = FFT_N[mode]
+    delays = rng.uniform(0, n / 40, taps)
+    gains = (rng.normal(size=taps) + 1j * rng.normal(size=taps)) * np.exp(-np.arange(taps) / 2)
+    gains /= np.sqrt(np.sum(np.abs(gains) ** 2))
+    return np.sum(gains * np.exp(-2j * np.pi * np.outer(carriers, delays) / n), axis=1)
+
+
+def pilot_pair(mode, cps, rng, snr_db, drift, offset=0):
+    """Two received symbols on carrier positions -32..K+31, the second drift samples later.
+
+    Data carriers are QPSK of unit power and continual pilots sit at +boost (already de-modulated),
+    with the pattern moved by offset carriers. Returns the positions and both symbols."""
+    n = FFT_N[mode]
+    kc = centre(mode)
+    pos = np.arange(-INT_RANGE_MAX, ACTIVE[mode] + INT_RANGE_MAX)
+    sigma = math.sqrt(0.5 * 10 ** (-snr_db / 10))
+    step = np.exp(2j * np.pi * rng.uniform())
+    h = random_channel(mode, rng, pos)
+    k = np.arange(ACTIVE[mode])
+    symbols = []
+    for window, phase in ((0.0, 1.0), (drift, step)):
+        x = (rng.choice([-1, 1], len(k)) + 1j * rng.choice([-1, 1], len(k))) / math.sqrt(2)
+        x[cps] = BOOST
+        value = np.zeros(len(pos), dtype=complex)
+        value[k + offset + INT_RANGE_MAX] = x
+        noise = sigma * (rng.normal(size=len(pos)) + 1j * rng.normal(size=len(pos)))
+        symbols.append(h * value * np.exp(2j * np.pi * (pos - kc) * window / n) * phase + noise)
+    return pos, symbols[0], symbols[1], step
+
+
+def integer_search(mode, cps, old, new, bands=None):
+    """Best offset and best over second best of W(i) = sum over sub-bands of |S(b, i)|."""
+    cand = np.arange(-INT_RANGE_MAX, INT_RANGE_MAX + 1)
+    rows = cps[None, :] + cand[:, None] + INT_RANGE_MAX
+    w = np.sum(np.abs(band_sums(mode, cps, new[rows] * np.conj(old[rows]), bands)), axis=-1)
+    order = np.argsort(-w, kind="stable")
+    return int(cand[order[0]]), float(w[order[0]] / w[order[1]])
+
+
+def integer_margin(mode, cps, rng, snr_db, bands=None):
+    """Smallest best over second best and the number of wrong offsets over INT_TRIALS searches."""
+    ratios = []
+    wrong = 0
+    for _ in range(INT_TRIALS):
+        offset = int(rng.integers(-INT_RANGE_MAX, INT_RANGE_MAX + 1))
+        _, old, new, _ = pilot_pair(mode, cps, rng, snr_db, 0.0, offset)
+        found, ratio = integer_search(mode, cps, old, new, bands)
+        wrong += found != offset
+        ratios.append(ratio)
+    return min(ratios), wrong
+
+
+def drift_holds(mode, cps, rng, drift, snr_db=10.0):
+    """Whether lock, CPE and the integer search all hold at a drift of drift samples per symbol.
+
+    Over DRIFT_TRIALS pairs the lock metric must stay at half the energy or more, the rms CPE
+    error within DRIFT_CPE_LIMIT degrees, and the integer search must be right and reliable."""
+    errors = []
+    for _ in range(DRIFT_TRIALS):
+        _, old, new, step = pilot_pair(mode, cps, rng, snr_db, drift)
+        rows = cps + INT_RANGE_MAX
+        if lock_ratio(mode, cps, new[rows], old[rows]) < 0.5:
+            return False
+        sums = band_sums(mode, cps, new[rows] * np.conj(old[rows]))
+        error = deramped_angle(sums) - np.angle(step)
+        errors.append((error + math.pi) % (2 * math.pi) - math.pi)
+        found, ratio = integer_search(mode, cps, old, new)
+        if found != 0 or ratio <= INV_RATIO:
+            return False
+    return math.degrees(math.sqrt(np.mean(np.square(errors)))) <= DRIFT_CPE_LIMIT
+
+
+def drift_bias(mode, cps, rng, ppm=GUARD_1_4_PPM, snr_db=40.0):
+    """Rms and largest CPE error in degrees at a drift of ppm at guard 1/4, nearly without noise."""
+    drift = ppm * 1e-6 * 1.25 * FFT_N[mode]
+    rows = cps + INT_RANGE_MAX
+    errors = []
+    for _ in range(DRIFT_TRIALS):
+        _, old, new, step = pilot_pair(mode, cps, rng, snr_db, drift)
+        error = deramped_angle(band_sums(mode, cps, new[rows] * np.conj(old[rows]))) - np.angle(step)
+        errors.append(abs((error + math.pi) % (2 * math.pi) - math.pi))
+    return math.degrees(math.sqrt(np.mean(np.square(errors)))), math.degrees(max(errors))
+
+
+def tolerated_drift(mode, cps, rng):
+    """Largest drift, in steps of 25 ppm at guard 1/4, up to which every step holds."""
+    symbol = 1.25 * FFT_N[mode]
+    ppm = 0.0
+    while ppm < 2000.0 and drift_holds(mode, cps, rng, (ppm + 25.0) * 1e-6 * symbol):
+        ppm += 25.0
+    return ppm, ppm * 1e-6 * symbol
+
+
+def margins(map_path, result_path):
+    rng = np.random.default_rng(MARGIN_SEED)
+    with open(map_path) as handle:
+        data = json.load(handle)
+    lists = {0: np.array(data["2k"]), 1: np.array(data["4k"]), 2: np.array(data["8k"])}
+    lines = []
+    failures = []
+    for mode in (0, 1, 2):
+        cps = lists[mode]
+        p99 = noise_floor(mode, cps, rng)
+        p99_eight = noise_floor(mode, cps, rng, bands=8)
+        ppm, samples = tolerated_drift(mode, cps, rng)
+        bias_rms, bias_max = drift_bias(mode, cps, rng)
+        name = f"{FFT_N[mode] // 1024}K"
+        lines.append(f"{name}: {SUBBANDS[mode]} sub-bands, {len(cps)} pilots, noise p99 {p99:.3f} "
+                     f"(eight sub-bands {p99_eight:.3f}), drift held to {samples:.2f} samples per symbol "
+                     f"({ppm:.0f} ppm at guard 1/4), CPE error at 200 ppm {bias_rms:.1f} degrees rms, "
+                     f"{bias_max:.1f} largest")
+        if p99 >= NOISE_P99_LIMIT:
+            failures.append(f"{name} noise p99 {p99:.3f}")
+        if ppm < GUARD_1_4_PPM:
+            failures.append(f"{name} drift held only to {ppm:.0f} ppm")
+    ratio, wrong = integer_margin(0, lists[0], rng, 10.0)
+    ratio_eight, wrong_eight = integer_margin(0, lists[0], rng, 10.0, bands=8)
+    lines.append(f"2K integer search at 10 dB: smallest best/second {ratio:.2f}, {wrong} wrong "
+                 f"(eight sub-bands {ratio_eight:.2f}, {wrong_eight} wrong)")
+    if wrong != 0 or ratio <= INV_RATIO:
+        failures.append(f"2K integer search margin {ratio:.2f}, {wrong} wrong")
+    verdict = "FAIL" if failures else "PASS"
+    reason = "; ".join(failures) if failures else "noise floor, 2K integer margin and 200 ppm drift hold"
+    with open(result_path, "w") as handle:
+        handle.write(f"{verdict}\n{reason}\n" + "".join(line + "\n" for line in lines))
+    print("\n".join(lines))
+
+
+def modes_cases(gen):
+    """Cases of the per-mode sub-band count: drift, integer search at 10 dB and noise alone."""
+    # 200 ppm at guard 1/4 in 2K and 4K: 0.51 and 1.02 samples per symbol over two and four sub-bands
+    gen.clear()
+    gen.data_block(0, 60, [0, 0, 0, -1], [4, 4, 4, 4], [0.1, 0.3, 0.5, 0.7], drift=0.512)
+    gen.clear()
+    gen.data_block(1, 70, [0, 0, 1, 0], [5, 5, 5, 5], [0.4, 0.35, 0.3, 0.25], drift=1.024)
+    gen.clear()
+    gen.int_pair(0, [-19], [1.0], drift=0.512)
+    gen.int_pair(1, [27], [1.0], drift=1.024)
+
+    # Integer search in 2K at 10 dB per carrier, which must find the offset reliably
+    for offset in (-29, 6, 31):
+        gen.int_pair(0, [offset], [1.0], noise=math.sqrt(0.05), must=True)
+
+    # Noise alone in every mode: no lock metric may reach half the energy
+    for mode, count in ((0, 4), (1, 3), (2, 3)):
+        gen.clear()
+        gen.data_block(mode, 90, [0] * count, [4] * count, [0.0] * count, noise=0.5, signal=False)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", required=True)
+    parser.add_argument("--out")
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--set", choices=("pass1", "modes"), default="pass1")
+    parser.add_argument("--margins", metavar="RESULT", help="measure the sub-band margins instead")
+    parser.add_argument("--map", default="dv/tests/cases/carrier_map.json")
     args = parser.parse_args()
+    if args.margins:
+        margins(args.map, args.margins)
+        return
+    if not args.out:
+        parser.error("--out is needed")
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     cp_lists = carrier_map(rng)
+    if args.set == "modes":
+        gen = Writer(out, np.random.default_rng(args.seed + 1), cp_lists)
+        modes_cases(gen)
+        gen.write(cp_lists)
+        return
     gen = Writer(out, rng, cp_lists)
 
     # 2K data with window shifts in both directions, every pilot phase and changing exponents

@@ -106,6 +106,7 @@ module tb_erd_plt;
   real worst_cpe = 0.0;
   real worst_corr = 0.0;
   real worst_truth = 0.0;
+  real worst_noise = 0.0;
 
   task automatic finish(string reason);
     int fd;
@@ -114,9 +115,9 @@ module tb_erd_plt;
       $fdisplay(fd, "PASS");
       $fdisplay(
           fd,
-          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.1f LSB from applied, correlation %0.5f), %0d integer, %0d phase, %0d pass-1",
-          checks, counts["sp"], counts["cpe"], worst_cpe, worst_truth, worst_corr, counts["int"],
-          counts["phase"], counts["pass1"]);
+          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d phase, %0d pass-1",
+          checks, counts["sp"], counts["cpe"], worst_cpe, worst_truth, worst_corr, worst_noise,
+          counts["int"], counts["phase"], counts["pass1"]);
     end else begin
       $fdisplay(fd, "FAIL");
       $fdisplay(fd, "%0d of %0d checks failed %s", errors, checks, reason);
@@ -292,13 +293,14 @@ module tb_erd_plt;
     if (rst_n && cpe_valid) begin
       string line;
       real angle, corr, energy, truth, diff, rel;
+      int signal;
       counts["cpe"]++;
       check(lock_valid, "CPE without lock metric");
       if (exp_cpe.size() == 0) begin
         check(1'b0, "unexpected CPE");
       end else begin
         line = exp_cpe.pop_front();
-        void'($sscanf(line, "%f %f %f %f", angle, corr, energy, truth));
+        void'($sscanf(line, "%f %f %f %f %d", angle, corr, energy, truth, signal));
         diff = real'(cpe) - angle;
         while (diff > 32768.0) diff -= 65536.0;
         while (diff < -32768.0) diff += 65536.0;
@@ -314,18 +316,29 @@ module tb_erd_plt;
         check(cpe_tag.kind == KIND_DATA, "CPE tag not data");
 
         // Against the phase applied by the generator, and the default lock threshold of one half
-        diff = real'(cpe) - truth;
-        while (diff > 32768.0) diff -= 65536.0;
-        while (diff < -32768.0) diff += 65536.0;
-        check(diff <= TRUTH_TOL && diff >= -TRUTH_TOL, $sformatf(
-              "CPE %0d of symbol %0d, applied common phase %0.1f", cpe, cpe_tag.index, truth));
-        worst_truth = (diff > worst_truth) ? diff : (-diff > worst_truth) ? -diff : worst_truth;
-        check(2.0 * real'(lock_corr) >= real'(lock_energy), $sformatf(
-              "lock correlation %0d of symbol %0d below half the energy %0d",
-              lock_corr,
-              cpe_tag.index,
-              lock_energy
-              ));
+        if (signal != 0) begin
+          diff = real'(cpe) - truth;
+          while (diff > 32768.0) diff -= 65536.0;
+          while (diff < -32768.0) diff += 65536.0;
+          check(diff <= TRUTH_TOL && diff >= -TRUTH_TOL, $sformatf(
+                "CPE %0d of symbol %0d, applied common phase %0.1f", cpe, cpe_tag.index, truth));
+          worst_truth = (diff > worst_truth) ? diff : (-diff > worst_truth) ? -diff : worst_truth;
+          check(2.0 * real'(lock_corr) >= real'(lock_energy), $sformatf(
+                "lock correlation %0d of symbol %0d below half the energy %0d",
+                lock_corr,
+                cpe_tag.index,
+                lock_energy
+                ));
+        end else begin
+          rel = real'(lock_corr) / real'(lock_energy);
+          worst_noise = (rel > worst_noise) ? rel : worst_noise;
+          check(2.0 * real'(lock_corr) < real'(lock_energy), $sformatf(
+                "noise alone in symbol %0d reaches lock: correlation %0d, energy %0d",
+                cpe_tag.index,
+                lock_corr,
+                lock_energy
+                ));
+        end
       end
     end
     if (rst_n && lock_valid && !cpe_valid) begin
