@@ -40,12 +40,15 @@ module erd_top
   // Configuration
   cfg_bank_t [1:0] bank;
   cfg_sel_t sel;
-  cfg_bank_t active;
+  logic [3:0] dc_shift;
+  bw_e bandwidth;
+  logic [RATIO_W-1:0] recip;
   logic enable;
   logic restart;
   hold_t hold;
   event_t events;
   acq_status_t acq_status;
+  acq_status_t status_r;
 
   // Sample path
   logic run;
@@ -136,8 +139,11 @@ module erd_top
   logic ev_out_drop;
   hold_t out_hold;
 
-  assign active = bank[sel.bank];
-  assign ratio = active.ratio[active.bw] + ratio_adj;
+  // Resampler settings follow the newest committed bank
+  assign dc_shift = bank[sel.bank].dc_shift;
+  assign bandwidth = bank[sel.bank].bw;
+  assign recip = bank[sel.bank].recip[bandwidth];
+  assign ratio = bank[sel.bank].ratio[bandwidth] + ratio_adj;
   assign run = enable && pwr_ready;
   assign in_valid = i_s_axis_tvalid && run;
 
@@ -169,7 +175,7 @@ module erd_top
       .i_coef_phase  (coef_phase),
       .i_coef_tap    (coef_tap),
       .o_coef        (coef),
-      .i_acq_status  (acq_status),
+      .i_acq_status  (status_r),
       .i_pwr_ready   (pwr_ready),
       .i_event       (events)
   );
@@ -180,9 +186,9 @@ module erd_top
       .i_enable    (run),
       .i_in_valid  (in_valid),
       .i_in_data   (i_s_axis_tdata),
-      .i_dc_shift  (active.dc_shift),
+      .i_dc_shift  (dc_shift),
       .i_ratio     (ratio),
-      .i_recip     (active.recip[active.bw]),
+      .i_recip     (recip),
       .i_freq_acq  (freq_acq),
       .i_freq_trk  (freq_trk),
       .i_slip_valid(slip_valid),
@@ -376,6 +382,16 @@ module erd_top
       .o_ev_drop(ev_out_drop),
       .o_hold   (out_hold)
   );
+
+  // Status shows the derotator's total frequency, acquisition plus loop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      status_r <= '0;
+    end else begin
+      status_r <= acq_status;
+      status_r.freq <= freq_acq + freq_trk;
+    end
+  end
 
   // Bank holds of every symbol in flight
   assign hold = fft_hold | est_hold | sbm_hold | eqz_hold | out_hold;
