@@ -1,0 +1,64 @@
+// erd_out with its order and framing properties
+module erd_out_formal
+  import erd_pkg::*;
+#(
+    parameter int unsigned NMAX = 2048
+) (
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_valid,
+    input  eq_beat_t                  i_beat,
+    input  sym_tag_t                  i_tag,
+    output logic                      o_tvalid,
+    input  logic                      i_tready,
+    output logic     [AXIS_OUT_W-1:0] o_tdata,
+    output logic                      o_tuser,
+    output logic                      o_tlast,
+    output logic                      o_ev_drop,
+    output hold_t                     o_hold
+);
+
+  erd_out #(
+      .NMAX(NMAX)
+  ) u_dut (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_beat   (i_beat),
+      .i_tag    (i_tag),
+      .o_tvalid (o_tvalid),
+      .i_tready (i_tready),
+      .o_tdata  (o_tdata),
+      .o_tuser  (o_tuser),
+      .o_tlast  (o_tlast),
+      .o_ev_drop(o_ev_drop),
+      .o_hold   (o_hold)
+  );
+
+  erd_out_props u_props (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_valid),
+      .i_beat   (i_beat),
+      .i_tag    (i_tag),
+      .i_tvalid (o_tvalid),
+      .i_tready (i_tready),
+      .i_tdata  (o_tdata),
+      .i_tuser  (o_tuser),
+      .i_tlast  (o_tlast),
+      .i_ev_drop(o_ev_drop),
+      .i_hold   (o_hold)
+  );
+
+`ifdef FORMAL
+  // Induction strengthening for the prefetch FIFO
+  a_prefetch_room :
+  assert property (@(posedge i_clk)
+      !i_rst_n || 32'(u_dut.prefetch_count_r) + 32'(u_dut.rd_inflight_r) <= 4);
+
+  a_prefetch_pointers :
+  assert property (@(posedge i_clk)
+      !i_rst_n || u_dut.prefetch_wr_r - u_dut.prefetch_rd_r == 2'(u_dut.prefetch_count_r));
+`endif
+
+endmodule

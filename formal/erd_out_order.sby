@@ -1,0 +1,25 @@
+# Bounded run. Depth 16 reaches the fifth carrier of the first symbol, not the
+# end of a symbol, because a 2K symbol needs 1706 input clocks.
+
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+cover: mode cover
+depth 16
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
+prep -top erd_out_formal
+
+[files]
+rtl/common/erd_pkg.sv
+rtl/common/erd_ram_sp.sv
+rtl/out/erd_out.sv
+formal/erd_out_props.sv
+formal/erd_out_formal.sv

@@ -1,0 +1,273 @@
+// Output order, framing and stream stability of erd_out, checked from its
+// ports. A queue holds the index, mode and banks of every admitted symbol,
+// taken from the input and from the drop event two clocks after the first beat.
+module erd_out_props
+  import erd_pkg::*;
+#(
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_valid,
+    input eq_beat_t                  i_beat,
+    input sym_tag_t                  i_tag,
+    input logic                      i_tvalid,
+    input logic                      i_tready,
+    input logic     [AXIS_OUT_W-1:0] i_tdata,
+    input logic                      i_tuser,
+    input logic                      i_tlast,
+    input logic                      i_ev_drop,
+    input hold_t                     i_hold
+);
+
+  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
+  localparam int unsigned BEAT_W = BIN_W + 1;
+
+  typedef struct packed {
+    logic [SYM_IDX_W-1:0] index;
+    mode_e                mode;
+    logic                 bank;
+    logic                 map_bank;
+  } entry_t;
+
+  function automatic logic [BEAT_W-1:0] carrier_count(mode_e mode);
+    case (mode)
+      MODE_2K: return BEAT_W'(carriers(MODE_2K));
+      MODE_4K: return BEAT_W'(carriers(MODE_4K));
+      default: return BEAT_W'(carriers(MODE_8K));
+    endcase
+  endfunction
+
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // Input framing, as the equalizer delivers it
+  logic [BEAT_W-1:0] in_count_r;
+  mode_e in_mode_r;
+  mode_e in_mode;
+  logic [SYM_IDX_W-1:0] in_index_r;
+  logic in_index_valid_r;
+  logic in_first;
+
+  assign in_first = i_valid && in_count_r == '0;
+  assign in_mode  = in_first ? i_tag.mode : in_mode_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_count_r       <= '0;
+      in_index_valid_r <= 1'b0;
+    end else if (i_valid) begin
+      in_count_r <= (in_count_r + 1'b1 == carrier_count(in_mode)) ? '0 : in_count_r + 1'b1;
+      if (in_first) begin
+        in_mode_r        <= i_tag.mode;
+        in_index_r       <= i_tag.index;
+        in_index_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  logic in_beat_ok;
+
+  assign in_beat_ok = !i_valid || (i_beat.first == in_first &&
+      i_beat.last == (in_count_r + 1'b1 == carrier_count(
+      in_mode
+  )) && BEAT_W'(i_beat.carrier) == in_count_r &&
+      (!in_first || (i_tag.mode != 2'd3 && (!in_index_valid_r || i_tag.index > in_index_r))));
+
+  // Admission, seen on the drop event two clocks after the first beat
+  logic [1:0] first_pipe_r;
+  entry_t [1:0] entry_pipe_r;
+  logic push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_pipe_r <= '0;
+    end else begin
+      first_pipe_r <= {first_pipe_r[0], in_first};
+    end
+    entry_pipe_r <= {
+      entry_pipe_r[0],
+      entry_t
+'{index: i_tag.index, mode: i_tag.mode, bank: i_tag.bank, map_bank: i_tag.map_bank}
+    };
+  end
+
+  assign push = first_pipe_r[1] && !i_ev_drop;
+
+  // Admitted symbols in order
+  entry_t queue_r[QUEUE_DEPTH];
+  logic [QUEUE_AW-1:0] queue_wr_r;
+  logic [QUEUE_AW-1:0] queue_rd_r;
+  logic [QUEUE_AW:0] queue_count_r;
+  entry_t head;
+  logic pop;
+  logic header_pop;
+  logic carrier_pop;
+
+  assign pop = i_tvalid && i_tready;
+  assign header_pop = pop && i_tuser;
+  assign carrier_pop = pop && !i_tuser;
+  assign head = queue_r[queue_rd_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_wr_r    <= '0;
+      queue_rd_r    <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (push) begin
+        queue_wr_r <= queue_wr_r + 1'b1;
+      end
+      if (header_pop) begin
+        queue_rd_r <= queue_rd_r + 1'b1;
+      end
+      queue_count_r <= queue_count_r + (QUEUE_AW + 1)'(push) - (QUEUE_AW + 1)'(header_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      queue_r[queue_wr_r] <= entry_pipe_r[1];
+    end
+  end
+
+  // Output framing
+  logic out_in_symbol_r;
+  logic [BEAT_W-1:0] out_count_r;
+  logic [BEAT_W-1:0] out_expected_r;
+  logic [SYM_IDX_W-1:0] out_index_r;
+  logic out_index_valid_r;
+  hold_t out_hold_r;
+  logic [SYM_IDX_W-1:0] header_index;
+  mode_e header_mode;
+  logic header_ok;
+  logic carrier_ok;
+
+  assign header_index = i_tdata[HDR_INDEX_LSB+:SYM_IDX_W];
+  assign header_mode = mode_e'(i_tdata[HDR_MODE_LSB+:2]);
+
+  assign header_ok = !out_in_symbol_r && !i_tlast && queue_count_r != '0 &&
+      header_index == head.index && header_mode == head.mode &&
+      (!out_index_valid_r || header_index > out_index_r);
+
+  assign carrier_ok = out_in_symbol_r &&
+      BEAT_W'(i_tdata[CAR_INDEX_LSB+:BIN_W]) == out_count_r &&
+      i_tlast == (out_count_r + 1'b1 == out_expected_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_in_symbol_r   <= 1'b0;
+      out_count_r       <= '0;
+      out_index_valid_r <= 1'b0;
+    end else if (header_pop) begin
+      out_in_symbol_r                    <= 1'b1;
+      out_count_r                        <= '0;
+      out_expected_r                     <= carrier_count(header_mode);
+      out_index_r                        <= header_index;
+      out_index_valid_r                  <= 1'b1;
+      out_hold_r                         <= '0;
+      out_hold_r.bank[head.bank]         <= 1'b1;
+      out_hold_r.map_bank[head.map_bank] <= 1'b1;
+    end else if (carrier_pop) begin
+      out_count_r <= out_count_r + 1'b1;
+      if (i_tlast) begin
+        out_in_symbol_r <= 1'b0;
+      end
+    end
+  end
+
+  // Banks that admitted symbols still need, from the queue and from the
+  // symbol on the stream up to its last beat
+  hold_t needed;
+
+  always_comb begin
+    logic [QUEUE_AW-1:0] slot;
+    needed = out_in_symbol_r ? out_hold_r : '0;
+    slot   = queue_rd_r;
+    for (int count = 0; count < QUEUE_DEPTH; count++) begin
+      if (count < 32'(queue_count_r)) begin
+        needed.bank[queue_r[slot].bank] = 1'b1;
+        needed.map_bank[queue_r[slot].map_bank] = 1'b1;
+      end
+      slot = slot + 1'b1;
+    end
+  end
+
+  // Stream stability
+  logic stall_r;
+  logic [AXIS_OUT_W+1:0] beat_r;
+
+  always_ff @(posedge i_clk) begin
+    stall_r <= i_rst_n && i_tvalid && !i_tready;
+    beat_r  <= {i_tuser, i_tlast, i_tdata};
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  u_input_framing :
+  assume property (@(posedge i_clk) !i_rst_n || in_beat_ok);
+
+  // Payload bits play no part in the order, so they are held at zero to
+  // keep the bounded run small
+  u_payload_zero :
+  assume property (@(posedge i_clk)
+      {i_beat.re, i_beat.im, i_beat.csi, i_tag.epoch, i_tag.gap, i_tag.drop} == '0);
+
+  a_stream_stable :
+  assert property (@(posedge i_clk)
+      !(started_r && i_rst_n && stall_r) || (i_tvalid && {i_tuser, i_tlast, i_tdata} == beat_r));
+
+  a_header_in_order :
+  assert property (@(posedge i_clk) !(i_rst_n && header_pop) || header_ok);
+
+  a_carrier_framed :
+  assert property (@(posedge i_clk) !(i_rst_n && carrier_pop) || carrier_ok);
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(queue_count_r) < QUEUE_DEPTH);
+
+  a_hold_kept :
+  assert property (@(posedge i_clk) !i_rst_n || (needed & ~i_hold) == '0);
+
+  // Reach of the bounded run
+  c_header_out :
+  cover property (@(posedge i_clk) i_rst_n && header_pop);
+
+  c_carriers_out :
+  cover property (@(posedge i_clk) i_rst_n && carrier_pop && out_count_r == 4);
+`else
+  u_input_framing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_beat_ok)
+  else $error("erd_out_props: input beat breaks the symbol framing");
+
+  a_stream_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tvalid && !i_tready |=> i_tvalid && {i_tuser, i_tlast, i_tdata} == beat_r)
+  else $error("erd_out_props: output beat changed before it was accepted");
+
+  a_header_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_pop |-> header_ok)
+  else $error("erd_out_props: header %0d out of order, repeated or inside a symbol", header_index);
+
+  a_carrier_framed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) carrier_pop |-> carrier_ok)
+  else $error("erd_out_props: carrier beat %0d outside its place", out_count_r);
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) < QUEUE_DEPTH)
+  else $error("erd_out_props: more admitted symbols than the model holds");
+
+  a_hold_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (needed & ~i_hold) == '0)
+  else $error("erd_out_props: bank released while a symbol tagged with it is in the buffer");
+`endif
+
+endmodule

@@ -1,0 +1,152 @@
+// Power-handshake safety of erd_sbm_pwr, checked from its ports. The model
+// sees the acknowledge through the same number of synchronizer stages as the
+// block, so "the acknowledge" below is the value the block can act on.
+module erd_sbm_pwr_props
+  import erd_pkg::*;
+#(
+    parameter int unsigned SYNC_STAGES = 2
+) (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic [PWR_GROUPS-1:0][1:0] i_pwr_req,
+    input logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
+    input logic                       i_pwr_ready,
+    input logic                       i_ev_pwr_timeout
+);
+
+  // Synchronized acknowledge
+  logic [SYNC_STAGES-1:0][PWR_GROUPS-1:0][1:0] ack_pipe_r;
+  logic [PWR_GROUPS-1:0][1:0] ack_seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_pipe_r <= '0;
+    end else begin
+      ack_pipe_r <= {ack_pipe_r[SYNC_STAGES-2:0], i_pwr_ack};
+    end
+  end
+
+  assign ack_seen = ack_pipe_r[SYNC_STAGES-1];
+
+  // Previous clock
+  logic started_r = 1'b0;
+  logic run_r;
+  logic [PWR_GROUPS-1:0][1:0] req_r;
+  logic [PWR_GROUPS-1:0][1:0] ack_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    run_r     <= i_rst_n;
+    req_r     <= i_pwr_req;
+    ack_r     <= ack_seen;
+  end
+
+  logic after_reset;
+  logic after_run;
+
+  assign after_reset = started_r && !run_r;
+  assign after_run   = started_r && run_r;
+
+  // Groups that have read on since their request went on
+  logic [PWR_GROUPS-1:0] acked_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      if (!i_rst_n) begin
+        acked_r[group] <= 1'b0;
+      end else begin
+        acked_r[group] <= i_pwr_req[group] == 2'(PWR_ON) &&
+            (acked_r[group] || ack_seen[group] == 2'(PWR_ON));
+      end
+    end
+  end
+
+  // Per-group rules
+  logic [PWR_GROUPS-1:0] moved_early;
+  logic [PWR_GROUPS-1:0] raised_early;
+  logic [PWR_GROUPS-1:0] out_of_order;
+  logic [PWR_GROUPS-1:0] not_on;
+
+  always_comb begin
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      moved_early[group] = i_pwr_req[group] != req_r[group] && ack_r[group] != req_r[group];
+      not_on[group] = i_pwr_req[group] != 2'(PWR_ON) || ack_seen[group] != 2'(PWR_ON);
+      raised_early[group] = 1'b0;
+      out_of_order[group] = 1'b0;
+      if (group > 0) begin
+        raised_early[group] = i_pwr_req[group] == 2'(PWR_ON) && req_r[group] != 2'(PWR_ON) &&
+            !acked_r[group-1];
+        out_of_order[group] = i_pwr_req[group] == 2'(PWR_ON) && i_pwr_req[group-1] != 2'(PWR_ON);
+      end
+    end
+  end
+
+  // One timeout per wait. A wait ends when a request or an acknowledge
+  // moves, and the registered event of a clock belongs to the wait of the
+  // clock before, so the boundary is delayed by one clock to match it.
+  logic wait_moved_r;
+  logic timed_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_moved_r <= 1'b1;
+      timed_out_r  <= 1'b0;
+    end else begin
+      wait_moved_r <= i_pwr_req != req_r || ack_seen != ack_r;
+      timed_out_r  <= i_ev_pwr_timeout || (timed_out_r && !wait_moved_r);
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  a_reset_off :
+  assert property (@(posedge i_clk) !after_reset || (i_pwr_req == '0 && !i_pwr_ready));
+
+  a_req_moves_on_ack :
+  assert property (@(posedge i_clk) !after_run || moved_early == '0);
+
+  a_ready_all_on :
+  assert property (@(posedge i_clk) !(i_rst_n && i_pwr_ready) || not_on == '0);
+
+  a_order_held :
+  assert property (@(posedge i_clk) !i_rst_n || out_of_order == '0);
+
+  a_raise_after_previous :
+  assert property (@(posedge i_clk) !after_run || raised_early == '0);
+
+  a_timeout_once :
+  assert property (@(posedge i_clk)
+      !(after_run && i_rst_n && i_ev_pwr_timeout && !wait_moved_r) || !timed_out_r);
+`else
+  a_reset_off :
+  assert property (@(posedge i_clk) after_reset |-> i_pwr_req == '0 && !i_pwr_ready)
+  else $error("erd_sbm_pwr_props: requests not off after reset");
+
+  a_req_moves_on_ack :
+  assert property (@(posedge i_clk) after_run |-> moved_early == '0)
+  else $error("erd_sbm_pwr_props: request moved before its acknowledge (%b)", moved_early);
+
+  a_ready_all_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pwr_ready |-> not_on == '0)
+  else $error("erd_sbm_pwr_props: ready while a group is not on (%b)", not_on);
+
+  a_order_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_order == '0)
+  else $error("erd_sbm_pwr_props: group on ahead of the group before it (%b)", out_of_order);
+
+  a_raise_after_previous :
+  assert property (@(posedge i_clk) after_run |-> raised_early == '0)
+  else $error("erd_sbm_pwr_props: group raised before the previous one acknowledged");
+
+  a_timeout_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      after_run && i_ev_pwr_timeout && !wait_moved_r |-> !timed_out_r)
+  else $error("erd_sbm_pwr_props: second timeout in one wait");
+`endif
+
+endmodule

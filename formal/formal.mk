@@ -1,0 +1,66 @@
+# Formal proofs, and Verilator runs of the same properties as concurrent SVA
+
+SBY ?= sby
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT := 1200
+
+FORMAL_PROOFS := erd_cfg erd_sbm_pwr erd_out_stream erd_out_order_bmc erd_out_order_cover
+FORMAL_SIMS := sim_cfg sim_cfg_reset sim_sbm_pwr sim_out sim_out_reset
+FORMAL_CHECKS := $(FORMAL_PROOFS) $(FORMAL_SIMS)
+
+FORMAL_CFG_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/cfg/erd_cfg_coef.sv \
+	rtl/cfg/erd_cfg_map.sv rtl/cfg/erd_cfg.sv formal/erd_cfg_props.sv formal/erd_cfg_formal.sv
+FORMAL_PWR_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/sbm/erd_sbm_pwr.sv \
+	formal/erd_sbm_pwr_props.sv formal/erd_sbm_pwr_formal.sv
+FORMAL_OUT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
+	formal/erd_out_props.sv formal/erd_out_formal.sv
+
+.PHONY: formal
+
+formal: $(foreach c,$(FORMAL_CHECKS),$(FORMAL_DIR)/results/$(c).result)
+	@echo "NOT-RUN context_restore (scan contexts are not built)"
+	@dv/summarize.sh $(FORMAL_DIR)/results /dev/null $(FORMAL_CHECKS)
+
+# One proof: $(1) result name, $(2) sby file, $(3) task, $(4) sources
+define formal_proof
+$(FORMAL_DIR)/results/$(1).result: formal/$(2).sby $(4) formal/formal.mk
+	@mkdir -p $$(@D)
+	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$(1) formal/$(2).sby $(3) \
+		> $(FORMAL_DIR)/results/$(1).log 2>&1; \
+	rc=$$$$?; \
+	if [ $$$$rc -eq 0 ]; then \
+	  printf 'PASS\n%s (depth %s)\n' "$$$$(grep -E 'successful proof|returned' \
+	    $(FORMAL_DIR)/results/$(1).log | tail -1 | sed 's/.*summary: //')" \
+	    "$$$$(awk '/^depth/ {print $$$$2}' formal/$(2).sby | grep . || echo unbounded)" > $$@; \
+	else \
+	  printf 'FAIL\nsby exit %s: %s\n' "$$$$rc" "$$$$(grep -m1 -E 'failed assertion|ERROR|DONE' \
+	    $(FORMAL_DIR)/results/$(1).log | sed 's/.*summary: //')" > $$@; \
+	fi
+endef
+
+$(eval $(call formal_proof,erd_cfg,erd_cfg,,$(FORMAL_CFG_SRC)))
+$(eval $(call formal_proof,erd_sbm_pwr,erd_sbm_pwr,,$(FORMAL_PWR_SRC)))
+$(eval $(call formal_proof,erd_out_stream,erd_out_stream,,$(FORMAL_OUT_SRC)))
+$(eval $(call formal_proof,erd_out_order_bmc,erd_out_order,bmc,$(FORMAL_OUT_SRC)))
+$(eval $(call formal_proof,erd_out_order_cover,erd_out_order,cover,$(FORMAL_OUT_SRC)))
+
+# One Verilator run: $(1) result name, $(2) testbench, $(3) sources, $(4) run options
+define formal_sim
+$(FORMAL_DIR)/results/$(1).result: formal/$(2).sv $(3) formal/formal.mk
+	@mkdir -p $$(@D) $(FORMAL_DIR)/$(1)
+	@( $(VERILATOR) $(VL_SIM_FLAGS) --top-module $(2) -Mdir $(FORMAL_DIR)/$(1)/obj -o $(2) \
+		$(3) formal/$(2).sv && \
+	  timeout 600 $(FORMAL_DIR)/$(1)/obj/$(2) $(VL_RUN_FLAGS) $(4) ) \
+		> $(FORMAL_DIR)/results/$(1).log 2>&1; \
+	if grep -q '^RESULT PASS' $(FORMAL_DIR)/results/$(1).log; then \
+	  printf 'PASS\n%s\n' "$$$$(grep -m1 -B1 '^RESULT' $(FORMAL_DIR)/results/$(1).log | head -1)" > $$@; \
+	else \
+	  printf 'FAIL\n%s\n' "$$$$(grep -m1 '%Error\|RESULT' $(FORMAL_DIR)/results/$(1).log)" > $$@; \
+	fi
+endef
+
+$(eval $(call formal_sim,sim_cfg,tb_erd_cfg_formal,$(FORMAL_CFG_SRC),))
+$(eval $(call formal_sim,sim_cfg_reset,tb_erd_cfg_formal,$(FORMAL_CFG_SRC),+resets))
+$(eval $(call formal_sim,sim_sbm_pwr,tb_erd_sbm_pwr_formal,$(FORMAL_PWR_SRC),))
+$(eval $(call formal_sim,sim_out,tb_erd_out_formal,$(FORMAL_OUT_SRC),))
+$(eval $(call formal_sim,sim_out_reset,tb_erd_out_formal,$(FORMAL_OUT_SRC),+resets))

@@ -1,0 +1,93 @@
+// Power controller model with slow, late and spurious acknowledges for the
+// erd_sbm_pwr handshake properties
+module tb_erd_sbm_pwr_formal;
+  import erd_pkg::*;
+
+  localparam int unsigned CYCLES = 200_000;
+  localparam int unsigned TIMEOUT_CLKS = 64;
+  localparam int unsigned RESET_EVERY = 2_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic [PWR_GROUPS-1:0][1:0] pwr_req;
+  logic [PWR_GROUPS-1:0][1:0] pwr_ack;
+  logic pwr_ready;
+  logic sbm_on;
+  logic ev_timeout;
+
+  always #5 clk = ~clk;
+
+  erd_sbm_pwr_formal #(
+      .PWR_TIMEOUT_CLKS(TIMEOUT_CLKS)
+  ) u_wrap (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .o_pwr_req       (pwr_req),
+      .i_pwr_ack       (pwr_ack),
+      .o_pwr_ready     (pwr_ready),
+      .o_sbm_on        (sbm_on),
+      .o_ev_pwr_timeout(ev_timeout)
+  );
+
+  // Each group follows its request after a random delay, sometimes longer
+  // than the timeout, and now and then shows a wrong value for a while
+  int unsigned delay[PWR_GROUPS];
+  int unsigned cycle;
+  int unsigned ready_rises;
+  int unsigned timeouts;
+  int unsigned glitches;
+  logic ready_r;
+
+  always @(posedge clk) begin
+    cycle   <= cycle + 1;
+    rst_n   <= (cycle % RESET_EVERY) > 3;
+    ready_r <= pwr_ready;
+    if (pwr_ready && !ready_r) begin
+      ready_rises <= ready_rises + 1;
+    end
+    if (ev_timeout) begin
+      timeouts <= timeouts + 1;
+    end
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      if ($urandom_range(0, 999) == 0) begin
+        pwr_ack[group] <= 2'($urandom);
+        glitches <= glitches + 1;
+      end else if (pwr_ack[group] != pwr_req[group]) begin
+        if (delay[group] == 0) begin
+          pwr_ack[group] <= pwr_req[group];
+          delay[group] <= ($urandom_range(
+              0, 3
+          ) == 0) ? $urandom_range(
+              60, 200
+          ) : $urandom_range(
+              0, 20
+          );
+        end else begin
+          delay[group] <= delay[group] - 1;
+        end
+      end
+    end
+  end
+
+  initial begin
+    void'($urandom(7));
+    cycle = 0;
+    ready_rises = 0;
+    timeouts = 0;
+    glitches = 0;
+    rst_n = 1'b0;
+    pwr_ack = '0;
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      delay[group] = 0;
+    end
+    wait (cycle == CYCLES);
+    $display("ready_rises %0d timeouts %0d glitches %0d", ready_rises, timeouts, glitches);
+    if (ready_rises > 20 && timeouts > 20 && glitches > 20) begin
+      $display("RESULT PASS");
+    end else begin
+      $display("RESULT FAIL too few power-ups, timeouts or glitches");
+    end
+    $finish;
+  end
+
+endmodule
