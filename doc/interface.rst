@@ -362,9 +362,12 @@ Register map
    * - 0x034
      - ``DC``
      - shadow
-     - 0x0000_000A
-     - [3:0] ``DC_SHIFT``. The DC-removal pole is 2^−DC_SHIFT, and 0
-       turns DC removal off
+     - 0x0000_000F
+     - [3:0] ``DC_SHIFT``. The DC-removal pole is 2^−DC_SHIFT at the
+       input rate, and 0 turns DC removal off. A faster pole than the
+       default follows the carriers next to DC from symbol to symbol,
+       which the channel estimate cannot follow (shift 10 costs about
+       2 dB of MER in 2K)
    * - 0x038
      - ``CSI``
      - shadow, no break

@@ -143,7 +143,7 @@
 #define ERD_DC                      0x034u
 #define ERD_DC_SHIFT_SHIFT          0
 #define ERD_DC_SHIFT_MASK           0x0000000Fu
-#define ERD_DC_RESET                0x0000000Au
+#define ERD_DC_RESET                0x0000000Fu
 
 #define ERD_CSI                     0x038u
 #define ERD_CSI_GAIN_SHIFT          0

@@ -699,7 +699,7 @@ module erd_tb_top
     table_values.push_back('{REG_CP_COUNT, 32'h0});
     table_values.push_back('{REG_CPC, 32'h0000_4E64});
     table_values.push_back('{REG_ACQ, 32'h0000_0804});
-    table_values.push_back('{REG_DC, 32'h0000_000A});
+    table_values.push_back('{REG_DC, 32'h0000_000F});
     table_values.push_back('{REG_CSI, 32'h0000_0040});
     table_values.push_back('{REG_CHE, 32'h0});
     table_values.push_back('{REG_TRK, 32'h0000_1E01});

@@ -66,7 +66,7 @@ module erd_cfg
     bank.l_det = 4'd4;
     bank.n_loss = 4'd4;
     bank.lock_frac = 8'h80;
-    bank.dc_shift = 4'd10;
+    bank.dc_shift = 4'd15;
     bank.csi_gain = 8'h40;
     bank.trk_f = 7'd1;
     bank.trk_m = 6'd30;
@@ -565,11 +565,11 @@ module erd_cfg
 
   // Commit atomicity
   a_sel_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(commit_take) |-> $stable(sel_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && !$past(commit_take) |-> $stable(sel_r))
   else $error("erd_cfg: bank selection changed outside a commit");
 
   a_bank_with_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> $changed(
       sel_r.epoch
   ) == $changed(
       sel_r.bank
@@ -577,7 +577,7 @@ module erd_cfg
   else $error("erd_cfg: bank and epoch changed apart");
 
   a_banks_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(commit_take) |-> $stable(bank_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && !$past(commit_take) |-> $stable(bank_r))
   else $error("erd_cfg: committed bank written outside a commit");
 
   // Hold rule

@@ -163,7 +163,7 @@ module tb_erd_cfg;
       'h24: return 32'h07FF_0005;
       'h2C: return 32'h0000_4E64;
       'h30: return 32'h0000_0804;
-      'h34: return 32'h0000_000A;
+      'h34: return 32'h0000_000F;
       'h38: return 32'h0000_0040;
       'h40: return 32'h0000_1E01;
       default: return 32'h0;
@@ -593,7 +593,7 @@ module tb_erd_cfg;
     if (!last_err) fail("PSTRB 7 accepted");
     wr('h004, 32'h1, 4'h1);
     if (!last_err) fail("PSTRB 1 accepted");
-    expect_rd('h034, 32'hA);
+    expect_rd('h034, 32'hF);
     // Refused values at the legal edges
     expect_wr('h040, {18'b0, 6'd3, 1'b0, 7'd8}, 0);
     expect_wr('h040, {18'b0, 6'd3, 1'b0, 7'd9}, 1);
