@@ -25,7 +25,9 @@ TESTS :=
 
 all: lint elab test
 
-include $(sort $(wildcard dv/*/test.mk))
+include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
+include cov/coverage.mk
+include formal/formal.mk
 
 # Lint: Verilator -Wall and slang on both builds
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).ok)

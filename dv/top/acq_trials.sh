@@ -27,7 +27,7 @@ for trial in $(seq "$first" $((first + count - 1))); do
     continue
   fi
   # shellcheck disable=SC2086
-  "$sim/obj/erd_tb" $run_flags +TEST=acq_trial +CASE="$dir" +MAX_KCYCLES=3000 > "$dir.sim.log" 2>&1
+  "$sim/obj/erd_tb" +verilator+coverage+file+"$dir.cov.dat" $run_flags +TEST=acq_trial +CASE="$dir" +MAX_KCYCLES=3000 > "$dir.sim.log" 2>&1
   line=$(grep -m1 '^TRIAL ' "$dir.sim.log")
   echo "$name ${line:-error no trial result}" >> "$out.tmp"
 done

@@ -12,7 +12,7 @@ TESTS += $(ACQ_TESTS)
 $(ACQ_OUT)/build.stamp: $(ACQ_SRC) rtl/cpc/files.f rtl/acq/files.f $(ACQ_DIR)/test.mk
 	@mkdir -p $(ACQ_OUT)
 	@rm -f $(ACQ_BIN)
-	-$(VERILATOR) $(VL_SIM_FLAGS) -Mdir $(ACQ_OUT)/obj --top-module tb_erd_acq \
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(ACQ_OUT)/obj --top-module tb_erd_acq \
 		-o Vtb_erd_acq $(ACQ_SRC) > $(ACQ_OUT)/build.log 2>&1
 	@touch $@
 
@@ -33,7 +33,7 @@ $(addprefix $(BUILD)/results/,$(addsuffix .result,$(ACQ_TESTS))): $(BUILD)/resul
 	@{ $(PYTHON) $(ACQ_DIR)/acq_gen.py $(ACQ_CASE) --stim $(ACQ_OUT)/$*/stim.txt \
 		--args $(ACQ_OUT)/$*/args.txt && \
 	  test -x $(ACQ_BIN) && \
-	  $(ACQ_BIN) $(VL_RUN_FLAGS) +stim=$(ACQ_OUT)/$*/stim.txt +scenario=$(ACQ_SCENARIO) +phase_shift=$(ACQ_SHIFT) \
+	  $(ACQ_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +stim=$(ACQ_OUT)/$*/stim.txt +scenario=$(ACQ_SCENARIO) +phase_shift=$(ACQ_SHIFT) \
 		$$(cat $(ACQ_OUT)/$*/args.txt) ; } > $(BUILD)/results/$*.log 2>&1 || true
 	@if grep -q '^TB PASS' $(BUILD)/results/$*.log && \
 	    ! grep -q -e '%Error' -e '%Fatal' -e 'TB ERROR' $(BUILD)/results/$*.log; then \

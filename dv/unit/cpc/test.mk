@@ -12,7 +12,7 @@ TESTS += $(CPC_TESTS)
 $(CPC_OUT)/build.stamp: $(CPC_SRC) rtl/cpc/files.f $(CPC_DIR)/test.mk
 	@mkdir -p $(CPC_OUT)
 	@rm -f $(CPC_BIN)
-	-$(VERILATOR) $(VL_SIM_FLAGS) -Mdir $(CPC_OUT)/obj --top-module tb_erd_cpc \
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(CPC_OUT)/obj --top-module tb_erd_cpc \
 		-o Vtb_erd_cpc $(CPC_SRC) > $(CPC_OUT)/build.log 2>&1
 	@touch $@
 
@@ -28,7 +28,7 @@ $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_TESTS))): $(BUILD)/resul
 	@{ $(PYTHON) $(CPC_DIR)/cpc_model.py gen $(CPC_CASE) --stim $(CPC_OUT)/$*/stim.txt \
 		--truth $(CPC_OUT)/$*/truth.txt && \
 	  test -x $(CPC_BIN) && \
-	  $(CPC_BIN) $(VL_RUN_FLAGS) +stim=$(CPC_OUT)/$*/stim.txt +out=$(CPC_OUT)/$*/out.txt \
+	  $(CPC_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +stim=$(CPC_OUT)/$*/stim.txt +out=$(CPC_OUT)/$*/out.txt \
 		+guard=$(word 2,$(CPC_CASE)) > $(CPC_OUT)/$*/sim.log 2>&1 ; \
 	  cat $(CPC_OUT)/$*/sim.log ; \
 	  $(PYTHON) $(CPC_DIR)/cpc_model.py check $(CPC_CASE) --stim $(CPC_OUT)/$*/stim.txt \

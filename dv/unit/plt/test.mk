@@ -11,7 +11,7 @@ TESTS += plt_pass1
 $(PLT_OUT)/build.stamp: $(PLT_SRC) rtl/plt/files.f $(PLT_DIR)/test.mk
 	@mkdir -p $(PLT_OUT)
 	@rm -f $(PLT_BIN)
-	-$(VERILATOR) $(VL_SIM_FLAGS) -Mdir $(PLT_OUT)/obj --top-module tb_erd_plt \
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(PLT_OUT)/obj --top-module tb_erd_plt \
 		-o Vtb_erd_plt $(PLT_SRC) > $(PLT_OUT)/build.log 2>&1
 	@touch $@
 
@@ -20,9 +20,34 @@ $(BUILD)/results/plt_pass1.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.p
 	@rm -f $@
 	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --out $(PLT_OUT)/case && \
 	  test -x $(PLT_BIN) && \
-	  $(PLT_BIN) $(VL_RUN_FLAGS) +dir=$(PLT_OUT)/case +result=$@ ; } \
+	  $(PLT_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +dir=$(PLT_OUT)/case +result=$@ ; } \
 		> $(BUILD)/results/plt_pass1.log 2>&1 || true
 	@test -s $@ || printf 'FAIL\nno verdict (build, stimulus or simulation failed)\n' > $@
 	@if grep -q '%Error' $(BUILD)/results/plt_pass1.log; then \
 	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
 	@head -n 1 $@ | sed 's/^/plt_pass1: /'
+
+# Per-mode sub-band count: drift, 10 dB integer search and noise alone through the RTL
+TESTS += plt_modes
+
+$(BUILD)/results/plt_modes.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.py
+	@mkdir -p $(BUILD)/results $(PLT_OUT)/modes
+	@rm -f $@
+	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --set modes --out $(PLT_OUT)/modes && \
+	  test -x $(PLT_BIN) && \
+	  $(PLT_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +dir=$(PLT_OUT)/modes +result=$@ ; } \
+		> $(BUILD)/results/plt_modes.log 2>&1 || true
+	@test -s $@ || printf 'FAIL\nno verdict (build, stimulus or simulation failed)\n' > $@
+	@if grep -q '%Error' $(BUILD)/results/plt_modes.log; then \
+	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
+	@head -n 1 $@ | sed 's/^/plt_modes: /'
+
+# Noise floor, 2K integer margin and drift held, in NumPy on the team's carrier map
+TESTS += plt_margins
+
+$(BUILD)/results/plt_margins.result: $(PLT_DIR)/plt_model.py dv/tests/cases/carrier_map.json
+	@mkdir -p $(BUILD)/results
+	@rm -f $@
+	@$(PYTHON) $(PLT_DIR)/plt_model.py --margins $@ > $(BUILD)/results/plt_margins.log 2>&1 || true
+	@test -s $@ || printf 'FAIL\nno verdict (model failed)\n' > $@
+	@head -n 1 $@ | sed 's/^/plt_margins: /'

@@ -10,7 +10,7 @@ RSMP_TB := $(RSMP_DIR)/obj/tb_erd_rsmp
 
 $(RSMP_TB): $(RSMP_SRC) rtl/rsmp/files.f dv/unit/rsmp/test.mk
 	@mkdir -p $(RSMP_DIR)
-	$(VERILATOR) $(VL_SIM_FLAGS) --top-module tb_erd_rsmp -Mdir $(RSMP_DIR)/obj -o tb_erd_rsmp \
+	$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --top-module tb_erd_rsmp -Mdir $(RSMP_DIR)/obj -o tb_erd_rsmp \
 		$(RSMP_SRC) > $(RSMP_DIR)/build.log 2>&1 || true
 
 $(BUILD)/results/rsmp_%.result: $(RSMP_TB) dv/unit/rsmp/rsmp_model.py
@@ -20,7 +20,7 @@ $(BUILD)/results/rsmp_%.result: $(RSMP_TB) dv/unit/rsmp/rsmp_model.py
 	  cp $(RSMP_DIR)/build.log $$log; printf 'FAIL\ntestbench did not build\n' > $@; exit 0; \
 	fi; \
 	$(PYTHON) dv/unit/rsmp/rsmp_model.py gen $* $(RSMP_DIR)/$*.stim > $$log 2>&1 && \
-	timeout 600 $(RSMP_TB) $(VL_RUN_FLAGS) +stim=$(RSMP_DIR)/$*.stim +log=$(RSMP_DIR)/$*.out >> $$log 2>&1; \
+	timeout 600 $(RSMP_TB) $(VL_RUN_FLAGS) $(VL_COV_RUN) +stim=$(RSMP_DIR)/$*.stim +log=$(RSMP_DIR)/$*.out >> $$log 2>&1; \
 	if grep -q '^RESULT DONE' $$log; then \
 	  $(PYTHON) dv/unit/rsmp/rsmp_model.py check $* $(RSMP_DIR)/$*.stim $(RSMP_DIR)/$*.out $@ >> $$log 2>&1 || \
 	    printf 'FAIL\nchecker did not run\n' > $@; \

@@ -10,14 +10,14 @@ TESTS += trk_cfo_loop
 $(TRK_OUT)/build.stamp: $(TRK_SRC) rtl/trk/files.f $(TRK_DIR)/test.mk
 	@mkdir -p $(TRK_OUT)
 	@rm -f $(TRK_BIN)
-	-$(VERILATOR) $(VL_SIM_FLAGS) -Mdir $(TRK_OUT)/obj --top-module tb_erd_trk \
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(TRK_OUT)/obj --top-module tb_erd_trk \
 		-o Vtb_erd_trk $(TRK_SRC) > $(TRK_OUT)/build.log 2>&1
 	@touch $@
 
 $(BUILD)/results/trk_cfo_loop.result: $(TRK_OUT)/build.stamp
 	@mkdir -p $(BUILD)/results
 	@rm -f $@
-	@{ test -x $(TRK_BIN) && $(TRK_BIN) $(VL_RUN_FLAGS) +result=$@ ; } \
+	@{ test -x $(TRK_BIN) && $(TRK_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +result=$@ ; } \
 		> $(BUILD)/results/trk_cfo_loop.log 2>&1 || true
 	@test -s $@ || printf 'FAIL\nno verdict (build failed or simulation crashed)\n' > $@
 	@if grep -q '%Error' $(BUILD)/results/trk_cfo_loop.log; then \

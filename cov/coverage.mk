@@ -1,0 +1,43 @@
+# Line and branch coverage of rtl/ over every simulator test
+
+COV_BUILD := build/cov
+COV_MIN := 90
+COVERAGE ?= 0
+
+# Test fragments add these to their simulator build and run lines. The run
+# plusarg puts each test's data next to its target (results/<test>.dat).
+ifeq ($(COVERAGE),1)
+VL_COV_FLAGS := --coverage-line --coverage-user
+VL_COV_RUN = +verilator+coverage+file+$(abspath $(basename $@)).dat
+else
+VL_COV_FLAGS :=
+VL_COV_RUN =
+endif
+
+# Tests that run no simulator
+COV_NO_SIM := gen_genie_awgn gen_genie_impaired
+
+# The timing-acquisition targets repeat one 4K case a hundred times per guard
+# for a success rate, and would take most of the run. We leave them out by
+# default, and COV_SKIP= brings them back. Each of their blocks of ten trials
+# keeps the data of its last trial only, because the trials share one plusarg.
+COV_SKIP ?= top_acq_4k_guard% big_acq_4k_guard%
+COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
+COV_DATA_MAP := --map 'top_acq_4k_guard(\d+)=top/acq/g\1_*.dat' \
+	--map 'big_acq_4k_guard(\d+)=big/acq/top/acq/g\1_*.dat'
+
+.PHONY: coverage cov-run
+
+# Every run starts from fresh results and data, while the simulator builds
+# under $(COV_BUILD) are reused when their sources have not changed.
+coverage:
+	rm -rf $(COV_BUILD)/results $(COV_BUILD)/top/coverage $(COV_BUILD)/top/acq \
+		$(COV_BUILD)/big/acq $(COV_BUILD)/merged.dat $(COV_BUILD)/merged_all.dat \
+		$(COV_BUILD)/merged.info $(COV_BUILD)/summary.txt $(COV_BUILD)/annotate
+	-$(MAKE) -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(shell nproc)) \
+		BUILD=$(COV_BUILD) COVERAGE=1 cov-run
+	$(PYTHON) cov/cov_report.py --build $(COV_BUILD) --min $(COV_MIN) \
+		--exclusions cov/exclusions.txt --known dv/known_failures.txt \
+		$(COV_DATA_MAP) --skipped $(filter $(COV_SKIP),$(TESTS)) --tests $(COV_TESTS)
+
+cov-run: $(foreach t,$(COV_TESTS),$(BUILD)/results/$(t).result)
