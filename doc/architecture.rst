@@ -108,6 +108,35 @@ thesis's pilot energy. With a boost of 4/3 a wrong offset still collects at
 least 9/16 of the right offset's energy, so a ratio test of 16/9 on energy
 could never pass. On the correlation a wrong offset adds incoherently.
 
+Timing drift and the sub-band correlation
+-----------------------------------------
+
+Until the sampling-clock loop runs, timing drifts against the window by up to
+2 samples per symbol in 8K at 200 ppm. Between two symbols that turns the
+continual pilots by a phase ramp of more than a full turn across the band, and
+a plain sum Σ Y(l, k)·Y*(l−1, k) cancels. So ``erd_plt`` sums the products in
+sub-bands, 2 in 2K, 4 in 4K and 8 in 8K, with carrier k in sub-band
+⌊SUB·k/K⌋ (found by comparing k against constant edges). The integer search
+and the lock metric use the sum of the sub-band magnitudes. For the CPE we
+take the slope σ as the angle of Σ S_(b+1)·S_b*, turn each sub-band sum by
+−(b − (SUB−1)/2)·σ and take the angle of the total. With about 22 pilots per
+sub-band the noise-only lock metric stays well under the default threshold
+of one half. The unit test ``plt_pass1`` runs 8K with 1.2 and 2.05 samples of
+drift per symbol.
+
+DC removal
+----------
+
+The DC-removal high-pass runs at the input rate with a pole of 2^−15 by
+default. We first had 2^−10, and that cost 1.8 dB of MER in ``top_cold_2k``
+(``make test``), because
+such a filter notches the carriers within about half a carrier of DC, and the
+notch output changes from symbol to symbol. The channel estimate cannot
+follow that, and the error lands on the few carriers next to DC, which is
+input DC shifted by the CFO. With the slow pole the same test is within
+0.2 dB of the genie-synchronized reference. The cost is a settling time of about
+30,000 input samples for a front-end DC step.
+
 Configuration and commits
 -------------------------
 
@@ -183,3 +212,18 @@ Budgets
 
 A pipeline stage at 3.125 ns holds one 16 × 16 multiply (about 1.5 ns at
 the slow corner) or two 32-bit adds (about 1.1 ns each).
+
+Where the design departs from the plan
+--------------------------------------
+
+* The 8K continual-pilot list holds at most 256 entries (``CP_COUNT.N8K``),
+  the size of the previous-pilot store in ``erd_plt``. The map region from
+  entry 192 has room for 320.
+* ``erd_cpc`` has one product lag line of NMAX/4 words addressed modulo N/4,
+  not one per FFT size, and its fine-timing accumulator is NMAX × 32. Blind
+  detection will need the three lag lines.
+* The FFT window starts Ng/8 samples (at least 8) before the end of the
+  guard interval, so it stays clear of the next symbol under timing error
+  and delay spread. The channel estimate absorbs the phase ramp this causes.
+* The FFT is decimation in time. Samples are stored digit-reversed at
+  capture and the result lands in natural bin order.

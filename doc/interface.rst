@@ -238,13 +238,15 @@ captured.
 Registers
 ---------
 
-The registers sit on APB4 with 32-bit data and 12-bit byte addresses. Every
-access completes in one access phase: ``o_pready`` is high in every access
-phase, except while ``i_rst_n`` is low, when it is low and no transfer is
-accepted. An access with error has no effect and returns ``o_pslverr`` high
+The registers sit on APB4 with 32-bit data and 12-bit byte addresses. An
+access normally completes in its first access phase, with ``o_pready`` high.
+There are two exceptions. While ``i_rst_n`` is low, ``o_pready`` is low and
+no transfer is accepted. A read of the ``MAP`` window whose setup phase meets
+a read of the same map bank by the pilot unit waits one clock, because the
+unit has priority on the RAM port. An access with error has no effect and returns ``o_pslverr`` high
 in its access phase. The error cases are:
 
-* an address outside the map below;
+* an address outside the map below, or one that is not a multiple of 4;
 * a write to a read-only register;
 * a write with ``i_pstrb`` other than ``4'hF``;
 * a write of a refused value (given per register);
@@ -366,8 +368,7 @@ Register map
      - [3:0] ``DC_SHIFT``. The DC-removal pole is 2^−DC_SHIFT at the
        input rate, and 0 turns DC removal off. A faster pole than the
        default follows the carriers next to DC from symbol to symbol,
-       which the channel estimate cannot follow (shift 10 costs about
-       2 dB of MER in 2K)
+       which the channel estimate cannot follow
    * - 0x038
      - ``CSI``
      - shadow, no break
@@ -459,6 +460,19 @@ and s = {f, s[10:1]}. Bit i of ``POLY`` stands for the term x^i, with x^11
 implied, so the default 0x005 is X^11 + X^2 + 1 and the default seed is all
 ones. A pilot on carrier k is transmitted as the real value
 boost · 2 · (1/2 − w_k).
+
+Lock
+^^^^
+
+Each data symbol gives a lock metric from its continual pilots. Their
+products Y(l, k)·Y*(l−1, k) are summed per sub-band, with 2, 4 and 8
+sub-bands in 2K, 4K and 8K (carrier k is in sub-band ⌊SUB·k/K⌋), and the
+metric is the sum of the sub-band magnitudes. A symbol passes when the metric
+is at least ``LOCK_FRAC``/256 of the continual-pilot energy
+½·Σ(|Y(l, k)|² + |Y(l−1, k)|²). The first pass after acquisition sets
+``STATUS.LOCK`` and raises ``LOCK_ACQUIRED``. ``N_LOSS`` consecutive failures
+clear it, raise ``LOCK_LOST``, flush the symbols in flight and restart cold
+acquisition with the mode kept.
 
 Frequency interpolator
 ^^^^^^^^^^^^^^^^^^^^^^
