@@ -227,3 +227,25 @@ Where the design departs from the plan
   and delay spread. The channel estimate absorbs the phase ramp this causes.
 * The FFT is decimation in time. Samples are stored digit-reversed at
   capture and the result lands in natural bin order.
+
+Rules for parts not built yet
+-----------------------------
+
+These rules came out of the second review of the plan. The parts they govern
+are not built yet, so they are written here for the designers who build them
+and for the test plan.
+
+* Scan restore. Restoring a parked context raises a retune request for the
+  parked channel and keeps the parked symbol timer running. Warm verify
+  starts, and its failures count, only after the tuner acknowledges.
+  Otherwise the tuner is still on the scanned channel, two verifications
+  fail, and the fallback to cold acquisition locks to the wrong channel.
+* Drain passes. Sleep, a scan park and a restart commit drain the three held
+  symbols. Each drain pass starts only when ``erd_out`` has room for the
+  whole symbol, with a timeout for a stalled sink, and power-down or the first
+  capture of the new epoch waits until the drain ends. Without that, an 8K
+  sink at one beat per 8 clocks loses all three drained symbols, because they
+  arrive about 7,000 clocks apart.
+* Gear-1 intercept. The least-squares intercept is wrapped into ±π before it
+  is divided by four. After a 2-sample shift in 8K the unwrapped intercept is
+  a full turn off, which would read as a 223 Hz error.
