@@ -56,15 +56,20 @@ $(eval $(call top_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,+MIN_SYMBOLS=
 ACQ_GUARDS := 0 1 2
 ACQ_BLOCKS := 0 10 20 30 40 50 60 70 80 90
 
+# The 1x count starts at resampler output 0, whose half-band centre is
+# front-end sample -22, so its origin lies 11 1x samples before the first input.
+ACQ_RSMP_ORIGIN := -11
+
 $(BUILD)/top/acq/g%.txt: $(BUILD)/top/sim_full/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
-	@PYTHON=$(PYTHON) dv/top/acq_trials.sh $(BUILD) $(word 1,$(subst _, ,$*)) $(word 2,$(subst _, ,$*)) 10 '$(VL_RUN_FLAGS) $(VL_COV_RUN)'
+	@PYTHON=$(PYTHON) dv/top/acq_trials.sh $(BUILD) $(word 1,$(subst _, ,$*)) $(word 2,$(subst _, ,$*)) 10 \
+	  '$(VL_RUN_FLAGS) $(VL_COV_RUN) +RSMP_LATENCY=$(ACQ_RSMP_ORIGIN)'
 
 define acq_target
 TESTS += top_acq_4k_guard$(1)
 $(BUILD)/results/top_acq_4k_guard$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BUILD)/top/acq/g$(1)_$(block).txt)
 	@mkdir -p $$(@D)
 	@cat $$^ > $$(@D)/top_acq_4k_guard$(1).log
-	@awk '/^error/ || / error / {err++} / TRIAL success/ {ok++} END {n = NR; \
+	@awk '$$$$1 == "error" || $$$$2 == "error" {err++} / TRIAL success/ {ok++} END {n = NR; \
 	  if (err > 0 || n < 100) printf "FAIL %d of %d trials did not run\n%d trials, %d errors\n", err + 100 - n, 100, n, err; \
 	  else if (ok >= 90) printf "PASS %d of %d trials acquired\n%d%% success\n", ok, n, ok; \
 	  else printf "FAIL %d of %d trials acquired, 90 needed\n%d%% success\n", ok, n, ok}' \
