@@ -419,7 +419,7 @@ Register map
      - ``TIMING_EST``
      - read-only
      - 0
-     - [13:0] fine timing estimate, in 1x samples within the symbol period
+     - [13:0] fine timing estimate, see `Timing estimate`_
    * - 0x0F8
      - ``INT_EST``
      - read-only
@@ -443,6 +443,18 @@ Number formats
 A frequency word is the phase step per 1x sample of the derotator, with
 2^32 for a full turn, so a received carrier offset of ε carriers is removed
 by ``round(ε / N · 2^32)``. A loop gain of 1/16 is 0x1000 in Q0.16.
+
+Timing estimate
+^^^^^^^^^^^^^^^
+
+``TIMING_EST`` is the position of the first guard sample of a symbol within
+the symbol period N + Ng, in the synchronizer's count of 1x samples. The
+count starts at 0 with the first resampler output of a cold start and starts
+again with every cold restart. Number the front-end samples accepted after a
+cold start from 0. At a ratio of 1, 1x sample j is centred on front-end
+sample 2j − 22, so a guard interval that starts at front-end sample 2B reads
+(B + 11) mod (N + Ng). For example, 4K at guard 1/8 with the first guard at
+front-end sample 40 reads 31.
 
 Carrier map and pilots
 ^^^^^^^^^^^^^^^^^^^^^^
