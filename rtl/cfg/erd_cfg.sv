@@ -565,11 +565,19 @@ module erd_cfg
 
   // Commit atomicity
   a_sel_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && !$past(commit_take) |-> $stable(sel_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      commit_take
+  ) |-> $stable(
+      sel_r
+  ))
   else $error("erd_cfg: bank selection changed outside a commit");
 
   a_bank_with_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> $changed(
       sel_r.epoch
   ) == $changed(
       sel_r.bank
@@ -577,7 +585,13 @@ module erd_cfg
   else $error("erd_cfg: bank and epoch changed apart");
 
   a_banks_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && !$past(commit_take) |-> $stable(bank_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      commit_take
+  ) |-> $stable(
+      bank_r
+  ))
   else $error("erd_cfg: committed bank written outside a commit");
 
   // Hold rule

@@ -109,17 +109,17 @@ package erd_pkg;
 
   // Symbol tag, formed by erd_acq at the window start and carried to the output
   typedef struct packed {
-    logic [SYM_IDX_W-1:0]    index;
-    logic [EPOCH_W-1:0]      epoch;
-    logic                    bank;
-    logic                    map_bank;
-    mode_e                   mode;
-    guard_e                  guard;
-    sym_kind_e               kind;
+    logic [SYM_IDX_W-1:0]      index;
+    logic [EPOCH_W-1:0]        epoch;
+    logic                      bank;
+    logic                      map_bank;
+    mode_e                     mode;
+    guard_e                    guard;
+    sym_kind_e                 kind;
     logic signed [SHIFT_W-1:0] shift;
-    logic signed [EXP_W-1:0] exponent;
-    logic                    gap;
-    logic                    drop;
+    logic signed [EXP_W-1:0]   exponent;
+    logic                      gap;
+    logic                      drop;
   } sym_tag_t;
 
   // One carrier on the way through pass 2, the channel estimator and the
@@ -144,31 +144,31 @@ package erd_pkg;
 
   // Committed register bank
   typedef struct packed {
-    mode_e                                   mode;
-    guard_e                                  guard;
-    bw_e                                     bw;
-    logic [4:0]                              sp_spacing;
-    logic [4:0]                              sp_shift;
-    logic [BOOST_W-1:0]                      boost;
-    logic [PRBS_W-1:0]                       prbs_poly;
-    logic [PRBS_W-1:0]                       prbs_seed;
-    logic [6:0]                              cp_count_2k;
-    logic [7:0]                              cp_count_4k;
-    logic [8:0]                              cp_count_8k;
-    logic [3:0]                              l_fine;
-    logic [7:0]                              rho;
-    logic [3:0]                              l_det;
-    logic [3:0]                              n_loss;
-    logic [7:0]                              lock_frac;
-    logic [3:0]                              dc_shift;
-    logic [2:0][RATIO_W-1:0]                 ratio;
-    logic [2:0][RATIO_W-1:0]                 recip;
-    logic [7:0]                              csi_gain;
-    logic [1:0]                              fir_set;
-    logic [6:0]                              trk_f;
-    logic [5:0]                              trk_m;
-    logic [2:0][1:0][1:0][GAIN_W-1:0]        kp;
-    logic [2:0][1:0][1:0][GAIN_W-1:0]        ki;
+    mode_e                            mode;
+    guard_e                           guard;
+    bw_e                              bw;
+    logic [4:0]                       sp_spacing;
+    logic [4:0]                       sp_shift;
+    logic [BOOST_W-1:0]               boost;
+    logic [PRBS_W-1:0]                prbs_poly;
+    logic [PRBS_W-1:0]                prbs_seed;
+    logic [6:0]                       cp_count_2k;
+    logic [7:0]                       cp_count_4k;
+    logic [8:0]                       cp_count_8k;
+    logic [3:0]                       l_fine;
+    logic [7:0]                       rho;
+    logic [3:0]                       l_det;
+    logic [3:0]                       n_loss;
+    logic [7:0]                       lock_frac;
+    logic [3:0]                       dc_shift;
+    logic [2:0][RATIO_W-1:0]          ratio;
+    logic [2:0][RATIO_W-1:0]          recip;
+    logic [7:0]                       csi_gain;
+    logic [1:0]                       fir_set;
+    logic [6:0]                       trk_f;
+    logic [5:0]                       trk_m;
+    logic [2:0][1:0][1:0][GAIN_W-1:0] kp;
+    logic [2:0][1:0][1:0][GAIN_W-1:0] ki;
   } cfg_bank_t;
 
   // Loop and gear indices of the gain arrays
@@ -177,9 +177,9 @@ package erd_pkg;
 
   // Current bank selection, as the next tag takes it
   typedef struct packed {
-    logic                 bank;
-    logic                 map_bank;
-    logic [EPOCH_W-1:0]   epoch;
+    logic               bank;
+    logic               map_bank;
+    logic [EPOCH_W-1:0] epoch;
   } cfg_sel_t;
 
   // Banks still held by symbols in flight
@@ -190,18 +190,18 @@ package erd_pkg;
 
   // Synchronizer state status, reported to erd_cfg
   typedef enum logic [3:0] {
-    ACQ_IDLE     = 4'd0,
-    ACQ_DETECT   = 4'd1,
-    ACQ_FINE     = 4'd2,
-    ACQ_FRAC     = 4'd3,
-    ACQ_INT      = 4'd4,
-    ACQ_PHASE    = 4'd5,
-    ACQ_FRAC2    = 4'd6,
-    ACQ_TRACK    = 4'd7,
-    ACQ_LOCKED   = 4'd8,
-    ACQ_VERIFY   = 4'd9,
-    ACQ_SLEEP    = 4'd10,
-    ACQ_SCAN     = 4'd11
+    ACQ_IDLE   = 4'd0,
+    ACQ_DETECT = 4'd1,
+    ACQ_FINE   = 4'd2,
+    ACQ_FRAC   = 4'd3,
+    ACQ_INT    = 4'd4,
+    ACQ_PHASE  = 4'd5,
+    ACQ_FRAC2  = 4'd6,
+    ACQ_TRACK  = 4'd7,
+    ACQ_LOCKED = 4'd8,
+    ACQ_VERIFY = 4'd9,
+    ACQ_SLEEP  = 4'd10,
+    ACQ_SCAN   = 4'd11
   } acq_state_e;
 
   typedef struct packed {
@@ -243,32 +243,32 @@ package erd_pkg;
   localparam int unsigned CAR_INDEX_LSB = 32;
 
   // Register map (byte addresses)
-  localparam logic [APB_AW-1:0] REG_ID         = 12'h000;
-  localparam logic [APB_AW-1:0] REG_CTRL       = 12'h004;
-  localparam logic [APB_AW-1:0] REG_COMMIT     = 12'h008;
-  localparam logic [APB_AW-1:0] REG_STATUS     = 12'h00C;
+  localparam logic [APB_AW-1:0] REG_ID = 12'h000;
+  localparam logic [APB_AW-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_AW-1:0] REG_COMMIT = 12'h008;
+  localparam logic [APB_AW-1:0] REG_STATUS = 12'h00C;
   localparam logic [APB_AW-1:0] REG_IRQ_STATUS = 12'h010;
-  localparam logic [APB_AW-1:0] REG_IRQ_MASK   = 12'h014;
-  localparam logic [APB_AW-1:0] REG_MODE       = 12'h018;
-  localparam logic [APB_AW-1:0] REG_PILOT      = 12'h01C;
-  localparam logic [APB_AW-1:0] REG_BOOST      = 12'h020;
-  localparam logic [APB_AW-1:0] REG_PRBS       = 12'h024;
-  localparam logic [APB_AW-1:0] REG_CP_COUNT   = 12'h028;
-  localparam logic [APB_AW-1:0] REG_CPC        = 12'h02C;
-  localparam logic [APB_AW-1:0] REG_ACQ        = 12'h030;
-  localparam logic [APB_AW-1:0] REG_DC         = 12'h034;
-  localparam logic [APB_AW-1:0] REG_CSI        = 12'h038;
-  localparam logic [APB_AW-1:0] REG_CHE        = 12'h03C;
-  localparam logic [APB_AW-1:0] REG_TRK        = 12'h040;
-  localparam logic [APB_AW-1:0] REG_RATIO      = 12'h050;
-  localparam logic [APB_AW-1:0] REG_RECIP      = 12'h060;
-  localparam logic [APB_AW-1:0] REG_GAIN       = 12'h080;
-  localparam logic [APB_AW-1:0] REG_COUNT      = 12'h0C0;
-  localparam logic [APB_AW-1:0] REG_CFO_EST    = 12'h0F0;
+  localparam logic [APB_AW-1:0] REG_IRQ_MASK = 12'h014;
+  localparam logic [APB_AW-1:0] REG_MODE = 12'h018;
+  localparam logic [APB_AW-1:0] REG_PILOT = 12'h01C;
+  localparam logic [APB_AW-1:0] REG_BOOST = 12'h020;
+  localparam logic [APB_AW-1:0] REG_PRBS = 12'h024;
+  localparam logic [APB_AW-1:0] REG_CP_COUNT = 12'h028;
+  localparam logic [APB_AW-1:0] REG_CPC = 12'h02C;
+  localparam logic [APB_AW-1:0] REG_ACQ = 12'h030;
+  localparam logic [APB_AW-1:0] REG_DC = 12'h034;
+  localparam logic [APB_AW-1:0] REG_CSI = 12'h038;
+  localparam logic [APB_AW-1:0] REG_CHE = 12'h03C;
+  localparam logic [APB_AW-1:0] REG_TRK = 12'h040;
+  localparam logic [APB_AW-1:0] REG_RATIO = 12'h050;
+  localparam logic [APB_AW-1:0] REG_RECIP = 12'h060;
+  localparam logic [APB_AW-1:0] REG_GAIN = 12'h080;
+  localparam logic [APB_AW-1:0] REG_COUNT = 12'h0C0;
+  localparam logic [APB_AW-1:0] REG_CFO_EST = 12'h0F0;
   localparam logic [APB_AW-1:0] REG_TIMING_EST = 12'h0F4;
-  localparam logic [APB_AW-1:0] REG_INT_EST    = 12'h0F8;
-  localparam logic [APB_AW-1:0] REG_FIR        = 12'h400;
-  localparam logic [APB_AW-1:0] REG_MAP        = 12'h800;
+  localparam logic [APB_AW-1:0] REG_INT_EST = 12'h0F8;
+  localparam logic [APB_AW-1:0] REG_FIR = 12'h400;
+  localparam logic [APB_AW-1:0] REG_MAP = 12'h800;
 
   localparam logic [31:0] ERD_ID = 32'h4552_4401;
 

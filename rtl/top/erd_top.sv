@@ -7,34 +7,34 @@ module erd_top
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
     // Front-end samples
-    input  logic                                 i_s_axis_tvalid,
-    input  logic [           2*IN_W-1:0]         i_s_axis_tdata,
+    input  logic                       i_s_axis_tvalid,
+    input  logic [    2*IN_W-1:0]      i_s_axis_tdata,
     // APB4
-    input  logic                                 i_psel,
-    input  logic                                 i_penable,
-    input  logic                                 i_pwrite,
-    input  logic [             APB_AW-1:0]       i_paddr,
-    input  logic [             APB_DW-1:0]       i_pwdata,
-    input  logic [                    3:0]       i_pstrb,
-    input  logic [                    2:0]       i_pprot,
-    output logic [             APB_DW-1:0]       o_prdata,
-    output logic                                 o_pready,
-    output logic                                 o_pslverr,
-    output logic                                 o_irq,
+    input  logic                       i_psel,
+    input  logic                       i_penable,
+    input  logic                       i_pwrite,
+    input  logic [    APB_AW-1:0]      i_paddr,
+    input  logic [    APB_DW-1:0]      i_pwdata,
+    input  logic [           3:0]      i_pstrb,
+    input  logic [           2:0]      i_pprot,
+    output logic [    APB_DW-1:0]      o_prdata,
+    output logic                       o_pready,
+    output logic                       o_pslverr,
+    output logic                       o_irq,
     // Equalized carriers
-    output logic                                 o_m_axis_tvalid,
-    input  logic                                 i_m_axis_tready,
-    output logic [         AXIS_OUT_W-1:0]       o_m_axis_tdata,
-    output logic                                 o_m_axis_tuser,
-    output logic                                 o_m_axis_tlast,
+    output logic                       o_m_axis_tvalid,
+    input  logic                       i_m_axis_tready,
+    output logic [AXIS_OUT_W-1:0]      o_m_axis_tdata,
+    output logic                       o_m_axis_tuser,
+    output logic                       o_m_axis_tlast,
     // SRAM power and tuner handshakes
-    output logic [         PWR_GROUPS-1:0][ 1:0] o_pwr_req,
-    input  logic [         PWR_GROUPS-1:0][ 1:0] i_pwr_ack,
-    output logic                                 o_retune_req,
-    input  logic                                 i_retune_ack
+    output logic [PWR_GROUPS-1:0][1:0] o_pwr_req,
+    input  logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
+    output logic                       o_retune_req,
+    input  logic                       i_retune_ack
 );
 
   // Configuration
@@ -263,7 +263,7 @@ module erd_top
 
   // Read port 1 serves the integer search and pass 2, which never overlap
   always_comb begin
-    fft_rd_en = est_rd_en;
+    fft_rd_en  = est_rd_en;
     fft_rd_buf = est_rd_buf;
     fft_rd_bin = est_rd_bin;
     if (sbm_rd_en) begin
