@@ -1,0 +1,38 @@
+# OpenROAD flow configuration of erd_top on ASAP7
+ERD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ERD_NMAX ?= 8192
+
+export PLATFORM = asap7
+export DESIGN_NAME = erd_top
+export DESIGN_NICKNAME = erd_top_$(ERD_NMAX)
+
+# Sources
+export VERILOG_FILES = $(addprefix $(ERD_ROOT)/,$(shell cat $(ERD_ROOT)/rtl/erd_top.f))
+export VERILOG_DEFINES = -D ERD_MACROS
+export VERILOG_TOP_PARAMS = NMAX $(ERD_NMAX)
+export SDC_FILE = $(ERD_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(ERD_ROOT)/syn/canonicalize.tcl
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros
+ERD_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+	fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(ERD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ERD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
