@@ -6,7 +6,8 @@ floating-point model written from the specification. A NumPy transmitter and cha
 (``dv/gen/erd_gen.py``) writes a front-end stream and its ground truth into a case folder under
 ``build/gen/``. The SystemVerilog testbench (``dv/top/``) programs the block over APB, streams the
 samples in, collects the output symbols and compares every symbol with what was transmitted.
-Unit testbenches for the FFT and ``erd_trk`` live next to their units and are not described here.
+The FFT has its own testbench in ``dv/fft/`` and the other blocks have unit testbenches under
+``dv/unit/``. They are not described here.
 
 Stimulus
 --------
@@ -191,8 +192,9 @@ Tests
 Every test writes ``build/results/<test>.result``. Run one with
 ``make test TESTS=top_cold_2k``. The 4K acquisition trials run in blocks of ten as separate
 make targets, so ``make -j8`` spreads them over the cores. The status is that of the last run
-of the whole list. Review items DR-01 to DR-15 are from the architecture review and SR-1 to
-SR-6 from the second review (see the design review document).
+of the whole list. A failing test that is listed in ``dv/known_failures.txt`` is reported as
+KNOWN-FAIL and does not fail the run. Review items DR-01 to DR-15 are from the architecture
+review and SR-1 to SR-6 from the second review (see the design review document).
 
 .. list-table::
    :header-rows: 1
@@ -219,29 +221,39 @@ SR-6 from the second review (see the design review document).
        FIR set in use, map window, counter clear, W1C and the interrupt, restart and
        gain-only commits, map bank kept on a gain-only commit.
      - Register map, DR-08, DR-12
-     - Fails and listed (TIMING_EST not reset)
+     - Passes
    * - ``top_cold_2k``, ``top_cold_2k_full``
      - Cold start, 2K GI 1/32, 16-QAM, 25 dB, 20-sample offset, CFO 2.45 carriers. MER, CSI,
        CFO_EST within 0.05 carriers and INT_EST.
      - Fractional CFO near half a carrier, DR-01, both builds
-     - Fails and listed (MER)
+     - Passes
+   * - ``big_cold_4k``
+     - Cold start on the full build, 4K GI 1/8, 16-QAM, 25 dB, 20-sample offset, CFO 1.3
+       carriers. MER, CSI, CFO_EST and INT_EST as in ``top_cold_2k``.
+     - 4K end to end
+     - Passes
+   * - ``big_cold_8k``
+     - Cold start on the full build, 8K GI 1/16, 16-QAM, 25 dB, 137-sample offset, CFO -2.45
+       carriers. MER, CSI, CFO_EST and INT_EST as in ``top_cold_2k``.
+     - 8K end to end, fractional CFO near half a carrier in 8K
+     - Passes
    * - ``top_first_symbols_2k``
      - The first four output symbols after a cold start each within 1 dB of the genie, whose
        history starts at the same symbol.
      - DR-05
-     - Fails and listed (MER)
+     - Passes
    * - ``top_spacing_random``
      - Cold start with input spacing 8 to 14 clocks.
      - Input rate
-     - Fails and listed (MER)
+     - Passes
    * - ``top_int_offset_m32`` ... ``_p32``
      - Cold start at integer CFO -32, -1, 0, +1 and +32 carriers, INT_EST and CFO_EST.
      - DR-01
-     - -32 and -1 pass, 0, +1 and +32 fail and are listed (MER)
+     - Pass
    * - ``top_sp_phase_0`` ... ``_3``
      - Cold start on streams whose first symbol has each scattered-pilot phase.
      - DR-11
-     - Fail and listed (MER)
+     - Pass
    * - ``top_track_2k``
      - 100 Hz CFO at 10 dB in 2K with KP, KI = 1/16, 1/32. The residual is CFO_EST, the total
        derotator word, 100 symbol periods after tracking starts, converted to Hz with the 8 MHz
@@ -251,16 +263,16 @@ SR-6 from the second review (see the design review document).
    * - ``top_backpressure``
      - 64-QAM stream with TREADY high 55% of the time at random, no drop allowed.
      - DR-14
-     - Fails and listed (MER)
+     - Passes
    * - ``top_stall_drop``
      - Output stalled for four symbol periods, whole-symbol drops, drop flag and OUT_DROP.
      - Stall longer than the output buffer
-     - Fails and listed (MER)
+     - Passes
    * - ``top_reset_traffic``
      - Reset in the middle of traffic with input running, then an APB read and an input
        sample in the first cycle after reset, reset values, and a second cold start to output.
      - Reset under traffic
-     - Fails and listed (TIMING_EST, MER)
+     - Passes
    * - ``top_commit_sweep``
      - Gain-only commits at random times in tracking, alternating CSI_GAIN 0x20 and 0x80, at
        least six of them. Each symbol's CSI must match the gain of its own epoch, and a shadow
@@ -284,21 +296,22 @@ SR-6 from the second review (see the design review document).
      - Transmitter switches from GI 1/32 to GI 1/8, firmware commits the new guard. Symbols of
        each epoch carry that epoch's guard, the output ends in the new epoch.
      - Mode change mid-stream, DR-07
-     - Fails and listed (MER)
+     - Passes
    * - ``top_dropout``
      - Input dropout of 1.5 symbol periods in the middle of a window.
      - DR-10, DR-11
-     - Expected to fail (dropout recovery not built)
+     - Fails and listed (dropout recovery not built)
    * - ``top_slip_200ppm_slow``, ``_fast``
      - 2K GI 1/4 at -200 and +200 ppm for 120 symbols, so the window slips several times. MER
        over every output symbol.
      - MER target at 200 ppm, slip during drift, DR-02, DR-04
-     - Expected to fail (drift management and SCO loop not built)
+     - Fails and listed (drift management and SCO loop not built)
    * - ``top_acq_4k_guard0`` ... ``guard2``
-     - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset.
-       A trial succeeds when TIMING_EST is within one sample of the true boundary.
+     - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
+       on the full build. A trial succeeds when TIMING_EST is less than one sample from the
+       true boundary.
      - Timing acquisition target
-     - Not yet run (4K targets not built)
+     - Passes
 
 Acceptance targets
 ------------------
@@ -312,20 +325,20 @@ Acceptance targets
      - Status
    * - Timing acquisition 90% or more, 4K, 10 dB, GI 1/8, 1/16, 1/32
      - ``top_acq_4k_guard*``
-     - Not yet run
+     - Met, 94, 97 and 97 of 100 at GI 1/32, 1/16 and 1/8
    * - Frequency residual 2 Hz or less after 100 symbols, 2K
      - ``top_track_2k``
-     - Met, 0.99 Hz
+     - Met, 0.88 Hz
    * - Frequency residual after 50 and 25 symbols in 4K and 8K
      - none yet
-     - Not yet run
+     - Not yet run, there is no 4K or 8K tracking test
    * - SCO residual 2 ppm RMS, 10 to 200 ppm, quasi-static and fmTU 0.015
      - none yet (case ``fading_8k_200ppm`` is written)
      - Not yet run, SCO loop not built
    * - MER within 1 dB of the genie at 25 dB with 200 ppm SCO
      - ``top_slip_200ppm_*``
-     - Fails, SCO loop not built. Without SCO the design is 1.8 dB below the genie
-       (``top_cold_2k``)
+     - Fails and listed, SCO loop not built. Without SCO the design is 0.12 dB below the
+       genie (``top_cold_2k``)
    * - Warm restart back in tracking within 4 symbols
      - none yet
      - Not yet run, sleep and wake not built
@@ -341,20 +354,20 @@ Corner cases
      - Test
      - Status
    * - Fractional CFO near half a carrier (2.45 carriers)
-     - ``top_cold_2k``
-     - CFO_EST and INT_EST correct, MER fails
+     - ``top_cold_2k``, ``big_cold_8k`` (-2.45 carriers)
+     - Passes
    * - A slip during 200 ppm drift
      - ``top_slip_200ppm_slow``, ``_fast``
-     - Expected to fail
+     - Fails and listed (drift management not built)
    * - A commit on the boundary cycle
      - ``top_commit_sweep`` (random placement only)
      - Passes, boundary cycle hit only by chance
    * - A mode change mid-stream
      - ``top_mode_change``
-     - Headers correct, MER fails
+     - Passes
    * - A stall longer than the output buffer
      - ``top_stall_drop``
-     - Drops and flags correct, MER fails
+     - Passes
    * - A wake with drift beyond the guard
      - none
      - Not yet run, there is no sleep control at the ports
@@ -364,17 +377,19 @@ random and only hits the boundary cycle by chance. A directed hit needs the boun
 relative to the input samples, which the interface does not define yet. Sleep, wake, scan,
 loss of lock and drift past the guard have no register or port that starts them, so their DR
 checks (DR-05 after wake, DR-09, DR-10 for sleep and park) and SR-2 (scan restore) and SR-3
-(drain at sleep) wait for that interface. SR-1 (8K continual pilots at 117 to 200 ppm) and
-SR-5 (gear-1 intercept wrap) need the 8K targets and gear 1 and have no top-level test yet.
+(drain at sleep) wait for that interface. SR-1 (8K continual pilots at 117 to 200 ppm) is
+covered by ``plt_pass1`` alone, because ``big_cold_8k`` runs without SCO. SR-5 (gear-1
+intercept wrap) has no test until gear 1 is built.
 
 A gain-only commit waits until the idle bank is free, which in tracking is about four symbol
 periods after the previous commit. ``top_commit_sweep`` therefore requests no commit in the last
 eight symbols of its stream, where it could never be taken.
 
-The 4K timing trials compare TIMING_EST with the true boundary modulo the symbol period in 1x
-samples counted from the first front-end sample after PWR_READY, less a latency given by the
-plusarg RSMP_LATENCY (0 by default). The latency from the input to the design's 1x count must
-be fixed by the interface before these trials mean anything.
+The 4K timing trials compare TIMING_EST with the true boundary modulo the symbol period, in
+the design's own count of 1x samples as the interface specification defines it under "Timing
+estimate". That count starts 11 1x samples before the first front-end sample, so the trials run
+with the plusarg RSMP_LATENCY = -11 (the default is 0), and a stream whose first guard starts at
+front-end sample 40 must read 31. In the latest run every failed trial read 32, one sample late.
 
 Cover points
 ------------
@@ -420,61 +435,97 @@ the same symbols and the genie's pilot history starting where the design's does.
      - PASS
      - Genie 11.18 dB (noise-only prediction 12.34 dB), true channel 13.98 dB (14.04 dB)
    * - ``top_regs``, ``_full``
-     - FAIL
-     - TIMING_EST reads 0x0D8E and 0x1D8E after reset instead of 0
+     - PASS
+     - Register map checked with 0 failures, TIMING_EST included
    * - ``top_cold_2k``, ``_full``
-     - FAIL
-     - MER 21.87 dB, genie 23.65 dB, true channel 24.99 dB, 14 symbols. CFO_EST 2.450
-       carriers, INT_EST 2. With the linear set 0 instead: MER 22.62 dB, genie 23.98 dB
+     - PASS
+     - MER 23.53 dB, genie 23.65 dB, true channel 24.99 dB, 14 symbols, worst symbol 0.26 dB
+       below the genie, CSI 0.98 to 0.99 of the model. CFO_EST 2.450 carriers, INT_EST 2. Both
+       builds give the same figures
+   * - ``big_cold_4k``
+     - PASS
+     - Full build. MER 23.65 dB, genie 23.65 dB, true channel 24.98 dB, 15 symbols, worst
+       symbol 0.13 dB below the genie, CSI 1.00 of the model. CFO_EST 1.300 carriers, INT_EST 1
+   * - ``big_cold_8k``
+     - PASS
+     - Full build. MER 23.62 dB, genie 23.63 dB, true channel 25.03 dB, 15 symbols, worst
+       symbol 0.09 dB below the genie, CSI 1.00 of the model. CFO_EST -2.450 carriers,
+       INT_EST -2
    * - ``top_first_symbols_2k``
-     - FAIL
-     - Same run, worst symbol 4.3 dB below the genie
+     - PASS
+     - Same stream as ``top_cold_2k``, MER 23.53 dB against 23.65 dB, worst symbol 0.26 dB below
+       the genie
    * - ``top_spacing_random``
-     - FAIL
-     - MER 21.85 dB, genie 23.66 dB
+     - PASS
+     - MER 23.54 dB, genie 23.66 dB, 15 symbols, worst symbol 0.25 dB below the genie
    * - ``top_int_offset_*``
-     - 2 of 5
-     - MER 0.9 to 3.1 dB below the genie (-32: 22.59 against 23.54, 0: 20.48 against 23.62)
+     - 5 of 5
+     - MER 0.02 to 0.39 dB below the genie over 6 symbols (-1: 23.53 against 23.55, 0: 23.23
+       against 23.62), worst symbol 1.00 dB below (offset 0). CFO_EST and INT_EST exact at
+       every offset
    * - ``top_sp_phase_*``
-     - FAIL
-     - MER 1.9 to 2.6 dB below the genie over 7 symbols
+     - 4 of 4
+     - MER 23.50 to 23.56 dB against a genie of 23.48 to 23.52 dB over 7 symbols, worst symbol
+       0.22 dB below the genie (phase 1)
    * - ``top_track_2k``
      - PASS
-     - Residual 0.99 Hz after 100 symbols (CFO_EST 99.01 Hz), MER 8.09 dB, genie 8.51 dB
+     - Residual 0.88 Hz after 100 symbols (CFO_EST 99.12 Hz), MER 8.48 dB, genie 8.51 dB over
+       96 symbols
    * - ``top_backpressure``
-     - FAIL
-     - MER 26.03 dB, genie 28.70 dB at 30 dB
+     - PASS
+     - MER 28.52 dB, genie 28.70 dB at 30 dB, 38 symbols, worst symbol 0.54 dB below the genie
    * - ``top_stall_drop``
-     - FAIL
-     - 3 symbols dropped, 1 drop flag, OUT_DROP 3. MER 25.98 dB, genie 28.70 dB
+     - PASS
+     - 3 symbols dropped, 1 drop flag. MER 28.52 dB, genie 28.70 dB over 35 symbols
    * - ``top_reset_traffic``
-     - FAIL
-     - TIMING_EST 0x039A after reset. MER 25.56 dB, genie 28.54 dB
+     - PASS
+     - 2 symbols before the reset. After the second cold start MER 28.41 dB, genie 28.54 dB
+       over 11 symbols
    * - ``top_commit_sweep``
      - PASS
-     - 8 gain-only commits, CSI 0.97 to 0.99 of each epoch's model, MER 26.03 dB
+     - 8 gain-only commits (epoch 9), CSI 0.97 to 0.99 of each epoch's model, MER 28.52 dB
    * - ``top_commit_pending``
      - PASS
-     - 4 refused shadow writes, MER 26.04 dB, genie 28.67 dB (not checked)
+     - 4 refused shadow writes (epoch 5), MER 28.33 dB, genie 28.67 dB (not checked)
    * - ``top_commit_no_timing``
      - PASS
-     - 12 commits taken at once, no output symbols from noise
+     - 12 commits taken at once (epoch 13), no output symbols from noise
    * - ``top_mode_change``
-     - FAIL
-     - Headers and epochs correct, MER 20.83 dB, genie 23.49 dB
+     - PASS
+     - Epochs 1 to 2, 12 symbols, 2 gap flags, MER 23.24 dB
    * - ``top_dropout``
-     - FAIL
-     - Symbols after the dropout match no transmitted symbol
+     - KNOWN-FAIL
+     - MER -7.79 dB, genie 23.68 dB over 33 symbols. The design follows the genie up to the
+       dropout and then falls to about -9 dB. Two symbols after it match no transmitted symbol,
+       and CSI drops to 0.36 of the model
    * - ``top_slip_200ppm_*``
-     - FAIL
-     - Output symbols match no transmitted symbol from index 19 on
+     - KNOWN-FAIL
+     - 94 (slow) and 95 (fast) checker errors. Output symbols match no transmitted symbol from
+       index 19 on
+   * - ``top_acq_4k_guard0`` ... ``guard2``
+     - PASS
+     - Full build. 94, 97 and 97 of 100 trials at GI 1/32, 1/16 and 1/8. Every failed trial
+       read TIMING_EST one sample late
 
-The design is short of the 1 dB target in every AWGN case, by 1.1 to 3.1 dB, and the shortfall
-grows with SNR (1.8 dB at 25 dB, 2.7 dB at 30 dB), which points to an error floor inside the
-design near 27 to 29 dB. The loss also varies from symbol to symbol: in ``top_cold_2k`` the
-genie stays between 23.2 and 23.9 dB while the design moves between 19.5 and 23.1 dB. With the windowed-sinc set the design loses 0.75 dB against the linear
-set where the genie loses 0.33 dB.
+Every top-level MER test now passes. In 2K the design is at most 0.39 dB below the genie at
+25 dB (``top_int_offset_0``) and 0.13 to 0.34 dB below it at 30 dB. The earlier shortfall of
+1.1 to 3.1 dB, which grew with SNR, came from the DC-removal high-pass and went away when the
+default DC_SHIFT was raised to 15 (see the DC removal section of the architecture document).
+The comparison of the windowed-sinc set with the linear set 0 on the design has not been
+repeated since that change, because no test runs the linear set.
 
-The top-level tests take about 26 minutes of CPU, of which ``top_slip_200ppm_*`` and
-``top_track_2k`` take 2 to 2.6 minutes each and the cold-start tests 40 to 75 seconds each, so
-``make -j8 test`` needs about 4 minutes plus the two simulator builds on an idle machine.
+The unit tests all pass except four known failures. ``fft_sqnr_offtone_4k`` and
+``fft_sqnr_offtone_8k`` miss the 60 dB off-bin-tone SQNR limit on their first window (59.32 dB
+in 4K and 55.47 dB in 8K), while ``fft_sqnr_offtone_2k`` passes with a worst case of
+60.44 dB. ``plt_modes`` fails 1 of 5015 checks and ``plt_margins`` reports a 2K noise p99 of
+0.372. In the same run
+``make formal`` passed every proof and every Verilator run in ``formal/README.rst``, including
+``sim_cfg_reset`` (1294 commits). The context-restore proof was not run because the scan
+contexts are not built.
+
+The top-level tests other than the acquisition trials take about 31 minutes of CPU.
+``top_slip_200ppm_*`` take about 3 minutes each, ``big_cold_8k`` 2.5 minutes, ``top_track_2k``
+2.2 minutes, ``big_cold_4k`` 1.6 minutes and the 2K cold-start tests 40 to 70 seconds each. The
+trials do not log their CPU time. In the latest run the whole ``make test`` at one job per core
+took about 22 minutes from the first simulator build to the last result, and the 300 trials
+ran for about 15 minutes of that.
