@@ -77,7 +77,10 @@ subset.
 ## Measured results
 
 Figures from `make test` (test name in brackets), `make coverage`,
-`make formal`, `make mutants` and `make synth`. The targets are the
+`make formal` and `make mutants`. The synthesis row comes from the flow run
+by hand with the configuration and scripts of `make synth`, before the
+constraint file gained its false paths on the two acknowledge inputs. The
+`make synth` target itself has not finished a run yet. The targets are the
 customer's requirements.
 
 | Figure | Measured | Target |
