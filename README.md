@@ -154,8 +154,8 @@ Tests of missing features stay in the suite and are listed in
 14. `erd_plt.sv` holds about 730 lines of logic, past the 600-line guide.
 15. No test applies a front-end DC offset, so the settling of DC removal at
     the default pole of 2^−15 is not tested.
-16. `.ci/run` took 37 minutes on this 8-core machine while a synthesis run
-    shared it, against a half-hour aim. The 300 acquisition trials, the
+16. `.ci/run` took 37 and 40 minutes in two runs on this 8-core machine,
+    each while a synthesis run shared it, against a half-hour aim. The 300 acquisition trials, the
     mutants and the coverage rerun take most of it.
 17. Several proved properties live only in the property modules under
     `formal/`, which their Verilator runs check, and not yet as assertions
