@@ -77,10 +77,7 @@ subset.
 ## Measured results
 
 Figures from `make test` (test name in brackets), `make coverage`,
-`make formal` and `make mutants`. The synthesis row comes from the flow run
-by hand with the configuration and scripts of `make synth`, before the
-constraint file gained its false paths on the two acknowledge inputs. The
-`make synth` target itself has not finished a run yet. The targets are the
+`make formal`, `make mutants` and `make synth`. The targets are the
 customer's requirements.
 
 | Figure | Measured | Target |
@@ -100,7 +97,7 @@ customer's requirements.
 | Line and branch coverage of `rtl/` over the passing tests | 98.3 % and 97.4 % | 90 % |
 | Formal proofs | commit atomicity and power handshake unbounded, output stream unbounded, output order bounded at 16 clocks | all pass |
 | Mutants | 28 of 30 killed, 2 waived as equivalent | every survivor explained |
-| Synthesis, full build, slow corner before placement | 357,890 cells, 142 macros, worst setup slack +868 ps at 3.125 ns | no negative slack |
+| Synthesis, full build, slow corner before placement | 358,116 cells, 142 macros, worst setup slack +922 ps at 3.125 ns | no negative slack |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does.
