@@ -13,6 +13,9 @@ module erd_acq
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_enable,
+    input  logic                        i_pwr_ready,
+    // Front-end sample taken, for the dropout watch
+    input  logic                        i_in_valid,
     // Elementary-rate samples
     input  logic                        i_valid,
     input  cplx_t                       i_data,
@@ -34,6 +37,16 @@ module erd_acq
     output logic                        o_slip_valid,
     output logic signed [          3:0] o_slip_count,
     input  logic                        i_slip_busy,
+    // Window drift from the tracking loops
+    input  logic                        i_slip_req_valid,
+    input  logic signed [   SLIP_W-1:0] i_slip_req_count,
+    input  logic                        i_drift,
+    // Sleep, drain and SRAM power
+    input  logic                        i_sleep,
+    output logic                        o_drain,
+    input  logic                        i_drain_done,
+    output logic                        o_pwr_sleep,
+    input  logic                        i_pwr_down,
     // Pilot results
     input  logic                        i_int_done,
     input  logic                        i_int_ok,
@@ -46,11 +59,17 @@ module erd_acq
     // Tracking control
     output logic                        o_track_en,
     output logic                        o_est_clear,
+    output logic                        o_loop_reset,
     // Status
     output acq_status_t                 o_status,
     output logic                        o_ev_lock_acquired,
     output logic                        o_ev_lock_lost,
-    output logic                        o_ev_int_fail
+    output logic                        o_ev_int_fail,
+    output logic                        o_ev_slip,
+    output logic                        o_ev_drift,
+    output logic                        o_ev_dropout,
+    output logic                        o_ev_mode_change,
+    output logic                        o_ev_warm_fail
 );
 
   localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4);
@@ -210,6 +229,12 @@ module erd_acq
   logic cpc_metric_valid;
   logic [POS_W-1:0] cpc_metric_pos;
   logic signed [16+$clog2(NMAX/4):0] cpc_metric;
+  logic cpc_detect_valid;
+  mode_e cpc_detect_mode;
+  guard_e cpc_detect_guard;
+  logic cpc_mon_valid;
+  mode_e cpc_mon_mode;
+  guard_e cpc_mon_guard;
   /* verilator lint_on UNUSEDSIGNAL */
 
   erd_cpc #(
@@ -222,6 +247,8 @@ module erd_acq
       .i_guard       (guard_r),
       .i_rho         (rho_r),
       .i_l_fine      (l_fine_r),
+      .i_l_det       (i_bank[i_sel.bank].l_det),
+      .i_auto        (1'b0),
       .i_valid       (sample),
       .i_data        (i_data),
       .i_pos         (pos_r),
@@ -232,6 +259,12 @@ module erd_acq
       .i_cfo_start   (cfo_start_r),
       .o_cfo_valid   (cpc_cfo_valid),
       .o_cfo_angle   (cpc_cfo_angle),
+      .o_detect_valid(cpc_detect_valid),
+      .o_detect_mode (cpc_detect_mode),
+      .o_detect_guard(cpc_detect_guard),
+      .o_mon_valid   (cpc_mon_valid),
+      .o_mon_mode    (cpc_mon_mode),
+      .o_mon_guard   (cpc_mon_guard),
       .o_metric_valid(cpc_metric_valid),
       .o_metric_pos  (cpc_metric_pos),
       .o_metric      (cpc_metric)
@@ -659,7 +692,21 @@ module erd_acq
     o_status.timing = (BIN_W + 1)'(theta_r);
     o_status.freq = freq_r;
     o_status.int_offset = int_offset_r;
+    o_status.mode = mode_r;
+    o_status.guard = guard_r;
   end
+
+  logic unused_new_inputs;
+  assign unused_new_inputs = ^{i_pwr_ready, i_in_valid, i_slip_req_valid, i_slip_req_count, i_drift,
+                               i_sleep, i_drain_done, i_pwr_down};
+  assign o_drain = 1'b0;
+  assign o_pwr_sleep = 1'b0;
+  assign o_loop_reset = est_clear_r;
+  assign o_ev_slip = 1'b0;
+  assign o_ev_drift = 1'b0;
+  assign o_ev_dropout = 1'b0;
+  assign o_ev_mode_change = 1'b0;
+  assign o_ev_warm_fail = 1'b0;
 
 `ifndef SYNTHESIS
   // Checker state

@@ -24,6 +24,8 @@ module erd_cfg
     output cfg_sel_t                 o_sel,
     output logic                     o_enable,
     output logic                     o_restart,
+    output logic                     o_sleep,
+    output logic                     o_pwr_off,
     input  logic                     i_boundary,
     input  logic                     i_timing_valid,
     input  hold_t                    i_hold,
@@ -39,6 +41,7 @@ module erd_cfg
     output logic signed [COEF_W-1:0] o_coef,
     // Status and events
     input  acq_status_t              i_acq_status,
+    input  trk_status_t              i_trk_status,
     input  logic                     i_pwr_ready,
     input  event_t                   i_event
 );
@@ -66,10 +69,12 @@ module erd_cfg
     bank.l_det = 4'd4;
     bank.n_loss = 4'd4;
     bank.lock_frac = 8'h80;
+    bank.mon_periods = 4'd4;
     bank.dc_shift = 4'd15;
     bank.csi_gain = 8'h40;
     bank.trk_f = 7'd1;
     bank.trk_m = 6'd30;
+    bank.gear_symbols = 8'd16;
     for (int b = 0; b < 3; b++) begin
       bank.ratio[b] = RATIO_ONE;
       bank.recip[b] = RATIO_ONE;
@@ -98,17 +103,17 @@ module erd_cfg
       word = {bank.ki[gain[3:2]][gain[1]][gain[0]], bank.kp[gain[3:2]][gain[1]][gain[0]]};
       default: begin
         case (addr)
-          REG_MODE: word[5:0] = {bank.bw, bank.guard, bank.mode};
+          REG_MODE: word[6:0] = {bank.auto_mode, bank.bw, bank.guard, bank.mode};
           REG_PILOT: word[12:0] = {bank.sp_shift, 3'b000, bank.sp_spacing};
           REG_BOOST: word[15:0] = bank.boost;
           REG_PRBS: word[26:0] = {bank.prbs_seed, 5'b00000, bank.prbs_poly};
           REG_CP_COUNT: word[24:0] = {bank.cp_count_8k, bank.cp_count_4k, 1'b0, bank.cp_count_2k};
           REG_CPC: word[15:0] = {bank.l_det, bank.rho, bank.l_fine};
-          REG_ACQ: word[11:0] = {bank.lock_frac, bank.n_loss};
+          REG_ACQ: word[15:0] = {bank.mon_periods, bank.lock_frac, bank.n_loss};
           REG_DC: word[3:0] = bank.dc_shift;
           REG_CSI: word[7:0] = bank.csi_gain;
           REG_CHE: word[1:0] = bank.fir_set;
-          REG_TRK: word[13:0] = {bank.trk_m, 1'b0, bank.trk_f};
+          REG_TRK: word[23:0] = {bank.gear_symbols, 2'b00, bank.trk_m, 1'b0, bank.trk_f};
           default: word = '0;
         endcase
       end
@@ -136,6 +141,7 @@ module erd_cfg
             next.mode  = mode_e'(data[1:0]);
             next.guard = guard_e'(data[3:2]);
             next.bw    = bw_e'(data[5:4]);
+            next.auto_mode = data[6];
           end
           REG_PILOT: begin
             next.sp_spacing = data[4:0];
@@ -159,6 +165,7 @@ module erd_cfg
           REG_ACQ: begin
             next.n_loss    = data[3:0];
             next.lock_frac = data[11:4];
+            next.mon_periods = data[15:12];
           end
           REG_DC:  next.dc_shift = data[3:0];
           REG_CSI: next.csi_gain = data[7:0];
@@ -166,6 +173,7 @@ module erd_cfg
           REG_TRK: begin
             next.trk_f = data[6:0];
             next.trk_m = data[13:8];
+            next.gear_symbols = data[23:16];
           end
           default: next = bank;
         endcase
@@ -191,7 +199,7 @@ module erd_cfg
           REG_PRBS: return data[26:16] == '0;
           REG_CP_COUNT: return data[6:0] > 7'd64 || data[15:8] > 8'd128 || data[24:16] > 9'd256;
           REG_CPC: return data[3:0] == '0 || data[15:12] == '0;
-          REG_ACQ: return data[3:0] == '0;
+          REG_ACQ: return data[3:0] == '0 || data[15:12] == '0;
           REG_TRK: begin
             return trk_f == '0 || trk_f > 7'd64 || trk_m < 6'd2 || trk_m > 6'd32 ||
                 (trk_f > 7'd8 && trk_m != 6'd2);
@@ -530,7 +538,13 @@ module erd_cfg
   // Only the restart fields of the active bank are compared, and STATUS takes
   // TIMING_VALID from i_timing_valid, which also gates the commit
   logic unused_fields;
-  assign unused_fields = ^{i_acq_status.timing_valid, active};
+  assign unused_fields = ^{i_acq_status.timing_valid, i_acq_status.mode, i_acq_status.guard,
+                           i_acq_status.detected, i_acq_status.asleep, active};
+
+  logic unused_trk_status;
+  assign unused_trk_status = ^i_trk_status;
+  assign o_sleep = 1'b0;
+  assign o_pwr_off = 1'b0;
 
 `ifndef SYNTHESIS
   // APB protocol

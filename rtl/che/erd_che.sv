@@ -29,6 +29,10 @@ module erd_che
     output logic                      o_h_valid,
     input  logic                      i_h_ready,
     output car_beat_t                 o_h,
+    // Channel delay of each data symbol
+    output logic                      o_delay_valid,
+    output logic signed [DELAY_W-1:0] o_delay,
+    output sym_tag_t                  o_delay_tag,
     // Interpolator coefficients, one clock after the address
     output logic        [        1:0] o_coef_set,
     output logic        [        1:0] o_coef_phase,
@@ -273,6 +277,10 @@ module erd_che
       .o_h            (o_h),
       .o_busy         (fir_busy)
   );
+
+  assign o_delay_valid = 1'b0;
+  assign o_delay = '0;
+  assign o_delay_tag = '0;
 
 `ifndef SYNTHESIS
   a_request_idle :

@@ -38,6 +38,12 @@ package erd_pkg;
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned INT_RANGE = 32;
   localparam int unsigned INT_OFS_W = 7;
+  localparam int unsigned DELAY_W = 16;
+  localparam int unsigned DELAY_FRAC = 8;
+  localparam int unsigned SLIP_W = 4;
+
+  // Clocks without a front-end sample that make an input dropout
+  localparam int unsigned DROPOUT_CLKS = 1024;
 
   // Output scale: an equalized carrier of value 1.0 leaves as 2**OUT_FRAC
   localparam int unsigned OUT_FRAC = 9;
@@ -160,6 +166,8 @@ package erd_pkg;
     logic [3:0]                       l_det;
     logic [3:0]                       n_loss;
     logic [7:0]                       lock_frac;
+    logic [3:0]                       mon_periods;
+    logic                             auto_mode;
     logic [3:0]                       dc_shift;
     logic [2:0][RATIO_W-1:0]          ratio;
     logic [2:0][RATIO_W-1:0]          recip;
@@ -167,6 +175,7 @@ package erd_pkg;
     logic [1:0]                       fir_set;
     logic [6:0]                       trk_f;
     logic [5:0]                       trk_m;
+    logic [7:0]                       gear_symbols;
     logic [2:0][1:0][1:0][GAIN_W-1:0] kp;
     logic [2:0][1:0][1:0][GAIN_W-1:0] ki;
   } cfg_bank_t;
@@ -211,10 +220,22 @@ package erd_pkg;
     logic [BIN_W:0]              timing;
     logic signed [PHASE_W-1:0]   freq;
     logic signed [INT_OFS_W-1:0] int_offset;
+    mode_e                       mode;
+    guard_e                      guard;
+    logic                        detected;
+    logic                        asleep;
   } acq_status_t;
+
+  // Tracking loop status, reported to erd_cfg
+  typedef struct packed {
+    logic                      gear;
+    logic signed [RATIO_W-1:0] ratio_adj;
+    logic signed [DELAY_W-1:0] delay;
+  } trk_status_t;
 
   // Event pulses, counted and raised as interrupts by erd_cfg
   typedef struct packed {
+    logic warm_fail;
     logic retune_timeout;
     logic pwr_timeout;
     logic slip;
@@ -267,6 +288,9 @@ package erd_pkg;
   localparam logic [APB_AW-1:0] REG_CFO_EST = 12'h0F0;
   localparam logic [APB_AW-1:0] REG_TIMING_EST = 12'h0F4;
   localparam logic [APB_AW-1:0] REG_INT_EST = 12'h0F8;
+  localparam logic [APB_AW-1:0] REG_SCO_EST = 12'h100;
+  localparam logic [APB_AW-1:0] REG_DELAY_EST = 12'h104;
+  localparam logic [APB_AW-1:0] REG_DETECT = 12'h108;
   localparam logic [APB_AW-1:0] REG_FIR = 12'h400;
   localparam logic [APB_AW-1:0] REG_MAP = 12'h800;
 

@@ -21,6 +21,8 @@ module erd_cpc
     input  guard_e                     i_guard,
     input  logic        [         7:0] i_rho,
     input  logic        [         3:0] i_l_fine,
+    input  logic        [         3:0] i_l_det,
+    input  logic                       i_auto,
     // Samples
     input  logic                       i_valid,
     input  cplx_t                      i_data,
@@ -34,6 +36,14 @@ module erd_cpc
     input  logic                       i_cfo_start,
     output logic                       o_cfo_valid,
     output logic signed [ ANGLE_W-1:0] o_cfo_angle,
+    // Blind detection of mode and guard
+    output logic                       o_detect_valid,
+    output mode_e                      o_detect_mode,
+    output guard_e                     o_detect_guard,
+    // Tracking monitor, once per detection period
+    output logic                       o_mon_valid,
+    output mode_e                      o_mon_mode,
+    output guard_e                     o_mon_guard,
     // Metric stream
     output logic                       o_metric_valid,
     output logic        [   POS_W-1:0] o_metric_pos,
@@ -364,6 +374,15 @@ module erd_cpc
   assign o_metric_valid = metric_valid_r;
   assign o_metric_pos = metric_pos_r;
   assign o_metric = metric_r;
+
+  logic unused_detect;
+  assign unused_detect = ^{i_l_det, i_auto};
+  assign o_detect_valid = 1'b0;
+  assign o_detect_mode = MODE_2K;
+  assign o_detect_guard = GUARD_1_32;
+  assign o_mon_valid = 1'b0;
+  assign o_mon_mode = MODE_2K;
+  assign o_mon_guard = GUARD_1_32;
 
 `ifndef SYNTHESIS
   a_fifo_no_overflow :

@@ -6,7 +6,8 @@
 module erd_out
   import erd_pkg::*;
 #(
-    parameter int unsigned NMAX = 8192
+    parameter int unsigned NMAX = 8192,
+    localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -21,6 +22,8 @@ module erd_out
     output logic                      o_tuser,
     output logic                      o_tlast,
     output logic                      o_ev_drop,
+    // Free words of the buffer, header included
+    output logic     [OUT_FREE_W-1:0] o_free,
     output hold_t                     o_hold
 );
 
@@ -358,6 +361,8 @@ module erd_out
       entry = (32'(entry) == SYMBOLS - 1) ? '0 : entry + 1'b1;
     end
   end
+
+  assign o_free = '0;
 
 `ifndef SYNTHESIS
   // Output framing, tracked from the stream alone

@@ -7,11 +7,16 @@
 module erd_sbm
   import erd_pkg::*;
 #(
-    parameter int unsigned NMAX = 8192
+    parameter int unsigned NMAX = 8192,
+    localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_flush,
+    // Drain of the held symbols, each pass once the output buffer has room
+    input  logic                            i_drain,
+    output logic                            o_drain_done,
+    input  logic      [OUT_FREE_W-1:0]      i_out_free,
     // Pass 1 finished
     input  logic                            i_pass1_done,
     input  logic      [ FFT_BUF_W-1:0]      i_pass1_buf,
@@ -35,6 +40,9 @@ module erd_sbm
     output logic      [PWR_GROUPS-1:0][1:0] o_pwr_req,
     input  logic      [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     output logic                            o_pwr_ready,
+    input  logic                            i_pwr_sleep,
+    input  logic                            i_pwr_off,
+    output logic                            o_pwr_down,
     output logic                            o_ev_pwr_timeout,
     output hold_t                           o_hold
 );
@@ -467,6 +475,11 @@ module erd_sbm
       o_hold.map_bank[pass_rd_tag_r.map_bank] = 1'b1;
     end
   end
+
+  logic unused_drain;
+  assign unused_drain = ^{i_drain, i_out_free, i_pwr_sleep, i_pwr_off};
+  assign o_drain_done = 1'b0;
+  assign o_pwr_down = 1'b0;
 
 `ifndef SYNTHESIS
   // Pass length, counted for the throughput check

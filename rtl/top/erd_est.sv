@@ -7,7 +7,9 @@ module erd_est
     input  logic                                          i_rst_n,
     input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
+    input  logic                                          i_loop_reset,
     input  logic                                          i_track_en,
+    input  logic                                          i_lock,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
     output logic                                          o_map_rd_bank,
@@ -51,6 +53,10 @@ module erd_est
     // Loop outputs
     output logic signed [     PHASE_W-1:0]                o_freq_trk,
     output logic signed [     RATIO_W-1:0]                o_ratio_adj,
+    output logic                                          o_slip_req_valid,
+    output logic signed [      SLIP_W-1:0]                o_slip_req_count,
+    output logic                                          o_drift,
+    output trk_status_t                                   o_trk_status,
     output hold_t                                         o_hold
 );
 
@@ -61,6 +67,16 @@ module erd_est
   logic cpe_valid;
   logic signed [ANGLE_W-1:0] cpe;
   sym_tag_t cpe_tag;
+  logic delay_valid;
+  logic signed [DELAY_W-1:0] delay;
+  sym_tag_t delay_tag;
+
+  // Fit and SCO observation points, seen by the unit testbench only
+  logic fit_valid;
+  logic signed [ANGLE_W-1:0] fit_a;
+  logic signed [31:0] fit_b;
+  logic sco_valid;
+  logic signed [RATIO_W-1:0] sco_est;
 
   erd_plt #(
       .NMAX(NMAX)
@@ -105,17 +121,37 @@ module erd_est
 
   // Tracking loops
   erd_trk u_trk (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_bank     (i_bank),
-      .i_clear    (i_clear),
-      .i_track_en (i_track_en),
-      .i_cpe_valid(cpe_valid),
-      .i_cpe      (cpe),
-      .i_cpe_tag  (cpe_tag),
-      .o_freq_trk (o_freq_trk),
-      .o_ratio_adj(o_ratio_adj)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bank          (i_bank),
+      .i_clear         (i_clear),
+      .i_loop_reset    (i_loop_reset),
+      .i_track_en      (i_track_en),
+      .i_lock          (i_lock),
+      .i_sp_valid      (sp_valid),
+      .i_sp            (sp),
+      .i_sp_tag        (sp_tag),
+      .i_cpe_valid     (cpe_valid),
+      .i_cpe           (cpe),
+      .i_cpe_tag       (cpe_tag),
+      .i_delay_valid   (delay_valid),
+      .i_delay         (delay),
+      .i_delay_tag     (delay_tag),
+      .o_freq_trk      (o_freq_trk),
+      .o_ratio_adj     (o_ratio_adj),
+      .o_slip_req_valid(o_slip_req_valid),
+      .o_slip_req_count(o_slip_req_count),
+      .o_drift         (o_drift),
+      .o_fit_valid     (fit_valid),
+      .o_fit_a         (fit_a),
+      .o_fit_b         (fit_b),
+      .o_sco_valid     (sco_valid),
+      .o_sco_est       (sco_est),
+      .o_status        (o_trk_status)
   );
+
+  logic unused_observation;
+  assign unused_observation = ^{fit_valid, fit_a, fit_b, sco_valid, sco_est};
 
   // Channel estimation
   erd_che #(
@@ -135,6 +171,9 @@ module erd_est
       .o_h_valid   (o_h_valid),
       .i_h_ready   (i_h_ready),
       .o_h         (o_h),
+      .o_delay_valid(delay_valid),
+      .o_delay     (delay),
+      .o_delay_tag (delay_tag),
       .o_coef_set  (o_coef_set),
       .o_coef_phase(o_coef_phase),
       .o_coef_tap  (o_coef_tap),

@@ -45,6 +45,9 @@ module erd_top
   logic [RATIO_W-1:0] recip;
   logic enable;
   logic restart;
+  logic sleep;
+  logic pwr_off;
+  trk_status_t trk_status;
   hold_t hold;
   event_t events;
   acq_status_t acq_status;
@@ -53,6 +56,8 @@ module erd_top
   // Sample path
   logic run;
   logic pwr_ready;
+  logic pwr_sleep;
+  logic pwr_down;
   logic in_valid;
   logic sample_valid;
   cplx_t sample;
@@ -74,9 +79,20 @@ module erd_top
   sym_tag_t win_tag;
   logic track_en;
   logic est_clear;
+  logic loop_reset;
+  logic slip_req_valid;
+  logic signed [SLIP_W-1:0] slip_req_count;
+  logic drift;
+  logic drain;
+  logic drain_done;
   logic ev_lock_acquired;
   logic ev_lock_lost;
   logic ev_int_fail;
+  logic ev_slip;
+  logic ev_drift;
+  logic ev_dropout;
+  logic ev_mode_change;
+  logic ev_warm_fail;
 
   // FFT
   logic fft_overrun;
@@ -137,6 +153,7 @@ module erd_top
   sym_tag_t eq_tag;
   hold_t eqz_hold;
   logic ev_out_drop;
+  logic [$clog2(NMAX + 2):0] out_free;
   hold_t out_hold;
 
   // Resampler settings follow the newest committed bank
@@ -164,6 +181,8 @@ module erd_top
       .o_sel         (sel),
       .o_enable      (enable),
       .o_restart     (restart),
+      .o_sleep       (sleep),
+      .o_pwr_off     (pwr_off),
       .i_boundary    (boundary),
       .i_timing_valid(timing_valid),
       .i_hold        (hold),
@@ -176,6 +195,7 @@ module erd_top
       .i_coef_tap    (coef_tap),
       .o_coef        (coef),
       .i_acq_status  (status_r),
+      .i_trk_status  (trk_status),
       .i_pwr_ready   (pwr_ready),
       .i_event       (events)
   );
@@ -203,7 +223,9 @@ module erd_top
   ) u_acq (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_enable          (run),
+      .i_enable          (enable),
+      .i_pwr_ready       (pwr_ready),
+      .i_in_valid        (in_valid),
       .i_valid           (sample_valid),
       .i_data            (sample),
       .i_bank            (bank),
@@ -221,6 +243,14 @@ module erd_top
       .o_slip_valid      (slip_valid),
       .o_slip_count      (slip_count),
       .i_slip_busy       (slip_busy),
+      .i_slip_req_valid  (slip_req_valid),
+      .i_slip_req_count  (slip_req_count),
+      .i_drift           (drift),
+      .i_sleep           (sleep),
+      .o_drain           (drain),
+      .i_drain_done      (drain_done),
+      .o_pwr_sleep       (pwr_sleep),
+      .i_pwr_down        (pwr_down),
       .i_int_done        (int_done),
       .i_int_ok          (int_ok),
       .i_int_offset      (int_offset),
@@ -231,10 +261,16 @@ module erd_top
       .i_lock_energy     (lock_energy),
       .o_track_en        (track_en),
       .o_est_clear       (est_clear),
+      .o_loop_reset      (loop_reset),
       .o_status          (acq_status),
       .o_ev_lock_acquired(ev_lock_acquired),
       .o_ev_lock_lost    (ev_lock_lost),
-      .o_ev_int_fail     (ev_int_fail)
+      .o_ev_int_fail     (ev_int_fail),
+      .o_ev_slip         (ev_slip),
+      .o_ev_drift        (ev_drift),
+      .o_ev_dropout      (ev_dropout),
+      .o_ev_mode_change  (ev_mode_change),
+      .o_ev_warm_fail    (ev_warm_fail)
   );
 
   erd_fft #(
@@ -280,7 +316,9 @@ module erd_top
       .i_rst_n          (i_rst_n),
       .i_bank           (bank),
       .i_clear          (est_clear),
+      .i_loop_reset     (loop_reset),
       .i_track_en       (track_en),
+      .i_lock           (acq_status.lock),
       .o_map_rd_en      (map_rd_en),
       .o_map_rd_bank    (map_rd_bank),
       .o_map_rd_addr    (map_rd_addr),
@@ -317,6 +355,10 @@ module erd_top
       .o_lock_energy    (lock_energy),
       .o_freq_trk       (freq_trk),
       .o_ratio_adj      (ratio_adj),
+      .o_slip_req_valid (slip_req_valid),
+      .o_slip_req_count (slip_req_count),
+      .o_drift          (drift),
+      .o_trk_status     (trk_status),
       .o_hold           (est_hold)
   );
 
@@ -326,6 +368,9 @@ module erd_top
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (flush),
+      .i_drain          (drain),
+      .o_drain_done     (drain_done),
+      .i_out_free       (out_free),
       .i_pass1_done     (pass1_done),
       .i_pass1_buf      (pass1_buf),
       .i_pass1_tag      (pass1_tag),
@@ -345,6 +390,9 @@ module erd_top
       .o_pwr_req        (o_pwr_req),
       .i_pwr_ack        (i_pwr_ack),
       .o_pwr_ready      (pwr_ready),
+      .i_pwr_sleep      (pwr_sleep),
+      .i_pwr_off        (pwr_off),
+      .o_pwr_down       (pwr_down),
       .o_ev_pwr_timeout (ev_pwr_timeout),
       .o_hold           (sbm_hold)
   );
@@ -380,6 +428,7 @@ module erd_top
       .o_tuser  (o_m_axis_tuser),
       .o_tlast  (o_m_axis_tlast),
       .o_ev_drop(ev_out_drop),
+      .o_free   (out_free),
       .o_hold   (out_hold)
   );
 
@@ -405,6 +454,11 @@ module erd_top
     events.out_drop = ev_out_drop;
     events.pwr_timeout = ev_pwr_timeout;
     events.restart = restart;
+    events.slip = ev_slip;
+    events.drift = ev_drift;
+    events.dropout = ev_dropout;
+    events.mode_change = ev_mode_change;
+    events.warm_fail = ev_warm_fail;
   end
 
   // Scan contexts are not built yet, so the tuner is never asked to retune

@@ -10,14 +10,35 @@ module erd_trk
     input  logic                      i_rst_n,
     input  cfg_bank_t   [        1:0] i_bank,
     input  logic                      i_clear,
+    input  logic                      i_loop_reset,
     input  logic                      i_track_en,
+    input  logic                      i_lock,
+    // Scattered pilots of each data symbol
+    input  logic                      i_sp_valid,
+    input  car_beat_t                 i_sp,
+    input  sym_tag_t                  i_sp_tag,
     // Common phase error of each data symbol
     input  logic                      i_cpe_valid,
     input  logic signed [ANGLE_W-1:0] i_cpe,
     input  sym_tag_t                  i_cpe_tag,
+    // Channel delay of each data symbol
+    input  logic                      i_delay_valid,
+    input  logic signed [DELAY_W-1:0] i_delay,
+    input  sym_tag_t                  i_delay_tag,
     // Loop outputs
     output logic signed [PHASE_W-1:0] o_freq_trk,
-    output logic signed [RATIO_W-1:0] o_ratio_adj
+    output logic signed [RATIO_W-1:0] o_ratio_adj,
+    // Window drift
+    output logic                      o_slip_req_valid,
+    output logic signed [ SLIP_W-1:0] o_slip_req_count,
+    output logic                      o_drift,
+    // Per-symbol fit and per-batch SCO estimate
+    output logic                      o_fit_valid,
+    output logic signed [ANGLE_W-1:0] o_fit_a,
+    output logic signed [       31:0] o_fit_b,
+    output logic                      o_sco_valid,
+    output logic signed [RATIO_W-1:0] o_sco_est,
+    output trk_status_t               o_status
 );
 
   // e = cpe * 2**16 / (N + Ng) = cpe * m(guard) / 2**(11 + mode)
@@ -202,7 +223,18 @@ module erd_trk
   // Only the gains of the bank and the bank, mode and guard of the tag are used,
   // and u keeps its fraction bits
   logic unused_bits;
-  assign unused_bits = ^{cpe_bank, i_cpe_tag, u_r[GAIN_W-1:0]};
+  assign unused_bits = ^{cpe_bank, i_cpe_tag, u_r[GAIN_W-1:0], i_loop_reset, i_lock, i_sp_valid, i_sp,
+                         i_sp_tag, i_delay_valid, i_delay, i_delay_tag};
+
+  assign o_slip_req_valid = 1'b0;
+  assign o_slip_req_count = '0;
+  assign o_drift = 1'b0;
+  assign o_fit_valid = 1'b0;
+  assign o_fit_a = '0;
+  assign o_fit_b = '0;
+  assign o_sco_valid = 1'b0;
+  assign o_sco_est = '0;
+  assign o_status = '0;
 
 `ifndef SYNTHESIS
   a_one_symbol_at_a_time :
