@@ -35,6 +35,7 @@ DEFAULTS = {
     "sco_ppm": 0.0,
     "snr_db": 25.0,
     "level_dbfs": -12.0,
+    "dc_offset": 0.0,
     "channel": {"profile": "awgn"},
     "dropouts": [],
     "segments": None,
@@ -295,9 +296,11 @@ def generate(case, out_dir, map_dir):
     sigma2 = 2 * size0 * amplitude ** 2 / 10 ** (case["snr_db"] / 10)
     rx = rx + np.sqrt(sigma2 / 2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
 
-    # Front-end level and 12-bit quantization
+    # Front-end level, DC offset of the front end (a fraction of full scale on both rails)
+    # and 12-bit quantization
     scale = FULL_SCALE * 10 ** (case["level_dbfs"] / 20) / np.sqrt(np.mean(np.abs(rx) ** 2))
-    rails = np.stack([np.round(rx.real * scale), np.round(rx.imag * scale)], axis=1)
+    dc = case["dc_offset"] * FULL_SCALE
+    rails = np.stack([np.round(rx.real * scale + dc), np.round(rx.imag * scale + dc)], axis=1)
     clipped = int(np.sum((rails > 2047) | (rails < -2048)))
     rails = np.clip(rails, -2048, 2047).astype(np.int64)
 
@@ -354,7 +357,7 @@ def generate(case, out_dir, map_dir):
         "boost_q14": case["boost_q14"], "sp_spacing": case["sp_spacing"], "sp_shift": case["sp_shift"],
         "prbs_poly": case["prbs_poly"], "prbs_seed": case["prbs_seed"], "samples": int(np.sum(keep)),
         "clipped": clipped, "dropouts": len(dropouts), "amplitude": amplitude * scale,
-        "period_us": period_us, "delay_spread_us": taps_rms, "fm_tu": fm_tu,
+        "period_us": period_us, "delay_spread_us": taps_rms, "fm_tu": fm_tu, "dc_offset": dc,
         "switch_sample": switch_sample,
     }
     with open(out_dir / "params.txt", "w") as handle:

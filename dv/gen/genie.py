@@ -189,7 +189,8 @@ def run(case_dir):
     case_dir = pathlib.Path(case_dir)
     params = read_params(case_dir)
     symbols = read_symbols(case_dir)
-    stream = read_stream(case_dir)
+    # The genie knows the front-end DC offset and takes it off
+    stream = read_stream(case_dir) - params.get("dc_offset", 0.0) * (1 + 1j)
     boost = params["boost_q14"] / 16384.0
     _, coefficients = read_fir(case_dir)
     noise = 10 ** (-params["snr_db"] / 10)

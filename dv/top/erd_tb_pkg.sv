@@ -30,6 +30,7 @@ package erd_tb_pkg;
     int mode;
     int guard;
     real boundary;
+    real useful;
     int kind[];
     real tx_re[];
     real tx_im[];
@@ -43,6 +44,8 @@ package erd_tb_pkg;
     real perfect_im[];
     real model_re[];
     real model_im[];
+    real estimate_re[];
+    real estimate_im[];
     int model_first = -1;
   endclass
 
@@ -131,6 +134,7 @@ package erd_tb_pkg;
             ) != 5)
           break;
         symbol.boundary = boundary;
+        symbol.useful = useful;
         count = carriers(mode_e'(symbol.mode));
         symbol.kind = new[count];
         symbol.tx_re = new[count];
@@ -184,6 +188,20 @@ package erd_tb_pkg;
       return samples.size() > 0 && symbols.size() > 0;
     endfunction
 
+    // Front-end sample of the uncut stream at which line `line` of input.txt was taken
+    function automatic longint timeline(int unsigned line);
+      longint removed = 0;
+      foreach (dropout_at[position]) if (position <= line) removed += dropout_at[position];
+      return longint'(line) + removed;
+    endfunction
+
+    // Last transmitted symbol whose guard starts at or before a 1x time of the uncut stream
+    function automatic int symbol_at(real time_1x);
+      int found = -1;
+      foreach (symbols[s]) if (symbols[s].boundary <= time_1x) found = s;
+      return found;
+    endfunction
+
     int position_of[int];
 
     function automatic int find(int index);
@@ -199,6 +217,7 @@ package erd_tb_pkg;
   class erd_apb;
     virtual erd_tb_if vif;
     int unsigned timeout = 64;
+    bit busy;
 
     function new(virtual erd_tb_if vif);
       this.vif = vif;
@@ -219,6 +238,8 @@ package erd_tb_pkg;
                            input logic [31:0] wdata, input logic [3:0] strobe,
                            output logic [31:0] rdata, output bit error);
       int unsigned waited = 0;
+      while (busy) @(posedge vif.clk);
+      busy = 1;
       vif.psel <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite <= write;
@@ -238,6 +259,7 @@ package erd_tb_pkg;
       if (vif.pslverr === 1'bx) tb_error($sformatf("APB access to 0x%03h: PSLVERR is X", address));
       vif.psel <= 1'b0;
       vif.penable <= 1'b0;
+      busy = 0;
     endtask
 
     task automatic write(logic [APB_AW-1:0] address, logic [31:0] data, output bit error);
@@ -265,11 +287,13 @@ package erd_tb_pkg;
   // Committed configurations, by epoch
   class erd_config;
     bit restart;
+    bit auto_mode;
     int mode;
     int guard;
     int bw;
     int csi_gain;
     int fir_set;
+    logic [31:0] trk = 32'h0010_1E01;
     logic [31:0] gain[12];
   endclass
 
@@ -302,20 +326,40 @@ package erd_tb_pkg;
 
     function automatic erd_config copy_shadow();
       erd_config config_copy = new();
+      config_copy.auto_mode = shadow.auto_mode;
       config_copy.mode = shadow.mode;
       config_copy.guard = shadow.guard;
       config_copy.bw = shadow.bw;
       config_copy.csi_gain = shadow.csi_gain;
       config_copy.fir_set = shadow.fir_set;
       config_copy.gain = shadow.gain;
+      config_copy.trk = shadow.trk;
       return config_copy;
     endfunction
 
-    task automatic set_mode(int mode, int guard, int bw);
+    task automatic set_mode(int mode, int guard, int bw, bit auto_mode = 0);
       shadow.mode = mode;
       shadow.guard = guard;
       shadow.bw = bw;
-      apb.write_ok(REG_MODE, 32'(mode | (guard << 2) | (bw << 4)));
+      shadow.auto_mode = auto_mode;
+      apb.write_ok(REG_MODE, 32'(mode | (guard << 2) | (bw << 4) | (int'(auto_mode) << 6)));
+    endtask
+
+    // Tracking batch F + 4M and gear threshold
+    task automatic set_trk(int f, int m, int gear_symbols = 16);
+      shadow.trk = 32'(f | (m << 8) | (gear_symbols << 16));
+      apb.write_ok(REG_TRK, shadow.trk);
+    endtask
+
+    // Same gains in both gears of one loop in every mode
+    task automatic set_loop_gains(int loop, int kp, int ki);
+      for (int mode = 0; mode < 3; mode++)
+        for (int gear = 0; gear < 2; gear++) set_gain(mode, loop, gear, 32'((ki << 16) | kp));
+    endtask
+
+    // CTRL: ENABLE, SLEEP and PWR_OFF
+    task automatic control(bit enable_bit, bit sleep_bit, bit power_off);
+      apb.write_ok(REG_CTRL, 32'(int'(enable_bit) | (int'(sleep_bit) << 1) | (int'(power_off) << 2)));
     endtask
 
     task automatic set_csi_gain(int gain);
@@ -372,7 +416,8 @@ package erd_tb_pkg;
         tb_error($sformatf("EPOCH %0d after commit, expected %0d", status[23:16], expected));
       if (committed.exists(epoch)) begin
         requested.restart = map_written || requested.mode != committed[epoch].mode ||
-            requested.guard != committed[epoch].guard || requested.bw != committed[epoch].bw;
+            requested.guard != committed[epoch].guard || requested.bw != committed[epoch].bw ||
+            requested.auto_mode != committed[epoch].auto_mode || requested.trk != committed[epoch].trk;
       end else begin
         requested.restart = 1;
       end
@@ -397,7 +442,7 @@ package erd_tb_pkg;
       load_map(stimulus);
       load_fir(stimulus);
       foreach (shadow.gain[i]) apb.write_ok(REG_GAIN + 12'(4 * i), shadow.gain[i]);
-      apb.write_ok(REG_IRQ_MASK, 32'hFFF);
+      apb.write_ok(REG_IRQ_MASK, 32'h1FFF);
     endtask
 
     task automatic enable(int unsigned timeout_cycles = 200_000);
@@ -413,14 +458,25 @@ package erd_tb_pkg;
     endtask
   endclass
 
-  // SRAM power acknowledge, following each request after a random delay
+  // SRAM power controller: follows each request after a random delay, off the clock edge
   class erd_power_model;
     virtual erd_tb_if vif;
     int unsigned max_delay_ps = 60_000;
-    bit up_seen[PWR_GROUPS];
+    int slow_group = -1;
+    int unsigned slow_delay_ps;
+    int unsigned slow_count;
+    int unsigned changes[PWR_GROUPS];
+    int unsigned order_errors;
 
     function new(virtual erd_tb_if vif);
       this.vif = vif;
+    endfunction
+
+    // The next `count` acknowledges of one group take `delay_ps` instead of a random delay
+    function automatic void make_slow(int group, int unsigned delay_ps, int unsigned count = 1);
+      slow_group = group;
+      slow_delay_ps = delay_ps;
+      slow_count = count;
     endfunction
 
     task automatic follow(int group);
@@ -429,29 +485,48 @@ package erd_tb_pkg;
         @(posedge vif.clk);
         request = vif.pwr_req[group];
         if (request !== vif.pwr_ack[group] && !$isunknown(request)) begin
-          #(urange(100, max_delay_ps));
+          if (group == slow_group && slow_count > 0) begin
+            slow_count--;
+            #(slow_delay_ps);
+          end else begin
+            #(urange(100, max_delay_ps));
+          end
           vif.pwr_ack[group] = request;
         end
       end
     endtask
 
-    // Groups come up in order after reset: a group leaves OFF only once the one before is ON
+    // Groups move one at a time in order 0 to 4: a request of group g changes to a state only
+    // once group g - 1 acknowledges that state
     task automatic check_order();
+      logic [PWR_GROUPS-1:0][1:0] last_request = '0;
+      bit was_reset = 1;
       forever begin
         @(posedge vif.clk);
-        if (!vif.rst_n) begin
-          foreach (up_seen[g]) up_seen[g] = 0;
+        if (vif.rst_n !== 1'b1) begin
+          was_reset = 1;
         end else begin
           for (int g = 0; g < PWR_GROUPS; g++) begin
-            if (vif.pwr_req[g] != PWR_OFF && !up_seen[g]) begin
-              up_seen[g] = 1;
-              if (g > 0 && vif.pwr_ack[g-1] != PWR_ON)
-                tb_error($sformatf("power group %0d requested before group %0d is on", g, g - 1));
+            if (!was_reset && vif.pwr_req[g] != last_request[g]) begin
+              changes[g]++;
+              if (g > 0 && vif.pwr_ack[g-1] != vif.pwr_req[g]) begin
+                order_errors++;
+                tb_error($sformatf("power group %0d requests state %0d before group %0d acknowledges it",
+                                   g, vif.pwr_req[g], g - 1));
+              end
             end
           end
+          was_reset = 0;
         end
+        last_request = vif.pwr_req;
       end
     endtask
+
+    function automatic bit all_acknowledge(pwr_state_e state);
+      for (int g = 0; g < PWR_GROUPS; g++)
+        if (vif.pwr_req[g] != state || vif.pwr_ack[g] != state) return 0;
+      return 1;
+    endfunction
 
     task automatic run();
       for (int g = 0; g < PWR_GROUPS; g++) begin
@@ -476,6 +551,11 @@ package erd_tb_pkg;
     int unsigned limit;
     bit running;
     longint unsigned first_cycle;
+    bit in_gap;
+    longint unsigned gap_cycle;
+    longint unsigned resume_cycle;
+    int unsigned resume_line;
+    int skew_samples;
 
     function new(virtual erd_tb_if vif, erd_case stimulus);
       this.vif = vif;
@@ -488,8 +568,15 @@ package erd_tb_pkg;
       first_cycle = cycle;
       for (sent = from; sent < limit && running; sent++) begin
         int unsigned gap = spacing + (extra > 0 ? urange(0, extra) : 0);
-        if (stimulus.dropout_at.exists(sent))
-          repeat (stimulus.dropout_at[sent] * spacing) @(posedge vif.clk);
+        if (stimulus.dropout_at.exists(sent)) begin
+          int wait_samples = int'(stimulus.dropout_at[sent]) + skew_samples;
+          in_gap = 1;
+          gap_cycle = cycle;
+          resume_cycle = cycle + longint'(wait_samples) * spacing;
+          resume_line = sent;
+          repeat (wait_samples * spacing) @(posedge vif.clk);
+          in_gap = 0;
+        end
         vif.s_tvalid <= 1'b1;
         vif.s_tdata  <= stimulus.samples[sent][2*IN_W-1:0];
         @(posedge vif.clk);
@@ -537,6 +624,7 @@ package erd_tb_pkg;
   class erd_out_monitor;
     virtual erd_tb_if vif;
     int unsigned ready_percent = 100;
+    int unsigned ready_every = 1;
     longint unsigned stall_from;
     longint unsigned stall_to;
     erd_symbol received[$];
@@ -551,6 +639,7 @@ package erd_tb_pkg;
 
     function automatic bit ready_now();
       if (cycle >= stall_from && cycle < stall_to) return 0;
+      if (ready_every > 1) return cycle % ready_every == 0;
       return urange(1, 100) <= ready_percent;
     endfunction
 
@@ -630,6 +719,7 @@ package erd_tb_pkg;
 
   // Reference model: the expected transaction for one output symbol
   class erd_expectation;
+    bit auto_mode;
     int mode;
     int guard;
     int count;
@@ -736,6 +826,8 @@ package erd_tb_pkg;
       // Frequency interpolation and zero forcing
       tx.model_re = new[count];
       tx.model_im = new[count];
+      tx.estimate_re = new[count];
+      tx.estimate_im = new[count];
       for (int c = 0; c < count; c++) begin
         real estimate_re = 0;
         real estimate_im = 0;
@@ -748,6 +840,8 @@ package erd_tb_pkg;
           estimate_re += weight * grid_re[m];
           estimate_im += weight * grid_im[m];
         end
+        tx.estimate_re[c] = estimate_re;
+        tx.estimate_im[c] = estimate_im;
         power = estimate_re ** 2 + estimate_im ** 2 + 1e-30;
         tx.model_re[c] = (tx.rx_re[c] * estimate_re + tx.rx_im[c] * estimate_im) / power;
         tx.model_im[c] = (tx.rx_im[c] * estimate_re - tx.rx_re[c] * estimate_im) / power;
@@ -812,22 +906,42 @@ package erd_tb_pkg;
       erd_config config_used;
       if (!firmware.committed.exists(symbol.epoch)) return null;
       config_used = firmware.committed[symbol.epoch];
-      expected.mode = config_used.mode;
-      expected.guard = config_used.guard;
-      expected.count = carriers(mode_e'(config_used.mode));
+      expected.auto_mode = config_used.auto_mode;
+      expected.mode = config_used.auto_mode ? symbol.mode : config_used.mode;
+      expected.guard = config_used.auto_mode ? symbol.guard : config_used.guard;
+      expected.count = carriers(mode_e'(expected.mode));
       expected.tx = locate(symbol, realign);
       if (expected.tx != null) begin
-        real scale = 8.0 * real'(fft_n(mode_e'(expected.mode)));
+        real scale = 8.0 * real'(fft_n(mode_e'(expected.tx.mode))) * stimulus.param["amplitude"];
         genie_equalize(stimulus.find(expected.tx.index), history_first);
-        expected.csi = new[expected.count];
+        expected.csi = new[expected.tx.kind.size()];
         foreach (expected.csi[k]) begin
-          real power = (scale ** 2) * (expected.tx.h_re[k] ** 2 + expected.tx.h_im[k] ** 2);
+          real power = (scale ** 2) *
+              (expected.tx.estimate_re[k] ** 2 + expected.tx.estimate_im[k] ** 2);
           expected.csi[k] = real'(config_used.csi_gain) * power / (2.0 ** 36);
           if (expected.csi[k] > 255.0) expected.csi[k] = 255.0;
         end
       end
       return expected;
     endfunction
+  endclass
+
+  // Per-symbol record of the scoreboard
+  class erd_result;
+    int index;
+    int tx_index;
+    int mode;
+    int guard;
+    bit gap;
+    bit drop;
+    longint unsigned first_cycle;
+    real signal;
+    real error;
+    real genie_error;
+    real mer;
+    real genie_mer;
+    real csi_design;
+    real csi_model;
   endclass
 
   // Scoreboard: headers exactly, carriers by error vector
@@ -851,6 +965,9 @@ package erd_tb_pkg;
     real csi_ratio_low = 1e9;
     real csi_ratio_high = 0;
     real worst_shortfall_db = -100.0;
+    erd_result results[$];
+    int csi_failures;
+    int wrong_mode;
 
     function new(erd_ref_model model);
       this.model = model;
@@ -908,7 +1025,7 @@ package erd_tb_pkg;
                  "symbol %0d carries epoch %0d, never committed", symbol.index, symbol.epoch));
         return;
       end
-      if (symbol.mode != expected.mode || symbol.guard != expected.guard)
+      if (!expected.auto_mode && (symbol.mode != expected.mode || symbol.guard != expected.guard))
         tb_error($sformatf(
                  "symbol %0d: mode %0d guard %0d, epoch %0d has %0d %0d",
                  symbol.index,
@@ -922,6 +1039,18 @@ package erd_tb_pkg;
         tb_error(
             $sformatf(
             "symbol %0d: %0d carriers, expected %0d", symbol.index, symbol.count, expected.count));
+      if (expected.tx != null && expected.auto_mode &&
+          (expected.tx.mode != symbol.mode || expected.tx.guard != symbol.guard)) begin
+        wrong_mode++;
+        tb_error($sformatf(
+                 "symbol %0d output as mode %0d guard %0d, transmitted as mode %0d guard %0d",
+                 symbol.index,
+                 symbol.mode,
+                 symbol.guard,
+                 expected.tx.mode,
+                 expected.tx.guard
+                 ));
+      end
       if (expected.tx == null) begin
         unmatched++;
         if (!signal_absent)
@@ -961,18 +1090,70 @@ package erd_tb_pkg;
                 ));
         if (db(s / (g + 1e-12)) - db(s / (e + 1e-12)) > worst_shortfall_db)
           worst_shortfall_db = db(s / (g + 1e-12)) - db(s / (e + 1e-12));
+        // CSI: the symbol averages of the design and of the model's own estimate agree to
+        // 2 plus 10 percent of the design's value
         foreach (expected.csi[k]) begin
-          if (k < symbol.count && expected.csi[k] >= 4.0 && expected.csi[k] < 250.0) begin
+          if (k < symbol.count) begin
             csi_design += real'(symbol.csi[k]);
             csi_model += expected.csi[k];
           end
         end
+        csi_design = csi_design / real'(expected.csi.size());
+        csi_model  = csi_model / real'(expected.csi.size());
         if (csi_model > 0) begin
           real ratio = csi_design / csi_model;
           if (ratio < csi_ratio_low) csi_ratio_low = ratio;
           if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         end
+        if (csi_model - csi_design > 2.0 + 0.1 * csi_design ||
+            csi_design - csi_model > 2.0 + 0.1 * csi_design) begin
+          csi_failures++;
+          tb_error($sformatf(
+                   "symbol %0d: CSI average %.2f, model %.2f", symbol.index, csi_design, csi_model));
+        end
+        begin
+          erd_result result = new();
+          result.index = symbol.index;
+          result.tx_index = expected.tx.index;
+          result.mode = symbol.mode;
+          result.guard = symbol.guard;
+          result.gap = symbol.gap;
+          result.drop = symbol.drop;
+          result.first_cycle = symbol.first_cycle;
+          result.signal = s;
+          result.error = e;
+          result.genie_error = g;
+          result.mer = db(s / (e + 1e-12));
+          result.genie_mer = db(s / (g + 1e-12));
+          result.csi_design = csi_design;
+          result.csi_model = csi_model;
+          results.push_back(result);
+        end
       end
+    endfunction
+
+    // Aggregate MER of the design and of the genie over the symbols sent at or after a 1x time
+    function automatic void mer_from(real time_1x, output real mer, output real genie_mer,
+                                     output int count);
+      real signal_sum = 0;
+      real error_sum = 0;
+      real genie_sum = 0;
+      count = 0;
+      foreach (results[i]) begin
+        int position = model.stimulus.find(results[i].tx_index);
+        if (position < 0 || model.stimulus.symbols[position].boundary < time_1x) continue;
+        signal_sum += results[i].signal;
+        error_sum += results[i].error;
+        genie_sum += results[i].genie_error;
+        count++;
+      end
+      mer = error_sum > 0 ? db(signal_sum / error_sum) : 0.0;
+      genie_mer = genie_sum > 0 ? db(signal_sum / genie_sum) : 0.0;
+    endfunction
+
+    function automatic int result_of(int tx_index);
+      foreach (results[i]) if (results[i].tx_index == tx_index) return i;
+      return -1;
     endfunction
 
     function automatic real mer_db();

@@ -267,6 +267,8 @@ module erd_tb_top
     real margin = plusarg_real("MER_MARGIN", 1.0);
     int stall_at = plusarg_int("STALL_AT_SYMBOL", 0);
     int stall_symbols = plusarg_int("STALL_SYMBOLS", 0);
+    int measure_from = plusarg_int("MEASURE_FROM_SAMPLE", 0);
+    int expect_dropouts = plusarg_int("EXPECT_DROPOUTS", -1);
     logic [31:0] data;
 
     monitor.ready_percent = plusarg_int("READY_PCT", 100);
@@ -289,11 +291,38 @@ module erd_tb_top
     expect_that(scoreboard.checked >= min_symbols, $sformatf(
                 "%0d symbols out, at least %0d expected", scoreboard.checked, min_symbols));
     if (scoreboard.checked > 0) begin
-      expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
+      real mer;
+      real genie_mer;
+      int count;
+      scoreboard.mer_from(real'(measure_from) / 2.0, mer, genie_mer, count);
+      if (measure_from > 0) begin
+        int settled = -1;
+        foreach (scoreboard.results[i])
+          if (scoreboard.results[i].mer < scoreboard.results[i].genie_mer - margin) settled = -1;
+          else if (settled < 0) settled = i;
+        figures.push_back($sformatf(
+                          "MER %.2f dB, genie %.2f dB over %0d symbols sent from input sample %0d",
+                          mer, genie_mer, count, measure_from));
+        if (settled >= 0)
+          figures.push_back($sformatf(
+                            "every symbol within %.1f dB of the genie from sent symbol %0d (input sample %0d) on",
+                            margin,
+                            scoreboard.results[settled].tx_index,
+                            int'(2.0 * stimulus.symbols[stimulus.find(
+                                scoreboard.results[settled].tx_index)].boundary)
+                            ));
+        else figures.push_back("the last symbol is still more than the margin below the genie");
+        foreach (scoreboard.results[i])
+          tb_note($sformatf("settling: sent symbol %0d MER %.2f dB genie %.2f dB",
+                            scoreboard.results[i].tx_index, scoreboard.results[i].mer,
+                            scoreboard.results[i].genie_mer));
+      end
+      expect_that(count > 0, "no symbol in the measurement window");
+      expect_that(mer >= genie_mer - margin, $sformatf(
                   "MER %.2f dB is more than %.1f dB below the genie (%.2f dB)",
-                  scoreboard.mer_db(),
+                  mer,
                   margin,
-                  scoreboard.genie_mer_db()
+                  genie_mer
                   ));
       expect_that(
           scoreboard.csi_ratio_low >= 0.5 && scoreboard.csi_ratio_high <= 2.0, $sformatf(
@@ -329,6 +358,28 @@ module erd_tb_top
       expect_that(
           scoreboard.drop_flags == 0 && data[15:0] == 0, $sformatf(
           "%0d drop flags, OUT_DROP count %0d without a stall", scoreboard.drop_flags, data[15:0]));
+    end
+
+    // Dropouts while tracking: counted, then a warm start with GAP
+    if (expect_dropouts >= 0) begin
+      int value;
+      read_count(3, value);
+      figures.push_back($sformatf("DROPOUT count %0d", value));
+      expect_that(value == expect_dropouts, $sformatf(
+                  "DROPOUT count %0d, expected %0d", value, expect_dropouts));
+    end
+    if (plusarg_int("WARM_FIGURE", 0)) begin
+      int first = first_result_after(driver.resume_cycle);
+      expect_that(first >= 0 && scoreboard.results[first].gap, "no symbol with GAP after the dropout");
+      if (first >= 0) begin
+        real figure = warm_start_figure(driver.resume_line, scoreboard.results[first]);
+        figures.push_back($sformatf(
+                          "warm start %.2f symbol periods from input resuming to the first data window",
+                          figure));
+        expect_that(figure <= plusarg_real("WARM_LIMIT", 4.0), $sformatf(
+                    "warm start after the dropout took %.2f symbol periods", figure));
+        check_first_after(first, 4, margin, "after the dropout");
+      end
     end
 
     // Acquired frequency and integer offset
@@ -371,6 +422,7 @@ module erd_tb_top
     real residual_hz;
 
     firmware.configure(stimulus);
+    configure_tracking();
     firmware.commit();
     firmware.enable();
     start_stream();
@@ -402,6 +454,13 @@ module erd_tb_top
                       ));
     expect_that(residual_hz <= limit_hz, $sformatf(
                 "residual %.2f Hz after %0d symbols", residual_hz, after));
+    begin
+      int slips;
+      read_count(8, slips);
+      figures.push_back($sformatf("%0d slips", slips));
+      expect_that(slips >= plusarg_int("EXPECT_SLIPS", 0), $sformatf(
+                  "%0d slips, at least %0d expected", slips, plusarg_int("EXPECT_SLIPS", 0)));
+    end
     driver.stop();
     figures.push_back(scoreboard.mer_summary());
   endtask
@@ -678,6 +737,576 @@ module erd_tb_top
                       ));
   endtask
 
+  // Event counters and status
+  function automatic int period_1x(int mode, int guard);
+    return int'(fft_n(mode_e'(mode)) + guard_len(mode_e'(mode), guard_e'(guard)));
+  endfunction
+
+  task automatic read_count(int event_index, output int value);
+    logic [31:0] data;
+    read_register(REG_COUNT + 12'(4 * event_index), data);
+    value = int'(data[15:0]);
+  endtask
+
+  task automatic wait_state(int low, int high, longint unsigned timeout_cycles, output bit reached);
+    logic [31:0] status;
+    longint unsigned start = cycle;
+    do begin
+      cycles(256);
+      firmware.read_status(status);
+    end while ((int'(status[11:8]) < low || int'(status[11:8]) > high) &&
+               cycle - start < timeout_cycles);
+    reached = int'(status[11:8]) >= low && int'(status[11:8]) <= high;
+  endtask
+
+  // Tracking batch and SCO loop gains from plusargs, left at reset values when absent
+  task automatic configure_tracking();
+    int f = plusarg_int("TRK_F", 0);
+    int m = plusarg_int("TRK_M", 0);
+    int kp = plusarg_int("SCO_KP", -1);
+    int ki = plusarg_int("SCO_KI", -1);
+    if (f > 0 && m > 0) firmware.set_trk(f, m, plusarg_int("TRK_GEAR", 16));
+    if (kp >= 0 && ki >= 0) firmware.set_loop_gains(LOOP_SCO, kp, ki);
+  endtask
+
+  // Input lines at which an event counter went up, polled a few times per symbol
+  int unsigned slip_lines[$];
+  int verify_entries;
+  bit pollers_stop;
+
+  task automatic poll_slips();
+    int last = 0;
+    forever begin
+      int value;
+      cycles(symbol_cycles() / 8);
+      if (pollers_stop) break;
+      read_count(8, value);
+      if (value > last) slip_lines.push_back(driver.sent);
+      last = value;
+    end
+  endtask
+
+  task automatic poll_verify();
+    logic [31:0] status;
+    bit in_verify = 0;
+    forever begin
+      cycles(symbol_cycles() / 16);
+      if (pollers_stop) break;
+      firmware.read_status(status);
+      if (status[11:8] == ACQ_VERIFY && !in_verify) verify_entries++;
+      in_verify = status[11:8] == ACQ_VERIFY;
+    end
+  endtask
+
+  // Symbol periods from the first input after a break to the first data window of the new
+  // burst. The window starts Ng/8 samples, at least 8, before the end of the guard.
+  function automatic real warm_start_figure(int unsigned resume_line, erd_result first);
+    int position = stimulus.find(first.tx_index);
+    erd_tx_symbol tx;
+    real resume_1x = real'(stimulus.timeline(resume_line)) / 2.0;
+    int guard_samples;
+    int lead;
+    if (position < 0) return 1e9;
+    tx = stimulus.symbols[position];
+    guard_samples = int'(guard_len(mode_e'(tx.mode), guard_e'(tx.guard)));
+    lead = guard_samples / 8 < 8 ? 8 : guard_samples / 8;
+    return (tx.useful - real'(lead) - resume_1x) / real'(period_1x(tx.mode, tx.guard));
+  endfunction
+
+  function automatic int first_result_after(longint unsigned from_cycle);
+    foreach (scoreboard.results[i]) if (scoreboard.results[i].first_cycle > from_cycle) return i;
+    return -1;
+  endfunction
+
+  // The first symbols after a break each within the margin of the genie
+  function automatic void check_first_after(int first, int count, real margin, string what);
+    for (int i = first; i >= 0 && i < first + count && i < scoreboard.results.size(); i++)
+      expect_that(scoreboard.results[i].mer >= scoreboard.results[i].genie_mer - margin, $sformatf(
+                  "%s: symbol %0d (sent %0d) MER %.2f dB, genie %.2f dB",
+                  what,
+                  scoreboard.results[i].index,
+                  scoreboard.results[i].tx_index,
+                  scoreboard.results[i].mer,
+                  scoreboard.results[i].genie_mer
+                  ));
+  endfunction
+
+  // Sampling-clock tracking: SCO_EST against the true ratio adjustment over a window
+  task automatic test_sco();
+    int settle = plusarg_int("SETTLE_SYMBOLS", 80);
+    int window = plusarg_int("WINDOW_SYMBOLS", 32);
+    real limit = plusarg_real("SCO_LIMIT_PPM", 2.0);
+    real truth = (1.0 / (1.0 + stimulus.param["sco_ppm"] * 1e-6) - 1.0) * 1e6;
+    real sum = 0;
+    real square_sum = 0;
+    real worst = 0;
+    real rms;
+    int samples = 0;
+    int slips;
+    bit reached;
+    logic [31:0] data;
+
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
+    expect_that(reached, "tracking never reached");
+    if (!reached) return;
+
+    // Settle, then read the loop word once per symbol period
+    cycles(settle * symbol_cycles());
+    for (int i = 0; i < window && driver.running; i++) begin
+      real residual;
+      read_register(REG_SCO_EST, data);
+      residual = real'($signed(data)) / (2.0 ** 30) * 1e6 - truth;
+      sum += residual;
+      square_sum += residual ** 2;
+      if (residual > worst || -residual > worst) worst = residual < 0 ? -residual : residual;
+      samples++;
+      cycles(symbol_cycles());
+    end
+    expect_that(samples == window && driver.running, $sformatf(
+                "stimulus ran out after %0d of %0d window symbols", samples, window));
+    if (samples == 0) return;
+    rms = $sqrt(square_sum / samples);
+    read_count(8, slips);
+    read_register(REG_DELAY_EST, data);
+    figures.push_back($sformatf(
+                      "SCO residual %.3f ppm RMS over %0d symbols after %0d (mean %.3f, worst %.3f, true %.1f ppm)",
+                      rms,
+                      samples,
+                      settle,
+                      sum / samples,
+                      worst,
+                      stimulus.param["sco_ppm"]
+                      ));
+    figures.push_back($sformatf(
+                      "%0d slips, DELAY_EST %.2f samples, %s",
+                      slips,
+                      real'($signed(data[15:0])) / 256.0,
+                      scoreboard.mer_summary()
+                      ));
+    expect_that(rms <= limit, $sformatf("SCO residual %.3f ppm RMS, limit %.1f", rms, limit));
+    driver.stop();
+  endtask
+
+  // MER at a large SCO once the loop has settled, and on the three symbols around each slip
+  task automatic test_sco_mer();
+    int settle = plusarg_int("SETTLE_SYMBOLS", 80);
+    int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    real settle_1x;
+    real mer;
+    real genie_mer;
+    int count;
+    int slips;
+    int checked_slips = 0;
+    bit reached;
+
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    fork
+      poll_slips();
+    join_none
+    wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
+    expect_that(reached, "tracking never reached");
+    if (!reached) return;
+    settle_1x = real'(stimulus.timeline(driver.sent)) / 2.0 +
+        real'(settle) * real'(period_1x(int'(stimulus.param["mode"]), int'(stimulus.param["guard"])));
+    while (driver.running) @(posedge clk);
+    cycles(4 * symbol_cycles());
+    pollers_stop = 1;
+
+    // Settled MER
+    scoreboard.mer_from(settle_1x, mer, genie_mer, count);
+    figures.push_back($sformatf(
+                      "MER %.2f dB, genie %.2f dB over %0d symbols after %0d symbols of tracking",
+                      mer,
+                      genie_mer,
+                      count,
+                      settle
+                      ));
+    expect_that(count >= min_symbols, $sformatf(
+                "%0d settled symbols, at least %0d expected", count, min_symbols));
+    expect_that(count > 0 && mer >= genie_mer - margin, $sformatf(
+                "settled MER %.2f dB, genie %.2f dB", mer, genie_mer));
+
+    // Around each slip: the shortfall against the genie of the three symbols against that of
+    // the symbols 4 to 8 away, and against the genie itself once settled
+    read_count(8, slips);
+    foreach (slip_lines[n]) begin
+      real time_1x = real'(stimulus.timeline(slip_lines[n])) / 2.0;
+      int position = stimulus.symbol_at(time_1x);
+      real nearby_sum = 0;
+      int nearby_count = 0;
+      real nearby;
+      real worst = -100.0;
+      int centre;
+      if (position < 0) continue;
+      centre = stimulus.symbols[position].index;
+      for (int d = -8; d <= 8; d++) begin
+        int r;
+        if (d > -4 && d < 4) continue;
+        r = scoreboard.result_of(centre + d);
+        if (r >= 0) begin
+          nearby_sum += scoreboard.results[r].genie_mer - scoreboard.results[r].mer;
+          nearby_count++;
+        end
+      end
+      nearby = nearby_count > 0 ? nearby_sum / nearby_count : 0.0;
+      for (int d = -1; d <= 1; d++) begin
+        int r = scoreboard.result_of(centre + d);
+        if (r < 0) continue;
+        if (scoreboard.results[r].genie_mer - scoreboard.results[r].mer > worst)
+          worst = scoreboard.results[r].genie_mer - scoreboard.results[r].mer;
+        if (stimulus.symbols[position].boundary >= settle_1x)
+          expect_that(scoreboard.results[r].mer >= scoreboard.results[r].genie_mer - margin,
+                      $sformatf("symbol %0d next to a settled slip: MER %.2f dB, genie %.2f dB",
+                                centre + d, scoreboard.results[r].mer,
+                                scoreboard.results[r].genie_mer));
+      end
+      if (worst < -99.0 || nearby_count == 0) continue;
+      checked_slips++;
+      tb_note($sformatf("slip at sent symbol %0d: worst of three %.2f dB below the genie, neighbours %.2f dB",
+                        centre, worst, nearby));
+      expect_that(worst <= nearby + margin, $sformatf(
+                  "slip at sent symbol %0d: %.2f dB below the genie, neighbours %.2f dB",
+                  centre,
+                  worst,
+                  nearby
+                  ));
+    end
+    figures.push_back($sformatf(
+                      "%0d slips counted, %0d seen by polling, %0d with output on both sides checked",
+                      slips,
+                      slip_lines.size(),
+                      checked_slips
+                      ));
+    expect_that(checked_slips > 0, "no slip with output symbols around it");
+  endtask
+
+  // Sleep and wake: drain, power states, warm start and its figure
+  task automatic test_sleep();
+    bit power_off = plusarg_int("PWR_OFF", 0);
+    bit stall_drain = plusarg_int("STALL_DRAIN", 0);
+    bit wake = plusarg_int("WAKE", 1);
+    int expect_warm_fail = plusarg_int("EXPECT_WARM_FAIL", 0);
+    real warm_limit = plusarg_real("WARM_LIMIT", 4.0);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    pwr_state_e sleep_state = power_off ? PWR_OFF : PWR_RET;
+    int gap_line = -1;
+    int checked_at_sleep;
+    int offset_before;
+    int first;
+    int value;
+    int drops;
+    int drained;
+    int resume_line;
+    longint unsigned sleep_cycle;
+    longint unsigned asleep_cycle = 0;
+    longint unsigned first_drop_cycle = 0;
+    longint unsigned wake_cycle;
+    longint unsigned timeout;
+    logic [31:0] status;
+
+    monitor.ready_every = plusarg_int("READY_EVERY", 1);
+    driver.skew_samples = plusarg_int("GAP_SKEW", 0);
+    foreach (stimulus.dropout_at[line]) if (gap_line < 0) gap_line = int'(line);
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+
+    // Sleep two and a half symbols before the burst ends, or after some output
+    if (gap_line >= 0) begin
+      while (driver.sent + 5 * symbol_samples() / 2 < gap_line) @(posedge clk);
+    end else begin
+      wait_symbols(plusarg_int("SLEEP_AT_SYMBOLS", 4), max_cycles);
+    end
+    expect_that(scoreboard.checked > 0, "no output before the sleep request");
+
+    // The stalled sink starts right after a whole symbol was taken, so the buffer is empty
+    if (stall_drain) begin
+      int received = monitor.received.size() + scoreboard.checked;
+      while (monitor.received.size() + scoreboard.checked == received) @(posedge clk);
+      monitor.stall_from = cycle;
+      monitor.stall_to = cycle + 3 * (longint'(1) << 17) + 2 * symbol_cycles();
+    end
+    checked_at_sleep = scoreboard.checked;
+    offset_before = model.index_offset;
+    sleep_cycle = cycle;
+    firmware.control(1, 1, power_off);
+    tb_note("sleep requested");
+
+    // Drain and power down
+    timeout = 4 * (longint'(1) << 17) + 8 * symbol_cycles();
+    do begin
+      cycles(256);
+      firmware.read_status(status);
+      read_count(2, value);
+      if (value > 0 && first_drop_cycle == 0) first_drop_cycle = cycle;
+    end while (!status[7] && cycle - sleep_cycle < timeout);
+    expect_that(status[7], "STATUS.ASLEEP not set after the sleep request");
+    if (status[7]) asleep_cycle = cycle;
+    expect_that(power.all_acknowledge(sleep_state), $sformatf(
+                "asleep with power requests %p, acknowledges %p, expected all %0d",
+                tb_if.pwr_req,
+                tb_if.pwr_ack,
+                sleep_state
+                ));
+    cycles(symbol_cycles() + 2 * int'(carriers(mode_e'(int'(stimulus.param["mode"])))) *
+           monitor.ready_every);
+    drained = scoreboard.checked - checked_at_sleep;
+    read_count(2, drops);
+    figures.push_back($sformatf(
+                      "asleep %0d cycles after the request, %0d symbols drained, %0d dropped",
+                      asleep_cycle - sleep_cycle,
+                      drained,
+                      drops
+                      ));
+    if (stall_drain) begin
+      expect_that(drops == 3, $sformatf("%0d drained symbols dropped by the stalled sink, 3 expected", drops));
+      expect_that(first_drop_cycle >= sleep_cycle + (longint'(1) << 17), $sformatf(
+                  "first drop %0d cycles after the sleep request, before the drain timeout",
+                  first_drop_cycle - sleep_cycle));
+    end else begin
+      expect_that(drained >= 3, $sformatf("%0d symbols drained, the 3 held expected", drained));
+      expect_that(drops == 0 && scoreboard.drop_flags == 0, $sformatf(
+                  "%0d symbols dropped during the drain", drops));
+    end
+    if (!wake) begin
+      driver.stop();
+      figures.push_back(scoreboard.mer_summary());
+      return;
+    end
+
+    // Wake one symbol before the input resumes
+    if (gap_line >= 0) begin
+      while (!(driver.in_gap && driver.resume_cycle < cycle + symbol_cycles()) &&
+             driver.sent <= gap_line && driver.running)
+        @(posedge clk);
+    end else begin
+      cycles(plusarg_int("SLEEP_SYMBOLS", 4) * symbol_cycles());
+    end
+    wake_cycle = cycle;
+    fork
+      poll_verify();
+    join_none
+    firmware.control(1, 0, power_off);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[6] && cycle - wake_cycle < 100_000);
+    expect_that(status[6], "PWR_READY not set after wake");
+    expect_that(power.all_acknowledge(PWR_ON), "not every group on after wake");
+    resume_line = gap_line >= 0 ? gap_line : int'(driver.sent);
+    while (driver.running) @(posedge clk);
+    cycles(4 * symbol_cycles());
+    pollers_stop = 1;
+
+    // First burst symbol after wake: GAP, warm-start figure, first symbols' MER
+    first = first_result_after(wake_cycle);
+    expect_that(first >= 0, "no symbol after wake");
+    if (first < 0) return;
+    expect_that(scoreboard.results[first].gap, "first symbol after wake without GAP");
+    if (stall_drain)
+      expect_that(scoreboard.results[first].drop, "first symbol after the stalled drain without DROP");
+    read_count(11, value);
+    expect_that(value == expect_warm_fail, $sformatf(
+                "WARM_FAIL count %0d, expected %0d", value, expect_warm_fail));
+    if (expect_warm_fail == 0) begin
+      real figure = warm_start_figure(resume_line, scoreboard.results[first]);
+      figures.push_back($sformatf(
+                        "warm start %.2f symbol periods from input resuming to the first data window (sent symbol %0d)",
+                        figure,
+                        scoreboard.results[first].tx_index
+                        ));
+      expect_that(figure <= warm_limit, $sformatf(
+                  "warm start took %.2f symbol periods, limit %.1f", figure, warm_limit));
+      expect_that(model.index_offset == offset_before, $sformatf(
+                  "symbol index offset %0d after wake, %0d before: the index did not count through the gap",
+                  model.index_offset,
+                  offset_before
+                  ));
+    end else begin
+      read_count(0, value);
+      expect_that(value >= 2, $sformatf("LOCK_ACQUIRED count %0d, a second lock expected", value));
+      figures.push_back($sformatf(
+                        "%0d entries into warm verify seen, WARM_FAIL raised, cold start locked again",
+                        verify_entries));
+    end
+    check_first_after(first, 4, margin, "after wake");
+    read_count(9, value);
+    expect_that(value == 0, $sformatf("PWR_TIMEOUT count %0d", value));
+    expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
+                "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
+  // Power handshake alone: slow acknowledges, timeouts, retention and off
+  task automatic test_power();
+    longint unsigned start;
+    logic [31:0] status;
+    int value;
+    power.max_delay_ps = plusarg_int("PWR_MAX_DELAY_NS", 2000) * 1000;
+    firmware.enable();
+
+    // Sleep with group 2 acknowledging after 6,000 clocks
+    foreach (power.changes[g]) power.changes[g] = 0;
+    power.make_slow(2, 6000 * 2 * HALF_PERIOD_PS);
+    start = cycle;
+    firmware.control(1, 1, 0);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[7] && cycle - start < 40_000);
+    expect_that(status[7], "not asleep after a slow acknowledge");
+    expect_that(cycle - start >= 6000, $sformatf(
+                "ASLEEP %0d cycles after the request, before the slow acknowledge", cycle - start));
+    expect_that(power.all_acknowledge(PWR_RET), "asleep without every group in retention");
+    read_count(9, value);
+    expect_that(value == 1, $sformatf("PWR_TIMEOUT count %0d after one slow sleep", value));
+    figures.push_back($sformatf("asleep after %0d cycles with one slow group", cycle - start));
+
+    // Wake with group 3 slow
+    power.make_slow(3, 5000 * 2 * HALF_PERIOD_PS);
+    start = cycle;
+    firmware.control(1, 0, 0);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[6] && cycle - start < 40_000);
+    expect_that(status[6] && !status[7], $sformatf("STATUS 0x%08h after a slow wake", status));
+    expect_that(power.all_acknowledge(PWR_ON), "awake without every group on");
+    read_count(9, value);
+    expect_that(value == 2, $sformatf("PWR_TIMEOUT count %0d after a slow wake", value));
+    read_register(REG_IRQ_STATUS, status);
+    expect_that(status[9], "PWR_TIMEOUT not raised in IRQ_STATUS");
+
+    // Off and on again with random delays
+    for (int round = 0; round < 3; round++) begin
+      firmware.control(1, 1, 1);
+      start = cycle;
+      do begin
+        cycles(64);
+        firmware.read_status(status);
+      end while (!status[7] && cycle - start < 40_000);
+      expect_that(status[7] && power.all_acknowledge(PWR_OFF), "not asleep with every group off");
+      firmware.control(1, 0, 1);
+      start = cycle;
+      do begin
+        cycles(64);
+        firmware.read_status(status);
+      end while (!status[6] && cycle - start < 40_000);
+      expect_that(status[6] && power.all_acknowledge(PWR_ON), "not on again after power-off");
+    end
+    read_count(9, value);
+    expect_that(value == 2, $sformatf("PWR_TIMEOUT count %0d with fast acknowledges", value));
+    foreach (power.changes[g])
+      expect_that(power.changes[g] >= 10, $sformatf(
+                  "power group %0d changed its request %0d times, 10 expected", g, power.changes[g]));
+    figures.push_back($sformatf(
+                      "%0d request changes per group, %0d order errors, PWR_TIMEOUT %0d",
+                      power.changes[0],
+                      power.order_errors,
+                      value
+                      ));
+  endtask
+
+  // Blind mode and guard detection at a cold start, with wrong MODE fields
+  task automatic test_blind();
+    int mode = int'(stimulus.param["mode"]);
+    int guard = int'(stimulus.param["guard"]);
+    int want = plusarg_int("MIN_SYMBOLS", 4);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    logic [31:0] data;
+    firmware.configure(stimulus);
+    firmware.set_mode(NMAX > 2048 ? (mode + 1) % 3 : mode, (guard + 2) % 4, int'(stimulus.param["bw"]), 1);
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    wait_symbols(want, max_cycles);
+    driver.stop();
+    read_register(REG_DETECT, data);
+    figures.push_back($sformatf(
+                      "DETECT 0x%02h (mode %0d guard %0d detected %0d), sent mode %0d guard %0d",
+                      data[5:0],
+                      data[1:0],
+                      data[3:2],
+                      data[5],
+                      mode,
+                      guard
+                      ));
+    expect_that(data[5] && int'(data[1:0]) == mode && int'(data[3:2]) == guard, $sformatf(
+                "DETECT 0x%02h for mode %0d guard %0d", data[5:0], mode, guard));
+    expect_that(scoreboard.checked >= want, $sformatf("%0d symbols out", scoreboard.checked));
+    if (scoreboard.results.size() > 0) begin
+      expect_that(scoreboard.results[0].mode == mode && scoreboard.results[0].guard == guard,
+                  $sformatf("first header mode %0d guard %0d", scoreboard.results[0].mode,
+                            scoreboard.results[0].guard));
+      expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
+                  "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
+    end
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
+  // Transmitter mode change in automatic mode: no firmware action
+  task automatic test_auto_change();
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    int final_mode;
+    int final_guard;
+    int after = 0;
+    int value;
+    real signal = 0;
+    real error = 0;
+    real genie = 0;
+    firmware.configure(stimulus);
+    firmware.set_mode(int'(stimulus.param["mode"]), int'(stimulus.param["guard"]),
+                      int'(stimulus.param["bw"]), 1);
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    while (driver.running) @(posedge clk);
+    cycles(4 * symbol_cycles());
+    final_mode = stimulus.symbols[stimulus.symbols.size()-1].mode;
+    final_guard = stimulus.symbols[stimulus.symbols.size()-1].guard;
+    foreach (scoreboard.results[i]) begin
+      int position = stimulus.find(scoreboard.results[i].tx_index);
+      if (position >= 0 && scoreboard.results[i].mode == final_mode &&
+          scoreboard.results[i].guard == final_guard &&
+          stimulus.symbols[position].boundary * 2.0 >= stimulus.param["switch_sample"]) begin
+        after++;
+        signal += scoreboard.results[i].signal;
+        error += scoreboard.results[i].error;
+        genie += scoreboard.results[i].genie_error;
+      end
+    end
+    read_count(5, value);
+    figures.push_back($sformatf(
+                      "MODE_CHANGE %0d, %0d gap flags, %0d symbols after the change, MER %.2f dB, genie %.2f dB",
+                      value,
+                      scoreboard.gap_flags,
+                      after,
+                      error > 0 ? db(signal / error) : 0.0,
+                      genie > 0 ? db(signal / genie) : 0.0
+                      ));
+    expect_that(value >= 1, "MODE_CHANGE not counted");
+    expect_that(scoreboard.gap_flags >= 2, $sformatf("%0d gap flags", scoreboard.gap_flags));
+    expect_that(after >= 4, $sformatf("%0d symbols out in the new mode", after));
+    expect_that(scoreboard.wrong_mode == 0, $sformatf(
+                "%0d symbols output under the wrong mode", scoreboard.wrong_mode));
+    if (after > 0)
+      expect_that(db(signal / error) >= db(signal / genie) - margin, $sformatf(
+                  "MER %.2f dB in the new mode, genie %.2f dB", db(signal / error), db(signal / genie)));
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
   // Register reset values
   typedef struct {
     logic [APB_AW-1:0] address;
@@ -698,11 +1327,11 @@ module erd_tb_top
     table_values.push_back('{REG_PRBS, 32'h07FF_0005});
     table_values.push_back('{REG_CP_COUNT, 32'h0});
     table_values.push_back('{REG_CPC, 32'h0000_4E64});
-    table_values.push_back('{REG_ACQ, 32'h0000_0804});
+    table_values.push_back('{REG_ACQ, 32'h0000_4804});
     table_values.push_back('{REG_DC, 32'h0000_000F});
     table_values.push_back('{REG_CSI, 32'h0000_0040});
     table_values.push_back('{REG_CHE, 32'h0});
-    table_values.push_back('{REG_TRK, 32'h0000_1E01});
+    table_values.push_back('{REG_TRK, 32'h0010_1E01});
     table_values.push_back('{REG_RATIO, 32'h4000_0000});
     table_values.push_back('{REG_RATIO + 12'h4, 32'h4000_0000});
     table_values.push_back('{REG_RATIO + 12'h8, 32'h4000_0000});
@@ -712,6 +1341,9 @@ module erd_tb_top
     table_values.push_back('{REG_CFO_EST, 32'h0});
     table_values.push_back('{REG_TIMING_EST, 32'h0});
     table_values.push_back('{REG_INT_EST, 32'h0});
+    table_values.push_back('{REG_SCO_EST, 32'h0});
+    table_values.push_back('{REG_DELAY_EST, 32'h0});
+    table_values.push_back('{REG_DETECT, 32'h0});
     for (int mode = 0; mode < 3; mode++)
       for (int i = 0; i < 4; i++)
         table_values.push_back('{REG_GAIN + 12'(4 * (4 * mode + i)), 32'h0800_1000 << mode});
@@ -739,7 +1371,7 @@ module erd_tb_top
                   ));
     end
     read_register(REG_STATUS, data);
-    expect_that(data[23:16] == 0 && data[5:2] == 0 && data[1:0] == 0, $sformatf(
+    expect_that(data[23:16] == 0 && data[7] == 0 && data[5:2] == 0 && data[1:0] == 0, $sformatf(
                 "STATUS after reset 0x%08h", data));
   endtask
 
@@ -780,9 +1412,10 @@ module erd_tb_top
         12'h07C,
         12'h0B0,
         12'h0BC,
-        12'h0EC,
         12'h0FC,
-        12'h100,
+        12'h10C,
+        12'h110,
+        12'h1FC,
         12'h3FC,
         12'h580,
         12'h7FC
@@ -807,6 +1440,9 @@ module erd_tb_top
     expect_refused(REG_CFO_EST, 32'h1234, "CFO_EST is read-only");
     expect_refused(REG_TIMING_EST, 32'h1234, "TIMING_EST is read-only");
     expect_refused(REG_INT_EST, 32'h12, "INT_EST is read-only");
+    expect_refused(REG_SCO_EST, 32'h1234, "SCO_EST is read-only");
+    expect_refused(REG_DELAY_EST, 32'h1234, "DELAY_EST is read-only");
+    expect_refused(REG_DETECT, 32'h3F, "DETECT is read-only");
 
     // Partial strobes
     expect_refused(REG_CSI, 32'h11, "PSTRB 0x1", 4'h1);
@@ -825,7 +1461,8 @@ module erd_tb_top
     expect_refused(REG_CP_COUNT, 32'h0101_0000, "N8K 257");
     expect_refused(REG_CPC, 32'h0000_4E60, "L_FINE 0");
     expect_refused(REG_CPC, 32'h0000_0E64, "L_DET 0");
-    expect_refused(REG_ACQ, 32'h0000_0800, "N_LOSS 0");
+    expect_refused(REG_ACQ, 32'h0000_4800, "N_LOSS 0");
+    expect_refused(REG_ACQ, 32'h0000_0804, "MON_PERIODS 0");
     expect_refused(REG_TRK, 32'h0000_0200, "TRK F 0");
     expect_refused(REG_TRK, 32'h0000_0241, "TRK F 65");
     expect_refused(REG_TRK, 32'h0000_0101, "TRK M 1");
@@ -839,12 +1476,21 @@ module erd_tb_top
     expect_accepted(REG_TRK, 32'h0000_0240, "TRK F 64 M 2");
     expect_accepted(REG_TRK, 32'h0000_2008, "TRK F 8 M 32");
     expect_accepted(REG_TRK, 32'h0000_0201, "TRK F 1 M 2");
-    expect_accepted(REG_TRK, 32'h0000_1E01, "TRK default");
+    expect_accepted(REG_TRK, 32'h0000_1E01, "TRK GEAR 0");
+    expect_accepted(REG_TRK, 32'h00FF_1E01, "TRK GEAR 255");
+    expect_accepted(REG_TRK, 32'h0010_1E01, "TRK default");
+    expect_accepted(REG_ACQ, 32'h0000_F804, "ACQ MON_PERIODS 15");
+    expect_accepted(REG_ACQ, 32'h0000_4804, "ACQ default");
     expect_accepted(REG_CP_COUNT, 32'h0100_8040, "CP_COUNT maxima");
     expect_accepted(REG_PILOT, 32'h0000_0104, "PILOT 4/1");
     expect_accepted(REG_PILOT, 32'h0000_030C, "PILOT default");
     expect_accepted(REG_MODE, 32'h0000_0029, "MODE 4K, 1/8, 7 MHz");
+    expect_accepted(REG_MODE, 32'h0000_0040, "MODE AUTO");
     expect_accepted(REG_MODE, 32'h0000_0000, "MODE default");
+    expect_accepted(REG_IRQ_MASK, 32'h0000_1FFF, "IRQ_MASK all 13 bits");
+    expect_accepted(REG_IRQ_MASK, 32'h0000_0000, "IRQ_MASK clear");
+    expect_accepted(REG_CTRL, 32'h0000_0006, "CTRL SLEEP and PWR_OFF");
+    expect_accepted(REG_CTRL, 32'h0000_0000, "CTRL clear");
 
     // Interpolator sets: set 0 is selected by both banks, set 1 is free
     expect_refused(REG_FIR + 12'h00C, 32'h1000, "FIR set in use");
@@ -861,7 +1507,7 @@ module erd_tb_top
 
     // Restart commit: map written, so the map bank flips
     firmware.set_mode(0, 1, 0);
-    apb.write_ok(REG_IRQ_MASK, 32'h800);
+    apb.write_ok(REG_IRQ_MASK, 32'h1000);
     firmware.commit();
     firmware.read_status(status);
     expect_that(status[23:16] == 1 && status[3] == 1 && status[4] == 1, $sformatf(
@@ -869,12 +1515,13 @@ module erd_tb_top
     read_register(REG_COUNT + 12'(4 * 6), data);
     expect_that(data == 1, $sformatf("RESTART count %0d after a restart commit", data));
     read_register(REG_IRQ_STATUS, data);
-    expect_that(data[11] == 1'b1, $sformatf("IRQ_STATUS 0x%03h after a commit", data));
+    expect_that(data == 32'h1000 || data == 32'h1040, $sformatf(
+                "IRQ_STATUS 0x%04h after a restart commit, COMMIT_DONE is bit 12", data));
     cycles(3);
     expect_that(tb_if.irq === 1'b1, "o_irq low with COMMIT_DONE set and unmasked");
-    apb.write_ok(REG_IRQ_STATUS, 32'h800);
+    apb.write_ok(REG_IRQ_STATUS, 32'h1000);
     read_register(REG_IRQ_STATUS, data);
-    expect_that(data[11] == 1'b0, "COMMIT_DONE not cleared by writing 1");
+    expect_that(data[12] == 1'b0, "COMMIT_DONE not cleared by writing 1");
     cycles(3);
     expect_that(tb_if.irq === 1'b0, "o_irq still high after the clear");
 
@@ -948,6 +1595,12 @@ module erd_tb_top
       "commit_no_timing": test_commit_no_timing();
       "commit_pending": test_commit_pending();
       "regs": test_regs();
+      "sco": test_sco();
+      "sco_mer": test_sco_mer();
+      "sleep": test_sleep();
+      "power": test_power();
+      "blind": test_blind();
+      "auto_change": test_auto_change();
       default: finish_test({"unknown test ", test_name});
     endcase
     finish_test("");

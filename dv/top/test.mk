@@ -19,6 +19,14 @@ $(BUILD)/results/$(1).result: $(BUILD)/top/sim_$(2)/stamp $(if $(filter -,$(3)),
 	@$(TOP_RUN) $(BUILD) $(2) $(3) $(1) '$(VL_RUN_FLAGS)' $(4)
 endef
 
+# A case drawn from a base case with field overrides: $(1) case, $(2) base, $(3) overrides
+define gen_variant
+$(BUILD)/gen/$(1)/stamp: $(GEN_CASES)/$(2).json $(GEN_SOURCES)
+	@mkdir -p $$(@D)
+	@if $(PYTHON) dv/gen/erd_gen.py $$< -o $$(@D) $(3) --set seed=$(1) > $$(@D)/gen.log 2>&1; \
+	then echo ok > $$@; else echo failed > $$@; fi
+endef
+
 # Register map and reset values
 $(eval $(call top_test,top_regs,2k,-,+TEST=regs +MAX_KCYCLES=200))
 $(eval $(call top_test,top_regs_full,full,-,+TEST=regs +MAX_KCYCLES=200))
@@ -35,6 +43,18 @@ $(foreach phase,0 1 2 3,$(eval $(call top_test,top_sp_phase_$(phase),2k,sp_phase
 
 # Frequency tracking target
 $(eval $(call top_test,top_track_2k,2k,track_2k_100hz,+TEST=track +TRACK_SYMBOLS=100 +MAX_KCYCLES=6500))
+$(eval $(call top_test,top_track_4k,full,track_4k_100hz,+TEST=track +TRACK_SYMBOLS=50 +MAX_KCYCLES=6000))
+
+# Sampling-clock tracking: batch F = 8, M = 2 and SCO gains KP = 3/4, KI = 1/16 in both
+# gears. SCO_EST is read once per symbol over 32 symbols after 80 symbols of tracking.
+SCO_RUN := +TEST=sco +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +SETTLE_SYMBOLS=80 +WINDOW_SYMBOLS=32
+SCO_PPM_NAMES := p10 m10 p50 m50 p200 m200
+sco_ppm = $(subst m,-,$(subst p,,$(1)))
+$(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
+  $(eval $(call gen_variant,sco_2k_$(profile)_$(ppm),sco_2k_$(profile),--set sco_ppm=$(call sco_ppm,$(ppm))))))
+$(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_RUN) +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_RUN) +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_RUN) +MAX_KCYCLES=7500))
 
 # Output backpressure, stall and drop
 $(eval $(call top_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
@@ -48,9 +68,33 @@ $(eval $(call top_test,top_commit_no_timing,2k,no_signal_2k,+TEST=commit_no_timi
 $(eval $(call top_test,top_commit_pending,2k,traffic_2k_64qam,+TEST=commit_pending +SEED=17 +MAX_KCYCLES=3500))
 
 # Dropout and window slips
-$(eval $(call top_test,top_dropout,2k,dropout_2k,+MIN_SYMBOLS=30 +MAX_KCYCLES=3000))
-$(eval $(call top_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,+MIN_SYMBOLS=60 +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,+MIN_SYMBOLS=60 +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_dropout,2k,dropout_2k,+MIN_SYMBOLS=30 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=20 +MAX_KCYCLES=2500))
+
+# MER at 200 ppm once the SCO loop settled, and around every slip
+SCO_MER_RUN := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +SETTLE_SYMBOLS=80
+$(eval $(call top_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+
+# Front-end DC offset: MER from five time constants of the DC-removal pole (5 x 2^15 inputs)
+$(eval $(call top_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840 +MIN_SYMBOLS=20 +MAX_KCYCLES=2500))
+
+# Sleep and wake, drain, power handshake
+$(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_wake_drift_2k,2k,sleep_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_drain_stall_2k,2k,traffic_2k_64qam,+TEST=sleep +STALL_DRAIN=1 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +MAX_KCYCLES=3500))
+$(eval $(call top_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
+$(eval $(call top_test,top_power_handshake,2k,-,+TEST=power +PWR_MAX_DELAY_NS=2000 +SEED=9 +MAX_KCYCLES=400))
+
+# Blind detection on the 2K build and a guard change in automatic mode
+BLIND_SYMBOLS_0 := 40
+BLIND_SYMBOLS_1 := 32
+BLIND_SYMBOLS_2 := 26
+$(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
+  $(eval $(call gen_variant,blind_m$(mode)_g$(guard),blind,--set mode=$(mode) --set guard=$(guard) --set symbols=$(BLIND_SYMBOLS_$(mode))))))
+$(foreach guard,0 1 2 3,$(eval $(call top_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
+$(eval $(call top_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=4500))
 
 # Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed
 ACQ_GUARDS := 0 1 2
@@ -76,3 +120,50 @@ $(BUILD)/results/top_acq_4k_guard$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BU
 	  $$(@D)/top_acq_4k_guard$(1).log > $$@
 endef
 $(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,$(guard))))
+
+# Acceptance runs outside CI: the long 8K cases and the full SCO sweep.
+# Run with "make accept"; ACCEPT_JOBS sets the parallel runs.
+
+ACCEPT_TESTS :=
+ACCEPT_JOBS ?= 3
+
+# $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
+define accept_test
+ACCEPT_TESTS += $(1)
+$(BUILD)/results/$(1).result: $(BUILD)/top/sim_$(2)/stamp $(if $(filter -,$(3)),,$(BUILD)/gen/$(3)/stamp) $(TOP_RUN)
+	@$(TOP_RUN) $(BUILD) $(2) $(3) $(1) '$(VL_RUN_FLAGS)' $(4)
+endef
+
+# Frequency tracking in 8K, and a cold start at 200 ppm in 8K GI 1/4 that slips while the
+# CFO loop converges
+$(eval $(call accept_test,top_track_8k,full,track_8k_100hz,+TEST=track +TRACK_SYMBOLS=25 +MAX_KCYCLES=8000))
+$(eval $(call accept_test,top_track_8k_g4_200ppm,full,track_8k_g4_200ppm,+TEST=track +TRACK_SYMBOLS=25 +EXPECT_SLIPS=1 +MAX_KCYCLES=9000))
+
+# SCO sweep: 10, 50 and 200 ppm of both signs, AWGN, quasi-static and Jakes
+$(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
+  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_RUN) +MAX_KCYCLES=7500))))
+$(eval $(call accept_test,acc_sco_8k_jakes_p200,full,fading_8k_200ppm,$(SCO_RUN) +SETTLE_SYMBOLS=40 +WINDOW_SYMBOLS=16 +MAX_KCYCLES=12000))
+
+# MER at 200 ppm in 8K, both signs
+$(foreach ppm,p200 m200,$(eval $(call gen_variant,mer_8k_$(ppm),mer_8k_200ppm,--set sco_ppm=$(call sco_ppm,$(ppm)))))
+$(foreach ppm,p200 m200,$(eval $(call accept_test,acc_mer_8k_$(ppm),full,mer_8k_$(ppm),$(SCO_MER_RUN) +MIN_SYMBOLS=8 +MAX_KCYCLES=16000)))
+
+# Blind cold start for the twelve mode and guard pairs on the full build
+$(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
+  $(eval $(call accept_test,acc_blind_m$(mode)_g$(guard),full,blind_m$(mode)_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=6000))))
+
+# Transmitter mode changes in automatic mode on the full build
+$(eval $(call accept_test,acc_auto_mode_2k8k,full,auto_mode_2k8k,+TEST=auto_change +MAX_KCYCLES=9000))
+$(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change +MAX_KCYCLES=12000))
+
+# 8K sleep and wake, and an 8K dropout
+$(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=9000))
+$(eval $(call accept_test,acc_dropout_8k,full,dropout_8k,+MIN_SYMBOLS=12 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=9000))
+
+.PHONY: accept accept-run
+accept:
+	@$(MAKE) --no-print-directory -j$(ACCEPT_JOBS) accept-run
+
+accept-run: $(foreach t,$(ACCEPT_TESTS),$(BUILD)/results/$(t).result)
+	@for t in $(ACCEPT_TESTS); do printf '%s: %s\n' "$$t" "$$(sed -n 2p $(BUILD)/results/$$t.result)"; done
+	@dv/summarize.sh $(BUILD)/results /dev/null $(ACCEPT_TESTS)
