@@ -1172,7 +1172,8 @@ module erd_tb_top
     expect_that(power.all_acknowledge(PWR_RET), "asleep without every group in retention");
     read_count(9, value);
     expect_that(value == 1, $sformatf("PWR_TIMEOUT count %0d after one slow sleep", value));
-    figures.push_back($sformatf("asleep after %0d cycles with one slow group", cycle - start));
+    if (status[7])
+      figures.push_back($sformatf("asleep after %0d cycles with one slow group", cycle - start));
 
     // Wake with group 3 slow
     power.make_slow(3, 5000 * 2 * HALF_PERIOD_PS);
@@ -1208,9 +1209,10 @@ module erd_tb_top
     end
     read_count(9, value);
     expect_that(value == 2, $sformatf("PWR_TIMEOUT count %0d with fast acknowledges", value));
+    // Retention, on, then three rounds of off and on
     foreach (power.changes[g])
-      expect_that(power.changes[g] >= 10, $sformatf(
-                  "power group %0d changed its request %0d times, 10 expected", g, power.changes[g]));
+      expect_that(power.changes[g] == 8, $sformatf(
+                  "power group %0d changed its request %0d times, 8 expected", g, power.changes[g]));
     figures.push_back($sformatf(
                       "%0d request changes per group, %0d order errors, PWR_TIMEOUT %0d",
                       power.changes[0],

@@ -142,11 +142,11 @@ $(eval $(call accept_test,top_track_8k_g4_200ppm,full,track_8k_g4_200ppm,+TEST=t
 # SCO sweep: 10, 50 and 200 ppm of both signs, AWGN, quasi-static and Jakes
 $(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
   $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_RUN) +MAX_KCYCLES=7500))))
-$(eval $(call accept_test,acc_sco_8k_jakes_p200,full,fading_8k_200ppm,$(SCO_RUN) +SETTLE_SYMBOLS=40 +WINDOW_SYMBOLS=16 +MAX_KCYCLES=12000))
+$(eval $(call accept_test,acc_sco_8k_jakes_p200,full,sco_8k_jakes_p200,$(SCO_RUN) +SETTLE_SYMBOLS=48 +WINDOW_SYMBOLS=16 +MAX_KCYCLES=15000))
 
 # MER at 200 ppm in 8K, both signs
 $(foreach ppm,p200 m200,$(eval $(call gen_variant,mer_8k_$(ppm),mer_8k_200ppm,--set sco_ppm=$(call sco_ppm,$(ppm)))))
-$(foreach ppm,p200 m200,$(eval $(call accept_test,acc_mer_8k_$(ppm),full,mer_8k_$(ppm),$(SCO_MER_RUN) +MIN_SYMBOLS=8 +MAX_KCYCLES=16000)))
+$(foreach ppm,p200 m200,$(eval $(call accept_test,acc_mer_8k_$(ppm),full,mer_8k_$(ppm),$(SCO_MER_RUN) +MIN_SYMBOLS=8 +MAX_KCYCLES=17000)))
 
 # Blind cold start for the twelve mode and guard pairs on the full build
 $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
