@@ -3,6 +3,8 @@ rtl/common/erd_ram_sp.sv
 rtl/common/erd_ram_1r1w.sv
 rtl/common/erd_sync.sv
 rtl/common/erd_cordic_vec.sv
+rtl/common/erd_sincos_rom.sv
+rtl/common/erd_sincos.sv
 rtl/cfg/erd_cfg_coef.sv
 rtl/cfg/erd_cfg_map.sv
 rtl/cfg/erd_cfg.sv

@@ -1,6 +1,7 @@
-// Carrier derotator. A 32-bit phase accumulator advances by the frequency word
-// on every sample, and a pipelined rotation CORDIC multiplies the sample by
-// exp(-j*phase), with its gain taken out by one constant multiply at the end.
+// Carrier derotator. A 32-bit phase accumulator advances by the frequency
+// word on every sample, erd_sincos turns the phase into 16-bit sine and
+// cosine words, and a complex multiply takes the sample back by that phase.
+// A new frequency word only changes the step, so the phase never jumps.
 module erd_rsmp_rot
   import erd_pkg::*;
 (
@@ -13,139 +14,130 @@ module erd_rsmp_rot
     output cplx_t                     o_data
 );
 
-  localparam int unsigned STAGES = 16;
-  localparam int unsigned GUARD = 3;
-  localparam int unsigned DATA_W = MANT_W + 3 + GUARD;
-  // Residual angle in units of 2**-24 of a turn, within +-1/8 turn
-  localparam int unsigned Z_W = 24;
-  localparam int unsigned LATENCY = STAGES + 4;
-  // 1/1.64676 in Q0.16
-  localparam logic [MANT_W-1:0] INV_GAIN = 16'd39797;
+  localparam int unsigned SINCOS_LAT = 4;
+  localparam int unsigned DATA_LAT = SINCOS_LAT + 1;
+  localparam int unsigned PROD_W = 2 * MANT_W;
+  localparam int unsigned SUM_W = PROD_W + 1;
+  // Sine and cosine carry 2**15 for 1.0
+  localparam int unsigned SCALE_SHIFT = MANT_W - 1;
 
-  localparam logic [STAGES-1:0][Z_W-1:0] ATAN = {
-    24'd81,
-    24'd163,
-    24'd326,
-    24'd652,
-    24'd1304,
-    24'd2608,
-    24'd5215,
-    24'd10430,
-    24'd20860,
-    24'd41718,
-    24'd83416,
-    24'd166669,
-    24'd332050,
-    24'd654136,
-    24'd1238021,
-    24'd2097152
-  };
-
-  logic [LATENCY-1:0] valid_r;
+  // Phase accumulator, including the sample's own step
   logic [PHASE_W-1:0] phase_r;
-  logic [PHASE_W-1:0] angle_r;
-  logic signed [MANT_W-1:0] re0_r;
-  logic signed [MANT_W-1:0] im0_r;
+  logic               phase_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
-      valid_r <= '0;
-      phase_r <= '0;
+      phase_r       <= '0;
+      phase_valid_r <= 1'b0;
     end else begin
-      valid_r <= {valid_r[LATENCY-2:0], i_valid};
+      phase_valid_r <= i_valid;
       if (i_valid) begin
         phase_r <= phase_r + i_freq;
       end
     end
   end
 
-  // The sample is turned back by the accumulated phase including its own step
-  always_ff @(posedge i_clk) begin
-    angle_r <= -(phase_r + i_freq);
-    re0_r   <= i_data.re;
-    im0_r   <= i_data.im;
-  end
+  logic               trig_valid;
+  logic signed [MANT_W-1:0] sin_value;
+  logic signed [MANT_W-1:0] cos_value;
 
-  // Quarter turns, leaving a residual within +-45 degrees
-  logic [PHASE_W-1:0] shifted;
-  logic [1:0] quadrant;
-  logic signed [PHASE_W-1:0] residual;
-  logic signed [DATA_W-1:0] x_r[STAGES+1];
-  logic signed [DATA_W-1:0] y_r[STAGES+1];
-  logic signed [Z_W-1:0] z_r[STAGES+1];
-  logic signed [DATA_W-1:0] re_ext;
-  logic signed [DATA_W-1:0] im_ext;
+  erd_sincos u_sincos (
+      .i_clk  (i_clk),
+      .i_rst_n(!i_clear),
+      .i_valid(phase_valid_r),
+      .i_phase(phase_r),
+      .o_valid(trig_valid),
+      .o_sin  (sin_value),
+      .o_cos  (cos_value)
+  );
 
-  assign shifted  = angle_r + PHASE_W'(1 << (PHASE_W - 3));
-  assign quadrant = shifted[PHASE_W-1-:2];
-  assign residual = $signed({2'b00, shifted[PHASE_W-3:0]}) - PHASE_W'(1 << (PHASE_W - 3));
-  assign re_ext   = DATA_W'(re0_r) <<< GUARD;
-  assign im_ext   = DATA_W'(im0_r) <<< GUARD;
+  // The sample waits for its sine and cosine
+  cplx_t data_dly_r[DATA_LAT];
 
   always_ff @(posedge i_clk) begin
-    case (quadrant)
-      2'd0: begin
-        x_r[0] <= re_ext;
-        y_r[0] <= im_ext;
-      end
-      2'd1: begin
-        x_r[0] <= -im_ext;
-        y_r[0] <= re_ext;
-      end
-      2'd2: begin
-        x_r[0] <= -re_ext;
-        y_r[0] <= -im_ext;
-      end
-      default: begin
-        x_r[0] <= im_ext;
-        y_r[0] <= -re_ext;
-      end
-    endcase
-    z_r[0] <= Z_W'(residual >>> (PHASE_W - Z_W));
-  end
-
-  // Rotation iterations
-  for (genvar i = 0; i < STAGES; i++) begin : g_stage
-    always_ff @(posedge i_clk) begin
-      if (z_r[i] >= 0) begin
-        x_r[i+1] <= x_r[i] - (y_r[i] >>> i);
-        y_r[i+1] <= y_r[i] + (x_r[i] >>> i);
-        z_r[i+1] <= z_r[i] - $signed(ATAN[i]);
-      end else begin
-        x_r[i+1] <= x_r[i] + (y_r[i] >>> i);
-        y_r[i+1] <= y_r[i] - (x_r[i] >>> i);
-        z_r[i+1] <= z_r[i] + $signed(ATAN[i]);
-      end
+    data_dly_r[0] <= i_data;
+    for (int i = 1; i < DATA_LAT; i++) begin
+      data_dly_r[i] <= data_dly_r[i-1];
     end
   end
 
-  // Gain correction, rounding and saturation
-  logic signed [DATA_W+MANT_W:0] re_scaled_r;
-  logic signed [DATA_W+MANT_W:0] im_scaled_r;
-  logic signed [DATA_W+MANT_W:0] re_rounded;
-  logic signed [DATA_W+MANT_W:0] im_rounded;
+  // Products of x * (cos - j sin)
+  logic                     prod_valid_r;
+  logic signed [PROD_W-1:0] re_cos_r;
+  logic signed [PROD_W-1:0] im_sin_r;
+  logic signed [PROD_W-1:0] im_cos_r;
+  logic signed [PROD_W-1:0] re_sin_r;
 
   always_ff @(posedge i_clk) begin
-    re_scaled_r <= x_r[STAGES] * $signed({1'b0, INV_GAIN});
-    im_scaled_r <= y_r[STAGES] * $signed({1'b0, INV_GAIN});
+    re_cos_r <= data_dly_r[DATA_LAT-1].re * cos_value;
+    im_sin_r <= data_dly_r[DATA_LAT-1].im * sin_value;
+    im_cos_r <= data_dly_r[DATA_LAT-1].im * cos_value;
+    re_sin_r <= data_dly_r[DATA_LAT-1].re * sin_value;
   end
 
-  assign re_rounded = (re_scaled_r + (DATA_W + MANT_W + 1)'(1 << (MANT_W + GUARD - 1))) >>> (MANT_W + GUARD);
-  assign im_rounded = (im_scaled_r + (DATA_W + MANT_W + 1)'(1 << (MANT_W + GUARD - 1))) >>> (MANT_W + GUARD);
+  // Sums
+  logic                    sum_valid_r;
+  logic signed [SUM_W-1:0] re_sum_r;
+  logic signed [SUM_W-1:0] im_sum_r;
 
-  function automatic logic signed [MANT_W-1:0] saturate(logic signed [DATA_W+MANT_W:0] value);
-    if (value > (DATA_W + MANT_W + 1)'(32767)) return 16'sh7FFF;
-    if (value < -(DATA_W + MANT_W + 1)'(32768)) return 16'sh8000;
+  always_ff @(posedge i_clk) begin
+    re_sum_r <= SUM_W'(re_cos_r) + SUM_W'(im_sin_r);
+    im_sum_r <= SUM_W'(im_cos_r) - SUM_W'(re_sin_r);
+  end
+
+  // Rounding and saturation
+  logic signed [SUM_W-1:0] round_bias;
+  logic signed [SUM_W-1:0] re_rounded;
+  logic signed [SUM_W-1:0] im_rounded;
+
+  assign round_bias = SUM_W'(1) <<< (SCALE_SHIFT - 1);
+  assign re_rounded = (re_sum_r + round_bias) >>> SCALE_SHIFT;
+  assign im_rounded = (im_sum_r + round_bias) >>> SCALE_SHIFT;
+
+  function automatic mant_t saturate(logic signed [SUM_W-1:0] value);
+    if (value > SUM_W'(32767)) return 16'sh7FFF;
+    if (value < -SUM_W'(32768)) return 16'sh8000;
     return MANT_W'(value);
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (valid_r[LATENCY-2]) begin
+    if (sum_valid_r) begin
       o_data.re <= saturate(re_rounded);
       o_data.im <= saturate(im_rounded);
     end
   end
 
-  assign o_valid = valid_r[LATENCY-1];
+  logic out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear) begin
+      prod_valid_r <= 1'b0;
+      sum_valid_r  <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      prod_valid_r <= trig_valid;
+      sum_valid_r  <= prod_valid_r;
+      out_valid_r  <= sum_valid_r;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+
+`ifndef SYNTHESIS
+  // A frequency change moves only the step: the phase always continues from
+  // where it was, whatever word arrives
+  a_phase_step :
+  assert property (@(posedge i_clk) disable iff (i_clear)
+      i_valid |=> phase_r == $past(phase_r) + $past(i_freq))
+  else $error("erd_rsmp_rot: phase did not advance by exactly the frequency word");
+
+  a_phase_hold :
+  assert property (@(posedge i_clk) disable iff (i_clear) !i_valid |=> $stable(phase_r))
+  else $error("erd_rsmp_rot: phase moved without a sample");
+
+  a_trig_aligned :
+  assert property (@(posedge i_clk) disable iff (i_clear) phase_valid_r |-> ##SINCOS_LAT trig_valid)
+  else $error("erd_rsmp_rot: sine and cosine out of step with the sample");
+`endif
 
 endmodule

@@ -5,7 +5,7 @@ RSMP_CASES := w1 w1_noise ppm_plus ppm_plus_noise ppm_minus w075 w075_noise w13 
 TESTS += $(addprefix rsmp_,$(RSMP_CASES))
 
 RSMP_DIR := $(BUILD)/rsmp
-RSMP_SRC := rtl/common/erd_pkg.sv $(shell cat rtl/rsmp/files.f) dv/unit/rsmp/tb_erd_rsmp.sv
+RSMP_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sincos_rom.sv rtl/common/erd_sincos.sv $(shell cat rtl/rsmp/files.f) dv/unit/rsmp/tb_erd_rsmp.sv
 RSMP_TB := $(RSMP_DIR)/obj/tb_erd_rsmp
 
 $(RSMP_TB): $(RSMP_SRC) rtl/rsmp/files.f dv/unit/rsmp/test.mk
