@@ -3,6 +3,7 @@ rtl/common/erd_ram_sp.sv
 rtl/common/erd_ram_1r1w.sv
 rtl/common/erd_sync.sv
 rtl/common/erd_cordic_vec.sv
+rtl/common/erd_cordic_rot.sv
 rtl/common/erd_sincos_rom.sv
 rtl/common/erd_sincos.sv
 rtl/cfg/erd_cfg_coef.sv
@@ -26,13 +27,11 @@ rtl/fft/erd_fft_lane.sv
 rtl/fft/erd_fft_butterfly.sv
 rtl/fft/erd_fft_engine.sv
 rtl/fft/erd_fft.sv
-rtl/che/erd_che_rot.sv
 rtl/che/erd_che_grid.sv
 rtl/che/erd_che_time.sv
 rtl/che/erd_che_fir.sv
 rtl/che/erd_che.sv
 rtl/trk/erd_trk.sv
-rtl/plt/erd_plt_rot.sv
 rtl/plt/erd_plt_cplist.sv
 rtl/plt/erd_plt_band.sv
 rtl/plt/erd_plt_cpe.sv

@@ -266,32 +266,34 @@ module erd_che_time
   end
 
   // Stages 5 to 13: rotation
+  logic                 rot_valid;
   logic signed [CW-1:0] rot_re;
   logic signed [CW-1:0] rot_im;
 
-  erd_che_rot #(
-      .WIDTH     (CW),
-      .ANGLE_BITS(ANGLE_W)
+  // Gain stays in, the weights take it out
+  erd_cordic_rot #(
+      .IN_W        (CW),
+      .OUT_W       (CW),
+      .ANGLE_W     (ANGLE_W),
+      .ITERATIONS  (16),
+      .PER_STAGE   (2),
+      .FRAC        (0),
+      .GROWTH      (0),
+      .GAIN_CORRECT(1'b0)
   ) u_rot (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(valid4_r),
       .i_re   (x_re4_r),
       .i_im   (x_im4_r),
       .i_angle(angle4_r),
+      .o_valid(rot_valid),
       .o_re   (rot_re),
       .o_im   (rot_im)
   );
 
-  logic [ROT_LAT-1:0] valid_rot_r;
   logic [ROT_LAT-1:0] bank_rot_r;
   logic [        4:0] align_rot_r [ROT_LAT];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_rot_r <= '0;
-    end else begin
-      valid_rot_r <= {valid_rot_r[ROT_LAT-2:0], valid4_r};
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     bank_rot_r     <= {bank_rot_r[ROT_LAT-2:0], bank4_r};
@@ -311,7 +313,7 @@ module erd_che_time
     if (!i_rst_n) begin
       valid14_r <= 1'b0;
     end else begin
-      valid14_r <= valid_rot_r[ROT_LAT-1];
+      valid14_r <= rot_valid;
     end
   end
 

@@ -1,4 +1,3 @@
-rtl/che/erd_che_rot.sv
 rtl/che/erd_che_grid.sv
 rtl/che/erd_che_time.sv
 rtl/che/erd_che_fir.sv

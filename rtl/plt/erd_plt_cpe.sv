@@ -198,10 +198,15 @@ module erd_plt_cpe
   logic signed [MANT_W-1:0] finish_rot_im;
   logic [ANGLE_W-1:0] finish_rot_angle;
 
-  erd_plt_rot #(
-      .IN_W   (MANT_W),
-      .ANGLE_W(ANGLE_W),
-      .STAGES (ROT_STAGES)
+  erd_cordic_rot #(
+      .IN_W        (MANT_W),
+      .OUT_W       (ROT_OUT_W),
+      .ANGLE_W     (ANGLE_W),
+      .ITERATIONS  (ROT_STAGES),
+      .PER_STAGE   (1),
+      .FRAC        (2),
+      .GROWTH      (3),
+      .GAIN_CORRECT(1'b1)
   ) u_rot (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

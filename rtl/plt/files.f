@@ -1,4 +1,3 @@
-rtl/plt/erd_plt_rot.sv
 rtl/plt/erd_plt_cplist.sv
 rtl/plt/erd_plt_band.sv
 rtl/plt/erd_plt_cpe.sv
