@@ -30,6 +30,7 @@ rtl/fft/erd_fft.sv
 rtl/che/erd_che_grid.sv
 rtl/che/erd_che_time.sv
 rtl/che/erd_che_fir.sv
+rtl/che/erd_che_delay.sv
 rtl/che/erd_che.sv
 rtl/trk/erd_trk.sv
 rtl/plt/erd_plt_cplist.sv

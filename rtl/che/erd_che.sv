@@ -278,9 +278,18 @@ module erd_che
       .o_busy         (fir_busy)
   );
 
-  assign o_delay_valid = 1'b0;
-  assign o_delay = '0;
-  assign o_delay_tag = '0;
+  // Channel delay
+  erd_che_delay u_delay (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_sp_valid   (i_sp_valid),
+      .i_sp         (i_sp),
+      .i_sp_tag     (i_sp_tag),
+      .o_delay_valid(o_delay_valid),
+      .o_delay      (o_delay),
+      .o_delay_tag  (o_delay_tag)
+  );
 
 `ifndef SYNTHESIS
   a_request_idle :

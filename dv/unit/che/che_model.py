@@ -88,14 +88,37 @@ def generate(path, coef_path, seed, mode, scenario):
         lines.append("C")
         window = int(rng.integers(-50, 50))
         run(205, 6, 2)
+        # Two early channels: windows later by 40 samples each give negative delays
+        lines.append("C")
+        window = 0
+        pilots(300, 40, 3)
+        pilots(301, 40, 3)
+        request(301)
     else:
         run(7, 8, 3)
+        # Two late windows: a delay beyond the output range saturates
+        lines.append("C")
+        window = 0
+        pilots(20, -120, 3)
+        pilots(21, -120, 3)
+        request(21)
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\nX\n")
     with open(coef_path, "w") as f:
         for s in coefficient_sets():
             for ph in s:
                 f.write(" ".join(str(c) for c in ph) + "\n")
+
+
+def channel_delay(values, carriers, n_fft):
+    """Delay in 1/256 of a 1x sample from the LS slope of the unwrapped pilot
+    phase against k, each step between neighbours taken into +-pi."""
+    values = np.asarray(values, complex)
+    steps = np.angle(values[1:] * np.conj(values[:-1]))
+    phase = np.concatenate([[0.0], np.cumsum(steps)])
+    slope = np.polyfit(np.asarray(carriers, float), phase, 1)[0]
+    delay = -slope * n_fft / (2 * np.pi)
+    return int(np.clip(np.round(delay * 256), -32767, 32767)), delay
 
 
 class Model:
@@ -156,7 +179,7 @@ class Model:
         return estimate, exp_out + 1
 
 
-def check(stim_path, coef_path, out_path, result_path):
+def check(stim_path, coef_path, out_path, result_path, delay_path):
     sets = []
     with open(coef_path) as f:
         rows = [[int(v) for v in line.split()] for line in f]
@@ -171,6 +194,11 @@ def check(stim_path, coef_path, out_path, result_path):
     sq_err = 0.0
     sq_ref = 0.0
     cursor = 0
+    with open(delay_path) as f:
+        delay_lines = [[int(v) for v in line.split()] for line in f if line.strip()]
+    delays = 0
+    delay_worst = 0.0
+    delay_range = [np.inf, -np.inf]
     with open(stim_path) as f:
         lines = [line.split() for line in f]
     n = 0
@@ -184,6 +212,25 @@ def check(stim_path, coef_path, out_path, result_path):
             values = [complex(int(lines[n + i][0]), int(lines[n + i][1])) for i in range(count)]
             n += count
             model.pilots(index, shift, exponent, values)
+            # Delay: each step angle is within about two binary-angle LSBs,
+            # which moves the delay by at most 2 N / 3072 of 1/256 sample, and
+            # the output rounding adds half an LSB
+            mode = int(cmd[4])
+            n_fft = 2048 << mode
+            carriers = [3 * (index % 4) + 12 * i for i in range(count)]
+            want, physical = channel_delay(values, carriers, n_fft)
+            delay_range = [min(delay_range[0], physical), max(delay_range[1], physical)]
+            delay_tolerance = 0.5 + 2 * n_fft / 3072
+            if delays >= len(delay_lines):
+                errors.append(f"symbol {index}: no delay")
+            else:
+                got_index, got, got_kind = delay_lines[delays]
+                delay_worst = max(delay_worst, abs(got - want))
+                if got_index != index % 2**20 or got_kind != 0:
+                    errors.append(f"delay {delays}: symbol {got_index} kind {got_kind}, expected {index}")
+                elif abs(got - want) > delay_tolerance:
+                    errors.append(f"symbol {index}: delay {got}/256, reference {want}/256")
+            delays += 1
         elif cmd[0] == "E":
             model.cpe(int(cmd[1]))
         elif cmd[0] == "R":
@@ -218,14 +265,18 @@ def check(stim_path, coef_path, out_path, result_path):
                                   f"reference {reference[k] / 2.0**exp:.2f}*2^{exp}, error {error:.2f} LSB")
     if cursor != len(out_lines):
         errors.append(f"{len(out_lines) - cursor} unexpected beats")
+    if delays != len(delay_lines):
+        errors.append(f"{len(delay_lines)} delays for {delays} symbols")
     sqnr = 10 * np.log10(sq_ref / sq_err) if sq_err > 0 else float("inf")
-    summary = f"{requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB"
+    summary = (f"{requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB; "
+               f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
+               f"worst error {delay_worst:.0f}/256")
     print(summary)
     for e in errors[:20]:
         print(e)
     with open(result_path, "w") as f:
-        if errors or requests == 0:
-            f.write(f"FAIL\n{errors[0] if errors else 'no requests'}\n")
+        if errors or requests == 0 or delays == 0:
+            f.write(f"FAIL\n{errors[0] if errors else 'no requests or no delays'}\n")
         else:
             f.write(f"PASS\n{summary}\n")
 
@@ -244,11 +295,12 @@ def main():
     c.add_argument("coef")
     c.add_argument("out")
     c.add_argument("result")
+    c.add_argument("delay")
     args = parser.parse_args()
     if args.cmd == "gen":
         generate(args.stim, args.coef, args.seed, args.mode, args.scenario)
     else:
-        check(args.stim, args.coef, args.out, args.result)
+        check(args.stim, args.coef, args.out, args.result, args.delay)
     return 0
 
 

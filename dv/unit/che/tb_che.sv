@@ -24,6 +24,9 @@ module tb_che #(
   logic        [ 1:0] coef_phase;
   logic        [ 2:0] coef_tap;
   logic signed [15:0] coef;
+  logic               delay_valid;
+  logic signed [15:0] delay;
+  sym_tag_t           delay_tag;
 
   always #1 clk = ~clk;
 
@@ -44,6 +47,9 @@ module tb_che #(
       .o_h_valid   (h_valid),
       .i_h_ready   (h_ready),
       .o_h         (h),
+      .o_delay_valid(delay_valid),
+      .o_delay     (delay),
+      .o_delay_tag (delay_tag),
       .o_coef_set  (coef_set),
       .o_coef_phase(coef_phase),
       .o_coef_tap  (coef_tap),
@@ -76,18 +82,25 @@ module tb_che #(
 
   int cycle = 0;
   int out_file;
+  int delay_file;
   int beats_out = 0;
+  int delays_out = 0;
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle == WATCHDOG) begin
       $fclose(out_file);
+      $fclose(delay_file);
       $fatal(1, "tb_che: watchdog after %0d clocks", cycle);
     end
     if (h_valid && h_ready) begin
       $fwrite(out_file, "%0d %0d %0d %0d %0d %0d\n", int'(h.value.re), int'(h.value.im),
               int'(h.exponent), int'(h.carrier), h.first, h.last);
       beats_out <= beats_out + 1;
+    end
+    if (rst_n && delay_valid) begin
+      $fwrite(delay_file, "%0d %0d %0d\n", int'(delay_tag.index), int'(delay), int'(delay_tag.kind));
+      delays_out <= delays_out + 1;
     end
   end
 
@@ -126,7 +139,8 @@ module tb_che #(
     coef_file = $fopen("che_coef.txt", "r");
     file = $fopen("che_stim.txt", "r");
     out_file = $fopen("che_out.txt", "w");
-    if (coef_file == 0 || file == 0) $fatal(1, "tb_che: missing input files");
+    delay_file = $fopen("che_delay.txt", "w");
+    if (coef_file == 0 || file == 0 || delay_file == 0) $fatal(1, "tb_che: missing input files");
     for (int s = 0; s < 4; s++) begin
       for (int p = 0; p < 3; p++) begin
         for (int t = 0; t < 8; t++) begin
@@ -204,9 +218,10 @@ module tb_che #(
       endcase
     end
     $fclose(file);
-    idle(20);
+    idle(40);
     $fclose(out_file);
-    $display("tb_che: %0d beats in %0d clocks", beats_out, cycle);
+    $fclose(delay_file);
+    $display("tb_che: %0d beats and %0d delays in %0d clocks", beats_out, delays_out, cycle);
     $finish;
   end
 

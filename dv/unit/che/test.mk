@@ -13,12 +13,12 @@ CHE_SCENARIO_8k := short
 
 $(BUILD)/results/che_unit_%.result: $(CHE_SRC) rtl/che/files.f dv/unit/che/che_model.py
 	@mkdir -p $(CHE_DIR)/$* $(@D)
-	@rm -f $@ $(CHE_DIR)/$*/che_out.txt
+	@rm -f $@ $(CHE_DIR)/$*/che_out.txt $(CHE_DIR)/$*/che_delay.txt
 	@( $(PYTHON) dv/unit/che/che_model.py gen $(CHE_DIR)/$*/che_stim.txt $(CHE_DIR)/$*/che_coef.txt \
 	    --seed 11 --mode $(CHE_MODE_$*) --scenario $(CHE_SCENARIO_$*) && \
 	  $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --top-module tb_che -GNMAX=$(CHE_NMAX_$*) --Mdir $(CHE_DIR)/$*/obj \
 	    -o tb_che $(CHE_SRC) && \
 	  cd $(CHE_DIR)/$* && ./obj/tb_che $(VL_RUN_FLAGS) $(VL_COV_RUN) ) > $(BUILD)/results/che_unit_$*.log 2>&1 \
 	  && $(PYTHON) dv/unit/che/che_model.py check $(CHE_DIR)/$*/che_stim.txt $(CHE_DIR)/$*/che_coef.txt \
-	    $(CHE_DIR)/$*/che_out.txt $@ >> $(BUILD)/results/che_unit_$*.log 2>&1 ; \
+	    $(CHE_DIR)/$*/che_out.txt $@ $(CHE_DIR)/$*/che_delay.txt >> $(BUILD)/results/che_unit_$*.log 2>&1 ; \
 	  test -s $@ || printf 'FAIL\nbuild or simulation failed\n' > $@

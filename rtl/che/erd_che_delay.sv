@@ -1,0 +1,418 @@
+// Channel delay of each data symbol from its own scattered pilots. The angle
+// of Y(m) Y*(m-1) between neighbouring pilots is the unwrapped phase step,
+// and the least-squares slope over the symbol is the sum of step m weighted by
+// m (M - m), so no absolute phase is needed. The denominator depends only on
+// the pilot count M, which the mode and pilot phase fix, so a per-mode
+// constant turns the sum into the delay in 1/256 of a 1x sample.
+module erd_che_delay
+  import erd_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_clear,
+    input  logic                      i_sp_valid,
+    // Carrier and exponent of the pilots are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  car_beat_t                 i_sp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sym_tag_t                  i_sp_tag,
+    output logic                      o_delay_valid,
+    output logic signed [DELAY_W-1:0] o_delay,
+    output sym_tag_t                  o_delay_tag
+);
+
+  localparam int unsigned PROD_W = 2 * MANT_W;
+  localparam int unsigned VEC_W = PROD_W + 1;
+  localparam int unsigned VEC_STAGES = 16;
+  localparam int unsigned VEC_LAT = VEC_STAGES + 1;
+  localparam int unsigned PILOTS_W = 10;
+  localparam int unsigned WEIGHT_W = 18;
+  localparam int unsigned TERM_W = ANGLE_W + WEIGHT_W;
+  localparam int unsigned ACC_W = 44;
+  localparam int unsigned SCALED_W = 32;
+  localparam int unsigned HALF_W = SCALED_W / 2;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned TOTAL_W = SCALED_W + RECIP_W + 1;
+  // The delay is -sum * RECIP * 2**-(SCALE_SHIFT + 31), SCALE_SHIFT = 4 + 2 * mode
+  localparam int unsigned OUT_SHIFT = 31;
+
+  logic run_n;
+
+  assign run_n = i_rst_n && !i_clear;
+
+  // Pilot count, weight start and reciprocal of the symbol. RECIP is
+  // round(N / (512 M (M**2 - 1)) * 2**(35 + 2 * mode)).
+  logic [PILOTS_W-1:0] count;
+  logic [RECIP_W-1:0] recip;
+  logic               full_phase;
+
+  assign full_phase = i_sp_tag.index[1:0] == 2'd0;
+
+  always_comb begin
+    case (i_sp_tag.mode)
+      MODE_2K: begin
+        count = full_phase ? PILOTS_W'(143) : PILOTS_W'(142);
+        recip = full_phase ? 16'd47003 : 16'd48003;
+      end
+      MODE_4K: begin
+        count = full_phase ? PILOTS_W'(285) : PILOTS_W'(284);
+        recip = full_phase ? 16'd47497 : 16'd48001;
+      end
+      default: begin
+        count = full_phase ? PILOTS_W'(569) : PILOTS_W'(568);
+        recip = full_phase ? 16'd47748 : 16'd48001;
+      end
+    endcase
+  end
+
+  // Symbol being received
+  logic               data_r;
+  sym_tag_t           tag_r;
+  logic [PILOTS_W-1:0] count_r;
+  logic [PILOTS_W-1:0] seen_r;
+  logic [RECIP_W-1:0] recip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      data_r <= 1'b0;
+    end else if (i_sp_valid && i_sp.first) begin
+      data_r <= i_sp_tag.kind == KIND_DATA;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sp_valid && i_sp.first) begin
+      tag_r   <= i_sp_tag;
+      count_r <= count;
+      recip_r <= recip;
+      seen_r  <= PILOTS_W'(1);
+    end else if (i_sp_valid) begin
+      seen_r <= seen_r + 1'b1;
+    end
+  end
+
+  logic take;
+
+  assign take = i_sp_valid && (i_sp.first ? i_sp_tag.kind == KIND_DATA : data_r);
+
+  // Stage 1: pilot and its predecessor
+  logic  valid1_r;
+  logic  first1_r;
+  logic  last1_r;
+  cplx_t value1_r;
+  cplx_t prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      valid1_r <= 1'b0;
+    end else begin
+      valid1_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      first1_r <= i_sp.first;
+      last1_r  <= i_sp.last;
+      value1_r <= i_sp.value;
+    end
+    if (valid1_r) begin
+      prev_r <= value1_r;
+    end
+  end
+
+  // Stage 2: Y(m) Y*(m-1)
+  logic                     valid2_r;
+  logic                     last2_r;
+  logic                     first2_r;
+  logic signed [PROD_W-1:0] rr2_r;
+  logic signed [PROD_W-1:0] ii2_r;
+  logic signed [PROD_W-1:0] ir2_r;
+  logic signed [PROD_W-1:0] ri2_r;
+  logic                     second_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      valid2_r <= 1'b0;
+      second_r <= 1'b0;
+    end else begin
+      valid2_r <= valid1_r && !first1_r;
+      if (valid1_r) begin
+        second_r <= first1_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid1_r) begin
+      first2_r <= second_r;
+      last2_r  <= last1_r;
+      rr2_r    <= value1_r.re * prev_r.re;
+      ii2_r    <= value1_r.im * prev_r.im;
+      ir2_r    <= value1_r.im * prev_r.re;
+      ri2_r    <= value1_r.re * prev_r.im;
+    end
+  end
+
+  // Stage 3: sums into the vectoring CORDIC
+  logic                    valid3_r;
+  logic                    first3_r;
+  logic                    last3_r;
+  logic signed [VEC_W-1:0] re3_r;
+  logic signed [VEC_W-1:0] im3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      valid3_r <= 1'b0;
+    end else begin
+      valid3_r <= valid2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid2_r) begin
+      first3_r <= first2_r;
+      last3_r  <= last2_r;
+      re3_r    <= VEC_W'(rr2_r) + VEC_W'(ii2_r);
+      im3_r    <= VEC_W'(ir2_r) - VEC_W'(ri2_r);
+    end
+  end
+
+  logic                      step_valid;
+  logic signed [ANGLE_W-1:0] step;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  VEC_W+1:0] step_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  erd_cordic_vec #(
+      .IN_W   (VEC_W),
+      .ANGLE_W(ANGLE_W),
+      .STAGES (VEC_STAGES)
+  ) u_vec (
+      .i_clk  (i_clk),
+      .i_rst_n(run_n),
+      .i_valid(valid3_r),
+      .i_re   (re3_r),
+      .i_im   (im3_r),
+      .o_valid(step_valid),
+      .o_angle(step),
+      .o_mag  (step_mag)
+  );
+
+  // Step markers wait out the CORDIC
+  logic [VEC_LAT-1:0] first_dly_r;
+  logic [VEC_LAT-1:0] last_dly_r;
+
+  always_ff @(posedge i_clk) begin
+    first_dly_r <= {first_dly_r[VEC_LAT-2:0], first3_r};
+    last_dly_r  <= {last_dly_r[VEC_LAT-2:0], last3_r};
+  end
+
+  logic step_first;
+  logic step_last;
+
+  assign step_first = first_dly_r[VEC_LAT-1];
+  assign step_last  = last_dly_r[VEC_LAT-1];
+
+  // Symbol handed to the finish when its last pilot enters
+  logic               pending_r;
+  sym_tag_t           done_tag_r;
+  logic [PILOTS_W-1:0] done_count_r;
+  logic [RECIP_W-1:0] done_recip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      pending_r <= 1'b0;
+    end else if (take && i_sp.last) begin
+      pending_r <= 1'b1;
+    end else if (o_delay_valid) begin
+      pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take && i_sp.last) begin
+      done_tag_r   <= tag_r;
+      done_count_r <= count_r;
+      done_recip_r <= recip_r;
+    end
+  end
+
+  // Weight m (M - m) of step m, from M - 1 in steps of M - 3, M - 5, ...
+  logic signed [WEIGHT_W-1:0] weight_r;
+  logic signed [WEIGHT_W-1:0] increment_r;
+  logic signed [WEIGHT_W-1:0] weight;
+  logic signed [WEIGHT_W-1:0] increment;
+
+  assign weight    = step_first ? WEIGHT_W'(count_r) - WEIGHT_W'(1) : weight_r;
+  assign increment = step_first ? WEIGHT_W'(count_r) - WEIGHT_W'(3) : increment_r;
+
+  logic                     term_valid_r;
+  logic                     term_first_r;
+  logic                     term_last_r;
+  logic signed [TERM_W-1:0] term_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      term_valid_r <= 1'b0;
+    end else begin
+      term_valid_r <= step_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step_valid) begin
+      weight_r     <= weight + increment;
+      increment_r  <= increment - WEIGHT_W'(2);
+      term_first_r <= step_first;
+      term_last_r  <= step_last;
+      term_r       <= step * weight;
+    end
+  end
+
+  // Weighted sum
+  logic                    sum_done_r;
+  logic signed [ACC_W-1:0] sum_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      sum_done_r <= 1'b0;
+    end else begin
+      sum_done_r <= term_valid_r && term_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (term_valid_r) begin
+      sum_r <= (term_first_r ? '0 : sum_r) + ACC_W'(term_r);
+    end
+  end
+
+  // Finish 1: mode scaling, clipped where the delay saturates anyway
+  localparam logic signed [ACC_W-1:0] SCALED_MAX = ACC_W'((64'sd1 <<< (SCALED_W - 1)) - 1);
+
+  logic signed [   ACC_W-1:0] sum_scaled;
+  logic                       fin1_r;
+  logic signed [SCALED_W-1:0] scaled1_r;
+
+  assign sum_scaled = sum_r >>> (4 + 2 * 32'(done_tag_r.mode));
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      fin1_r <= 1'b0;
+    end else begin
+      fin1_r <= sum_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_done_r) begin
+      if (sum_scaled > SCALED_MAX) begin
+        scaled1_r <= SCALED_W'(SCALED_MAX);
+      end else if (sum_scaled < -SCALED_MAX) begin
+        scaled1_r <= SCALED_W'(-SCALED_MAX);
+      end else begin
+        scaled1_r <= SCALED_W'(sum_scaled);
+      end
+    end
+  end
+
+  // Finish 2: two half products with the reciprocal
+  logic                       fin2_r;
+  logic signed [HALF_W+RECIP_W:0] high2_r;
+  logic        [HALF_W+RECIP_W-1:0] low2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      fin2_r <= 1'b0;
+    end else begin
+      fin2_r <= fin1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin1_r) begin
+      high2_r <= $signed(scaled1_r[SCALED_W-1-:HALF_W]) * $signed({1'b0, done_recip_r});
+      low2_r  <= scaled1_r[HALF_W-1:0] * done_recip_r;
+    end
+  end
+
+  // Finish 3: negated total
+  logic                      fin3_r;
+  logic signed [TOTAL_W-1:0] total3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      fin3_r <= 1'b0;
+    end else begin
+      fin3_r <= fin2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin2_r) begin
+      total3_r <= -(TOTAL_W'(high2_r) <<< HALF_W) - TOTAL_W'({1'b0, low2_r});
+    end
+  end
+
+  // Finish 4: rounding and saturation
+  localparam int unsigned ROUNDED_W = TOTAL_W - OUT_SHIFT + 1;
+
+  logic signed [  TOTAL_W-1:0] total_biased;
+  logic signed [ROUNDED_W-1:0] rounded;
+  logic                        out_valid_r;
+
+  assign total_biased = total3_r + (TOTAL_W'(1) <<< (OUT_SHIFT - 1));
+  assign rounded      = ROUNDED_W'(total_biased >>> OUT_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!run_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= fin3_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fin3_r) begin
+      o_delay_tag <= done_tag_r;
+      if (rounded > ROUNDED_W'(32767)) begin
+        o_delay <= 16'sh7FFF;
+      end else if (rounded < -ROUNDED_W'(32767)) begin
+        o_delay <= -16'sh7FFF;
+      end else begin
+        o_delay <= DELAY_W'(rounded);
+      end
+    end
+  end
+
+  assign o_delay_valid = out_valid_r;
+
+  // The rounded-away low bits of the total
+  logic unused_low;
+  assign unused_low = ^total_biased[OUT_SHIFT-1:0];
+
+`ifndef SYNTHESIS
+  a_pilot_count :
+  assert property (@(posedge i_clk) disable iff (!run_n) take && i_sp.last && !i_sp.first |-> seen_r + 1'b1 == count_r)
+  else $error("erd_che: %0d pilots in symbol %0d, %0d expected", seen_r + 1'b1, tag_r.index, count_r);
+
+  a_single_pilot :
+  assert property (@(posedge i_clk) disable iff (!run_n) take |-> !(i_sp.first && i_sp.last))
+  else $error("erd_che: symbol with a single pilot");
+
+  // The finish holds one symbol, and a symbol lasts far longer than the pipeline
+  a_finish_free :
+  assert property (@(posedge i_clk) disable iff (!run_n) take && i_sp.last |-> !pending_r)
+  else $error("erd_che: delay of the previous symbol still in flight");
+
+  a_one_delay :
+  assert property (@(posedge i_clk) disable iff (!run_n) o_delay_valid |-> pending_r)
+  else $error("erd_che: delay without a symbol");
+
+  a_weight_end :
+  assert property (@(posedge i_clk) disable iff (!run_n) step_valid && step_last |-> weight == WEIGHT_W'(done_count_r) - WEIGHT_W'(1))
+  else $error("erd_che: delay weights out of step with the pilot count");
+`endif
+
+endmodule
