@@ -38,6 +38,7 @@ rtl/plt/erd_plt_band.sv
 rtl/plt/erd_plt_cpe.sv
 rtl/plt/erd_plt_int.sv
 rtl/plt/erd_plt_phase.sv
+rtl/plt/erd_plt_walk.sv
 rtl/plt/erd_plt.sv
 rtl/top/erd_est.sv
 rtl/sbm/erd_sbm_fifo.sv

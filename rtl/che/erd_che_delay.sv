@@ -43,8 +43,8 @@ module erd_che_delay
   // Pilot count, weight start and reciprocal of the symbol. RECIP is
   // round(N / (512 M (M**2 - 1)) * 2**(35 + 2 * mode)).
   logic [PILOTS_W-1:0] count;
-  logic [RECIP_W-1:0] recip;
-  logic               full_phase;
+  logic [ RECIP_W-1:0] recip;
+  logic                full_phase;
 
   assign full_phase = i_sp_tag.index[1:0] == 2'd0;
 
@@ -66,11 +66,11 @@ module erd_che_delay
   end
 
   // Symbol being received
-  logic               data_r;
-  sym_tag_t           tag_r;
-  logic [PILOTS_W-1:0] count_r;
-  logic [PILOTS_W-1:0] seen_r;
-  logic [RECIP_W-1:0] recip_r;
+  logic                    data_r;
+  sym_tag_t                tag_r;
+  logic     [PILOTS_W-1:0] count_r;
+  logic     [PILOTS_W-1:0] seen_r;
+  logic     [ RECIP_W-1:0] recip_r;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -215,10 +215,10 @@ module erd_che_delay
   assign step_last  = last_dly_r[VEC_LAT-1];
 
   // Symbol handed to the finish when its last pilot enters
-  logic               pending_r;
-  sym_tag_t           done_tag_r;
-  logic [PILOTS_W-1:0] done_count_r;
-  logic [RECIP_W-1:0] done_recip_r;
+  logic                    pending_r;
+  sym_tag_t                done_tag_r;
+  logic     [PILOTS_W-1:0] done_count_r;
+  logic     [ RECIP_W-1:0] done_recip_r;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -318,8 +318,8 @@ module erd_che_delay
   end
 
   // Finish 2: two half products with the reciprocal
-  logic                       fin2_r;
-  logic signed [HALF_W+RECIP_W:0] high2_r;
+  logic                             fin2_r;
+  logic signed [  HALF_W+RECIP_W:0] high2_r;
   logic        [HALF_W+RECIP_W-1:0] low2_r;
 
   always_ff @(posedge i_clk) begin
@@ -395,7 +395,8 @@ module erd_che_delay
 `ifndef SYNTHESIS
   a_pilot_count :
   assert property (@(posedge i_clk) disable iff (!run_n) take && i_sp.last && !i_sp.first |-> seen_r + 1'b1 == count_r)
-  else $error("erd_che: %0d pilots in symbol %0d, %0d expected", seen_r + 1'b1, tag_r.index, count_r);
+  else
+    $error("erd_che: %0d pilots in symbol %0d, %0d expected", seen_r + 1'b1, tag_r.index, count_r);
 
   a_single_pilot :
   assert property (@(posedge i_clk) disable iff (!run_n) take |-> !(i_sp.first && i_sp.last))

@@ -293,7 +293,7 @@ module erd_che_time
   );
 
   logic [ROT_LAT-1:0] bank_rot_r;
-  logic [        4:0] align_rot_r [ROT_LAT];
+  logic [        4:0] align_rot_r[ROT_LAT];
 
   always_ff @(posedge i_clk) begin
     bank_rot_r     <= {bank_rot_r[ROT_LAT-2:0], bank4_r};

@@ -64,13 +64,13 @@ module erd_cordic_rot #(
     endcase
   endfunction
 
-  logic signed [  W-1:0] x_r    [STAGES+1];
-  logic signed [  W-1:0] y_r    [STAGES+1];
-  logic signed [Z_W-1:0] z_r    [STAGES+1];
+  logic signed [   W-1:0] x_r     [STAGES+1];
+  logic signed [   W-1:0] y_r     [STAGES+1];
+  logic signed [ Z_W-1:0] z_r     [STAGES+1];
   logic        [STAGES:0] valid_r;
-  logic signed [  W-1:0] x_in;
-  logic signed [  W-1:0] y_in;
-  logic signed [Z_W-1:0] z_in;
+  logic signed [   W-1:0] x_in;
+  logic signed [   W-1:0] y_in;
+  logic signed [ Z_W-1:0] z_in;
 
   assign x_in = W'(i_re) <<< FRAC;
   assign y_in = W'(i_im) <<< FRAC;

@@ -40,19 +40,19 @@ module erd_sincos #(
   assign o_valid = valid_r[LATENCY-1];
 
   // Stage 1: table reads and residual angle
-  logic        [        1:0] quadrant;
-  logic        [ ADDR_W-1:0] address;
-  logic        [ FINE_W-1:0] fine;
-  logic signed [OFFSET_W-1:0] offset;
-  logic        [VALUE_W-1:0] sin_table;
-  logic        [VALUE_W-1:0] cos_table;
+  logic        [          1:0] quadrant;
+  logic        [   ADDR_W-1:0] address;
+  logic        [   FINE_W-1:0] fine;
+  logic signed [ OFFSET_W-1:0] offset;
+  logic        [  VALUE_W-1:0] sin_table;
+  logic        [  VALUE_W-1:0] cos_table;
   logic signed [OFFSET_W+16:0] offset_scaled;
 
-  assign quadrant = i_phase[PHASE_W-1-:2];
-  assign address  = i_phase[FINE_W+:ADDR_W];
-  assign fine     = i_phase[FINE_W-1:0];
+  assign quadrant      = i_phase[PHASE_W-1-:2];
+  assign address       = i_phase[FINE_W+:ADDR_W];
+  assign fine          = i_phase[FINE_W-1:0];
   // Residual against the middle of the step, top bits only
-  assign offset   = $signed({~fine[FINE_W-1], fine[FINE_W-2-:OFFSET_W-1]});
+  assign offset        = $signed({~fine[FINE_W-1], fine[FINE_W-2-:OFFSET_W-1]});
   assign offset_scaled = offset * $signed({1'b0, TWO_PI});
 
   erd_sincos_rom u_sin_rom (
@@ -65,9 +65,9 @@ module erd_sincos #(
       .o_value(cos_table)
   );
 
-  logic        [        1:0] quadrant1_r;
-  logic        [VALUE_W-1:0] sin1_r;
-  logic        [VALUE_W-1:0] cos1_r;
+  logic        [         1:0] quadrant1_r;
+  logic        [ VALUE_W-1:0] sin1_r;
+  logic        [ VALUE_W-1:0] cos1_r;
   logic signed [OFFSET_W-1:0] delta1_r;
 
   always_ff @(posedge i_clk) begin

@@ -37,7 +37,7 @@ module erd_rsmp_rot
     end
   end
 
-  logic               trig_valid;
+  logic                     trig_valid;
   logic signed [MANT_W-1:0] sin_value;
   logic signed [MANT_W-1:0] cos_value;
 
@@ -127,8 +127,11 @@ module erd_rsmp_rot
   // A frequency change moves only the step: the phase always continues from
   // where it was, whatever word arrives
   a_phase_step :
-  assert property (@(posedge i_clk) disable iff (i_clear)
-      i_valid |=> phase_r == $past(phase_r) + $past(i_freq))
+  assert property (@(posedge i_clk) disable iff (i_clear) i_valid |=> phase_r == $past(
+      phase_r
+  ) + $past(
+      i_freq
+  ))
   else $error("erd_rsmp_rot: phase did not advance by exactly the frequency word");
 
   a_phase_hold :

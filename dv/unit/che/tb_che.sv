@@ -33,27 +33,27 @@ module tb_che #(
   erd_che #(
       .NMAX(NMAX)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_bank      (bank),
-      .i_clear     (clear),
-      .i_sp_valid  (sp_valid),
-      .i_sp        (sp),
-      .i_sp_tag    (sp_tag),
-      .i_cpe_valid (cpe_valid),
-      .i_cpe       (cpe),
-      .i_est_start (est_start),
-      .i_est_tag   (est_tag),
-      .o_h_valid   (h_valid),
-      .i_h_ready   (h_ready),
-      .o_h         (h),
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_bank       (bank),
+      .i_clear      (clear),
+      .i_sp_valid   (sp_valid),
+      .i_sp         (sp),
+      .i_sp_tag     (sp_tag),
+      .i_cpe_valid  (cpe_valid),
+      .i_cpe        (cpe),
+      .i_est_start  (est_start),
+      .i_est_tag    (est_tag),
+      .o_h_valid    (h_valid),
+      .i_h_ready    (h_ready),
+      .o_h          (h),
       .o_delay_valid(delay_valid),
-      .o_delay     (delay),
-      .o_delay_tag (delay_tag),
-      .o_coef_set  (coef_set),
-      .o_coef_phase(coef_phase),
-      .o_coef_tap  (coef_tap),
-      .i_coef      (coef)
+      .o_delay      (delay),
+      .o_delay_tag  (delay_tag),
+      .o_coef_set   (coef_set),
+      .o_coef_phase (coef_phase),
+      .o_coef_tap   (coef_tap),
+      .i_coef       (coef)
   );
 
   // Coefficient RAM as erd_cfg presents it
@@ -99,7 +99,8 @@ module tb_che #(
       beats_out <= beats_out + 1;
     end
     if (rst_n && delay_valid) begin
-      $fwrite(delay_file, "%0d %0d %0d\n", int'(delay_tag.index), int'(delay), int'(delay_tag.kind));
+      $fwrite(delay_file, "%0d %0d %0d\n", int'(delay_tag.index), int'(delay),
+              int'(delay_tag.kind));
       delays_out <= delays_out + 1;
     end
   end
