@@ -33,15 +33,15 @@ module erd_che_delay
   localparam int unsigned HALF_W = SCALED_W / 2;
   localparam int unsigned RECIP_W = 16;
   localparam int unsigned TOTAL_W = SCALED_W + RECIP_W + 1;
-  // The delay is -sum * RECIP * 2**-(SCALE_SHIFT + 31), SCALE_SHIFT = 4 + 2 * mode
+  // The delay is -sum * RECIP * 2**-(35 + 2 * mode), a shift by 4 + 2 * mode and then by 31
   localparam int unsigned OUT_SHIFT = 31;
 
   logic run_n;
 
   assign run_n = i_rst_n && !i_clear;
 
-  // Pilot count, weight start and reciprocal of the symbol. RECIP is
-  // round(N / (512 M (M**2 - 1)) * 2**(35 + 2 * mode)).
+  // Pilot count and reciprocal of the symbol, for the default pilot pattern.
+  // RECIP is round(N / (512 M (M**2 - 1)) * 2**(35 + 2 * mode)).
   logic [PILOTS_W-1:0] count;
   logic [ RECIP_W-1:0] recip;
   logic                full_phase;
