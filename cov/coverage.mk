@@ -26,7 +26,7 @@ COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
 COV_DATA_MAP := --map 'top_acq_4k_guard(\d+)=top/acq/g\1_*.dat' \
 	--map 'big_acq_4k_guard(\d+)=big/acq/top/acq/g\1_*.dat'
 
-.PHONY: coverage cov-run
+.PHONY: coverage cov-run cov-report
 
 # Every run starts from fresh results and data, while the simulator builds
 # under $(COV_BUILD) are reused when their sources have not changed.
@@ -36,6 +36,11 @@ coverage:
 		$(COV_BUILD)/merged.info $(COV_BUILD)/summary.txt $(COV_BUILD)/annotate
 	-$(MAKE) -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(shell nproc)) \
 		BUILD=$(COV_BUILD) COVERAGE=1 cov-run
+	$(MAKE) --no-print-directory cov-report
+
+# The report alone, over the data of a test run made with BUILD=$(COV_BUILD)
+# COVERAGE=1. CI takes its coverage that way, so the tests run only once.
+cov-report:
 	$(PYTHON) cov/cov_report.py --build $(COV_BUILD) --min $(COV_MIN) \
 		--exclusions cov/exclusions.txt --known dv/known_failures.txt \
 		$(COV_DATA_MAP) --skipped $(filter $(COV_SKIP),$(TESTS)) --tests $(COV_TESTS)
