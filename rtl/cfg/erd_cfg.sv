@@ -223,6 +223,8 @@ module erd_cfg
   cfg_bank_t [1:0] bank_r;
   cfg_sel_t sel_r;
   logic enable_r;
+  logic sleep_r;
+  logic pwr_off_r;
   logic pending_r;
   logic map_dirty_r;
   logic restart_r;
@@ -258,7 +260,9 @@ module erd_cfg
   assign is_status = i_paddr == REG_STATUS;
   assign is_irq_status = i_paddr == REG_IRQ_STATUS;
   assign is_irq_mask = i_paddr == REG_IRQ_MASK;
-  assign is_estimate = i_paddr == REG_CFO_EST || i_paddr == REG_TIMING_EST || i_paddr == REG_INT_EST;
+  assign is_estimate = i_paddr == REG_CFO_EST || i_paddr == REG_TIMING_EST ||
+      i_paddr == REG_INT_EST || i_paddr == REG_SCO_EST || i_paddr == REG_DELAY_EST ||
+      i_paddr == REG_DETECT;
   assign count_index = i_paddr[5:2];
   assign is_count = aligned && i_paddr[11:6] == REG_COUNT[11:6] && 32'(count_index) < EVENTS;
   assign coef_word = i_paddr[COEF_WORD_W+1:2];
@@ -345,13 +349,15 @@ module erd_cfg
 
   always_comb begin
     restart_needed = map_dirty_r ||
-        {shadow_r.mode, shadow_r.guard, shadow_r.bw} != {active.mode, active.guard, active.bw} ||
+        {shadow_r.mode, shadow_r.guard, shadow_r.bw, shadow_r.auto_mode} !=
+        {active.mode, active.guard, active.bw, active.auto_mode} ||
         {shadow_r.sp_spacing, shadow_r.sp_shift} != {active.sp_spacing, active.sp_shift} ||
         shadow_r.boost != active.boost ||
         {shadow_r.prbs_poly, shadow_r.prbs_seed} != {active.prbs_poly, active.prbs_seed} ||
         {shadow_r.cp_count_2k, shadow_r.cp_count_4k, shadow_r.cp_count_8k} !=
         {active.cp_count_2k, active.cp_count_4k, active.cp_count_8k} ||
-        {shadow_r.trk_f, shadow_r.trk_m} != {active.trk_f, active.trk_m} ||
+        {shadow_r.trk_f, shadow_r.trk_m, shadow_r.gear_symbols} !=
+        {active.trk_f, active.trk_m, active.gear_symbols} ||
         shadow_r.ratio != active.ratio || shadow_r.recip != active.recip;
   end
 
@@ -388,13 +394,17 @@ module erd_cfg
     if (!i_rst_n) begin
       shadow_r   <= bank_reset();
       enable_r   <= 1'b0;
+      sleep_r    <= 1'b0;
+      pwr_off_r  <= 1'b0;
       irq_mask_r <= '0;
     end else if (write_ok) begin
       if (is_shadow) begin
         shadow_r <= shadow_write(shadow_r, i_paddr, i_pwdata);
       end
       if (is_ctrl) begin
-        enable_r <= i_pwdata[0];
+        enable_r  <= i_pwdata[0];
+        sleep_r   <= i_pwdata[1];
+        pwr_off_r <= i_pwdata[2];
       end
       if (is_irq_mask) begin
         irq_mask_r <= i_pwdata[IRQ_W-1:0];
@@ -482,6 +492,7 @@ module erd_cfg
 
   // Read data
   logic [APB_DW-1:0] status;
+  logic [APB_DW-1:0] detect;
   logic [APB_DW-1:0] read_data;
 
   always_comb begin
@@ -493,8 +504,17 @@ module erd_cfg
     status[4] = sel_r.map_bank;
     status[5] = map_busy;
     status[6] = i_pwr_ready;
+    status[7] = i_acq_status.asleep;
     status[11:8] = i_acq_status.state;
     status[23:16] = sel_r.epoch;
+  end
+
+  always_comb begin
+    detect = '0;
+    detect[1:0] = i_acq_status.mode;
+    detect[3:2] = i_acq_status.guard;
+    detect[4] = i_trk_status.gear;
+    detect[5] = i_acq_status.detected;
   end
 
   always_comb begin
@@ -502,7 +522,7 @@ module erd_cfg
     if (is_id) begin
       read_data = ERD_ID;
     end else if (is_ctrl) begin
-      read_data[0] = enable_r;
+      read_data[2:0] = {pwr_off_r, sleep_r, enable_r};
     end else if (is_status) begin
       read_data = status;
     end else if (is_irq_status) begin
@@ -519,6 +539,12 @@ module erd_cfg
       read_data[BIN_W:0] = i_acq_status.timing;
     end else if (i_paddr == REG_INT_EST) begin
       read_data[INT_OFS_W-1:0] = i_acq_status.int_offset;
+    end else if (i_paddr == REG_SCO_EST) begin
+      read_data = i_trk_status.ratio_adj;
+    end else if (i_paddr == REG_DELAY_EST) begin
+      read_data[DELAY_W-1:0] = i_trk_status.delay;
+    end else if (i_paddr == REG_DETECT) begin
+      read_data = detect;
     end else if (is_fir) begin
       read_data[COEF_W-1:0] = coef_rdata;
     end else if (is_map) begin
@@ -534,17 +560,13 @@ module erd_cfg
   assign o_enable = enable_r;
   assign o_restart = restart_r;
   assign o_irq = irq_r;
+  assign o_sleep = sleep_r;
+  assign o_pwr_off = pwr_off_r;
 
   // Only the restart fields of the active bank are compared, and STATUS takes
   // TIMING_VALID from i_timing_valid, which also gates the commit
   logic unused_fields;
-  assign unused_fields = ^{i_acq_status.timing_valid, i_acq_status.mode, i_acq_status.guard,
-                           i_acq_status.detected, i_acq_status.asleep, active};
-
-  logic unused_trk_status;
-  assign unused_trk_status = ^i_trk_status;
-  assign o_sleep = 1'b0;
-  assign o_pwr_off = 1'b0;
+  assign unused_fields = ^{i_acq_status.timing_valid, active};
 
 `ifndef SYNTHESIS
   // APB protocol
@@ -616,6 +638,31 @@ module erd_cfg
   a_map_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_ok && is_map) |-> !map_busy)
   else $error("erd_cfg: map write into a held bank");
+
+  // Immediate control
+  a_ctrl_only_by_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_ok && is_ctrl) |=> $stable(
+      {enable_r, sleep_r, pwr_off_r}
+  ))
+  else $error("erd_cfg: CTRL changed without a write");
+
+  a_read_only_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && i_pwrite && read_only) |->
+      o_pslverr)
+  else $error("erd_cfg: write to a read-only register accepted");
+
+  // Sticky interrupt bits, an event wins over its own clear
+  a_irq_set_sticks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |irq_set |=> ($past(
+      irq_set
+  ) & irq_status_r) == $past(
+      irq_set
+  ))
+  else $error("erd_cfg: event bit lost in IRQ_STATUS");
+
+  a_commit_done_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_take |=> irq_status_r[EVENTS])
+  else $error("erd_cfg: commit taken without COMMIT_DONE");
 
   a_unit_reads_live_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_rd_en |->

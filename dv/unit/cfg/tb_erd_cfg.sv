@@ -23,6 +23,8 @@ module tb_erd_cfg;
   cfg_sel_t sel;
   logic enable;
   logic restart;
+  logic sleep;
+  logic pwr_off;
   logic boundary = 1'b0;
   logic timing_valid = 1'b0;
   hold_t hold = '0;
@@ -35,6 +37,7 @@ module tb_erd_cfg;
   logic [2:0] coef_tap = '0;
   logic signed [COEF_W-1:0] coef;
   acq_status_t acq_status = '0;
+  trk_status_t trk_status = '0;
   logic pwr_ready = 1'b0;
   event_t events = '0;
 
@@ -57,6 +60,8 @@ module tb_erd_cfg;
       .o_sel         (sel),
       .o_enable      (enable),
       .o_restart     (restart),
+      .o_sleep       (sleep),
+      .o_pwr_off     (pwr_off),
       .i_boundary    (boundary),
       .i_timing_valid(timing_valid),
       .i_hold        (hold),
@@ -69,6 +74,7 @@ module tb_erd_cfg;
       .i_coef_tap    (coef_tap),
       .o_coef        (coef),
       .i_acq_status  (acq_status),
+      .i_trk_status  (trk_status),
       .i_pwr_ready   (pwr_ready),
       .i_event       (events)
   );
@@ -108,12 +114,12 @@ module tb_erd_cfg;
   bit [7:0] m_epoch;
   bit m_pending;
   bit m_dirty;
-  bit m_enable;
+  bit [2:0] m_ctrl;
   bit m_restart;
-  bit [11:0] m_irq_status;
-  bit [11:0] m_irq_mask;
+  bit [12:0] m_irq_status;
+  bit [12:0] m_irq_mask;
   bit m_irq;
-  int unsigned m_count[11];
+  int unsigned m_count[12];
   bit [15:0] m_fir[96];
   bit [12:0] m_map[2][512];
   bit m_map_known[2][512];
@@ -133,17 +139,17 @@ module tb_erd_cfg;
     if (addr >= 'h50 && addr <= 'h68) return 32'hFFFF_FFFF;
     if (addr >= 'h80 && addr <= 'hAC) return 32'hFFFF_FFFF;
     case (addr)
-      'h18: return 32'h0000_003F;
+      'h18: return 32'h0000_007F;
       'h1C: return 32'h0000_1F1F;
       'h20: return 32'h0000_FFFF;
       'h24: return 32'h07FF_07FF;
       'h28: return 32'h01FF_FF7F;
       'h2C: return 32'h0000_FFFF;
-      'h30: return 32'h0000_0FFF;
+      'h30: return 32'h0000_FFFF;
       'h34: return 32'h0000_000F;
       'h38: return 32'h0000_00FF;
       'h3C: return 32'h0000_0003;
-      'h40: return 32'h0000_3F7F;
+      'h40: return 32'h00FF_3F7F;
       default: return 32'h0;
     endcase
   endfunction
@@ -162,10 +168,10 @@ module tb_erd_cfg;
       'h20: return 32'h0000_5555;
       'h24: return 32'h07FF_0005;
       'h2C: return 32'h0000_4E64;
-      'h30: return 32'h0000_0804;
+      'h30: return 32'h0000_4804;
       'h34: return 32'h0000_000F;
       'h38: return 32'h0000_0040;
-      'h40: return 32'h0000_1E01;
+      'h40: return 32'h0010_1E01;
       default: return 32'h0;
     endcase
   endfunction
@@ -174,8 +180,8 @@ module tb_erd_cfg;
     if (addr[1:0] != 0) return K_NONE;
     if (addr >= 'h800) return K_MAP;
     if (addr >= 'h400 && addr <= 'h57C) return K_FIR;
-    if (addr >= 'hC0 && addr <= 'hE8) return K_COUNT;
-    if (addr inside {'hF0, 'hF4, 'hF8}) return K_EST;
+    if (addr >= 'hC0 && addr <= 'hEC) return K_COUNT;
+    if (addr inside {'hF0, 'hF4, 'hF8, 'h100, 'h104, 'h108}) return K_EST;
     if (addr >= 'h18 && addr <= 'h40) return K_SHADOW;
     if (addr inside {'h50, 'h54, 'h58, 'h60, 'h64, 'h68}) return K_SHADOW;
     if (addr >= 'h80 && addr <= 'hAC) return K_SHADOW;
@@ -201,7 +207,7 @@ module tb_erd_cfg;
       'h24: return d[26:16] == 0;
       'h28: return d[6:0] > 64 || d[15:8] > 128 || d[24:16] > 256;
       'h2C: return d[3:0] == 0 || d[15:12] == 0;
-      'h30: return d[3:0] == 0;
+      'h30: return d[3:0] == 0 || d[15:12] == 0;
       'h40: begin
         f = int'(d[6:0]);
         m = int'(d[13:8]);
@@ -222,7 +228,7 @@ module tb_erd_cfg;
     m_epoch = 0;
     m_pending = 0;
     m_dirty = 0;
-    m_enable = 0;
+    m_ctrl = 0;
     m_restart = 0;
     m_irq_status = 0;
     m_irq_mask = 0;
@@ -268,6 +274,7 @@ module tb_erd_cfg;
     w[4] = m_map_sel;
     w[5] = hold.map_bank[!m_map_sel];
     w[6] = pwr_ready;
+    w[7] = acq_status.asleep;
     w[11:8] = acq_status.state;
     w[23:16] = m_epoch;
     return w;
@@ -279,7 +286,8 @@ module tb_erd_cfg;
     cfg_bank_t o = bank[b];
     w = m_bank[b];
     checks++;
-    if (o.mode != w['h18][1:0] || o.guard != w['h18][3:2] || o.bw != w['h18][5:4])
+    if (o.mode != w['h18][1:0] || o.guard != w['h18][3:2] || o.bw != w['h18][5:4] ||
+        o.auto_mode != w['h18][6])
       fail($sformatf("bank %0d MODE fields", b));
     if (o.sp_spacing != w['h1C][4:0] || o.sp_shift != w['h1C][12:8])
       fail($sformatf("bank %0d PILOT fields", b));
@@ -291,12 +299,12 @@ module tb_erd_cfg;
       fail($sformatf("bank %0d CP_COUNT fields", b));
     if (o.l_fine != w['h2C][3:0] || o.rho != w['h2C][11:4] || o.l_det != w['h2C][15:12])
       fail($sformatf("bank %0d CPC fields", b));
-    if (o.n_loss != w['h30][3:0] || o.lock_frac != w['h30][11:4])
+    if (o.n_loss != w['h30][3:0] || o.lock_frac != w['h30][11:4] || o.mon_periods != w['h30][15:12])
       fail($sformatf("bank %0d ACQ fields", b));
     if (o.dc_shift != w['h34][3:0]) fail($sformatf("bank %0d DC", b));
     if (o.csi_gain != w['h38][7:0]) fail($sformatf("bank %0d CSI", b));
     if (o.fir_set != w['h3C][1:0]) fail($sformatf("bank %0d CHE", b));
-    if (o.trk_f != w['h40][6:0] || o.trk_m != w['h40][13:8])
+    if (o.trk_f != w['h40][6:0] || o.trk_m != w['h40][13:8] || o.gear_symbols != w['h40][23:16])
       fail($sformatf("bank %0d TRK fields", b));
     for (int i = 0; i < 3; i++) begin
       if (o.ratio[i] != w['h50+4*i]) fail($sformatf("bank %0d RATIO %0d", b, i));
@@ -324,7 +332,8 @@ module tb_erd_cfg;
            m_map_sel,
            m_epoch
            ));
-    if (enable != m_enable) fail("o_enable");
+    if ({pwr_off, sleep, enable} != m_ctrl)
+      fail($sformatf("CTRL outputs %b, model %b", {pwr_off, sleep, enable}, m_ctrl));
     if (restart != m_restart) fail($sformatf("o_restart %0d, model %0d", restart, m_restart));
     if (irq != m_irq) fail($sformatf("o_irq %0d, model %0d", irq, m_irq));
     if (exp_map_valid && exp_map_known && map_rd_data != exp_map)
@@ -347,8 +356,8 @@ module tb_erd_cfg;
     bit [31:0] rdata = 0;
     bit write_ok;
     bit commit_write = 0;
-    bit [11:0] irq_clear = 0;
-    bit [11:0] ev_bits;
+    bit [12:0] irq_clear = 0;
+    bit [12:0] ev_bits;
     int count_clear = -1;
     bit take;
     bit [31:0] shadow_next[int];
@@ -384,16 +393,22 @@ module tb_erd_cfg;
       end else begin
         case (k)
           K_ID: rdata = 32'h4552_4401;
-          K_CTRL: rdata = {31'b0, m_enable};
+          K_CTRL: rdata = {29'b0, m_ctrl};
           K_STATUS: rdata = status_word();
-          K_IRQ_STATUS: rdata = {20'b0, m_irq_status};
-          K_IRQ_MASK: rdata = {20'b0, m_irq_mask};
+          K_IRQ_STATUS: rdata = {19'b0, m_irq_status};
+          K_IRQ_MASK: rdata = {19'b0, m_irq_mask};
           K_SHADOW: rdata = m_shadow[addr];
           K_COUNT: rdata = m_count[(addr-'hC0)/4];
           K_EST: begin
             if (addr == 'hF0) rdata = acq_status.freq;
             else if (addr == 'hF4) rdata = 32'(acq_status.timing);
-            else rdata = {25'b0, acq_status.int_offset};
+            else if (addr == 'hF8) rdata = {25'b0, acq_status.int_offset};
+            else if (addr == 'h100) rdata = trk_status.ratio_adj;
+            else if (addr == 'h104) rdata = {16'b0, trk_status.delay};
+            else
+              rdata = {
+                26'b0, acq_status.detected, trk_status.gear, acq_status.guard, acq_status.mode
+              };
           end
           K_FIR: rdata = {16'b0, m_fir[(addr-'h400)/4]};
           K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
@@ -412,9 +427,9 @@ module tb_erd_cfg;
       write_ok   = pwrite && !err;
       if (write_ok) begin
         case (k)
-          K_CTRL: m_enable = pwdata[0];
+          K_CTRL: m_ctrl = pwdata[2:0];
           K_COMMIT: commit_write = pwdata[0];
-          K_IRQ_STATUS: irq_clear = pwdata[11:0];
+          K_IRQ_STATUS: irq_clear = pwdata[12:0];
           K_IRQ_MASK: ;
           K_SHADOW: shadow_next[addr] = pwdata & field_mask(addr);
           K_COUNT: count_clear = (addr - 'hC0) / 4;
@@ -426,17 +441,31 @@ module tb_erd_cfg;
     end
 
     // Events and interrupts
-    ev_bits = {1'b0, 11'(events)};
+    ev_bits = {
+      1'b0,
+      events.warm_fail,
+      events.retune_timeout,
+      events.pwr_timeout,
+      events.slip,
+      events.int_fail,
+      events.restart,
+      events.mode_change,
+      events.drift,
+      events.dropout,
+      events.out_drop,
+      events.lock_lost,
+      events.lock_acquired
+    };
     ev_bits[6] = ev_bits[6] | m_restart;
     take = (m_pending || commit_write) && !hold.bank[!m_bank_sel] && (boundary || !timing_valid);
-    ev_bits[11] = take;
+    ev_bits[12] = take;
     m_irq = |(m_irq_status & m_irq_mask);
     m_irq_status = (m_irq_status & ~irq_clear) | ev_bits;
-    for (int i = 0; i < 11; i++) begin
+    for (int i = 0; i < 12; i++) begin
       if (count_clear == i) m_count[i] = ev_bits[i];
       else if (ev_bits[i] && m_count[i] < 16'hFFFF) m_count[i]++;
     end
-    if (transfer && pwrite && !err && k == K_IRQ_MASK) m_irq_mask = pwdata[11:0];
+    if (transfer && pwrite && !err && k == K_IRQ_MASK) m_irq_mask = pwdata[12:0];
 
     // Commit
     m_restart = take && (m_dirty || restart_differs());
@@ -531,6 +560,30 @@ module tb_erd_cfg;
       fail($sformatf("read %h = %h err %0d, expected %h", addr, d, last_err, value));
   endtask
 
+  // Event pulse by its IRQ bit, in the order of the register map
+  function automatic event_t event_by_index(int i);
+    event_t ev = '0;
+    case (i)
+      0: ev.lock_acquired = 1;
+      1: ev.lock_lost = 1;
+      2: ev.out_drop = 1;
+      3: ev.dropout = 1;
+      4: ev.drift = 1;
+      5: ev.mode_change = 1;
+      6: ev.restart = 1;
+      7: ev.int_fail = 1;
+      8: ev.slip = 1;
+      9: ev.pwr_timeout = 1;
+      10: ev.retune_timeout = 1;
+      default: ev.warm_fail = 1;
+    endcase
+    return ev;
+  endfunction
+
+  function automatic bit [31:0] trk_word(int f, int m);
+    return {8'd0, 8'd16, 2'b0, 6'(m), 1'b0, 7'(f)};
+  endfunction
+
   task automatic idle(input int n);
     repeat (n) @(negedge clk);
   endtask
@@ -566,8 +619,15 @@ module tb_erd_cfg;
     expect_rd('h000, 32'h4552_4401);
     expect_rd('h01C, 32'h0000_030C);
     expect_rd('h024, 32'h07FF_0005);
-    expect_rd('h040, 32'h0000_1E01);
+    expect_rd('h004, 32'h0000_0000);
+    expect_rd('h018, 32'h0000_0000);
+    expect_rd('h030, 32'h0000_4804);
+    expect_rd('h040, 32'h0010_1E01);
     expect_rd('h0AC, 32'h2000_4000);
+    expect_rd('h0EC, 32'h0000_0000);
+    expect_rd('h100, 32'h0000_0000);
+    expect_rd('h104, 32'h0000_0000);
+    expect_rd('h108, 32'h0000_0000);
     expect_rd('h42C, 32'h0000_2AAB);
     expect_rd('h44C, 32'h0000_1555);
     // Unaligned and unmapped
@@ -575,6 +635,8 @@ module tb_erd_cfg;
     if (!last_err) fail("unaligned read accepted");
     rd('h044, d);
     if (!last_err) fail("unmapped read accepted");
+    rd('h10C, d);
+    if (!last_err) fail("read past DETECT accepted");
     rd('h580, d);
     if (!last_err) fail("read past the coefficient store accepted");
   endtask
@@ -585,8 +647,12 @@ module tb_erd_cfg;
     expect_wr('h00C, 32'h1, 1);
     expect_wr('h0F0, 32'h1, 1);
     expect_wr('h0F8, 32'h1, 1);
+    expect_wr('h100, 32'h1, 1);
+    expect_wr('h104, 32'h1, 1);
+    expect_wr('h108, 32'h1, 1);
     expect_wr('h044, 32'h1, 1);
-    expect_wr('h0EC, 32'h1, 1);
+    expect_wr('h0FC, 32'h1, 1);
+    expect_wr('h10C, 32'h1, 1);
     expect_wr('h5FC, 32'h1, 1);
     // PSTRB
     wr('h034, 32'h3, 4'h7);
@@ -594,16 +660,40 @@ module tb_erd_cfg;
     wr('h004, 32'h1, 4'h1);
     if (!last_err) fail("PSTRB 1 accepted");
     expect_rd('h034, 32'hF);
-    // Refused values at the legal edges
-    expect_wr('h040, {18'b0, 6'd3, 1'b0, 7'd8}, 0);
-    expect_wr('h040, {18'b0, 6'd3, 1'b0, 7'd9}, 1);
-    expect_wr('h040, {18'b0, 6'd2, 1'b0, 7'd64}, 0);
-    expect_wr('h040, {18'b0, 6'd2, 1'b0, 7'd65}, 1);
-    expect_wr('h040, {18'b0, 6'd1, 1'b0, 7'd4}, 1);
-    expect_wr('h040, {18'b0, 6'd2, 1'b0, 7'd0}, 1);
-    expect_wr('h040, {18'b0, 6'd32, 1'b0, 7'd1}, 0);
-    expect_wr('h040, {18'b0, 6'd33, 1'b0, 7'd1}, 1);
-    expect_rd('h040, {18'b0, 6'd32, 1'b0, 7'd1});
+    // F and M at the legal edges, the rest of the word at its reset value
+    expect_wr('h040, trk_word(0, 2), 1);
+    expect_wr('h040, trk_word(65, 2), 1);
+    expect_wr('h040, trk_word(127, 2), 1);
+    expect_wr('h040, trk_word(1, 1), 1);
+    expect_wr('h040, trk_word(1, 0), 1);
+    expect_wr('h040, trk_word(1, 33), 1);
+    expect_wr('h040, trk_word(1, 63), 1);
+    expect_wr('h040, trk_word(9, 3), 1);
+    expect_wr('h040, trk_word(64, 32), 1);
+    expect_wr('h040, trk_word(4, 1), 1);
+    expect_wr('h040, trk_word(64, 2), 0);
+    expect_rd('h040, trk_word(64, 2));
+    expect_wr('h040, trk_word(8, 32), 0);
+    expect_rd('h040, trk_word(8, 32));
+    expect_wr('h040, trk_word(1, 30), 0);
+    expect_wr('h040, trk_word(63, 2), 0);
+    expect_wr('h040, trk_word(9, 2), 0);
+    expect_wr('h040, trk_word(8, 3), 0);
+    expect_wr('h040, trk_word(1, 2), 0);
+    expect_wr('h040, trk_word(1, 32), 0);
+    expect_rd('h040, trk_word(1, 32));
+    // GEAR takes every value, 0 keeps gear 0
+    expect_wr('h040, {8'd0, 8'd0, 2'b0, 6'd30, 1'b0, 7'd1}, 0);
+    expect_wr('h040, {8'd0, 8'd255, 2'b0, 6'd30, 1'b0, 7'd1}, 0);
+    expect_rd('h040, 32'h00FF_1E01);
+    expect_wr('h040, {8'd0, 8'd255, 2'b0, 6'd30, 1'b0, 7'd0}, 1);
+    expect_rd('h040, 32'h00FF_1E01);
+    expect_wr('h040, 32'h0010_1E01, 0);
+    // AUTO on its own and with the mode fields
+    expect_wr('h018, 32'h0000_0040, 0);
+    expect_rd('h018, 32'h0000_0040);
+    expect_wr('h018, 32'h0000_0043, 1);
+    expect_wr('h018, 32'h0000_0000, 0);
     expect_wr('h018, 32'h0000_0003, 1);
     expect_wr('h018, 32'h0000_0030, 1);
     expect_wr('h018, 32'h0000_0026, 0);
@@ -619,6 +709,13 @@ module tb_erd_cfg;
     expect_wr('h02C, 32'h0000_4E60, 1);
     expect_wr('h02C, 32'h0000_0E61, 1);
     expect_wr('h030, 32'h0000_0800, 1);
+    expect_wr('h030, 32'h0000_0804, 1);
+    expect_wr('h030, 32'h0000_0801, 1);
+    expect_rd('h030, 32'h0000_4804);
+    expect_wr('h030, 32'h0000_1001, 0);
+    expect_wr('h030, 32'h0000_FFFF, 0);
+    expect_rd('h030, 32'h0000_FFFF);
+    expect_wr('h030, 32'h0000_4804, 0);
     expect_wr('h050, 32'h0000_0000, 1);
     expect_wr('h068, 32'h0000_0000, 1);
     expect_wr('h068, 32'h5555_5555, 0);
@@ -745,10 +842,98 @@ module tb_erd_cfg;
     timing_valid = 0;
   endtask
 
+  // Restart rule of the new fields, and the requests that meet at a commit
+  task automatic test_new_fields();
+    bit [31:0] d;
+    int restarts0;
+    int epoch0;
+    do_reset();
+    timing_valid = 1;
+    idle(2);
+
+    // AUTO and GEAR restart, MON_PERIODS does not
+    restarts0 = m_restarts;
+    expect_wr('h018, 32'h0000_0040, 0);
+    expect_wr('h008, 32'h1, 0);
+    pulse_boundary();
+    idle(2);
+    if (m_restarts != restarts0 + 1 || !bank[sel.bank].auto_mode) fail("AUTO commit");
+    expect_wr('h040, 32'h0020_1E01, 0);
+    expect_wr('h008, 32'h1, 0);
+    pulse_boundary();
+    idle(2);
+    if (m_restarts != restarts0 + 2 || bank[sel.bank].gear_symbols != 8'd32) fail("GEAR commit");
+    expect_wr('h030, 32'h0000_7804, 0);
+    expect_wr('h008, 32'h1, 0);
+    pulse_boundary();
+    idle(2);
+    if (m_restarts != restarts0 + 2 || bank[sel.bank].mon_periods != 4'd7)
+      fail("MON_PERIODS commit");
+
+    // STATUS read in the clock the commit is taken returns the state before it
+    epoch0 = int'(sel.epoch);
+    expect_wr('h008, 32'h1, 0);
+    apb(0, 'h00C, 0, 4'hF, 1);
+    d = last_rdata;
+    checks++;
+    if (!d[2] || d[23:16] != 8'(epoch0)) fail($sformatf("STATUS at the commit %h", d));
+    expect_epoch(epoch0 + 1, "commit under a STATUS read");
+    expect_rd('h00C, status_word());
+
+    // COMMIT_DONE is bit 12 and a commit wins over its own clear
+    wr('h010, 32'h1FFF);
+    expect_rd('h010, 32'h0);
+    expect_wr('h008, 32'h1, 0);
+    apb(1, 'h010, 32'h1000, 4'hF, 1);
+    expect_rd('h010, 32'h0000_1000);
+    wr('h010, 32'h1000);
+    expect_rd('h010, 32'h0);
+    timing_valid = 0;
+  endtask
+
+  // CTRL bits, STATUS.ASLEEP and the read-only estimates
+  task automatic test_ctrl_and_estimates();
+    expect_wr('h004, 32'h0000_0002, 0);
+    checks++;
+    if (!sleep || pwr_off || enable) fail("CTRL.SLEEP alone");
+    expect_wr('h004, 32'h0000_0007, 0);
+    checks++;
+    if (!sleep || !pwr_off || !enable) fail("CTRL all set");
+    expect_rd('h004, 32'h0000_0007);
+    expect_wr('h004, 32'hFFFF_FFF8, 0);
+    expect_rd('h004, 32'h0000_0000);
+    checks++;
+    if (sleep || pwr_off || enable) fail("CTRL cleared");
+
+    acq_status = '0;
+    acq_status.asleep = 1;
+    acq_status.mode = MODE_8K;
+    acq_status.guard = GUARD_1_4;
+    acq_status.detected = 1;
+    trk_status.gear = 1;
+    trk_status.ratio_adj = -32'sd322123;
+    trk_status.delay = -16'sd256;
+    idle(1);
+    expect_rd('h00C, status_word());
+    expect_rd('h100, 32'hFFFB_15B5);
+    expect_rd('h104, 32'h0000_FF00);
+    expect_rd('h108, 32'h0000_003E);
+    trk_status.gear = 0;
+    acq_status.detected = 0;
+    acq_status.mode = MODE_4K;
+    acq_status.guard = GUARD_1_16;
+    trk_status.delay = 16'sd32767;
+    idle(1);
+    expect_rd('h104, 32'h0000_7FFF);
+    expect_rd('h108, 32'h0000_0005);
+    acq_status = '0;
+    trk_status = '0;
+  endtask
+
   task automatic test_events();
     bit [31:0] d;
     event_t ev;
-    wr('h014, 32'hFFF);
+    wr('h014, 32'h1FFF);
     events.dropout = 1;
     idle(1);
     events.dropout = 0;
@@ -758,13 +943,47 @@ module tb_erd_cfg;
     ev = '0;
     ev.dropout = 1;
     ev.drift = 1;
-    apb(1, 'h010, 32'hFFF, 4'hF, 0, ev);
+    apb(1, 'h010, 32'h1FFF, 4'hF, 0, ev);
     expect_rd('h010, 32'h0000_0018);
     // Event and counter clear in the same cycle
     ev = '0;
     ev.dropout = 1;
     apb(1, 'h0CC, 32'h0, 4'hF, 0, ev);
     expect_rd('h0CC, 32'h1);
+    wr('h010, 32'h1FFF);
+    // WARM_FAIL is bit 11 and count 11, and the same two cases hold for it
+    events.warm_fail = 1;
+    idle(1);
+    events.warm_fail = 0;
+    expect_rd('h010, 32'h0000_0800);
+    expect_rd('h0EC, 32'h1);
+    wr('h014, 32'h0800);
+    idle(2);
+    if (!irq) fail("irq not raised by WARM_FAIL");
+    wr('h014, 32'h1000);
+    idle(2);
+    if (irq) fail("irq from WARM_FAIL with its mask bit clear");
+    ev = '0;
+    ev.warm_fail = 1;
+    apb(1, 'h010, 32'h0800, 4'hF, 0, ev);
+    expect_rd('h010, 32'h0000_0800);
+    wr('h010, 32'h0800);
+    expect_rd('h010, 32'h0);
+    apb(1, 'h0EC, 32'hFFFF, 4'hF, 0, ev);
+    expect_rd('h0EC, 32'h1);
+    wr('h0EC, 32'h0);
+    expect_rd('h0EC, 32'h0);
+    wr('h010, 32'h0800);
+    // Every event lands on its own bit and counter
+    for (int i = 0; i < 12; i++) begin
+      wr('h0C0 + 4 * i, 32'h0);
+      events = event_by_index(i);
+      idle(1);
+      events = '0;
+      expect_rd('h010, 32'h1 << i);
+      expect_rd('h0C0 + 4 * i, 32'h1);
+      wr('h010, 32'h1 << i);
+    end
     // Saturation
     events.slip = 1;
     idle(70000);
@@ -772,7 +991,7 @@ module tb_erd_cfg;
     expect_rd('h0E0, 32'hFFFF);
     wr('h0E0, 32'h1234);
     expect_rd('h0E0, 32'h0);
-    wr('h010, 32'hFFF);
+    wr('h010, 32'h1FFF);
     wr('h014, 32'h0);
   endtask
 
@@ -781,7 +1000,7 @@ module tb_erd_cfg;
     int addrs[$];
     int a;
     bit [31:0] d;
-    for (int i = 0; i < 'h100; i += 4) addrs.push_back(i);
+    for (int i = 0; i < 'h110; i += 4) addrs.push_back(i);
     for (int i = 0; i < 12; i++) addrs.push_back('h400 + 4 * $urandom_range(0, 95));
     for (int i = 0; i < 12; i++) addrs.push_back('h800 + 4 * $urandom_range(0, 15));
     addrs.push_back('h5FC);
@@ -819,7 +1038,8 @@ module tb_erd_cfg;
       if ($urandom_range(0, 40) == 0) hold.bank <= 2'($urandom());
       if ($urandom_range(0, 40) == 0) hold.map_bank <= 2'($urandom());
       events <= ($urandom_range(0, 3) == 0) ? event_t'($urandom() & $urandom() & $urandom()) : '0;
-      acq_status <= acq_status_t'({$urandom(), $urandom()});
+      acq_status <= acq_status_t'({$urandom(), $urandom(), $urandom()});
+      trk_status <= trk_status_t'({$urandom(), $urandom()});
       pwr_ready <= 1'($urandom());
       coef_set <= 2'($urandom());
       coef_phase <= 2'($urandom_range(0, 2));
@@ -830,6 +1050,14 @@ module tb_erd_cfg;
       map_rd_bank <= ($urandom_range(0, 1) == 0) ? u_dut.sel_r.map_bank : !u_dut.sel_r.map_bank;
     end
   end
+
+  // A unit read left on would go stale once a pending commit flips the map bank
+  task automatic env_stop();
+    env_on = 0;
+    boundary = 0;
+    map_rd_en = 0;
+    events = '0;
+  endtask
 
   // Keeps the unit read legal: an idle-bank read only while that bank is held
   always @(negedge clk) begin
@@ -878,12 +1106,16 @@ module tb_erd_cfg;
     test_errors();
     $display("test: commits");
     test_commits();
+    $display("test: new fields and commit meetings");
+    test_new_fields();
+    $display("test: control and estimates");
+    test_ctrl_and_estimates();
     $display("test: events");
     test_events();
     $display("test: random traffic");
     env_on = 1;
     test_random(6000);
-    env_on = 0;
+    env_stop();
     idle(5);
     $display("test: reset in mid-traffic");
     env_on = 1;
@@ -896,8 +1128,7 @@ module tb_erd_cfg;
         rst_n = 1;
       end
     join
-    env_on   = 0;
-    boundary = 0;
+    env_stop();
     idle(5);
     test_random(50);
 
