@@ -18,6 +18,8 @@ module erd_cfg_formal
     output cfg_sel_t                 o_sel,
     output logic                     o_enable,
     output logic                     o_restart,
+    output logic                     o_sleep,
+    output logic                     o_pwr_off,
     input  logic                     i_boundary,
     input  logic                     i_timing_valid,
     input  hold_t                    i_hold,
@@ -30,6 +32,7 @@ module erd_cfg_formal
     input  logic        [       2:0] i_coef_tap,
     output logic signed [COEF_W-1:0] o_coef,
     input  acq_status_t              i_acq_status,
+    input  trk_status_t              i_trk_status,
     input  logic                     i_pwr_ready,
     input  event_t                   i_event
 );
@@ -51,6 +54,8 @@ module erd_cfg_formal
       .o_sel         (o_sel),
       .o_enable      (o_enable),
       .o_restart     (o_restart),
+      .o_sleep       (o_sleep),
+      .o_pwr_off     (o_pwr_off),
       .i_boundary    (i_boundary),
       .i_timing_valid(i_timing_valid),
       .i_hold        (i_hold),
@@ -63,6 +68,7 @@ module erd_cfg_formal
       .i_coef_tap    (i_coef_tap),
       .o_coef        (o_coef),
       .i_acq_status  (i_acq_status),
+      .i_trk_status  (i_trk_status),
       .i_pwr_ready   (i_pwr_ready),
       .i_event       (i_event)
   );
@@ -76,13 +82,20 @@ module erd_cfg_formal
       .i_paddr       (i_paddr),
       .i_pwdata      (i_pwdata),
       .i_pstrb       (i_pstrb),
+      .i_prdata      (o_prdata),
       .i_pready      (o_pready),
       .i_pslverr     (o_pslverr),
+      .i_irq         (o_irq),
       .i_bank        (o_bank),
       .i_sel         (o_sel),
+      .i_enable      (o_enable),
+      .i_restart     (o_restart),
+      .i_sleep       (o_sleep),
+      .i_pwr_off     (o_pwr_off),
       .i_boundary    (i_boundary),
       .i_timing_valid(i_timing_valid),
-      .i_hold        (i_hold)
+      .i_hold        (i_hold),
+      .i_event       (i_event)
   );
 
 `ifdef FORMAL
@@ -92,6 +105,15 @@ module erd_cfg_formal
 
   a_model_map_dirty :
   assert property (@(posedge i_clk) !i_rst_n || u_props.map_dirty_r == u_dut.map_dirty_r);
+
+  a_model_irq_status :
+  assert property (@(posedge i_clk) !i_rst_n || u_props.irq_status_r == u_dut.irq_status_r);
+
+  a_model_irq_mask :
+  assert property (@(posedge i_clk) !i_rst_n || u_props.irq_mask_r == u_dut.irq_mask_r);
+
+  a_model_count :
+  assert property (@(posedge i_clk) !i_rst_n || u_props.count_r == u_dut.count_r);
 `endif
 
 endmodule

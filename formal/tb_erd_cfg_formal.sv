@@ -1,4 +1,4 @@
-// Random APB, hold and boundary traffic for the erd_cfg commit properties
+// Random APB, hold, boundary and event traffic for the erd_cfg properties
 module tb_erd_cfg_formal;
   import erd_pkg::*;
 
@@ -21,6 +21,9 @@ module tb_erd_cfg_formal;
   cfg_sel_t sel;
   logic enable;
   logic restart;
+  logic sleep;
+  logic pwr_off;
+  event_t events;
   logic boundary;
   logic timing_valid;
   hold_t hold;
@@ -46,6 +49,8 @@ module tb_erd_cfg_formal;
       .o_sel         (sel),
       .o_enable      (enable),
       .o_restart     (restart),
+      .o_sleep       (sleep),
+      .o_pwr_off     (pwr_off),
       .i_boundary    (boundary),
       .i_timing_valid(timing_valid),
       .i_hold        (hold),
@@ -58,8 +63,9 @@ module tb_erd_cfg_formal;
       .i_coef_tap    (3'd0),
       .o_coef        (coef),
       .i_acq_status  ('0),
+      .i_trk_status  ('0),
       .i_pwr_ready   (1'b1),
-      .i_event       ('0)
+      .i_event       (events)
   );
 
   // Shadow registers that accept any nonzero value
@@ -77,6 +83,7 @@ module tb_erd_cfg_formal;
   int unsigned commits;
   int unsigned refusals;
   int unsigned map_writes;
+  int unsigned irq_clears;
   int unsigned cycle;
 
   // Commits and refused writes seen on the ports
@@ -90,6 +97,10 @@ module tb_erd_cfg_formal;
     end
     if (psel && penable && pready && pwrite && !pslverr && paddr[11]) begin
       map_writes <= map_writes + 1;
+    end
+    if (psel && penable && pready && pwrite && paddr == REG_IRQ_STATUS && (pwdata[12:0] & 13'(
+        events)) != '0) begin
+      irq_clears <= irq_clears + 1;
     end
     if (cycle > WATCHDOG_CYCLES) begin
       $display("RESULT FAIL watchdog");
@@ -106,7 +117,22 @@ module tb_erd_cfg_formal;
     if ($urandom_range(0, 15) == 0) begin
       hold <= hold_t'($urandom);
     end
+    events <= ($urandom_range(0, 3) == 0) ? event_t'($urandom & $urandom) : '0;
   end
+
+  // Registers of the interrupt, counter and control rules, and read-only ones
+  function automatic logic [APB_AW-1:0] other_address(int unsigned pick);
+    case (pick % 8)
+      0: return REG_IRQ_STATUS;
+      1: return REG_IRQ_MASK;
+      2: return REG_CTRL;
+      3: return REG_COUNT + 12'(4 * (pick % EVENTS));
+      4: return REG_SCO_EST + 12'(4 * (pick % 3));
+      5: return REG_ID;
+      6: return REG_CFO_EST + 12'(4 * (pick % 3));
+      default: return REG_STATUS;
+    endcase
+  endfunction
 
   // Stimulus moves on the falling edge with blocking assignments, clear of
   // the sampling edge
@@ -136,7 +162,9 @@ module tb_erd_cfg_formal;
     commits = 0;
     refusals = 0;
     map_writes = 0;
+    irq_clears = 0;
     cycle = 0;
+    events = '0;
     rst_n = 1'b0;
     psel = 1'b0;
     penable = 1'b0;
@@ -153,12 +181,16 @@ module tb_erd_cfg_formal;
     while (cycle < CYCLES) begin
       int unsigned pick;
       pick = $urandom_range(0, 99);
-      if (pick < 30) begin
+      if (pick < 25) begin
         apb_access(1'b1, REG_COMMIT, 32'h1);
-      end else if (pick < 60) begin
+      end else if (pick < 50) begin
         apb_access(1'b1, shadow_address($urandom), $urandom_range(1, 255));
-      end else if (pick < 80) begin
+      end else if (pick < 65) begin
         apb_access(1'b1, REG_MAP + 12'(4 * $urandom_range(0, 511)), $urandom);
+      end else if (pick < 75) begin
+        apb_access(1'b1, other_address($urandom), $urandom);
+      end else if (pick < 85) begin
+        apb_access(1'b0, other_address($urandom), '0);
       end else if (pick < 98 || !mid_resets) begin
         apb_access(1'b0, REG_STATUS, '0);
       end else begin
@@ -169,11 +201,12 @@ module tb_erd_cfg_formal;
       repeat ($urandom_range(0, 3)) @(negedge clk);
     end
 
-    $display("commits %0d refused %0d map_writes %0d", commits, refusals, map_writes);
-    if (commits > 100 && refusals > 10 && map_writes > 10) begin
+    $display("commits %0d refused %0d map_writes %0d irq_clears %0d", commits, refusals,
+             map_writes, irq_clears);
+    if (commits > 100 && refusals > 10 && map_writes > 10 && irq_clears > 10) begin
       $display("RESULT PASS");
     end else begin
-      $display("RESULT FAIL too few commits, refusals or map writes");
+      $display("RESULT FAIL too few commits, refusals, map writes or clears meeting events");
     end
     $finish;
   end
