@@ -16,6 +16,10 @@
 #define ERD_CTRL                    0x004u
 #define ERD_CTRL_ENABLE_SHIFT       0
 #define ERD_CTRL_ENABLE_MASK        0x00000001u
+#define ERD_CTRL_SLEEP_SHIFT        1
+#define ERD_CTRL_SLEEP_MASK         0x00000002u
+#define ERD_CTRL_PWR_OFF_SHIFT      2
+#define ERD_CTRL_PWR_OFF_MASK       0x00000004u
 #define ERD_CTRL_RESET              0x00000000u
 
 #define ERD_COMMIT                  0x008u
@@ -37,6 +41,8 @@
 #define ERD_STATUS_MAP_BUSY_MASK        0x00000020u
 #define ERD_STATUS_PWR_READY_SHIFT      6
 #define ERD_STATUS_PWR_READY_MASK       0x00000040u
+#define ERD_STATUS_ASLEEP_SHIFT         7
+#define ERD_STATUS_ASLEEP_MASK          0x00000080u
 #define ERD_STATUS_ACQ_STATE_SHIFT      8
 #define ERD_STATUS_ACQ_STATE_MASK       0x00000F00u
 #define ERD_STATUS_EPOCH_SHIFT          16
@@ -56,22 +62,38 @@
 #define ERD_ACQ_SLEEP               10u
 #define ERD_ACQ_SCAN                11u
 
+/* Events: IRQ_STATUS bit and COUNT index */
+#define ERD_EV_LOCK_ACQUIRED        0u
+#define ERD_EV_LOCK_LOST            1u
+#define ERD_EV_OUT_DROP             2u
+#define ERD_EV_DROPOUT              3u
+#define ERD_EV_DRIFT                4u
+#define ERD_EV_MODE_CHANGE          5u
+#define ERD_EV_RESTART              6u
+#define ERD_EV_INT_FAIL             7u
+#define ERD_EV_SLIP                 8u
+#define ERD_EV_PWR_TIMEOUT          9u
+#define ERD_EV_RETUNE_TIMEOUT       10u
+#define ERD_EV_WARM_FAIL            11u
+#define ERD_EVENTS                  12u
+
 /* Interrupts: IRQ_STATUS is write-1-to-clear, IRQ_MASK enables o_irq */
 #define ERD_IRQ_STATUS              0x010u
 #define ERD_IRQ_MASK                0x014u
-#define ERD_IRQ_LOCK_ACQUIRED       (1u << 0)
-#define ERD_IRQ_LOCK_LOST           (1u << 1)
-#define ERD_IRQ_OUT_DROP            (1u << 2)
-#define ERD_IRQ_DROPOUT             (1u << 3)
-#define ERD_IRQ_DRIFT               (1u << 4)
-#define ERD_IRQ_MODE_CHANGE         (1u << 5)
-#define ERD_IRQ_RESTART             (1u << 6)
-#define ERD_IRQ_INT_FAIL            (1u << 7)
-#define ERD_IRQ_SLIP                (1u << 8)
-#define ERD_IRQ_PWR_TIMEOUT         (1u << 9)
-#define ERD_IRQ_RETUNE_TIMEOUT      (1u << 10)
-#define ERD_IRQ_COMMIT_DONE         (1u << 11)
-#define ERD_IRQ_ALL                 0x00000FFFu
+#define ERD_IRQ_LOCK_ACQUIRED       (1u << ERD_EV_LOCK_ACQUIRED)
+#define ERD_IRQ_LOCK_LOST           (1u << ERD_EV_LOCK_LOST)
+#define ERD_IRQ_OUT_DROP            (1u << ERD_EV_OUT_DROP)
+#define ERD_IRQ_DROPOUT             (1u << ERD_EV_DROPOUT)
+#define ERD_IRQ_DRIFT               (1u << ERD_EV_DRIFT)
+#define ERD_IRQ_MODE_CHANGE         (1u << ERD_EV_MODE_CHANGE)
+#define ERD_IRQ_RESTART             (1u << ERD_EV_RESTART)
+#define ERD_IRQ_INT_FAIL            (1u << ERD_EV_INT_FAIL)
+#define ERD_IRQ_SLIP                (1u << ERD_EV_SLIP)
+#define ERD_IRQ_PWR_TIMEOUT         (1u << ERD_EV_PWR_TIMEOUT)
+#define ERD_IRQ_RETUNE_TIMEOUT      (1u << ERD_EV_RETUNE_TIMEOUT)
+#define ERD_IRQ_WARM_FAIL           (1u << ERD_EV_WARM_FAIL)
+#define ERD_IRQ_COMMIT_DONE         (1u << 12)
+#define ERD_IRQ_ALL                 0x00001FFFu
 
 /* Shadow registers, applied by a commit */
 #define ERD_MODE                    0x018u
@@ -81,6 +103,8 @@
 #define ERD_MODE_GUARD_MASK         0x0000000Cu
 #define ERD_MODE_BW_SHIFT           4
 #define ERD_MODE_BW_MASK            0x00000030u
+#define ERD_MODE_AUTO_SHIFT         6
+#define ERD_MODE_AUTO_MASK          0x00000040u
 #define ERD_MODE_RESET              0x00000000u
 #define ERD_MODE_2K                 0u
 #define ERD_MODE_4K                 1u
@@ -138,7 +162,9 @@
 #define ERD_ACQ_N_LOSS_MASK         0x0000000Fu
 #define ERD_ACQ_LOCK_FRAC_SHIFT     4
 #define ERD_ACQ_LOCK_FRAC_MASK      0x00000FF0u
-#define ERD_ACQ_RESET               0x00000804u
+#define ERD_ACQ_MON_PERIODS_SHIFT   12
+#define ERD_ACQ_MON_PERIODS_MASK    0x0000F000u
+#define ERD_ACQ_RESET               0x00004804u
 
 #define ERD_DC                      0x034u
 #define ERD_DC_SHIFT_SHIFT          0
@@ -160,7 +186,21 @@
 #define ERD_TRK_F_MASK              0x0000007Fu
 #define ERD_TRK_M_SHIFT             8
 #define ERD_TRK_M_MASK              0x00003F00u
-#define ERD_TRK_RESET               0x00001E01u
+#define ERD_TRK_GEAR_SHIFT          16
+#define ERD_TRK_GEAR_MASK           0x00FF0000u
+#define ERD_TRK_RESET               0x00101E01u
+#define ERD_TRK_F_MIN               1u
+#define ERD_TRK_F_MAX               64u
+#define ERD_TRK_M_MIN               2u
+#define ERD_TRK_M_MAX               32u
+#define ERD_TRK_F_MAX_ANY_M         8u
+
+/* F above 8 keeps only the last 8 symbols, so it needs M = 2 */
+static inline int erd_trk_fm_ok(uint32_t f, uint32_t m)
+{
+    return f >= ERD_TRK_F_MIN && f <= ERD_TRK_F_MAX && m >= ERD_TRK_M_MIN &&
+           m <= ERD_TRK_M_MAX && (f <= ERD_TRK_F_MAX_ANY_M || m == ERD_TRK_M_MIN);
+}
 
 /* Nominal ratio W0 and its reciprocal per bandwidth, unsigned Q2.30 */
 #define ERD_RATIO(bw)               (0x050u + 4u * (uint32_t)(bw))
@@ -185,7 +225,6 @@
 /* Event counters, indexed like the IRQ bits; any write clears one */
 #define ERD_COUNT(event)            (0x0C0u + 4u * (uint32_t)(event))
 #define ERD_COUNT_VALUE_MASK        0x0000FFFFu
-#define ERD_EVENTS                  11u
 
 /* Estimates */
 #define ERD_CFO_EST                 0x0F0u
@@ -198,6 +237,30 @@ static inline int32_t erd_int_est(uint32_t word)
 {
     return (int32_t)((word & ERD_INT_EST_MASK) ^ 0x40u) - 0x40;
 }
+
+/* SCO loop word added to W0, signed Q2.30 */
+#define ERD_SCO_EST                 0x100u
+
+/* Smoothed channel delay, signed, 1/256 of a 1x sample */
+#define ERD_DELAY_EST               0x104u
+#define ERD_DELAY_EST_MASK          0x0000FFFFu
+#define ERD_DELAY_EST_FRAC          8
+
+static inline int32_t erd_delay_est(uint32_t word)
+{
+    return (int32_t)((word & ERD_DELAY_EST_MASK) ^ 0x8000u) - 0x8000;
+}
+
+/* Mode and guard in use, tracking gear, blind detection result in use */
+#define ERD_DETECT                  0x108u
+#define ERD_DETECT_MODE_SHIFT       0
+#define ERD_DETECT_MODE_MASK        0x00000003u
+#define ERD_DETECT_GUARD_SHIFT      2
+#define ERD_DETECT_GUARD_MASK       0x0000000Cu
+#define ERD_DETECT_GEAR_SHIFT       4
+#define ERD_DETECT_GEAR_MASK        0x00000010u
+#define ERD_DETECT_DETECTED_SHIFT   5
+#define ERD_DETECT_DETECTED_MASK    0x00000020u
 
 /* Frequency-interpolator coefficients, signed Q1.14; sets in use refuse writes */
 #define ERD_FIR(set, phase, tap) \
