@@ -33,6 +33,8 @@ module erd_eqz
   localparam int signed SHIFT_MAX = 34;
   localparam int signed OUT_MAX = (1 << (OUT_W - 1)) - 1;
   localparam int unsigned CSI_MAX = (1 << CSI_W) - 1;
+  localparam int unsigned CSI_HALF_W = CSI_W + 1;
+  localparam int unsigned CSI_HALF_MAX = 2 * CSI_MAX;
 
   typedef struct packed {
     logic             bank;
@@ -426,11 +428,11 @@ module erd_eqz
   end
 
   // Stage 15: shifts
-  logic signed [WIDE_W-1:0] x_re15_r;
-  logic signed [WIDE_W-1:0] x_im15_r;
-  logic        [ CSI_W-1:0] csi15_r;
-  logic        [       5:0] right_shift;
-  logic        [      25:0] csi_down;
+  logic signed [    WIDE_W-1:0] x_re15_r;
+  logic signed [    WIDE_W-1:0] x_im15_r;
+  logic        [CSI_HALF_W-1:0] csi_half15_r;
+  logic        [           5:0] right_shift;
+  logic        [          25:0] csi_down;
 
   always_comb begin
     if (shift14_r < 8'(SHIFT_MIN)) begin
@@ -442,18 +444,21 @@ module erd_eqz
     end
   end
 
-  assign csi_down = (csi_shift14_r < -8'sd26) ? '0 : csi_value14_r >> 6'(-csi_shift14_r);
+  // CSI in halves of an LSB, so that stage 16 can round it. The shift is
+  // -csi_shift - 1, written as the complement to keep an adder off this stage.
+  assign csi_down = (csi_shift14_r < -8'sd27) ? '0 : csi_value14_r >> 6'(~csi_shift14_r);
 
   always_ff @(posedge i_clk) begin
     // One extra LSB is kept for rounding
     x_re15_r <= (WIDE_W'(x_re14_r) <<< 13) >>> right_shift;
     x_im15_r <= (WIDE_W'(x_im14_r) <<< 13) >>> right_shift;
+    // Every value from 2 * CSI_MAX - 1 up rounds to CSI_MAX
     if (csi_zero14_r) begin
-      csi15_r <= '0;
-    end else if (csi_full14_r || csi_shift14_r >= 0 || csi_down > 26'(CSI_MAX)) begin
-      csi15_r <= CSI_W'(CSI_MAX);
+      csi_half15_r <= '0;
+    end else if (csi_full14_r || csi_shift14_r >= 0 || csi_down > 26'(CSI_HALF_MAX)) begin
+      csi_half15_r <= CSI_HALF_W'(CSI_HALF_MAX);
     end else begin
-      csi15_r <= CSI_W'(csi_down);
+      csi_half15_r <= CSI_HALF_W'(csi_down);
     end
   end
 
@@ -472,7 +477,7 @@ module erd_eqz
   always_ff @(posedge i_clk) begin
     o_beat.re      <= round_sat(x_re15_r);
     o_beat.im      <= round_sat(x_im15_r);
-    o_beat.csi     <= csi15_r;
+    o_beat.csi     <= CSI_W'((csi_half15_r + 1'b1) >> 1);
     o_beat.carrier <= side_r[LAT-2].carrier;
     o_beat.first   <= side_r[LAT-2].first;
     o_beat.last    <= side_r[LAT-2].last;
@@ -583,6 +588,12 @@ module erd_eqz
       tag_used_r
   )))
   else $error("erd_eqz: tag count and slot flags disagree");
+
+  // The CSI in halves must not reach the value that rounds past CSI_MAX
+  a_csi_half_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[LAT-2] |-> csi_half15_r <= CSI_HALF_W'(CSI_HALF_MAX))
+  else $error("erd_eqz: CSI %0d halves before rounding", csi_half15_r);
 
   a_no_output_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid)

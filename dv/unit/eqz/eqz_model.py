@@ -7,6 +7,12 @@ import numpy as np
 
 OUT_FRAC = 9
 OUT_MAX = 2047
+CSI_MAX = 255
+# Bound on the relative error of the CSI datapath before its final rounding.
+# The mantissas of |H|^2 and boost^2 and the CSI ratio are truncated (2^-15,
+# 2^-15 and 2^-16), and the Newton-Raphson reciprocal of boost^2 is low by at
+# most about 3 * 2^-15, which sums to under 6 * 2^-15. We allow 2^-12.
+CSI_REL_ERROR = 2.0**-12
 BANKS = [
     # boost (Q2.14), CSI gain
     (21845, 40),
@@ -64,12 +70,23 @@ def reference(row):
     h = complex(h_re, h_im) * 2.0**h_exp
     y = complex(y_re, y_im) * 2.0**y_exp
     if h == 0:
-        return 0, 0, 0, 0.0
+        return 0, 0, (0, 0), 0.0
     x = y * boost / h * 2**OUT_FRAC
     out_re = int(np.clip(np.floor(x.real + 0.5), -OUT_MAX - 1, OUT_MAX))
     out_im = int(np.clip(np.floor(x.imag + 0.5), -OUT_MAX - 1, OUT_MAX))
-    csi = int(min(255, np.floor(gain * abs(h / boost) ** 2 / 2.0**36)))
-    return out_re, out_im, csi, abs(x)
+    return out_re, out_im, csi_range(gain * abs(h / boost) ** 2 / 2.0**36), abs(x)
+
+
+def csi_round(value):
+    return int(min(CSI_MAX, np.floor(value + 0.5)))
+
+
+def csi_range(value):
+    """CSI = min(255, round(value)), as the lowest and highest result the
+    datapath may give. They differ only when a rounding step lies within the
+    datapath error of the value, and the check is exact everywhere else."""
+    margin = value * CSI_REL_ERROR
+    return csi_round(value - margin), csi_round(value + margin)
 
 
 def check(stim_path, out_path, result_path):
@@ -88,32 +105,45 @@ def check(stim_path, out_path, result_path):
     worst_iq = 0
     worst_csi = 0
     saturated = 0
+    csi_exact = 0
+    csi_ties = 0
     csi_spread = set()
     for n, (row, out) in enumerate(zip(rows, outputs)):
         re, im, csi, carrier, first, last, tag_index, tag_bank = out
-        ref_re, ref_im, ref_csi, magnitude = reference(row)
+        ref_re, ref_im, (csi_low, csi_high), magnitude = reference(row)
         # One LSB, plus the relative precision of the 16-bit datapath, which
         # only shows on the unsaturated rail of a far out-of-range carrier
         tolerance = 1 + magnitude / 2**14
         if abs(ref_re) > OUT_MAX - 1 or abs(ref_im) > OUT_MAX - 1:
             saturated += 1
-        csi_spread.add(ref_csi // 32)
+        csi_spread.add(csi_low // 32)
         worst_iq = max(worst_iq, abs(re - ref_re), abs(im - ref_im))
-        worst_csi = max(worst_csi, abs(csi - ref_csi))
+        worst_csi = max(worst_csi, csi_low - csi, csi - csi_high)
+        if csi_low == csi_high:
+            csi_exact += 1
+        else:
+            csi_ties += 1
         if (carrier, first, last) != row[6:9]:
             errors.append(f"beat {n}: carrier/first/last {carrier} {first} {last}, expected {row[6:9]}")
         if first and (tag_index, tag_bank) != (row[10], row[9]):
             errors.append(f"beat {n}: tag {tag_index}/{tag_bank}, expected {row[10]}/{row[9]}")
         if abs(re - ref_re) > tolerance or abs(im - ref_im) > tolerance:
             errors.append(f"beat {n}: X=({re},{im}), reference ({ref_re},{ref_im})")
-        if abs(csi - ref_csi) > 1:
-            errors.append(f"beat {n}: CSI {csi}, reference {ref_csi}")
+        if not csi_low <= csi <= csi_high:
+            expected = f"{csi_low}" if csi_low == csi_high else f"{csi_low} or {csi_high}"
+            errors.append(f"beat {n}: CSI {csi}, reference {expected}")
     # The stimulus must reach saturation and most of the CSI range
     if saturated < len(rows) // 20:
         errors.append(f"only {saturated} saturated beats")
     if len(csi_spread) < 6:
         errors.append(f"CSI covers only {len(csi_spread)} of 8 octants")
-    summary = (f"{len(outputs)} beats, worst I/Q error {worst_iq} LSB, worst CSI error {worst_csi}, "
+    # A rounding step lies within the error band for at most 2 * 2^-12 * 255
+    # of the unit interval, about 1/8, at the top of the range
+    if csi_ties > len(rows) // 8:
+        errors.append(f"only {csi_exact} of {len(rows)} CSI values checked exactly")
+    summary = (f"{len(outputs)} beats, worst I/Q error {worst_iq} LSB, "
+               f"worst CSI error {max(worst_csi, 0)} LSB outside the rounding band, "
+               f"CSI exact on {csi_exact} beats and within the band on {csi_ties}, "
                f"{saturated} saturated")
     print(summary)
     for e in errors[:20]:
