@@ -3,6 +3,9 @@ rtl/common/erd_ram_sp.sv
 rtl/common/erd_ram_1r1w.sv
 rtl/common/erd_sync.sv
 rtl/common/erd_cordic_vec.sv
+rtl/common/erd_cordic_rot.sv
+rtl/common/erd_sincos_rom.sv
+rtl/common/erd_sincos.sv
 rtl/cfg/erd_cfg_coef.sv
 rtl/cfg/erd_cfg_map.sv
 rtl/cfg/erd_cfg.sv
@@ -24,18 +27,18 @@ rtl/fft/erd_fft_lane.sv
 rtl/fft/erd_fft_butterfly.sv
 rtl/fft/erd_fft_engine.sv
 rtl/fft/erd_fft.sv
-rtl/che/erd_che_rot.sv
 rtl/che/erd_che_grid.sv
 rtl/che/erd_che_time.sv
 rtl/che/erd_che_fir.sv
+rtl/che/erd_che_delay.sv
 rtl/che/erd_che.sv
 rtl/trk/erd_trk.sv
-rtl/plt/erd_plt_rot.sv
 rtl/plt/erd_plt_cplist.sv
 rtl/plt/erd_plt_band.sv
 rtl/plt/erd_plt_cpe.sv
 rtl/plt/erd_plt_int.sv
 rtl/plt/erd_plt_phase.sv
+rtl/plt/erd_plt_walk.sv
 rtl/plt/erd_plt.sv
 rtl/top/erd_est.sv
 rtl/sbm/erd_sbm_fifo.sv
