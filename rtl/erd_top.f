@@ -16,6 +16,10 @@ rtl/rsmp/erd_rsmp.sv
 rtl/cpc/erd_cpc_sum.sv
 rtl/cpc/erd_cpc_peak.sv
 rtl/cpc/erd_cpc.sv
+rtl/acq/erd_acq_timer.sv
+rtl/acq/erd_acq_verify.sv
+rtl/acq/erd_acq_sleep.sv
+rtl/acq/erd_acq_seq.sv
 rtl/acq/erd_acq_win.sv
 rtl/acq/erd_acq.sv
 rtl/fft/erd_fft_twiddle_rom.sv

@@ -8,6 +8,7 @@ module erd_acq_win
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_run,
+    input  logic                      i_abort,
     // Samples, and the one that opens the window
     input  logic                      i_valid,
     input  cplx_t                     i_data,
@@ -20,6 +21,7 @@ module erd_acq_win
     input  logic      [SYM_IDX_W-1:0] i_index,
     input  sym_kind_e                 i_kind,
     input  logic                      i_gap,
+    input  logic signed [          3:0] i_shift,
     // Window
     output logic                      o_win_valid,
     output logic                      o_win_first,
@@ -36,6 +38,10 @@ module erd_acq_win
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
+      active_r <= 1'b0;
+      valid_r  <= 1'b0;
+      first_r  <= 1'b0;
+    end else if (i_abort) begin
       active_r <= 1'b0;
       valid_r  <= 1'b0;
       first_r  <= 1'b0;
@@ -82,7 +88,7 @@ module erd_acq_win
       tag_r.mode     <= i_bank[sel_r.bank].mode;
       tag_r.guard    <= i_bank[sel_r.bank].guard;
       tag_r.kind     <= i_kind;
-      tag_r.shift    <= '0;
+      tag_r.shift    <= SHIFT_W'(i_shift);
       tag_r.exponent <= '0;
       tag_r.gap      <= i_gap;
       tag_r.drop     <= 1'b0;
@@ -98,7 +104,7 @@ module erd_acq_win
   logic [POS_W:0] count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !i_run || i_abort) begin
       count_r <= '0;
     end else if (o_win_first) begin
       count_r <= 1;
@@ -112,6 +118,10 @@ module erd_acq_win
       (o_win_first |-> count_r == 0 || count_r == (POS_W + 1)'(i_fft_size))
       and (o_win_valid && !o_win_first |-> count_r != 0 && count_r < (POS_W + 1)'(i_fft_size)))
   else $error("erd_acq_win: window of other than N samples");
+
+  a_no_start_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_abort |-> !i_start)
+  else $error("erd_acq_win: window opened with an abort");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> !active_r)

@@ -1,2 +1,6 @@
+rtl/acq/erd_acq_timer.sv
+rtl/acq/erd_acq_verify.sv
+rtl/acq/erd_acq_sleep.sv
+rtl/acq/erd_acq_seq.sv
 rtl/acq/erd_acq_win.sv
 rtl/acq/erd_acq.sv

@@ -1,0 +1,121 @@
+// Sleep and wake. A warm sleep lets the last window finish and leave pass 1
+// (two boundaries), drains the held symbols, then asks for SRAM sleep; a cold
+// sleep asks for it at once. Wake lowers the request and ends once every
+// group is on again. The sequence always reaches the asleep state before it
+// honours a wake, because the power handshake only turns round on an
+// acknowledge.
+module erd_acq_sleep (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_start,
+    input  logic i_warm,
+    input  logic i_sleep,
+    input  logic i_boundary,
+    // Drain and SRAM power
+    output logic o_drain,
+    input  logic i_drain_done,
+    output logic o_pwr_sleep,
+    input  logic i_pwr_down,
+    input  logic i_pwr_ready,
+    // Progress
+    output logic o_drained,
+    output logic o_asleep,
+    output logic o_woken
+);
+
+  typedef enum logic [2:0] {
+    SLP_IDLE,
+    SLP_WAIT,
+    SLP_DRAIN,
+    SLP_DOWN,
+    SLP_ASLEEP,
+    SLP_WAKE
+  } slp_state_e;
+
+  slp_state_e state_r;
+  logic [1:0] boundaries_r;
+  logic drain_r;
+  logic drained_r;
+  logic woken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= SLP_IDLE;
+      boundaries_r <= '0;
+      drain_r      <= 1'b0;
+      drained_r    <= 1'b0;
+      woken_r      <= 1'b0;
+    end else begin
+      drain_r   <= 1'b0;
+      drained_r <= 1'b0;
+      woken_r   <= 1'b0;
+      case (state_r)
+        SLP_IDLE: begin
+          if (i_start) begin
+            state_r <= i_warm ? SLP_WAIT : SLP_DOWN;
+            boundaries_r <= '0;
+          end
+        end
+        SLP_WAIT: begin
+          if (i_boundary) begin
+            boundaries_r <= boundaries_r + 1'b1;
+            if (boundaries_r == 2'd1) begin
+              state_r <= SLP_DRAIN;
+              drain_r <= 1'b1;
+            end
+          end
+        end
+        SLP_DRAIN: begin
+          if (i_drain_done) begin
+            state_r   <= SLP_DOWN;
+            drained_r <= 1'b1;
+          end
+        end
+        SLP_DOWN: begin
+          if (i_pwr_down) begin
+            state_r <= SLP_ASLEEP;
+          end
+        end
+        SLP_ASLEEP: begin
+          if (!i_sleep) begin
+            state_r <= SLP_WAKE;
+          end
+        end
+        SLP_WAKE: begin
+          if (i_pwr_ready && !i_pwr_down) begin
+            state_r <= SLP_IDLE;
+            woken_r <= 1'b1;
+          end
+        end
+        default: state_r <= SLP_IDLE;
+      endcase
+    end
+  end
+
+  assign o_drain = drain_r;
+  assign o_pwr_sleep = state_r == SLP_DOWN || state_r == SLP_ASLEEP;
+  assign o_drained = drained_r;
+  assign o_asleep = state_r == SLP_ASLEEP;
+  assign o_woken = woken_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SLP_IDLE)
+  else $error("erd_acq_sleep: sleep started twice");
+
+  a_power_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_pwr_sleep
+  ) |-> $past(
+      state_r
+  ) == SLP_DRAIN || $past(
+      state_r
+  ) == SLP_IDLE)
+  else $error("erd_acq_sleep: power down before the drain ended");
+
+  a_drain_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain |-> state_r == SLP_DRAIN)
+  else $error("erd_acq_sleep: drain outside the drain step");
+`endif
+
+endmodule
