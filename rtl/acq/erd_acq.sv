@@ -199,6 +199,7 @@ module erd_acq
   logic dropout;
   logic [POS_W-1:0] theta_r;
   logic [POS_W-1:0] jump_pos;
+  logic jump_back;
 
   erd_acq_timer #(
       .NMAX(NMAX)
@@ -217,6 +218,7 @@ module erd_acq
       .i_resume         (resume),
       .i_jump           (jump),
       .i_jump_pos       (jump_pos),
+      .i_jump_back      (jump_back),
       .i_watch          (watch),
       .o_sample         (sample),
       .o_pos            (pos),
@@ -323,7 +325,8 @@ module erd_acq
       .i_cfo_valid   (cpc_cfo_valid),
       .o_done        (verify_done),
       .o_pass        (verify_pass),
-      .o_jump_pos    (jump_pos)
+      .o_jump_pos    (jump_pos),
+      .o_jump_back   (jump_back)
   );
 
   // Sleep and wake
@@ -506,7 +509,7 @@ module erd_acq
       .o_win_tag  (o_win_tag)
   );
 
-  assign o_boundary = boundary_r;
+  assign o_boundary = boundary_r && timing_valid;
   assign o_timing_valid = timing_valid;
   assign o_freq_acq = freq;
   assign o_track_en = track_en;

@@ -26,6 +26,7 @@ module erd_acq_timer
     input  logic             i_resume,
     input  logic             i_jump,
     input  logic [POS_W-1:0] i_jump_pos,
+    input  logic             i_jump_back,
     input  logic             i_watch,
     // Position and boundaries
     output logic             o_sample,
@@ -50,19 +51,36 @@ module erd_acq_timer
   logic sample;
   logic tick;
   logic [POS_W-1:0] pos_r;
+  logic at_theta;
+  logic jumped_r;
+  logic jump_now;
   logic at_boundary;
 
   assign coast_exit = coasting_r && i_resume && i_valid;
   assign vtick = coasting_r && !coast_exit && owed_r != '0;
   assign sample = i_run && (coasting_r ? coast_exit : i_valid);
   assign tick = sample || (i_run && vtick);
-  assign at_boundary = tick && i_timing_valid && pos_r == i_theta;
+  assign at_theta = tick && i_timing_valid && pos_r == i_theta;
+
+  // A jump moves the boundary onto the verified peak once. When the peak
+  // lies later, the predicted boundary is not one: the count steps back and
+  // the true boundary follows a few samples on.
+  assign jump_now = at_theta && i_jump && !jumped_r;
+  assign at_boundary = at_theta && !(jump_now && i_jump_back);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || !i_jump) begin
+      jumped_r <= 1'b0;
+    end else if (jump_now) begin
+      jumped_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       pos_r <= '0;
     end else if (tick) begin
-      if (at_boundary && i_jump) begin
+      if (jump_now) begin
         pos_r <= i_jump_pos;
       end else begin
         pos_r <= (pos_r == i_period - 1'b1) ? '0 : pos_r + 1'b1;
@@ -88,7 +106,7 @@ module erd_acq_timer
   logic rate_valid_r;
   logic real_boundary;
 
-  assign real_boundary = at_boundary && !coasting_r;
+  assign real_boundary = at_boundary && !coasting_r && !jump_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -175,7 +193,7 @@ module erd_acq_timer
   else $error("erd_acq_timer: position %0d outside the period", pos_r);
 
   a_jump_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) at_boundary && i_jump |-> i_jump_pos < i_period)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) jump_now |-> i_jump_pos < i_period)
   else $error("erd_acq_timer: jump outside the period");
 `endif
 

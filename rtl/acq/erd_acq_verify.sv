@@ -32,7 +32,8 @@ module erd_acq_verify
     // Verdict, held until the next start
     output logic                       o_done,
     output logic                       o_pass,
-    output logic        [   POS_W-1:0] o_jump_pos
+    output logic        [   POS_W-1:0] o_jump_pos,
+    output logic                       o_jump_back
 );
 
   // The resampler's filters still hold samples from before the gap, so the
@@ -107,9 +108,11 @@ module erd_acq_verify
   // peak, over two stages from the held offset
   logic signed [POS_W+1:0] jump_sum_r;
   logic [POS_W-1:0] jump_r;
+  logic jump_back_r;
 
   always_ff @(posedge i_clk) begin
     jump_sum_r <= (POS_W + 2)'(i_theta) + 1'b1 - offset_r;
+    jump_back_r <= offset_r > 0;
     if (jump_sum_r >= (POS_W + 2)'(i_period)) begin
       jump_r <= POS_W'(jump_sum_r - (POS_W + 2)'(i_period));
     end else if (jump_sum_r < 0) begin
@@ -200,6 +203,7 @@ module erd_acq_verify
   assign o_done = state_r == VER_DONE;
   assign o_pass = pass_r;
   assign o_jump_pos = jump_r;
+  assign o_jump_back = jump_back_r;
 
 `ifndef SYNTHESIS
   a_one_estimate :

@@ -8,12 +8,18 @@ module tb_erd_acq;
   localparam int unsigned PHASE_DELAY = 4000;
   localparam int unsigned LOCK_DELAY = 3000;
   localparam int unsigned N_LOSS = 3;
+  localparam int unsigned DRAIN_CLOCKS = 3000;
+  localparam int unsigned PWR_STEP_CLOCKS = 120;
+  localparam real CFO_STEP = 0.06;
   localparam real TWO_PI = 6.283185307179586;
 
   // Scenarios: 0 = integer search fails once, then loss of lock and a second
   // acquisition; 1 = restart commit while locked, a commit on a boundary, then
   // disable; 2 = integer search fails four times, then an FFT overrun while
-  // locked
+  // locked; 3 = slips of +3 and -2, drift past the guard, a dropout, then
+  // sleep and wake with a carrier step while asleep, each recovered warm;
+  // 4 = wake whose first pilot check fails once, then a dropout that hides a
+  // timing jump, so both verifies fail and cold acquisition follows
   int scenario;
   int phase_shift;
   int first_symbol;
@@ -60,6 +66,23 @@ module tb_erd_acq;
   logic ev_lock_acquired;
   logic ev_lock_lost;
   logic ev_int_fail;
+  logic pwr_ready;
+  logic in_valid;
+  logic slip_busy;
+  logic slip_req_valid;
+  logic signed [SLIP_W-1:0] slip_req_count;
+  logic drift;
+  logic sleep;
+  logic drain;
+  logic drain_done;
+  logic pwr_sleep;
+  logic pwr_down;
+  logic loop_reset;
+  logic ev_slip;
+  logic ev_drift;
+  logic ev_dropout;
+  logic ev_mode_change;
+  logic ev_warm_fail;
 
   erd_acq #(
       .NMAX(NMAX)
@@ -67,6 +90,8 @@ module tb_erd_acq;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_enable          (enable),
+      .i_pwr_ready       (pwr_ready),
+      .i_in_valid        (in_valid),
       .i_valid           (valid),
       .i_data            (data),
       .i_bank            (bank),
@@ -83,7 +108,15 @@ module tb_erd_acq;
       .o_freq_acq        (freq_acq),
       .o_slip_valid      (slip_valid),
       .o_slip_count      (slip_count),
-      .i_slip_busy       (1'b0),
+      .i_slip_busy       (slip_busy),
+      .i_slip_req_valid  (slip_req_valid),
+      .i_slip_req_count  (slip_req_count),
+      .i_drift           (drift),
+      .i_sleep           (sleep),
+      .o_drain           (drain),
+      .i_drain_done      (drain_done),
+      .o_pwr_sleep       (pwr_sleep),
+      .i_pwr_down        (pwr_down),
       .i_int_done        (int_done),
       .i_int_ok          (int_ok),
       .i_int_offset      (int_offset),
@@ -94,10 +127,16 @@ module tb_erd_acq;
       .i_lock_energy     (lock_energy),
       .o_track_en        (track_en),
       .o_est_clear       (est_clear),
+      .o_loop_reset      (loop_reset),
       .o_status          (status),
       .o_ev_lock_acquired(ev_lock_acquired),
       .o_ev_lock_lost    (ev_lock_lost),
-      .o_ev_int_fail     (ev_int_fail)
+      .o_ev_int_fail     (ev_int_fail),
+      .o_ev_slip         (ev_slip),
+      .o_ev_drift        (ev_drift),
+      .o_ev_dropout      (ev_dropout),
+      .o_ev_mode_change  (ev_mode_change),
+      .o_ev_warm_fail    (ev_warm_fail)
   );
 
   initial clk = 1'b0;
@@ -120,9 +159,13 @@ module tb_erd_acq;
     return r;
   endfunction
 
-  // Transmitter symbol that a boundary sample starts, tolerant of one sample either side
+  // Transmitter symbol that a boundary sample starts, to the nearest period
   function automatic int symbol_of(int boundary_index);
-    return (boundary_index + offset + 1) / int'(period);
+    return (boundary_index + offset + int'(period) / 2) / int'(period);
+  endfunction
+
+  function automatic int symbol_at(int window_index);
+    return symbol_of(window_index - int'(guard_size - backoff));
   endfunction
 
   function automatic real residual(logic signed [PHASE_W-1:0] word);
@@ -142,7 +185,10 @@ module tb_erd_acq;
     return b;
   endfunction
 
-  // Stimulus, derotated here as erd_rsmp would
+  // Stimulus, derotated here as erd_rsmp would. Every slot of the sample
+  // schedule moves the stream on by one sample, also when the input is muted
+  // (dropout, SRAM power off) or a slip drops it; a stuff drives the last
+  // sample again without moving on.
   int stim_re[$];
   int stim_im[$];
   int fed;
@@ -152,6 +198,13 @@ module tb_erd_acq;
   logic finished;
   logic started;
   logic overrun_done;
+  logic mute;
+  int drop_left;
+  int repeat_left;
+  int jump_samples;
+  int cfo_step_from;
+
+  assign slip_busy = drop_left > 0 || repeat_left > 0;
 
   initial begin
     string stim_path;
@@ -187,6 +240,7 @@ module tb_erd_acq;
     sel.epoch = 8'd5;
     rst_n = 1'b0;
     valid = 1'b0;
+    in_valid = 1'b0;
     data = '0;
     restart = 1'b0;
     fed = 0;
@@ -194,6 +248,11 @@ module tb_erd_acq;
     phase_acc = '0;
     lfsr = 16'h1D0F;
     finished = 1'b0;
+    mute = 1'b0;
+    drop_left = 0;
+    repeat_left = 0;
+    jump_samples = 0;
+    cfo_step_from = -1;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -204,22 +263,98 @@ module tb_erd_acq;
       real angle;
       real x;
       real y;
+      int n;
+      if (jump_samples > 0) begin
+        fed += jump_samples;
+        jump_samples = 0;
+      end
+      n = (repeat_left > 0 && fed > 0) ? fed - 1 : fed;
       angle = TWO_PI * real'(phase_acc) / 4294967296.0;
-      x = real'(stim_re[fed]) * $cos(angle) + real'(stim_im[fed]) * $sin(angle);
-      y = real'(stim_im[fed]) * $cos(angle) - real'(stim_re[fed]) * $sin(angle);
+      if (cfo_step_from >= 0 && n >= cfo_step_from) begin
+        angle = angle - TWO_PI * CFO_STEP * real'(n) / real'(fft_size);
+      end
+      x = real'(stim_re[n]) * $cos(angle) + real'(stim_im[n]) * $sin(angle);
+      y = real'(stim_im[n]) * $cos(angle) - real'(stim_re[n]) * $sin(angle);
       data.re <= 16'($rtoi(x >= 0.0 ? x + 0.5 : x - 0.5));
       data.im <= 16'($rtoi(y >= 0.0 ? y + 0.5 : y - 0.5));
-      valid   <= 1'b1;
-      drive_index = fed;
-      phase_acc   = phase_acc + 32'(freq_acq);
+      in_valid <= !mute && pwr_ready;
+      if (mute || !pwr_ready) begin
+        fed++;
+      end else if (drop_left > 0) begin
+        drop_left--;
+        fed++;
+      end else begin
+        valid <= 1'b1;
+        drive_index = n;
+        phase_acc   = phase_acc + 32'(freq_acq);
+        if (repeat_left > 0) repeat_left--;
+        else fed++;
+      end
       @(posedge clk);
       valid <= 1'b0;
-      fed++;
+      in_valid <= 1'b0;
       lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
       repeat (7 + int'(lfsr[2:0])) @(posedge clk);
     end
     if (!finished) fail($sformatf("stimulus ran out after %0d samples", fed));
     report();
+  end
+
+  // Resampler slip and stuff, and the behavioural drain and SRAM power
+  int slips;
+  int drains;
+  int pwr_clocks;
+  int drain_clocks;
+
+  initial begin
+    slips = 0;
+    drains = 0;
+    pwr_clocks = 0;
+    drain_clocks = 0;
+    pwr_ready = 1'b1;
+    pwr_down = 1'b0;
+    drain_done = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (slip_valid) begin
+        if (slip_busy) fail("slip command while the resampler is busy");
+        if (!boundary) fail("slip command away from a boundary");
+        slips++;
+        if (slip_count > 0) drop_left = int'(slip_count);
+        else repeat_left = -int'(slip_count);
+      end
+
+      drain_done <= 1'b0;
+      if (drain) begin
+        drains++;
+        if (drain_clocks != 0) fail("second drain before the first ended");
+        drain_clocks = DRAIN_CLOCKS;
+      end else if (drain_clocks > 0) begin
+        drain_clocks--;
+        if (drain_clocks == 0) drain_done <= 1'b1;
+      end
+
+      // Five groups one after the other: ready falls with the first, down
+      // rises with the last, and the reverse on wake
+      if (pwr_sleep && !pwr_down) begin
+        if (drain_clocks != 0) fail("SRAM sleep before the drain ended");
+        pwr_clocks++;
+        if (pwr_clocks == PWR_STEP_CLOCKS) pwr_ready <= 1'b0;
+        if (pwr_clocks == 5 * PWR_STEP_CLOCKS) begin
+          pwr_down <= 1'b1;
+          pwr_clocks = 0;
+        end
+      end else if (!pwr_sleep && !pwr_ready) begin
+        pwr_clocks++;
+        if (pwr_clocks == PWR_STEP_CLOCKS) pwr_down <= 1'b0;
+        if (pwr_clocks == 5 * PWR_STEP_CLOCKS) begin
+          pwr_ready <= 1'b1;
+          pwr_clocks = 0;
+        end
+      end
+    end
   end
 
   // Port monitor
@@ -291,17 +426,70 @@ module tb_erd_acq;
     lock_energy = '0;
   end
 
+  // Warm-start bookkeeping
+  int expect_off;
+  int shift_expect;
+  int spacing_adjust;
+  int slip_events;
+  int drift_events;
+  int dropout_events;
+  int warm_fail_events;
+  int mode_change_events;
+  int loop_resets;
+  int tracking_starts;
+  int sleeps_warm;
+  int resume_index;
+  int warm_starts;
+  real warm_figures[$];
+  logic in_gap;
+  logic input_was_off;
+  logic warm_window;
+  acq_state_e state_prev;
+
+  initial begin
+    expect_off = 0;
+    shift_expect = 0;
+    spacing_adjust = 0;
+    slip_events = 0;
+    drift_events = 0;
+    dropout_events = 0;
+    warm_fail_events = 0;
+    mode_change_events = 0;
+    loop_resets = 0;
+    tracking_starts = 0;
+    sleeps_warm = 0;
+    resume_index = -1;
+    warm_starts = 0;
+    in_gap = 1'b0;
+    input_was_off = 1'b0;
+    warm_window = 1'b0;
+    state_prev = ACQ_IDLE;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       // State order
       if (states.size() == 0 || states[$] != status.state) states.push_back(status.state);
+      if (status.state == ACQ_TRACK && state_prev != ACQ_TRACK) tracking_starts++;
+      if (status.state == ACQ_SLEEP && state_prev != ACQ_SLEEP && timing_valid) sleeps_warm++;
+      if (status.state == ACQ_TRACK && state_prev == ACQ_VERIFY) begin
+        // The verify moved the boundary onto the correlation peak
+        expect_off = 0;
+        warm_window = 1'b1;
+        last_boundary = -1;
+      end
+      if (status.state == ACQ_VERIFY || status.state == ACQ_SLEEP) begin
+        data_seen = 1'b0;
+        last_boundary = -1;
+        in_gap = 1'b1;
+      end
 
       // Frequency changes only at boundaries
       if (freq_acq != freq_prev && !boundary && timing_valid) begin
         fail("frequency word changed away from a boundary");
       end
       freq_prev = freq_acq;
-      if (slip_valid || slip_count != 0) fail("slip requested");
+      if (slip_valid && scenario != 3) fail("slip without a request");
 
       if (flush) begin
         flushes++;
@@ -309,9 +497,17 @@ module tb_erd_acq;
         data_seen = 1'b0;
         last_boundary = -1;
         win_count = 0;
+        expect_off = 0;
+        shift_expect = 0;
       end
       if (est_clear) clears++;
+      if (loop_reset) loop_resets++;
       if (ev_int_fail) int_fails++;
+      if (ev_slip) slip_events++;
+      if (ev_drift) drift_events++;
+      if (ev_dropout) dropout_events++;
+      if (ev_warm_fail) warm_fail_events++;
+      if (ev_mode_change) mode_change_events++;
       if (ev_lock_acquired) begin
         lock_acquired++;
         windows_since_lock = 0;
@@ -325,26 +521,40 @@ module tb_erd_acq;
       end
       if (ev_lock_lost) lock_lost++;
       lock_prev = status.lock;
+      if (status.asleep && (win_valid || !pwr_down)) fail("asleep with a window or without power down");
+
+      // Input resuming after a gap starts the warm-start count
+      if (mute || !pwr_ready) input_was_off = 1'b1;
+      if (in_gap && input_was_off && resume_index < 0 && in_valid && status.state == ACQ_VERIFY) begin
+        resume_index = fed;
+        input_was_off = 1'b0;
+      end
 
       // Boundary against the true first guard sample
       if (boundary) begin
         if (!timing_valid) fail("boundary without valid timing");
-        if (last_boundary >= 0 && last_sample - last_boundary != int'(period)) begin
-          fail($sformatf("boundary after %0d samples", last_sample - last_boundary));
+        if (status.state != ACQ_VERIFY && status.state != ACQ_SLEEP && state_prev != ACQ_VERIFY) begin
+          int off;
+          off = wrap(last_sample + offset - expect_off, period);
+          if (last_boundary >= 0 && last_sample - last_boundary != int'(period) + spacing_adjust) begin
+            fail($sformatf("boundary after %0d samples", last_sample - last_boundary));
+          end
+          last_boundary = last_sample;
+          if (off != 0) boundaries_off++;
+          boundaries++;
+          if (off > 2 || off < -2 || (!warm_window && (off > 1 || off < -1))) begin
+            fail($sformatf("boundary at sample %0d, true boundary off by %0d", last_sample, off));
+          end
         end
-        last_boundary = last_sample;
-        if (wrap(last_sample + offset, period) != 0) boundaries_off++;
-        boundaries++;
-        if (wrap(last_sample + offset, period) > 1 || wrap(last_sample + offset, period) < -1) begin
-          fail($sformatf(
-               "boundary at sample %0d, true boundary off by %0d",
-               last_sample,
-               wrap(
-                   last_sample + offset, period
-               )
-               ));
-        end
+        spacing_adjust = 0;
         if (int'(status.timing) >= int'(period)) fail("timing outside the period");
+      end
+
+      // A slip moves the boundaries after the one that carries it
+      if (slip_valid) begin
+        expect_off += int'(slip_count);
+        shift_expect = int'(slip_count);
+        spacing_adjust = int'(slip_count);
       end
 
       // Windows
@@ -369,6 +579,7 @@ module tb_erd_acq;
         last_sample = drive_index;
         sample_seen = data;
       end
+      state_prev = status.state;
     end
   end
 
@@ -379,14 +590,19 @@ module tb_erd_acq;
   // Tag checks at the first sample of a window
   function automatic void check_window();
     int symbol;
-    symbol = symbol_of(last_boundary);
-    if (win_start - last_boundary != int'(guard_size - backoff)) begin
-      fail($sformatf("window starts %0d samples after the boundary", win_start - last_boundary));
+    int off;
+    symbol = symbol_at(win_start);
+    off = wrap(win_start + offset - int'(guard_size - backoff) - expect_off, period);
+    if (off > 2 || off < -2 || (!warm_window && (off > 1 || off < -1))) begin
+      fail($sformatf("window starts %0d samples away from its place", off));
     end
     if (win_tag.mode != MODE_2K || win_tag.guard != guard_e'(guard_arg)) fail("tag mode or guard");
     if (win_tag.bank != sel.bank || win_tag.map_bank != sel.map_bank) fail("tag bank");
-    if (win_tag.shift != 0 || win_tag.exponent != 0 || win_tag.drop)
-      fail("tag shift, exponent or drop");
+    if (int'(win_tag.shift) != shift_expect) begin
+      fail($sformatf("tag shift %0d, expected %0d", win_tag.shift, shift_expect));
+    end
+    shift_expect = 0;
+    if (win_tag.exponent != 0 || win_tag.drop) fail("tag exponent or drop");
     if (epoch_boundary >= 0 && last_boundary >= epoch_boundary && win_tag.epoch != 8'd6) begin
       fail($sformatf("tag epoch %0d after the commit at a boundary", win_tag.epoch));
     end
@@ -397,7 +613,7 @@ module tb_erd_acq;
     // Index and kind against the previous window
     if (tag_prev_valid) begin
       int periods;
-      periods = (win_start - win_prev) / int'(period);
+      periods = symbol - symbol_at(win_prev);
       if (win_tag.index - tag_prev.index == 0 || win_tag.index - tag_prev.index >= (1 << 19)) begin
         fail("tag index not increasing");
       end
@@ -413,8 +629,14 @@ module tb_erd_acq;
             fail("integer search retried without a skip");
         end
         KIND_DATA: begin
-          if (tag_prev.kind == KIND_DATA && (periods != 1 || win_tag.index != tag_prev.index + 1)) begin
+          if (tag_prev.kind == KIND_DATA && !win_tag.gap
+              && (periods != 1 || win_tag.index != tag_prev.index + 1)) begin
             fail("data windows not one per period");
+          end
+          // Through a warm gap the index counts transmitter symbols
+          if (tag_prev.kind == KIND_DATA && win_tag.gap && win_tag.index - tag_prev.index != periods) begin
+            fail($sformatf("index moved by %0d over %0d periods of a gap", win_tag.index - tag_prev.index,
+                           periods));
           end
         end
         default: ;
@@ -434,9 +656,20 @@ module tb_erd_acq;
         fail($sformatf("index %0d on transmitter symbol %0d", win_tag.index, symbol + first_symbol
              ));
       end
+      if (win_tag.gap && resume_index >= 0) begin
+        warm_figures.push_back(real'(win_start - resume_index) / real'(period));
+        $display("TB warm start %0d: first data window %.2f symbol periods after the input resumed",
+                 warm_figures.size(), warm_figures[$]);
+      end
+      if (win_tag.gap && in_gap) warm_starts++;
+      in_gap = 1'b0;
+      resume_index = -1;
     end else begin
       if (!win_tag.gap) fail("acquisition window without gap");
       if (track_en) fail("acquisition window while tracking");
+      in_gap = 1'b0;
+      resume_index = -1;
+      warm_window = 1'b0;
     end
     tag_prev = win_tag;
     win_prev = win_start;
@@ -446,7 +679,7 @@ module tb_erd_acq;
   // Behavioural pilot unit: answers after the window that completes a request
   function automatic void window_end();
     int symbol;
-    symbol = symbol_of(last_boundary);
+    symbol = symbol_at(win_start);
     case (tag_prev.kind)
       KIND_INT_B: begin
         real r;
@@ -470,8 +703,14 @@ module tb_erd_acq;
         join_none
       end
       KIND_DATA: begin
+        logic pass;
+        pass = lock_passes();
+        if (lock_fail_once && tag_prev.gap) begin
+          pass = 1'b0;
+          lock_fail_once = 1'b0;
+        end
         fork
-          answer_lock(generation, lock_passes());
+          answer_lock(generation, pass);
         join_none
       end
       default: ;
@@ -517,12 +756,121 @@ module tb_erd_acq;
   endtask
 
   // Scenario steps
+  logic lock_fail_once;
+  int step;
+  int step_windows;
+  int asleep_slots;
+
   initial begin
     started = 1'b0;
     overrun_done = 1'b0;
     fft_overrun = 1'b0;
     enable = 1'b0;
+    slip_req_valid = 1'b0;
+    slip_req_count = '0;
+    drift = 1'b0;
+    sleep = 1'b0;
+    lock_fail_once = 1'b0;
+    step = 0;
+    step_windows = 0;
+    asleep_slots = 0;
   end
+
+  // Scenarios 3 and 4 advance one step after a few locked windows each.
+  // Gaps are timed in sample slots, so they follow the stream.
+  always @(posedge clk) begin
+    slip_req_valid <= 1'b0;
+    drift <= 1'b0;
+    if (rst_n && !finished && (scenario == 3 || scenario == 4)) begin
+      if (win_first && win_tag.kind == KIND_DATA) step_windows++;
+      if (scenario == 3) begin
+        case (step)
+          0: if (lock_acquired == 1 && step_windows >= 3) begin
+            slip_req_valid <= 1'b1;
+            slip_req_count <= 4'sd3;
+            step = 1;
+            step_windows = 0;
+          end
+          1: if (slips == 1 && step_windows >= 3) begin
+            slip_req_valid <= 1'b1;
+            slip_req_count <= -4'sd2;
+            step = 2;
+            step_windows = 0;
+          end
+          2: if (slips == 2 && step_windows >= 3) begin
+            drift <= 1'b1;
+            step = 3;
+          end
+          3: if (lock_acquired == 2 && step_windows >= 3) begin
+            mute = 1'b1;
+            step = 4;
+          end
+          4: if (mute && fed > mute_slots_end()) begin
+            mute = 1'b0;
+            step = 5;
+            step_windows = 0;
+          end
+          5: if (lock_acquired == 3 && step_windows >= 3) begin
+            sleep <= 1'b1;
+            cfo_step_from = fed;
+            cfo_true = cfo_true + CFO_STEP;
+            step = 6;
+          end
+          6: if (status.asleep) begin
+            asleep_slots = fed + 4 * int'(period);
+            step = 7;
+          end
+          7: if (fed > asleep_slots) begin
+            sleep <= 1'b0;
+            step = 8;
+            step_windows = 0;
+          end
+          8: if (lock_acquired == 4 && step_windows >= 4) finished = 1'b1;
+          default: ;
+        endcase
+      end else begin
+        case (step)
+          0: if (lock_acquired == 1 && step_windows >= 3) begin
+            sleep <= 1'b1;
+            step = 1;
+          end
+          1: if (status.asleep) begin
+            asleep_slots = fed + 3 * int'(period);
+            step = 2;
+          end
+          2: if (fed > asleep_slots) begin
+            sleep <= 1'b0;
+            lock_fail_once = 1'b1;
+            step = 3;
+            step_windows = 0;
+          end
+          3: if (lock_acquired == 2 && step_windows >= 3) begin
+            mute = 1'b1;
+            step = 4;
+          end
+          4: if (fed > mute_slots_end()) begin
+            // The signal moves a third of a period while the input is away
+            jump_samples = int'(period) / 3;
+            mute = 1'b0;
+            step = 5;
+            step_windows = 0;
+          end
+          5: if (lock_acquired == 3 && step_windows >= 4) finished = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // End of a mute, in stream samples from its start
+  int mute_from;
+  always @(posedge clk) begin
+    if (!mute) mute_from = fed;
+  end
+
+  function automatic int mute_slots_end();
+    return mute_from + (scenario == 3 ? 3 : 2) * int'(period);
+  endfunction
 
   always @(posedge clk) begin
     enable <= started && disable_at < 0;
@@ -565,6 +913,11 @@ module tb_erd_acq;
   // Expected results
   task automatic report();
     acq_state_e expected[$];
+    int expected_flushes;
+    int expected_int_fails;
+    int expected_locks;
+    int expected_lost;
+    real worst_warm;
     expected = '{
         ACQ_IDLE,
         ACQ_DETECT,
@@ -584,6 +937,10 @@ module tb_erd_acq;
         ACQ_TRACK,
         ACQ_LOCKED
     };
+    expected_flushes = scenario == 0 ? 1 : 2;
+    expected_int_fails = scenario == 0 ? 1 : scenario == 2 ? 4 : 0;
+    expected_locks = 2;
+    expected_lost = scenario == 0 ? 1 : 0;
     if (scenario == 1) expected.push_back(ACQ_IDLE);
     if (scenario == 2) begin
       expected = '{
@@ -610,6 +967,63 @@ module tb_erd_acq;
           ACQ_LOCKED
       };
     end
+    if (scenario == 3) begin
+      // Drift, dropout and wake each end in a warm start
+      expected = '{
+          ACQ_IDLE,
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_PHASE,
+          ACQ_FRAC2,
+          ACQ_TRACK,
+          ACQ_LOCKED,
+          ACQ_VERIFY,
+          ACQ_TRACK,
+          ACQ_LOCKED,
+          ACQ_VERIFY,
+          ACQ_TRACK,
+          ACQ_LOCKED,
+          ACQ_SLEEP,
+          ACQ_VERIFY,
+          ACQ_TRACK,
+          ACQ_LOCKED
+      };
+      expected_flushes = 2;
+      expected_locks = 4;
+    end
+    if (scenario == 4) begin
+      // The failed pilot check after the wake retries, the hidden jump fails twice
+      expected = '{
+          ACQ_IDLE,
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_PHASE,
+          ACQ_FRAC2,
+          ACQ_TRACK,
+          ACQ_LOCKED,
+          ACQ_SLEEP,
+          ACQ_VERIFY,
+          ACQ_TRACK,
+          ACQ_VERIFY,
+          ACQ_TRACK,
+          ACQ_LOCKED,
+          ACQ_VERIFY,
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_PHASE,
+          ACQ_FRAC2,
+          ACQ_TRACK,
+          ACQ_LOCKED
+      };
+      expected_flushes = 3;
+      expected_locks = 3;
+    end
     if (states.size() != expected.size()) begin
       fail($sformatf("%0d state changes, expected %0d", states.size(), expected.size()));
     end
@@ -618,21 +1032,45 @@ module tb_erd_acq;
         fail($sformatf("state %0d is %0d, expected %0d", i, states[i], expected[i]));
       end
     end
-    if (int_fails != (scenario == 0 ? 1 : scenario == 2 ? 4 : 0)) begin
-      fail($sformatf("%0d integer failures", int_fails));
-    end
-    if (lock_acquired != 2) fail($sformatf("%0d lock events", lock_acquired));
-    if (lock_lost != (scenario == 0 ? 1 : 0)) fail($sformatf("%0d loss events", lock_lost));
-    if (flushes != (scenario == 0 ? 1 : 2)) fail($sformatf("%0d flushes", flushes));
+    if (int_fails != expected_int_fails) fail($sformatf("%0d integer failures", int_fails));
+    if (lock_acquired != expected_locks) fail($sformatf("%0d lock events", lock_acquired));
+    if (lock_lost != expected_lost) fail($sformatf("%0d loss events", lock_lost));
+    if (flushes != expected_flushes) fail($sformatf("%0d flushes", flushes));
     if (scenario == 2 && !overrun_done) fail("overrun never raised");
-    if (clears != 2) fail($sformatf("%0d estimator clears", clears));
+
+    // Clear at every start of tracking, every flush and every warm sleep;
+    // loop reset at every cold launch only
+    if (clears != tracking_starts + flushes + (scenario >= 3 ? 1 : 0)) begin
+      fail($sformatf("%0d estimator clears for %0d tracking starts and %0d flushes", clears,
+                     tracking_starts, flushes));
+    end
+    if (loop_resets != (scenario == 2 ? 3 : scenario == 3 ? 1 : 2)) begin
+      fail($sformatf("%0d loop resets", loop_resets));
+    end
     if (status.int_offset != int_expected) fail("integer offset in the status");
     if (scenario == 1 && (timing_valid || track_en || status.state != ACQ_IDLE))
       fail("not idle after disable");
     if (scenario == 1 && epoch_boundary < 0) fail("commit on a boundary never made");
+
+    // Events of the warm scenarios
+    if (slip_events != (scenario == 3 ? 2 : 0) || slips != slip_events)
+      fail($sformatf("%0d slip events for %0d slips", slip_events, slips));
+    if (drift_events != (scenario == 3 ? 1 : 0)) fail($sformatf("%0d drift events", drift_events));
+    if (dropout_events != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d dropout events", dropout_events));
+    if (warm_fail_events != (scenario == 4 ? 1 : 0))
+      fail($sformatf("%0d warm-fail events", warm_fail_events));
+    if (mode_change_events != 0) fail("mode change without a monitor");
+    if (drains != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d drains", drains));
+    if (scenario == 3 && warm_figures.size() != 2) fail($sformatf("%0d warm-start figures", warm_figures.size()));
+    if (scenario == 4 && warm_figures.size() != 1) fail($sformatf("%0d warm-start figures", warm_figures.size()));
+    worst_warm = 0.0;
+    foreach (warm_figures[i]) begin
+      if (warm_figures[i] > worst_warm) worst_warm = warm_figures[i];
+    end
+    if (worst_warm > 4.0) fail($sformatf("warm start took %.2f symbol periods", worst_warm));
     $display(
-        "TB figures: %0d data windows, %0d of %0d boundaries one sample off, residual at lock %.4f carriers, integer offset %0d",
-        data_windows, boundaries_off, boundaries, worst_residual, int'(int_expected));
+        "TB figures: %0d data windows, %0d of %0d boundaries one sample off, residual at lock %.4f carriers, integer offset %0d, worst warm start %.2f periods",
+        data_windows, boundaries_off, boundaries, worst_residual, int'(int_expected), worst_warm);
     if (errors == 0) $display("TB PASS scenario %0d", scenario);
     else $display("TB FAIL %0d errors", errors);
     $finish;

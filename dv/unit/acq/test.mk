@@ -5,7 +5,7 @@ ACQ_OUT := $(BUILD)/acq
 ACQ_BIN := $(ACQ_OUT)/obj/Vtb_erd_acq
 ACQ_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv \
 	$(shell cat rtl/cpc/files.f rtl/acq/files.f) $(ACQ_DIR)/tb_erd_acq.sv
-ACQ_TESTS := acq_2k_g8 acq_2k_g32_restart acq_2k_g16_breaks
+ACQ_TESTS := acq_2k_g8 acq_2k_g32_restart acq_2k_g16_breaks acq_2k_g8_warm acq_2k_g4_warm_fail
 TESTS += $(ACQ_TESTS)
 
 # A failed build leaves no binary, and every test then reports FAIL
@@ -25,6 +25,12 @@ $(BUILD)/results/acq_2k_g32_restart.result: ACQ_SHIFT := 1
 $(BUILD)/results/acq_2k_g16_breaks.result: ACQ_CASE := --guard 1 --seed 23 --offset 333 --cfo -7.12 --symbols 110
 $(BUILD)/results/acq_2k_g16_breaks.result: ACQ_SCENARIO := 2
 $(BUILD)/results/acq_2k_g16_breaks.result: ACQ_SHIFT := 2
+$(BUILD)/results/acq_2k_g8_warm.result: ACQ_CASE := --guard 2 --seed 24 --offset 1500 --cfo 1.7 --symbols 110
+$(BUILD)/results/acq_2k_g8_warm.result: ACQ_SCENARIO := 3
+$(BUILD)/results/acq_2k_g8_warm.result: ACQ_SHIFT := 2
+$(BUILD)/results/acq_2k_g4_warm_fail.result: ACQ_CASE := --guard 3 --seed 25 --offset 600 --cfo -4.4 --symbols 120
+$(BUILD)/results/acq_2k_g4_warm_fail.result: ACQ_SCENARIO := 4
+$(BUILD)/results/acq_2k_g4_warm_fail.result: ACQ_SHIFT := 3
 
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(ACQ_TESTS))): $(BUILD)/results/%.result: \
 		$(ACQ_OUT)/build.stamp $(ACQ_DIR)/acq_gen.py
