@@ -605,10 +605,13 @@ module erd_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip_valid |-> o_boundary && o_track_en)
   else $error("erd_acq: slip away from a tracking boundary");
 
+  a_no_window_start_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_first |-> state != ACQ_SLEEP && !coasting)
+  else $error("erd_acq: window opened in sleep or while coasting");
+
   a_no_window_asleep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_win_first |-> state != ACQ_SLEEP && !coasting) and (o_win_valid |-> !asleep && !coasting))
-  else $error("erd_acq: window while asleep or coasting");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_valid |-> !asleep && !coasting)
+  else $error("erd_acq: window sample while asleep or coasting");
 
   a_sleep_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
