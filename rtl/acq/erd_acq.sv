@@ -298,8 +298,11 @@ module erd_acq
   logic round_differs;
 
   assign round_valid = cpc_mon_valid || cpc_detect_valid;
-  assign round_differs = cpc_mon_valid ? (fit_mode(cpc_mon_mode) != mode_r || cpc_mon_guard != guard_r)
-                                       : (fit_mode(cpc_detect_mode) != mode_r || cpc_detect_guard != guard_r);
+  assign round_differs = cpc_mon_valid ? (fit_mode(
+      cpc_mon_mode
+  ) != mode_r || cpc_mon_guard != guard_r) : (fit_mode(
+      cpc_detect_mode
+  ) != mode_r || cpc_detect_guard != guard_r);
 
   // Warm verify
   logic verify_done;

@@ -593,8 +593,8 @@ module erd_acq_seq
       end
       if (i_woken) begin
         if (sleep_warm_r && !wake_cold_r && !cold && i_enable) begin
-          state_nxt = ACQ_VERIFY;
-          step_nxt = STEP_A;
+          state_nxt  = ACQ_VERIFY;
+          step_nxt   = STEP_A;
           resume_nxt = 1'b0;
         end else begin
           go_cold = 1'b1;
@@ -871,10 +871,16 @@ module erd_acq_seq
   a_fsm_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {[ACQ_IDLE : ACQ_SLEEP]}
-      && (state_r == $past(state_r) || state_r inside {ACQ_IDLE, ACQ_DETECT, ACQ_SLEEP}
-          || (state_r <= ACQ_LOCKED && state_r == acq_state_e'($past(state_r) + 1'b1))
-          || (state_r == ACQ_VERIFY && $past(state_r) inside {ACQ_TRACK, ACQ_LOCKED, ACQ_SLEEP})
-          || (state_r == ACQ_TRACK && $past(state_r) == ACQ_VERIFY)))
+      && (state_r == $past(
+      state_r
+  ) || state_r inside {ACQ_IDLE, ACQ_DETECT, ACQ_SLEEP} ||
+      (state_r <= ACQ_LOCKED && state_r == acq_state_e'($past(
+      state_r
+  ) + 1'b1)) || (state_r == ACQ_VERIFY && $past(
+      state_r
+  ) inside {ACQ_TRACK, ACQ_LOCKED, ACQ_SLEEP}) || (state_r == ACQ_TRACK && $past(
+      state_r
+  ) == ACQ_VERIFY)))
   else $error("erd_acq_seq: illegal state change %0d to %0d", $past(state_r), state_r);
 
   a_step_legal :

@@ -111,7 +111,7 @@ module erd_acq_verify
   logic jump_back_r;
 
   always_ff @(posedge i_clk) begin
-    jump_sum_r <= (POS_W + 2)'(i_theta) + 1'b1 - offset_r;
+    jump_sum_r  <= (POS_W + 2)'(i_theta) + 1'b1 - offset_r;
     jump_back_r <= offset_r > 0;
     if (jump_sum_r >= (POS_W + 2)'(i_period)) begin
       jump_r <= POS_W'(jump_sum_r - (POS_W + 2)'(i_period));

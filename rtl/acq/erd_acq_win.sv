@@ -5,28 +5,28 @@ module erd_acq_win
     parameter  int unsigned NMAX  = 8192,
     localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_run,
-    input  logic                      i_abort,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_run,
+    input  logic                        i_abort,
     // Samples, and the one that opens the window
-    input  logic                      i_valid,
-    input  cplx_t                     i_data,
-    input  logic                      i_start,
-    input  logic      [    POS_W-1:0] i_fft_size,
+    input  logic                        i_valid,
+    input  cplx_t                       i_data,
+    input  logic                        i_start,
+    input  logic        [    POS_W-1:0] i_fft_size,
     // Tag fields
-    input  logic                      i_sel_take,
-    input  cfg_sel_t                  i_sel,
-    input  cfg_bank_t [          1:0] i_bank,
-    input  logic      [SYM_IDX_W-1:0] i_index,
-    input  sym_kind_e                 i_kind,
-    input  logic                      i_gap,
+    input  logic                        i_sel_take,
+    input  cfg_sel_t                    i_sel,
+    input  cfg_bank_t   [          1:0] i_bank,
+    input  logic        [SYM_IDX_W-1:0] i_index,
+    input  sym_kind_e                   i_kind,
+    input  logic                        i_gap,
     input  logic signed [          3:0] i_shift,
     // Window
-    output logic                      o_win_valid,
-    output logic                      o_win_first,
-    output cplx_t                     o_win_data,
-    output sym_tag_t                  o_win_tag
+    output logic                        o_win_valid,
+    output logic                        o_win_first,
+    output cplx_t                       o_win_data,
+    output sym_tag_t                    o_win_tag
 );
 
   // Sample count

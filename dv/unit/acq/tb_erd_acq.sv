@@ -263,7 +263,7 @@ module tb_erd_acq;
       real angle;
       real x;
       real y;
-      int n;
+      int  n;
       if (jump_samples > 0) begin
         fed += jump_samples;
         jump_samples = 0;
@@ -275,8 +275,8 @@ module tb_erd_acq;
       end
       x = real'(stim_re[n]) * $cos(angle) + real'(stim_im[n]) * $sin(angle);
       y = real'(stim_im[n]) * $cos(angle) - real'(stim_re[n]) * $sin(angle);
-      data.re <= 16'($rtoi(x >= 0.0 ? x + 0.5 : x - 0.5));
-      data.im <= 16'($rtoi(y >= 0.0 ? y + 0.5 : y - 0.5));
+      data.re  <= 16'($rtoi(x >= 0.0 ? x + 0.5 : x - 0.5));
+      data.im  <= 16'($rtoi(y >= 0.0 ? y + 0.5 : y - 0.5));
       in_valid <= !mute && pwr_ready;
       if (mute || !pwr_ready) begin
         fed++;
@@ -521,12 +521,13 @@ module tb_erd_acq;
       end
       if (ev_lock_lost) lock_lost++;
       lock_prev = status.lock;
-      if (status.asleep && (win_valid || !pwr_down)) fail("asleep with a window or without power down");
+      if (status.asleep && (win_valid || !pwr_down))
+        fail("asleep with a window or without power down");
 
       // Input resuming after a gap starts the warm-start count
       if (mute || !pwr_ready) input_was_off = 1'b1;
       if (in_gap && input_was_off && resume_index < 0 && in_valid && status.state == ACQ_VERIFY) begin
-        resume_index = fed;
+        resume_index  = fed;
         input_was_off = 1'b0;
       end
 
@@ -553,7 +554,7 @@ module tb_erd_acq;
       // A slip moves the boundaries after the one that carries it
       if (slip_valid) begin
         expect_off += int'(slip_count);
-        shift_expect = int'(slip_count);
+        shift_expect   = int'(slip_count);
         spacing_adjust = int'(slip_count);
       end
 
@@ -635,8 +636,11 @@ module tb_erd_acq;
           end
           // Through a warm gap the index counts transmitter symbols
           if (tag_prev.kind == KIND_DATA && win_tag.gap && win_tag.index - tag_prev.index != periods) begin
-            fail($sformatf("index moved by %0d over %0d periods of a gap", win_tag.index - tag_prev.index,
-                           periods));
+            fail($sformatf(
+                 "index moved by %0d over %0d periods of a gap",
+                 win_tag.index - tag_prev.index,
+                 periods
+                 ));
           end
         end
         default: ;
@@ -757,9 +761,9 @@ module tb_erd_acq;
 
   // Scenario steps
   logic lock_fail_once;
-  int step;
-  int step_windows;
-  int asleep_slots;
+  int   step;
+  int   step_windows;
+  int   asleep_slots;
 
   initial begin
     started = 1'b0;
@@ -785,42 +789,50 @@ module tb_erd_acq;
       if (win_first && win_tag.kind == KIND_DATA) step_windows++;
       if (scenario == 3) begin
         case (step)
-          0: if (lock_acquired == 1 && step_windows >= 3) begin
+          0:
+          if (lock_acquired == 1 && step_windows >= 3) begin
             slip_req_valid <= 1'b1;
             slip_req_count <= 4'sd3;
             step = 1;
             step_windows = 0;
           end
-          1: if (slips == 1 && step_windows >= 3) begin
+          1:
+          if (slips == 1 && step_windows >= 3) begin
             slip_req_valid <= 1'b1;
             slip_req_count <= -4'sd2;
             step = 2;
             step_windows = 0;
           end
-          2: if (slips == 2 && step_windows >= 3) begin
+          2:
+          if (slips == 2 && step_windows >= 3) begin
             drift <= 1'b1;
             step = 3;
           end
-          3: if (lock_acquired == 2 && step_windows >= 3) begin
+          3:
+          if (lock_acquired == 2 && step_windows >= 3) begin
             mute = 1'b1;
             step = 4;
           end
-          4: if (mute && fed > mute_slots_end()) begin
+          4:
+          if (mute && fed > mute_slots_end()) begin
             mute = 1'b0;
             step = 5;
             step_windows = 0;
           end
-          5: if (lock_acquired == 3 && step_windows >= 3) begin
+          5:
+          if (lock_acquired == 3 && step_windows >= 3) begin
             sleep <= 1'b1;
             cfo_step_from = fed;
             cfo_true = cfo_true + CFO_STEP;
             step = 6;
           end
-          6: if (status.asleep) begin
+          6:
+          if (status.asleep) begin
             asleep_slots = fed + 4 * int'(period);
             step = 7;
           end
-          7: if (fed > asleep_slots) begin
+          7:
+          if (fed > asleep_slots) begin
             sleep <= 1'b0;
             step = 8;
             step_windows = 0;
@@ -830,25 +842,30 @@ module tb_erd_acq;
         endcase
       end else begin
         case (step)
-          0: if (lock_acquired == 1 && step_windows >= 3) begin
+          0:
+          if (lock_acquired == 1 && step_windows >= 3) begin
             sleep <= 1'b1;
             step = 1;
           end
-          1: if (status.asleep) begin
+          1:
+          if (status.asleep) begin
             asleep_slots = fed + 3 * int'(period);
             step = 2;
           end
-          2: if (fed > asleep_slots) begin
+          2:
+          if (fed > asleep_slots) begin
             sleep <= 1'b0;
             lock_fail_once = 1'b1;
             step = 3;
             step_windows = 0;
           end
-          3: if (lock_acquired == 2 && step_windows >= 3) begin
+          3:
+          if (lock_acquired == 2 && step_windows >= 3) begin
             mute = 1'b1;
             step = 4;
           end
-          4: if (fed > mute_slots_end()) begin
+          4:
+          if (fed > mute_slots_end()) begin
             // The signal moves a third of a period while the input is away
             jump_samples = int'(period) / 3;
             mute = 1'b0;
@@ -1041,8 +1058,12 @@ module tb_erd_acq;
     // Clear at every start of tracking, every flush and every warm sleep;
     // loop reset at every cold launch only
     if (clears != tracking_starts + flushes + (scenario >= 3 ? 1 : 0)) begin
-      fail($sformatf("%0d estimator clears for %0d tracking starts and %0d flushes", clears,
-                     tracking_starts, flushes));
+      fail($sformatf(
+           "%0d estimator clears for %0d tracking starts and %0d flushes",
+           clears,
+           tracking_starts,
+           flushes
+           ));
     end
     if (loop_resets != (scenario == 2 ? 3 : scenario == 3 ? 1 : 2)) begin
       fail($sformatf("%0d loop resets", loop_resets));
@@ -1056,13 +1077,16 @@ module tb_erd_acq;
     if (slip_events != (scenario == 3 ? 2 : 0) || slips != slip_events)
       fail($sformatf("%0d slip events for %0d slips", slip_events, slips));
     if (drift_events != (scenario == 3 ? 1 : 0)) fail($sformatf("%0d drift events", drift_events));
-    if (dropout_events != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d dropout events", dropout_events));
+    if (dropout_events != (scenario >= 3 ? 1 : 0))
+      fail($sformatf("%0d dropout events", dropout_events));
     if (warm_fail_events != (scenario == 4 ? 1 : 0))
       fail($sformatf("%0d warm-fail events", warm_fail_events));
     if (mode_change_events != 0) fail("mode change without a monitor");
     if (drains != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d drains", drains));
-    if (scenario == 3 && warm_figures.size() != 2) fail($sformatf("%0d warm-start figures", warm_figures.size()));
-    if (scenario == 4 && warm_figures.size() != 1) fail($sformatf("%0d warm-start figures", warm_figures.size()));
+    if (scenario == 3 && warm_figures.size() != 2)
+      fail($sformatf("%0d warm-start figures", warm_figures.size()));
+    if (scenario == 4 && warm_figures.size() != 1)
+      fail($sformatf("%0d warm-start figures", warm_figures.size()));
     worst_warm = 0.0;
     foreach (warm_figures[i]) begin
       if (warm_figures[i] > worst_warm) worst_warm = warm_figures[i];
