@@ -13,7 +13,10 @@ rtl/rsmp/erd_rsmp_hb.sv
 rtl/rsmp/erd_rsmp_rot.sv
 rtl/rsmp/erd_rsmp_slip.sv
 rtl/rsmp/erd_rsmp.sv
+rtl/cpc/erd_cpc_lag.sv
 rtl/cpc/erd_cpc_sum.sv
+rtl/cpc/erd_cpc_track.sv
+rtl/cpc/erd_cpc_detect.sv
 rtl/cpc/erd_cpc_peak.sv
 rtl/cpc/erd_cpc.sv
 rtl/acq/erd_acq_win.sv

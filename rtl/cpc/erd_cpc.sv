@@ -4,7 +4,9 @@
 // request sums gamma at the fine position over L_FINE periods and turns it
 // into the fractional frequency offset. One CORDIC serves both the metric
 // magnitude and the final angle, since samples leave at least seven idle
-// clocks between them.
+// clocks between them. With i_auto the sums of every (N, guard) hypothesis
+// also feed per-size peak trackers, which detect mode and guard blind and
+// then keep reporting each round's winner.
 module erd_cpc
   import erd_pkg::*;
 #(
@@ -61,6 +63,9 @@ module erd_cpc
   localparam int unsigned RHO_FRAC = 9;
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned FIFO_AW = $clog2(FIFO_DEPTH);
+  localparam int unsigned MODES = $clog2(NMAX) - 10;
+  localparam int unsigned HYPS = 4 * MODES;
+  localparam int unsigned SCORE_W = 16;
 
   // CORDIC gain 1.64676 in Q2.14. The rho term is scaled by it instead of
   // dividing the magnitude, which keeps the metric at the CORDIC scale.
@@ -85,6 +90,25 @@ module erd_cpc
   assign period_last = POS_W'(fft_n(i_mode) + guard_len(i_mode, i_guard) - 1);
   assign passes = (i_l_fine == '0) ? 4'd1 : i_l_fine;
 
+  // The timing and frequency path restarts when mode or guard change while
+  // running, so the controller can switch to a detected pair without
+  // stopping the lag lines and the detection.
+  mode_e mode_r;
+  guard_e guard_r;
+  logic fixed_run;
+
+  assign fixed_run = i_run && mode_r == i_mode && guard_r == i_guard;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r  <= MODE_2K;
+      guard_r <= GUARD_1_32;
+    end else begin
+      mode_r  <= i_mode;
+      guard_r <= i_guard;
+    end
+  end
+
   // Gamma collection, marked at the input so that it starts with a whole period
   cfo_state_e cfo_state_r;
   logic [3:0] take_count_r;
@@ -96,7 +120,7 @@ module erd_cpc
 
   // The sum at position m is complete with the sample at m - 1
   assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
-  assign take = i_valid && cfo_state_r == CFO_RUN && i_pos == take_pos;
+  assign take = i_valid && fixed_run && cfo_state_r == CFO_RUN && i_pos == take_pos;
   assign mark[MARK_TAKE] = take;
   assign mark[MARK_LAST] = take && take_count_r == passes - 1'b1;
 
@@ -107,6 +131,12 @@ module erd_cpc
   logic signed [GAMMA_W-1:0] gamma_re;
   logic signed [GAMMA_W-1:0] gamma_im;
   logic [PHI_W-1:0] phi;
+  logic fixed_valid;
+  logic [MODES-1:0] hyp_valid;
+  logic [MODES-1:0][1:0] hyp_guard;
+  logic [MODES-1:0][GAMMA_W-1:0] hyp_gamma_re;
+  logic [MODES-1:0][GAMMA_W-1:0] hyp_gamma_im;
+  logic [MODES-1:0][PHI_W-1:0] hyp_phi;
 
   erd_cpc_sum #(
       .NMAX     (NMAX),
@@ -122,13 +152,20 @@ module erd_cpc
       .i_data    (i_data),
       .i_pos     (i_pos),
       .i_mark    (mark),
-      .o_valid   (sum_valid),
-      .o_pos     (sum_pos),
-      .o_mark    (sum_mark),
-      .o_gamma_re(gamma_re),
-      .o_gamma_im(gamma_im),
-      .o_phi     (phi)
+      .o_valid       (fixed_valid),
+      .o_pos         (sum_pos),
+      .o_mark        (sum_mark),
+      .o_gamma_re    (gamma_re),
+      .o_gamma_im    (gamma_im),
+      .o_phi         (phi),
+      .o_hyp_valid   (hyp_valid),
+      .o_hyp_guard   (hyp_guard),
+      .o_hyp_gamma_re(hyp_gamma_re),
+      .o_hyp_gamma_im(hyp_gamma_im),
+      .o_hyp_phi     (hyp_phi)
   );
+
+  assign sum_valid = fixed_valid && fixed_run;
 
   // Gamma sum at the fine position
   logic signed [SUM_W-1:0] gsum_re_r;
@@ -136,7 +173,7 @@ module erd_cpc
   logic take_first_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !fixed_run) begin
       cfo_state_r  <= CFO_IDLE;
       take_count_r <= '0;
       take_first_r <= 1'b0;
@@ -229,7 +266,7 @@ module erd_cpc
   // Results are claimed through these tags, which a restart clears, so that
   // whatever is still inside the CORDIC from before is dropped
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !fixed_run) begin
       angle_tag_r  <= '0;
       metric_tag_r <= '0;
     end else begin
@@ -250,7 +287,7 @@ module erd_cpc
   assign r2_term = METRIC_W'(r2_full >> (RHO_FRAC + GAIN_FRAC));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !fixed_run) begin
       r1_valid_r <= 1'b0;
       r2_valid_r <= 1'b0;
     end else begin
@@ -288,7 +325,7 @@ module erd_cpc
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !fixed_run) begin
       fifo_wr_r    <= '0;
       fifo_rd_r    <= '0;
       fifo_count_r <= '0;
@@ -311,7 +348,7 @@ module erd_cpc
   logic signed [ANGLE_W-1:0] cfo_angle_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !fixed_run) begin
       metric_valid_r <= 1'b0;
       cfo_valid_r    <= 1'b0;
     end else begin
@@ -340,7 +377,7 @@ module erd_cpc
   ) u_peak (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_run         (i_run),
+      .i_run         (fixed_run),
       .i_mode        (i_mode),
       .i_guard       (i_guard),
       .i_l_fine      (i_l_fine),
@@ -354,7 +391,7 @@ module erd_cpc
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !fixed_run) begin
       theta_valid_r <= 1'b0;
     end else if (fine_valid) begin
       theta_valid_r <= 1'b1;
@@ -375,35 +412,82 @@ module erd_cpc
   assign o_metric_pos = metric_pos_r;
   assign o_metric = metric_r;
 
-  logic unused_detect;
-  assign unused_detect = ^{i_l_det, i_auto};
-  assign o_detect_valid = 1'b0;
-  assign o_detect_mode = MODE_2K;
-  assign o_detect_guard = GUARD_1_32;
-  assign o_mon_valid = 1'b0;
-  assign o_mon_mode = MODE_2K;
-  assign o_mon_guard = GUARD_1_32;
+  // Blind detection
+  logic blind_run;
+  logic round_start;
+  logic [HYPS-1:0] hyp_done;
+  logic [HYPS-1:0] hyp_ok;
+  logic [HYPS-1:0][SCORE_W:0] hyp_score_metric;
+  logic [HYPS-1:0][SCORE_W-1:0] hyp_score_phi;
+
+  assign blind_run = i_run && i_auto;
+
+  for (genvar k = 0; k < MODES; k++) begin : g_track
+    erd_cpc_track #(
+        .LOG_N  (11 + k),
+        .GAMMA_W(GAMMA_W),
+        .PHI_W  (PHI_W),
+        .POS_W  (POS_W),
+        .SCORE_W(SCORE_W)
+    ) u_track (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_enable      (blind_run),
+        .i_round_start (round_start),
+        .i_rho         (i_rho),
+        .i_l_det       (i_l_det),
+        .i_valid       (hyp_valid[k]),
+        .i_guard       (hyp_guard[k]),
+        .i_gamma_re    (hyp_gamma_re[k]),
+        .i_gamma_im    (hyp_gamma_im[k]),
+        .i_phi         (hyp_phi[k]),
+        .o_done        (hyp_done[4*k+:4]),
+        .o_ok          (hyp_ok[4*k+:4]),
+        .o_score_metric(hyp_score_metric[4*k+:4]),
+        .o_score_phi   (hyp_score_phi[4*k+:4])
+    );
+  end
+
+  erd_cpc_detect #(
+      .HYPS   (HYPS),
+      .SCORE_W(SCORE_W)
+  ) u_detect (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (blind_run),
+      .i_done        (hyp_done),
+      .i_ok          (hyp_ok),
+      .i_score_metric(hyp_score_metric),
+      .i_score_phi   (hyp_score_phi),
+      .o_round_start (round_start),
+      .o_detect_valid(o_detect_valid),
+      .o_detect_mode (o_detect_mode),
+      .o_detect_guard(o_detect_guard),
+      .o_mon_valid   (o_mon_valid),
+      .o_mon_mode    (o_mon_mode),
+      .o_mon_guard   (o_mon_guard)
+  );
 
 `ifndef SYNTHESIS
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) r2_valid_r |-> fifo_count_r < (FIFO_AW + 1)'(FIFO_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) r2_valid_r |-> fifo_count_r < (FIFO_AW + 1)'(FIFO_DEPTH))
   else $error("erd_cpc: rho-term FIFO overflow");
 
   a_fifo_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) fifo_pop |-> fifo_count_r != 0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) fifo_pop |-> fifo_count_r != 0)
   else $error("erd_cpc: magnitude without a rho term");
 
   a_result_tags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run)
       (angle_tag_r[CORDIC_STAGES] || metric_tag_r[CORDIC_STAGES]) |-> cordic_out_valid)
   else $error("erd_cpc: CORDIC result missing");
 
   a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) !(angle_issue && sum_valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) !(angle_issue && sum_valid))
   else $error("erd_cpc: angle and magnitude issued together");
 
   a_cfo_start_with_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
   else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
 `endif
 

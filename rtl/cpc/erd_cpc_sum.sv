@@ -1,8 +1,10 @@
-// Lag lines and recursive sums of the cyclic-prefix correlator. Each 1x
-// sample is cut to 8 bits, paired with the sample N earlier from the sample
-// lag line, and the product t and energy l are kept for Ng samples in the
-// product lag line, so that gamma and Phi follow equations (2.13) and (2.14)
-// of the synchronization thesis with one add and one subtract per sample.
+// Lag lines and recursive sums of the cyclic-prefix correlator for every
+// (N, guard) hypothesis of the build. Each 1x sample is cut to 8 bits and
+// written into one sample lag line of NMAX words, from which the sample N
+// earlier is read for every FFT size in turn. One shared multiplier set
+// forms t and l per size, and a product lag line per size keeps the sums of
+// its four guard windows (erd_cpc_lag). The sums of i_mode and i_guard also
+// leave on the fixed stream, labelled with the position of the window start.
 module erd_cpc_sum
   import erd_pkg::*;
 #(
@@ -10,46 +12,49 @@ module erd_cpc_sum
     parameter int unsigned MARK_W = 2,
     parameter int unsigned LAG_SHIFT = 6,
     localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4),
-    localparam int unsigned PROD_DEPTH = NMAX / 4,
-    localparam int unsigned GAMMA_W = 17 + $clog2(PROD_DEPTH),
-    localparam int unsigned PHI_W = 16 + $clog2(PROD_DEPTH)
+    localparam int unsigned MODES = $clog2(NMAX) - 10,
+    localparam int unsigned GAMMA_W = 17 + $clog2(NMAX / 4),
+    localparam int unsigned PHI_W = 16 + $clog2(NMAX / 4)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_run,
-    input  mode_e                     i_mode,
-    input  guard_e                    i_guard,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_run,
+    input  mode_e                                 i_mode,
+    input  guard_e                                i_guard,
     // Samples and their position in the symbol period
-    input  logic                      i_valid,
-    input  cplx_t                     i_data,
-    input  logic        [  POS_W-1:0] i_pos,
-    input  logic        [ MARK_W-1:0] i_mark,
-    // Sums for the window that starts at o_pos
-    output logic                      o_valid,
-    output logic        [  POS_W-1:0] o_pos,
-    output logic        [ MARK_W-1:0] o_mark,
-    output logic signed [GAMMA_W-1:0] o_gamma_re,
-    output logic signed [GAMMA_W-1:0] o_gamma_im,
-    output logic        [  PHI_W-1:0] o_phi
+    input  logic                                  i_valid,
+    input  cplx_t                                 i_data,
+    input  logic        [           POS_W-1:0]    i_pos,
+    input  logic        [          MARK_W-1:0]    i_mark,
+    // Sums of i_mode and i_guard for the window that starts at o_pos
+    output logic                                  o_valid,
+    output logic        [           POS_W-1:0]    o_pos,
+    output logic        [          MARK_W-1:0]    o_mark,
+    output logic signed [         GAMMA_W-1:0]    o_gamma_re,
+    output logic signed [         GAMMA_W-1:0]    o_gamma_im,
+    output logic        [           PHI_W-1:0]    o_phi,
+    // Sums of every hypothesis, one guard per clock for each FFT size
+    output logic        [           MODES-1:0]    o_hyp_valid,
+    output logic        [           MODES-1:0][1:0] o_hyp_guard,
+    output logic signed [MODES-1:0][GAMMA_W-1:0]  o_hyp_gamma_re,
+    output logic signed [MODES-1:0][GAMMA_W-1:0]  o_hyp_gamma_im,
+    output logic        [MODES-1:0][  PHI_W-1:0]  o_hyp_phi
 );
 
   localparam int unsigned SMP_W = 8;
   localparam int unsigned PROD_W = 16;
   localparam int unsigned SMP_AW = $clog2(NMAX);
-  localparam int unsigned PROD_AW = $clog2(PROD_DEPTH);
   localparam int unsigned IN_FULL = MANT_W + 1;
   localparam logic signed [SMP_W-1:0] SMP_MAX = 8'sd127;
+  // Slot of the sample lag write, after the reads of the three sizes
+  localparam int unsigned WRITE_SLOT = 3;
+  localparam int unsigned SLOTS = 9;
+  localparam int unsigned MODE_IW = (MODES > 1) ? $clog2(MODES) : 1;
 
   typedef struct packed {
     logic signed [SMP_W-1:0] im;
     logic signed [SMP_W-1:0] re;
   } smp_t;
-
-  typedef struct packed {
-    logic [PROD_W-1:0]        energy;
-    logic signed [PROD_W-1:0] im;
-    logic signed [PROD_W-1:0] re;
-  } prod_t;
 
   // Round and saturate to +-127, so that no product overflows 16 bits
   function automatic logic signed [SMP_W-1:0] cut(logic signed [MANT_W-1:0] value);
@@ -70,214 +75,180 @@ module erd_cpc_sum
     return PROD_W'(a) * PROD_W'(b);
   endfunction
 
-  // Sizes of the current mode
-  logic [SMP_AW:0] fft_size;
-  logic [PROD_AW:0] guard_size;
-  logic [SMP_AW-1:0] smp_mask;
-  logic [PROD_AW-1:0] prod_mask;
+  // Slots after a sample, slot 0 being the clock of i_valid
+  logic [SLOTS-1:0] slot;
+  logic [SLOTS-1:1] slot_r;
+
+  assign slot = {slot_r, i_valid};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      slot_r <= '0;
+    end else begin
+      slot_r <= slot[SLOTS-2:0];
+    end
+  end
+
+  // Fixed stream label
   logic [POS_W-1:0] period_last;
+  logic [POS_W-1:0] pos_r;
+  logic [MARK_W-1:0] mark_r;
 
-  assign fft_size = (SMP_AW + 1)'(fft_n(i_mode));
-  assign guard_size = (PROD_AW + 1)'(guard_len(i_mode, i_guard));
-  assign smp_mask = SMP_AW'(fft_size - 1'b1);
-  assign prod_mask = PROD_AW'((fft_size >> 2) - 1'b1);
-  assign period_last = POS_W'(fft_size) + POS_W'(guard_size) - 1'b1;
+  assign period_last = POS_W'(fft_n(i_mode) + guard_len(i_mode, i_guard) - 1);
 
-  // Stage 0: sample lag line read, the new sample written a clock later
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      pos_r  <= (i_pos == period_last) ? '0 : i_pos + 1'b1;
+      mark_r <= i_mark;
+    end
+  end
+
+  // Sample lag line: size k reads in slot k, the new sample is written in slot 3
   logic [SMP_AW-1:0] smp_addr_r;
   logic [SMP_AW:0] smp_count_r;
-  logic smp_full;
+  logic [MODES-1:0] smp_read;
+  logic [MODES-1:0] full_r;
+  logic [SMP_AW-1:0] smp_read_addr;
+  logic smp_write;
   smp_t smp_new;
+  smp_t new_r;
   smp_t smp_old;
   logic [2*SMP_W-1:0] smp_rdata;
-  logic s1_valid_r;
-  logic s1_full_r;
-  smp_t s1_new_r;
-  logic [POS_W-1:0] s1_pos_r;
-  logic [MARK_W-1:0] s1_mark_r;
 
-  assign smp_full = smp_count_r == fft_size;
   assign smp_new.re = cut(i_data.re);
   assign smp_new.im = cut(i_data.im);
   assign smp_old = smp_t'(smp_rdata);
+  assign smp_write = slot[WRITE_SLOT];
+
+  always_comb begin
+    smp_read_addr = smp_addr_r;
+    for (int unsigned k = 0; k < MODES; k++) begin
+      smp_read[k] = slot[k];
+      if (slot[k]) begin
+        smp_read_addr = smp_addr_r - SMP_AW'(1 << (11 + k));
+      end
+    end
+  end
 
   erd_ram_sp #(
       .WIDTH(2 * SMP_W),
       .DEPTH(NMAX)
   ) u_smp_lag (
       .i_clk  (i_clk),
-      .i_en   (i_valid || s1_valid_r),
-      .i_we   (s1_valid_r),
-      .i_addr (smp_addr_r),
-      .i_wdata(s1_new_r),
+      .i_en   ((|smp_read) || smp_write),
+      .i_we   (smp_write),
+      .i_addr (smp_write ? smp_addr_r : smp_read_addr),
+      .i_wdata(new_r),
       .o_rdata(smp_rdata)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      s1_valid_r  <= 1'b0;
       smp_addr_r  <= '0;
       smp_count_r <= '0;
-    end else begin
-      s1_valid_r <= i_valid;
-      if (s1_valid_r) begin
-        smp_addr_r <= (smp_addr_r + 1'b1) & smp_mask;
-        if (!smp_full) begin
-          smp_count_r <= smp_count_r + 1'b1;
-        end
+    end else if (smp_write) begin
+      smp_addr_r <= smp_addr_r + 1'b1;
+      if (smp_count_r != (SMP_AW + 1)'(NMAX)) begin
+        smp_count_r <= smp_count_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      s1_new_r  <= smp_new;
-      s1_full_r <= smp_full;
-      s1_pos_r  <= (i_pos == period_last) ? '0 : i_pos + 1'b1;
-      s1_mark_r <= i_mark;
+      new_r <= smp_new;
+      for (int unsigned k = 0; k < MODES; k++) begin
+        full_r[k] <= smp_count_r >= (SMP_AW + 1)'(1 << (11 + k));
+      end
     end
   end
 
-  // Stage 1: t(n) = r(n) r*(n+N) and l(n) = |r(n)|^2 + |r(n+N)|^2
-  logic s2_valid_r;
-  prod_t s2_prod_r;
-  logic [POS_W-1:0] s2_pos_r;
-  logic [MARK_W-1:0] s2_mark_r;
+  // Products t(n) = r(n) r*(n+N) and l(n) = |r(n)|^2 + |r(n+N)|^2, size k in slot k + 1
+  logic signed [MODES-1:0][PROD_W-1:0] prod_re_r;
+  logic signed [MODES-1:0][PROD_W-1:0] prod_im_r;
+  logic [MODES-1:0][PROD_W-1:0] prod_energy_r;
+  logic signed [PROD_W-1:0] prod_re;
+  logic signed [PROD_W-1:0] prod_im;
+  logic [PROD_W-1:0] prod_energy;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r && s1_full_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r) begin
-      s2_prod_r.re <= mul(smp_old.re, s1_new_r.re) + mul(smp_old.im, s1_new_r.im);
-      s2_prod_r.im <= mul(smp_old.im, s1_new_r.re) - mul(smp_old.re, s1_new_r.im);
-      s2_prod_r.energy <= mul(
-          smp_old.re, smp_old.re
-      ) + mul(
-          smp_old.im, smp_old.im
-      ) + mul(
-          s1_new_r.re, s1_new_r.re
-      ) + mul(
-          s1_new_r.im, s1_new_r.im
-      );
-      s2_pos_r <= s1_pos_r;
-      s2_mark_r <= s1_mark_r;
-    end
-  end
-
-  // Stage 2: product lag line read Ng behind, the new product written a clock later
-  logic [PROD_AW-1:0] prod_addr_r;
-  logic [PROD_AW:0] prod_count_r;
-  logic prod_full;
-  logic prod_ready;
-  logic [$bits(prod_t)-1:0] prod_rdata;
-  prod_t prod_old;
-  logic s3_valid_r;
-  logic s3_full_r;
-  logic s3_ready_r;
-  prod_t s3_prod_r;
-  logic [POS_W-1:0] s3_pos_r;
-  logic [MARK_W-1:0] s3_mark_r;
-
-  assign prod_full  = prod_count_r == guard_size;
-  assign prod_ready = prod_count_r >= guard_size - 1'b1;
-
-  erd_ram_sp #(
-      .WIDTH($bits(prod_t)),
-      .DEPTH(PROD_DEPTH)
-  ) u_prod_lag (
-      .i_clk  (i_clk),
-      .i_en   (s2_valid_r || s3_valid_r),
-      .i_we   (s3_valid_r),
-      .i_addr (s3_valid_r ? prod_addr_r : (prod_addr_r - PROD_AW'(guard_size)) & prod_mask),
-      .i_wdata(s3_prod_r),
-      .o_rdata(prod_rdata)
+  assign prod_re = mul(smp_old.re, new_r.re) + mul(smp_old.im, new_r.im);
+  assign prod_im = mul(smp_old.im, new_r.re) - mul(smp_old.re, new_r.im);
+  assign prod_energy = mul(
+      smp_old.re, smp_old.re
+  ) + mul(
+      smp_old.im, smp_old.im
+  ) + mul(
+      new_r.re, new_r.re
+  ) + mul(
+      new_r.im, new_r.im
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      s3_valid_r   <= 1'b0;
-      prod_addr_r  <= '0;
-      prod_count_r <= '0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
-      if (s3_valid_r) begin
-        prod_addr_r <= (prod_addr_r + 1'b1) & prod_mask;
-        if (!prod_full) begin
-          prod_count_r <= prod_count_r + 1'b1;
-        end
+    for (int unsigned k = 0; k < MODES; k++) begin
+      if (slot[k+1]) begin
+        prod_re_r[k]     <= prod_re;
+        prod_im_r[k]     <= prod_im;
+        prod_energy_r[k] <= prod_energy;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (s2_valid_r) begin
-      s3_prod_r  <= s2_prod_r;
-      s3_full_r  <= prod_full;
-      s3_ready_r <= prod_ready;
-      s3_pos_r   <= s2_pos_r;
-      s3_mark_r  <= s2_mark_r;
-    end
+  // Product lag lines and sums per FFT size
+  for (genvar k = 0; k < MODES; k++) begin : g_lag
+    erd_cpc_lag #(
+        .LOG_N  (11 + k),
+        .PROD_W (PROD_W),
+        .GAMMA_W(GAMMA_W),
+        .PHI_W  (PHI_W)
+    ) u_lag (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_start      (slot[k+1] && full_r[k]),
+        .i_prod_re    (prod_re_r[k]),
+        .i_prod_im    (prod_im_r[k]),
+        .i_prod_energy(prod_energy_r[k]),
+        .o_valid      (o_hyp_valid[k]),
+        .o_guard      (o_hyp_guard[k]),
+        .o_gamma_re   (o_hyp_gamma_re[k]),
+        .o_gamma_im   (o_hyp_gamma_im[k]),
+        .o_phi        (o_hyp_phi[k])
+    );
   end
 
-  // Stage 3: recursive sums
-  // The lag lines are not cleared on a restart, so the product that leaves
-  // the window counts as zero until Ng products have entered.
-  logic signed [GAMMA_W-1:0] gamma_re_r;
-  logic signed [GAMMA_W-1:0] gamma_im_r;
-  logic [PHI_W-1:0] phi_r;
-  logic signed [PROD_W-1:0] old_re;
-  logic signed [PROD_W-1:0] old_im;
-  logic [PROD_W-1:0] old_energy;
+  // Fixed stream
+  logic [MODE_IW-1:0] mode_index;
+  logic tap;
   logic valid_r;
-  logic [POS_W-1:0] pos_r;
-  logic [MARK_W-1:0] mark_r;
 
-  assign prod_old = prod_t'(prod_rdata);
-  assign old_re = s3_full_r ? prod_old.re : '0;
-  assign old_im = s3_full_r ? prod_old.im : '0;
-  assign old_energy = s3_full_r ? prod_old.energy : '0;
+  assign mode_index = MODE_IW'(i_mode);
+  assign tap = 32'(i_mode) < MODES && o_hyp_valid[mode_index] && o_hyp_guard[mode_index] == 2'(i_guard);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      valid_r    <= 1'b0;
-      gamma_re_r <= '0;
-      gamma_im_r <= '0;
-      phi_r      <= '0;
+      valid_r <= 1'b0;
     end else begin
-      valid_r <= s3_valid_r && s3_ready_r;
-      if (s3_valid_r) begin
-        gamma_re_r <= gamma_re_r + GAMMA_W'(s3_prod_r.re) - GAMMA_W'(old_re);
-        gamma_im_r <= gamma_im_r + GAMMA_W'(s3_prod_r.im) - GAMMA_W'(old_im);
-        phi_r      <= phi_r + PHI_W'(s3_prod_r.energy) - PHI_W'(old_energy);
-      end
+      valid_r <= tap;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      pos_r  <= s3_pos_r;
-      mark_r <= s3_mark_r;
+    if (tap) begin
+      o_pos      <= pos_r;
+      o_mark     <= mark_r;
+      o_gamma_re <= o_hyp_gamma_re[mode_index];
+      o_gamma_im <= o_hyp_gamma_im[mode_index];
+      o_phi      <= o_hyp_phi[mode_index];
     end
   end
 
   assign o_valid = valid_r;
-  assign o_pos = pos_r;
-  assign o_mark = mark_r;
-  assign o_gamma_re = gamma_re_r;
-  assign o_gamma_im = gamma_im_r;
-  assign o_phi = phi_r;
 
 `ifndef SYNTHESIS
-  // Every stage is one clock, so two samples must never be adjacent
+  // The 8K guard 1/4 sums leave in slot 8, still labelled from this sample
   a_sample_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_valid |-> !s1_valid_r && !s2_valid_r && !s3_valid_r)
-  else $error("erd_cpc_sum: samples closer than four clocks");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_valid |-> slot_r[7:1] == '0)
+  else $error("erd_cpc_sum: samples closer than eight clocks");
 
   a_mode_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) fft_n(i_mode) <= NMAX)

@@ -1,0 +1,156 @@
+// Round control and decision of the blind mode and guard detection. A round
+// ends when every hypothesis has finished its L_DET periods, and the next
+// one starts at once. The decision then walks the hypotheses in order and
+// keeps the one with the largest peak metric over Phi among those with a
+// stable position and a positive metric, comparing by cross-multiplication.
+// The first decision after enabling is the detection, later ones feed the
+// tracking monitor.
+module erd_cpc_detect
+  import erd_pkg::*;
+#(
+    parameter int unsigned HYPS = 12,
+    parameter int unsigned SCORE_W = 16,
+    localparam int unsigned HYP_W = $clog2(HYPS)
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    // Low stops and clears the detection
+    input  logic                                 i_enable,
+    // Scores, hypothesis h = 4 * mode + guard
+    input  logic   [       HYPS-1:0]             i_done,
+    input  logic   [       HYPS-1:0]             i_ok,
+    input  logic   [       HYPS-1:0][SCORE_W:0]  i_score_metric,
+    input  logic   [       HYPS-1:0][SCORE_W-1:0] i_score_phi,
+    output logic                                 o_round_start,
+    // Results
+    output logic                                 o_detect_valid,
+    output mode_e                                o_detect_mode,
+    output guard_e                               o_detect_guard,
+    output logic                                 o_mon_valid,
+    output mode_e                                o_mon_mode,
+    output guard_e                               o_mon_guard
+);
+
+  localparam int unsigned PROD_W = 2 * SCORE_W;
+
+  typedef enum logic [1:0] {
+    DECIDE_IDLE,
+    DECIDE_PRODUCT,
+    DECIDE_COMPARE,
+    DECIDE_REPORT
+  } decide_state_e;
+
+  decide_state_e state_r;
+  logic [HYP_W-1:0] index_r;
+  logic [HYP_W-1:0] best_r;
+  logic have_best_r;
+  logic detected_r;
+  logic candidate_ok_r;
+  logic [PROD_W-1:0] candidate_prod_r;
+  logic [PROD_W-1:0] best_prod_r;
+  logic round_start;
+  logic better;
+
+  assign round_start = i_enable && (&i_done);
+  assign better = candidate_ok_r && (!have_best_r || candidate_prod_r > best_prod_r);
+
+  // Cross products: only hypotheses with a positive metric are kept, so
+  // the metric score is below 2**SCORE_W and both factors are unsigned
+  always_ff @(posedge i_clk) begin
+    if (state_r == DECIDE_PRODUCT) begin
+      candidate_ok_r <= i_ok[index_r];
+      candidate_prod_r <= PROD_W'(i_score_metric[index_r][SCORE_W-1:0]) * PROD_W'(i_score_phi[best_r]);
+      best_prod_r <= PROD_W'(i_score_metric[best_r][SCORE_W-1:0]) * PROD_W'(i_score_phi[index_r]);
+    end
+  end
+
+  // Decision walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      state_r     <= DECIDE_IDLE;
+      index_r     <= '0;
+      best_r      <= '0;
+      have_best_r <= 1'b0;
+      detected_r  <= 1'b0;
+    end else begin
+      case (state_r)
+        DECIDE_IDLE: begin
+          if (round_start) begin
+            state_r     <= DECIDE_PRODUCT;
+            index_r     <= '0;
+            best_r      <= '0;
+            have_best_r <= 1'b0;
+          end
+        end
+        DECIDE_PRODUCT: begin
+          state_r <= DECIDE_COMPARE;
+        end
+        DECIDE_COMPARE: begin
+          if (better) begin
+            best_r      <= index_r;
+            have_best_r <= 1'b1;
+          end
+          if (index_r == HYP_W'(HYPS - 1)) begin
+            state_r <= DECIDE_REPORT;
+          end else begin
+            index_r <= index_r + 1'b1;
+            state_r <= DECIDE_PRODUCT;
+          end
+        end
+        DECIDE_REPORT: begin
+          state_r <= DECIDE_IDLE;
+          if (have_best_r) begin
+            detected_r <= 1'b1;
+          end
+        end
+        default: state_r <= DECIDE_IDLE;
+      endcase
+    end
+  end
+
+  // Results
+  logic report;
+  logic [3:0] best_code;
+
+  assign report = state_r == DECIDE_REPORT && have_best_r;
+  assign best_code = 4'(best_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      o_detect_valid <= 1'b0;
+      o_mon_valid    <= 1'b0;
+      o_detect_mode  <= MODE_2K;
+      o_detect_guard <= GUARD_1_32;
+      o_mon_mode     <= MODE_2K;
+      o_mon_guard    <= GUARD_1_32;
+    end else begin
+      o_detect_valid <= report && !detected_r;
+      o_mon_valid    <= report && detected_r;
+      if (report && !detected_r) begin
+        o_detect_mode  <= mode_e'(best_code[3:2]);
+        o_detect_guard <= guard_e'(best_code[1:0]);
+      end
+      if (report && detected_r) begin
+        o_mon_mode  <= mode_e'(best_code[3:2]);
+        o_mon_guard <= guard_e'(best_code[1:0]);
+      end
+    end
+  end
+
+  assign o_round_start = round_start;
+
+`ifndef SYNTHESIS
+  a_decided_before_round_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) round_start |-> state_r == DECIDE_IDLE)
+  else $error("erd_cpc_detect: round ended while the previous decision was running");
+
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) !(o_detect_valid && o_mon_valid))
+  else $error("erd_cpc_detect: detection and monitor result together");
+
+  a_best_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable) state_r != DECIDE_IDLE && have_best_r |-> i_ok[best_r])
+  else $error("erd_cpc_detect: winner without a stable positive score");
+`endif
+
+endmodule
