@@ -1,8 +1,8 @@
 // Round control and decision of the blind mode and guard detection. A round
 // ends when every hypothesis has finished its L_DET periods, and the next
 // one starts at once. The decision then walks the hypotheses in order and
-// keeps the one with the largest peak metric over Phi among those with a
-// stable position and a positive metric, comparing by cross-multiplication.
+// keeps the one with the largest peak metric over Phi among those whose
+// score counts (erd_cpc_track), comparing by cross-multiplication.
 // The first decision after enabling is the detection, later ones feed the
 // tracking monitor.
 module erd_cpc_detect
@@ -31,7 +31,7 @@ module erd_cpc_detect
     output guard_e                               o_mon_guard
 );
 
-  localparam int unsigned PROD_W = 2 * SCORE_W;
+  localparam int unsigned PROD_W = 2 * SCORE_W + 2;
 
   typedef enum logic [1:0] {
     DECIDE_IDLE,
@@ -46,21 +46,20 @@ module erd_cpc_detect
   logic have_best_r;
   logic detected_r;
   logic candidate_ok_r;
-  logic [PROD_W-1:0] candidate_prod_r;
-  logic [PROD_W-1:0] best_prod_r;
+  logic signed [PROD_W-1:0] candidate_prod_r;
+  logic signed [PROD_W-1:0] best_prod_r;
   logic round_start;
   logic better;
 
   assign round_start = i_enable && (&i_done);
   assign better = candidate_ok_r && (!have_best_r || candidate_prod_r > best_prod_r);
 
-  // Cross products: only hypotheses with a positive metric are kept, so
-  // the metric score is below 2**SCORE_W and both factors are unsigned
+  // Cross products of the signed metric scores and the Phi scores
   always_ff @(posedge i_clk) begin
     if (state_r == DECIDE_PRODUCT) begin
       candidate_ok_r <= i_ok[index_r];
-      candidate_prod_r <= PROD_W'(i_score_metric[index_r][SCORE_W-1:0]) * PROD_W'(i_score_phi[best_r]);
-      best_prod_r <= PROD_W'(i_score_metric[best_r][SCORE_W-1:0]) * PROD_W'(i_score_phi[index_r]);
+      candidate_prod_r <= PROD_W'($signed(i_score_metric[index_r])) * $signed({1'b0, i_score_phi[best_r]});
+      best_prod_r <= PROD_W'($signed(i_score_metric[best_r])) * $signed({1'b0, i_score_phi[index_r]});
     end
   end
 

@@ -3,7 +3,8 @@
 // +1 % of |gamma|), and each guard keeps, per period of N + Ng metrics, the
 // peak value, its position and Phi there. After L_DET periods the peak sums
 // are normalized to 16 bits of Phi and the position is checked to stay
-// within Ng/8 of its mean, and the guard reports its score and is done.
+// within Ng/8 of its mean, and the guard reports its score and is done. A
+// score counts only with a stable position and |gamma| above rho/2 of Phi.
 module erd_cpc_track
   import erd_pkg::*;
 #(
@@ -44,6 +45,8 @@ module erd_cpc_track
   localparam int unsigned SCALE_D_W = DIFF_W + 4;
   localparam int unsigned NORM_W = $clog2(SUM_PHI_W);
   localparam int unsigned FFT_N = 1 << LOG_N;
+  localparam int unsigned FLOOR_SHIFT = 10;
+  localparam int unsigned FLOOR_W = SCORE_W + FLOOR_SHIFT + 2;
 
   function automatic logic [POS_W-1:0] period(logic [1:0] guard);
     return POS_W'(FFT_N + (FFT_N >> (5 - int'(guard))));
@@ -82,6 +85,7 @@ module erd_cpc_track
   logic [GAMMA_W-1:0] a3_large_r;
   logic [GAMMA_W:0] a3_blend_r;
   logic [GAMMA_W-1:0] a4_mag_r;
+  logic [METRIC_W-1:0] rho_shift_r;
   logic [METRIC_W-1:0] rho_term_r;
   logic signed [METRIC_W-1:0] metric_r;
 
@@ -107,9 +111,10 @@ module erd_cpc_track
 
     a3_large_r <= a2_large_r;
     a3_blend_r <= (GAMMA_W + 1)'(a2_large_r) - (GAMMA_W + 1)'(a2_large_r >> 3) + (GAMMA_W + 1)'(a2_small_r >> 1);
-    rho_term_r <= METRIC_W'(rho_hold_r >> RHO_FRAC);
+    rho_shift_r <= METRIC_W'(rho_hold_r >> RHO_FRAC);
 
     a4_mag_r <= (a3_blend_r > (GAMMA_W + 1)'(a3_large_r)) ? GAMMA_W'(a3_blend_r) : a3_large_r;
+    rho_term_r <= rho_shift_r;
 
     metric_r <= METRIC_W'(a4_mag_r) - rho_term_r;
   end
@@ -204,6 +209,18 @@ module erd_cpc_track
   logic signed [SCORE_W:0] t7_metric_r;
   logic [SCORE_W-1:0] t7_phi_r;
 
+  // T7: floor rho/2, that is 1024 * metric + rho * Phi above zero on the Phi = 2l scale
+  logic signed [FLOOR_W-1:0] t7_floor;
+  logic t8_last_r;
+  logic [1:0] t8_guard_r;
+  logic t8_stable_r;
+  logic signed [FLOOR_W-1:0] t8_metric_r;
+  logic signed [FLOOR_W-1:0] t8_floor_r;
+  logic signed [SCORE_W:0] t8_score_metric_r;
+  logic [SCORE_W-1:0] t8_score_phi_r;
+
+  assign t7_floor = FLOOR_W'(i_rho) * FLOOR_W'(t7_phi_r);
+
   assign t6_sum = SCALE_D_W'(sum_diff_r[t6_guard_r]);
   assign t6_stable = t6_high_r - t6_sum <= t6_bound_r && t6_sum - t6_low_r <= t6_bound_r;
   assign t6_metric = sum_metric_r[t6_guard_r] >>> t6_shift_r;
@@ -218,6 +235,7 @@ module erd_cpc_track
       t5_last_r <= 1'b0;
       t6_last_r <= 1'b0;
       t7_last_r <= 1'b0;
+      t8_last_r <= 1'b0;
     end else begin
       t2_end_r  <= m_valid_r[5] && !done_r[t1_guard] && !i_round_start && t1_end;
       t3_end_r  <= t2_end_r;
@@ -225,6 +243,7 @@ module erd_cpc_track
       t5_last_r <= t4_end_r && t4_last;
       t6_last_r <= t5_last_r;
       t7_last_r <= t6_last_r;
+      t8_last_r <= t7_last_r;
     end
   end
 
@@ -244,6 +263,12 @@ module erd_cpc_track
     t7_stable_r <= t6_stable;
     t7_metric_r <= (SCORE_W + 1)'(t6_metric);
     t7_phi_r <= SCORE_W'(t6_phi);
+    t8_guard_r <= t7_guard_r;
+    t8_stable_r <= t7_stable_r;
+    t8_metric_r <= FLOOR_W'(t7_metric_r) <<< FLOOR_SHIFT;
+    t8_floor_r <= t7_floor;
+    t8_score_metric_r <= t7_metric_r;
+    t8_score_phi_r <= t7_phi_r;
   end
 
   // Tracker state, cleared at every round start
@@ -275,8 +300,8 @@ module erd_cpc_track
           high_diff_r[t4_guard_r] <= t4_diff;
         end
       end
-      if (t7_last_r) begin
-        done_r[t7_guard_r] <= 1'b1;
+      if (t8_last_r) begin
+        done_r[t8_guard_r] <= 1'b1;
       end
     end
   end
@@ -296,15 +321,15 @@ module erd_cpc_track
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       o_ok <= '0;
-    end else if (t7_last_r) begin
-      o_ok[t7_guard_r] <= t7_stable_r && t7_metric_r > 0;
+    end else if (t8_last_r) begin
+      o_ok[t8_guard_r] <= t8_stable_r && t8_metric_r + t8_floor_r > 0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (t7_last_r) begin
-      o_score_metric[t7_guard_r] <= t7_metric_r;
-      o_score_phi[t7_guard_r]    <= t7_phi_r;
+    if (t8_last_r) begin
+      o_score_metric[t8_guard_r] <= t8_score_metric_r;
+      o_score_phi[t8_guard_r]    <= t8_score_phi_r;
     end
   end
 
@@ -316,7 +341,8 @@ module erd_cpc_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
       m_valid_r[5] |-> !(t2_end_r && t2_guard_r == t1_guard) && !(t3_end_r && t3_guard_r == t1_guard)
       && !(t4_end_r && t4_guard_r == t1_guard) && !(t5_last_r && t5_guard_r == t1_guard)
-      && !(t6_last_r && t6_guard_r == t1_guard) && !(t7_last_r && t7_guard_r == t1_guard))
+      && !(t6_last_r && t6_guard_r == t1_guard) && !(t7_last_r && t7_guard_r == t1_guard)
+      && !(t8_last_r && t8_guard_r == t1_guard))
   else $error("erd_cpc_track: guard %0d metric while its period is closing", t1_guard);
 
   a_round_after_done :

@@ -15,21 +15,32 @@ def sizes(mode, guard):
     return n, n >> (5 - guard)
 
 
-def generate(args):
-    rng = np.random.default_rng(args.seed)
-    n, ng = sizes(args.mode, args.guard)
-    period = n + ng
-    carriers = CARRIERS[args.mode]
+def ofdm_symbols(rng, mode, guard, count):
+    """QPSK symbols with a cyclic prefix, unit power per sample."""
+    n, ng = sizes(mode, guard)
+    carriers = CARRIERS[mode]
     centre = (carriers - 1) // 2
     bins = (np.arange(carriers) - centre) % n
-
-    # QPSK symbols with a cyclic prefix, unit power per sample
     chunks = []
-    for _ in range(args.symbols):
+    for _ in range(count):
         spectrum = np.zeros(n, complex)
         spectrum[bins] = (rng.choice([-1, 1], carriers) + 1j * rng.choice([-1, 1], carriers)) / np.sqrt(2)
         body = np.fft.ifft(spectrum) * n / np.sqrt(carriers)
         chunks.append(np.concatenate([body[-ng:], body]))
+    return chunks
+
+
+def generate(args):
+    rng = np.random.default_rng(args.seed)
+    n, ng = sizes(args.mode, args.guard)
+    period = n + ng
+
+    # The first segment is mode and guard of the arguments, a second one follows on request
+    chunks = ofdm_symbols(rng, args.mode, args.guard, args.symbols)
+    change = None
+    if args.symbols2:
+        change = args.symbols * period - args.offset
+        chunks += ofdm_symbols(rng, args.mode2, args.guard2, args.symbols2)
     stream = np.concatenate(chunks)[args.offset:]
 
     # Fractional carrier offset and noise
@@ -46,7 +57,9 @@ def generate(args):
         for a, b in zip(re, im):
             f.write(f"{a & 0xFFFF:04x} {b & 0xFFFF:04x}\n")
     with open(args.truth, "w") as f:
-        f.write(f"theta {(-args.offset) % period}\ncfo {args.cfo}\n")
+        f.write(f"theta {(-args.offset) % period}\ncfo {args.cfo}\nmode {args.mode}\nguard {args.guard}\n")
+        if change is not None:
+            f.write(f"change {change}\nmode2 {args.mode2}\nguard2 {args.guard2}\n")
 
 
 def read_stim(path):
@@ -192,6 +205,195 @@ def check(args):
     return errors, figures
 
 
+SCORE_W = 16
+
+
+class Blind:
+    """Blind detection of one round as the RTL does it, in exact integers."""
+
+    def __init__(self, re, im, nmax, rho, periods):
+        self.q_re = cut(re)
+        self.q_im = cut(im)
+        self.rho = rho
+        self.periods = max(periods, 1)
+        self.modes = [m for m in range(3) if (2048 << m) <= nmax]
+
+    def metric(self, mode, guard, count):
+        """Shift-and-add magnitude minus the rho term for the first count windows."""
+        n, ng = sizes(mode, guard)
+        length = count + ng - 1
+        a_re, a_im = self.q_re[:length], self.q_im[:length]
+        b_re, b_im = self.q_re[n:n + length], self.q_im[n:n + length]
+        t_re = a_re * b_re + a_im * b_im
+        t_im = a_im * b_re - a_re * b_im
+        energy = a_re**2 + a_im**2 + b_re**2 + b_im**2
+
+        def window(values):
+            total = np.concatenate([[0], np.cumsum(values)])
+            return total[ng:ng + count] - total[:count]
+
+        g_re, g_im, phi = window(t_re), window(t_im), window(energy)
+        large = np.maximum(np.abs(g_re), np.abs(g_im))
+        small = np.minimum(np.abs(g_re), np.abs(g_im))
+        mag = np.maximum(large, large - (large >> 3) + (small >> 1))
+        return mag - ((self.rho * phi) >> 9), phi
+
+    def score(self, mode, guard):
+        n, ng = sizes(mode, guard)
+        period = n + ng
+        count = self.periods * period
+        if len(self.q_re) < n + count + ng - 1:
+            raise ValueError("stimulus too short for the detection round")
+        metric, phi = self.metric(mode, guard, count)
+        sum_metric = sum_phi = sum_diff = low = high = 0
+        first = None
+        for k in range(self.periods):
+            seg = metric[k * period:(k + 1) * period]
+            peak = int(np.argmax(seg))
+            sum_metric += int(seg[peak])
+            sum_phi += int(phi[k * period + peak])
+            if first is None:
+                first = peak
+            diff = peak - first
+            if diff >= period >> 1:
+                diff -= period
+            elif diff < -(period >> 1):
+                diff += period
+            sum_diff += diff
+            low, high = min(low, diff), max(high, diff)
+        bound = self.periods * (n >> (8 - guard))
+        stable = self.periods * high - sum_diff <= bound and sum_diff - self.periods * low <= bound
+        shift = max(0, sum_phi.bit_length() - SCORE_W)
+        metric_score, phi_score = sum_metric >> shift, sum_phi >> shift
+        return {
+            "ok": stable and (metric_score << 10) + self.rho * phi_score > 0,
+            "stable": stable,
+            "metric": metric_score,
+            "phi": phi_score,
+            "ratio": metric_score / max(phi_score, 1),
+        }
+
+    def decide(self):
+        scores = {}
+        best = None
+        for mode in self.modes:
+            for guard in range(4):
+                sc = self.score(mode, guard)
+                scores[(mode, guard)] = sc
+                if not sc["ok"]:
+                    continue
+                if best is None or sc["metric"] * scores[best]["phi"] > scores[best]["metric"] * sc["phi"]:
+                    best = (mode, guard)
+        return best, scores
+
+
+def check_blind(args):
+    re, im = read_stim(args.stim)
+    truth = dict(line.split() for line in open(args.truth))
+    true_pair = (int(truth["mode"]), int(truth["guard"]))
+    detects, monitors, switch, fine, angle = [], [], None, [], []
+    done = False
+    for line in open(args.result):
+        f = line.split()
+        if not f:
+            continue
+        if f[0] == "D":
+            detects.append((int(f[1]), int(f[2]), int(f[3])))
+        elif f[0] == "N":
+            monitors.append((int(f[1]), int(f[2]), int(f[3])))
+        elif f[0] == "W":
+            switch = int(f[1])
+            fine, angle = [], []
+        elif f[0] == "F":
+            fine.append(int(f[1]))
+        elif f[0] == "A":
+            angle.append(int(f[1]))
+        elif f[0] == "DONE":
+            done = True
+    errors = []
+    if args.log:
+        for line in open(args.log):
+            if "%Error" in line or "Assertion failed" in line or "%Fatal" in line:
+                errors.append("simulation: " + line.strip())
+                break
+    if not done:
+        errors.append("testbench did not finish")
+
+    # Detection against the model's first round and the transmitted pair
+    blind = Blind(re, im, args.nmax, args.rho, args.ldet)
+    best, scores = blind.decide()
+    figures = {"model": f"{best}", "true": f"{true_pair}"}
+    figures["scores"] = ",".join(
+        f"{m}/{g}:{sc['ratio']:.3f}{'s' if sc['stable'] else 'u'}" for (m, g), sc in scores.items())
+    if best != true_pair:
+        errors.append(f"model detects {best}, transmitted {true_pair}")
+    if len(detects) != 1:
+        errors.append(f"expected one detection, got {len(detects)}")
+    else:
+        index, mode, guard = detects[0]
+        figures["detect"] = f"({mode}, {guard})@{index}"
+        if (mode, guard) != best:
+            errors.append(f"detected ({mode}, {guard}) against the model's {best}")
+        n, ng = sizes(*true_pair)
+        longest = blind.modes[-1]
+        nl, ngl = sizes(longest, 3)
+        expected = nl + ngl - 1 + blind.periods * (nl + ngl)
+        if not 0 <= index - expected <= 8:
+            errors.append(f"detection after {index} samples, expected {expected} to {expected + 8}")
+
+    # Timing and frequency of the fixed path after switching to the detected pair
+    if args.switch:
+        if switch is None or len(fine) != 1 or len(angle) != 1:
+            errors.append(f"after the switch: fine {len(fine)} angle {len(angle)}")
+        else:
+            n, ng = sizes(*true_pair)
+            period = n + ng
+            theta = (int(truth["theta"]) - switch) % period
+            distance = wrap(fine[0] - theta, period)
+            if abs(distance) > 2:
+                errors.append(f"fine {fine[0]} against the true boundary {theta}")
+            cfo = -angle[0] / 65536
+            if abs(cfo - float(truth["cfo"])) > 0.02:
+                errors.append(f"offset {cfo:.4f} carriers against the true {truth['cfo']}")
+            figures["fine"] = f"{fine[0]}/true {theta}"
+            figures["cfo"] = f"{cfo:.4f}/{truth['cfo']}"
+
+    # Monitor: every round reports the pair on air. A round that spans the change
+    # mixes both signals, and a third pair can look stable there, so any result
+    # is accepted for it (the controller needs several rounds in a row anyway).
+    if args.monitor:
+        longest = blind.modes[-1]
+        nl, ngl = sizes(longest, 3)
+        round_length = blind.periods * (nl + ngl)
+        change = int(truth.get("change", 1 << 40))
+        new_pair = (int(truth.get("mode2", -1)), int(truth.get("guard2", -1)))
+        after = 0
+        straddle = []
+        for i, (index, mode, guard) in enumerate(monitors):
+            previous = detects[0][0] if i == 0 and detects else monitors[i - 1][0] if i else None
+            if previous is not None and abs(index - previous - round_length) > 4:
+                errors.append(f"monitor round {i} ended {index - previous} samples after the previous, "
+                              f"expected {round_length}")
+                break
+            if index < change:
+                expected = [true_pair]
+            elif index - round_length < change:
+                straddle.append(f"({mode},{guard})")
+                continue
+            else:
+                expected = [new_pair]
+                after += 1
+            if (mode, guard) not in expected:
+                errors.append(f"monitor round {i} at {index}: ({mode}, {guard}) against {expected}")
+                break
+        if "change" in truth and after < 2:
+            errors.append(f"only {after} monitor rounds after the change")
+        figures["monitor"] = ",".join(f"({m},{g})@{i}" for i, m, g in monitors)
+        figures["round"] = round_length
+        figures["straddle"] = ",".join(straddle) or "none"
+    return errors, figures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("command", choices=["gen", "check"])
@@ -210,12 +412,19 @@ def main():
     parser.add_argument("--snr", type=float, default=10.0)
     parser.add_argument("--rms", type=float, default=2048.0)
     parser.add_argument("--symbols", type=int, default=16)
+    parser.add_argument("--mode2", type=int, default=0)
+    parser.add_argument("--guard2", type=int, default=0)
+    parser.add_argument("--symbols2", type=int, default=0)
+    parser.add_argument("--nmax", type=int, default=8192)
+    parser.add_argument("--ldet", type=int, default=0)
+    parser.add_argument("--switch", type=int, default=0)
+    parser.add_argument("--monitor", type=int, default=0)
     args = parser.parse_args()
     if args.command == "gen":
         generate(args)
         return 0
     try:
-        errors, figures = check(args)
+        errors, figures = check_blind(args) if args.ldet else check(args)
     except (OSError, ValueError) as err:
         errors, figures = [f"checker could not run: {err}"], {}
     summary = " ".join(f"{k}={v}" for k, v in figures.items())

@@ -5,7 +5,7 @@ module tb_erd_cpc;
   parameter int unsigned NMAX = 8192;
   localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4);
   localparam int unsigned METRIC_W = 17 + $clog2(NMAX / 4);
-  localparam int unsigned WATCHDOG_CLOCKS = 2_000_000;
+  localparam int unsigned SWITCH_GAP = 12;
 
   logic clk;
   logic rst_n;
@@ -14,6 +14,14 @@ module tb_erd_cpc;
   guard_e guard;
   logic [7:0] rho;
   logic [3:0] l_fine;
+  logic [3:0] l_det;
+  logic auto_mode;
+  logic detect_valid;
+  mode_e detect_mode;
+  guard_e detect_guard;
+  logic mon_valid;
+  mode_e mon_mode;
+  guard_e mon_guard;
   logic valid;
   cplx_t data;
   logic [POS_W-1:0] pos;
@@ -38,6 +46,8 @@ module tb_erd_cpc;
       .i_guard       (guard),
       .i_rho         (rho),
       .i_l_fine      (l_fine),
+      .i_l_det       (l_det),
+      .i_auto        (auto_mode),
       .i_valid       (valid),
       .i_data        (data),
       .i_pos         (pos),
@@ -48,6 +58,12 @@ module tb_erd_cpc;
       .i_cfo_start   (cfo_start),
       .o_cfo_valid   (cfo_valid),
       .o_cfo_angle   (cfo_angle),
+      .o_detect_valid(detect_valid),
+      .o_detect_mode (detect_mode),
+      .o_detect_guard(detect_guard),
+      .o_mon_valid   (mon_valid),
+      .o_mon_mode    (mon_mode),
+      .o_mon_guard   (mon_guard),
       .o_metric_valid(metric_valid),
       .o_metric_pos  (metric_pos),
       .o_metric      (metric)
@@ -61,9 +77,14 @@ module tb_erd_cpc;
   int out_fd;
   int fed;
   int unsigned period;
+  int base;
   logic fine_seen;
   logic angle_seen;
+  logic detected;
+  logic switch_pending;
   logic [15:0] lfsr;
+  int unsigned watchdog_clocks;
+  int switch_arg;
 
   initial begin
     string stim_path;
@@ -76,6 +97,9 @@ module tb_erd_cpc;
     int re;
     int im;
     int arm_delay;
+    int auto_arg;
+    int ldet_arg;
+    int run_all;
 
     if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("out=%s", out_path)) begin
       $fatal(1, "tb_erd_cpc: +stim= and +out= are required");
@@ -85,6 +109,11 @@ module tb_erd_cpc;
     if (!$value$plusargs("rho=%d", rho_arg)) rho_arg = 230;
     if (!$value$plusargs("lfine=%d", lfine_arg)) lfine_arg = 4;
     if (!$value$plusargs("arm=%d", arm_delay)) arm_delay = 300;
+    if (!$value$plusargs("auto=%d", auto_arg)) auto_arg = 0;
+    if (!$value$plusargs("ldet=%d", ldet_arg)) ldet_arg = 4;
+    if (!$value$plusargs("switch=%d", switch_arg)) switch_arg = 0;
+    if (!$value$plusargs("run_all=%d", run_all)) run_all = 0;
+    if (!$value$plusargs("watchdog=%d", watchdog_clocks)) watchdog_clocks = 2_000_000;
 
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "tb_erd_cpc: cannot open %s", stim_path);
@@ -104,6 +133,10 @@ module tb_erd_cpc;
     guard = guard_e'(guard_arg);
     rho = 8'(rho_arg);
     l_fine = 4'(lfine_arg);
+    l_det = 4'(ldet_arg);
+    auto_mode = auto_arg != 0;
+    base = 0;
+    switch_pending = 1'b0;
     period = fft_n(mode) + guard_len(mode, guard);
     rst_n = 1'b0;
     run = 1'b0;
@@ -119,17 +152,30 @@ module tb_erd_cpc;
     run <= 1'b1;
     @(posedge clk);
 
-    // One sample every 8 to 15 clocks; the estimate is asked for a while after fine timing
-    while (fed < samples.size() && !angle_seen) begin
+    // One sample every 8 to 15 clocks; the estimate is asked for a while after fine timing.
+    // In blind mode the estimate waits for the switch to the detected pair, which
+    // is made between two samples and restarts the position count.
+    while (fed < samples.size() && (run_all != 0 || !angle_seen)) begin
+      if (switch_pending) begin
+        repeat (SWITCH_GAP) @(posedge clk);
+        mode <= detect_mode;
+        guard <= detect_guard;
+        period = fft_n(detect_mode) + guard_len(detect_mode, detect_guard);
+        base = fed;
+        fine_seen = 1'b0;
+        switch_pending = 1'b0;
+        $fdisplay(out_fd, "W %0d", fed);
+        repeat (SWITCH_GAP) @(posedge clk);
+      end
       valid <= 1'b1;
       data  <= samples[fed];
-      pos   <= POS_W'(fed % period);
+      pos   <= POS_W'((fed - base) % period);
       @(posedge clk);
       valid <= 1'b0;
       fed++;
       lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
       repeat (7 + int'(lfsr[2:0])) @(posedge clk);
-      if (fine_seen && arm_delay >= 0) begin
+      if (fine_seen && arm_delay >= 0 && (!auto_mode || (detected && switch_arg != 0 && !switch_pending))) begin
         if (arm_delay == 0) begin
           cfo_start <= 1'b1;
           $fdisplay(out_fd, "S %0d", fed);
@@ -140,7 +186,7 @@ module tb_erd_cpc;
       end
     end
     repeat (40) @(posedge clk);
-    if (angle_seen) $fdisplay(out_fd, "DONE");
+    if (angle_seen || run_all != 0) $fdisplay(out_fd, "DONE");
     else $fdisplay(out_fd, "EXHAUSTED");
     $fclose(out_fd);
     $finish;
@@ -150,6 +196,7 @@ module tb_erd_cpc;
   initial begin
     fine_seen  = 1'b0;
     angle_seen = 1'b0;
+    detected   = 1'b0;
   end
 
   always @(posedge clk) begin
@@ -164,6 +211,12 @@ module tb_erd_cpc;
         $fdisplay(out_fd, "A %0d", cfo_angle);
         angle_seen = 1'b1;
       end
+      if (detect_valid) begin
+        $fdisplay(out_fd, "D %0d %0d %0d", fed, detect_mode, detect_guard);
+        detected = 1'b1;
+        if (switch_arg != 0 && (detect_mode != mode || detect_guard != guard)) switch_pending = 1'b1;
+      end
+      if (mon_valid) $fdisplay(out_fd, "N %0d %0d %0d", fed, mon_mode, mon_guard);
     end
   end
 
@@ -172,7 +225,7 @@ module tb_erd_cpc;
   initial clocks = 0;
   always @(posedge clk) begin
     clocks++;
-    if (clocks > WATCHDOG_CLOCKS) begin
+    if (clocks > watchdog_clocks && watchdog_clocks != 0) begin
       $fdisplay(out_fd, "WATCHDOG");
       $fclose(out_fd);
       $fatal(1, "tb_erd_cpc: watchdog after %0d clocks", clocks);

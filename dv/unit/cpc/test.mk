@@ -1,37 +1,79 @@
-# erd_cpc against the NumPy model of the cyclic-prefix estimator, 2K at every guard
+# erd_cpc against the NumPy model of the cyclic-prefix estimator: 2K at every
+# guard in fixed mode, blind detection on the 2K and the full build, and the
+# tracking monitor across a change of guard
 
 CPC_DIR := dv/unit/cpc
 CPC_OUT := $(BUILD)/cpc
-CPC_BIN := $(CPC_OUT)/obj/Vtb_erd_cpc
 CPC_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv \
 	$(shell cat rtl/cpc/files.f) $(CPC_DIR)/tb_erd_cpc.sv
-CPC_TESTS := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
+CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
+CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
+	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k
+CPC_TESTS := $(CPC_FIXED) $(CPC_BLIND)
 TESTS += $(CPC_TESTS)
 
-# A failed build leaves no binary, and every test then reports FAIL
-$(CPC_OUT)/build.stamp: $(CPC_SRC) rtl/cpc/files.f $(CPC_DIR)/test.mk
-	@mkdir -p $(CPC_OUT)
-	@rm -f $(CPC_BIN)
-	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(CPC_OUT)/obj --top-module tb_erd_cpc \
-		-o Vtb_erd_cpc $(CPC_SRC) > $(CPC_OUT)/build.log 2>&1
+# One binary per build; a failed build leaves no binary, and its tests then report FAIL
+CPC_NMAX_full := 8192
+CPC_NMAX_2k := 2048
+
+$(CPC_OUT)/%/build.stamp: $(CPC_SRC) rtl/cpc/files.f $(CPC_DIR)/test.mk
+	@mkdir -p $(CPC_OUT)/$*
+	@rm -f $(CPC_OUT)/$*/obj/Vtb_erd_cpc
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(CPC_OUT)/$*/obj --top-module tb_erd_cpc \
+		-GNMAX=$(CPC_NMAX_$*) -o Vtb_erd_cpc $(CPC_SRC) > $(CPC_OUT)/$*/build.log 2>&1
 	@touch $@
 
+# Fixed mode, full build
 $(BUILD)/results/cpc_2k_g32.result: CPC_CASE := --guard 0 --seed 11 --offset 700 --cfo 0.31
 $(BUILD)/results/cpc_2k_g16.result: CPC_CASE := --guard 1 --seed 12 --offset 1500 --cfo -0.42
 $(BUILD)/results/cpc_2k_g8.result: CPC_CASE := --guard 2 --seed 13 --offset 2100 --cfo 0.07
 $(BUILD)/results/cpc_2k_g4.result: CPC_CASE := --guard 3 --seed 14 --offset 37 --cfo -0.18
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_BUILD := full
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_RUN = +guard=$(word 2,$(CPC_CASE))
+
+# Blind detection, then the switch to the detected pair for timing and frequency
+$(BUILD)/results/cpc_blind_2k_g32.result: CPC_CASE := --guard 0 --seed 31 --offset 900 --cfo 0.22 --symbols 24
+$(BUILD)/results/cpc_blind_2k_g32.result: CPC_RUN := +guard=3
+$(BUILD)/results/cpc_blind_2k_g16.result: CPC_CASE := --guard 1 --seed 32 --offset 1234 --cfo -0.35 --symbols 24
+$(BUILD)/results/cpc_blind_2k_g16.result: CPC_RUN := +guard=0
+$(BUILD)/results/cpc_blind_2k_g8.result: CPC_CASE := --guard 2 --seed 33 --offset 77 --cfo 0.41 --symbols 24
+$(BUILD)/results/cpc_blind_2k_g8.result: CPC_RUN := +guard=1
+$(BUILD)/results/cpc_blind_2k_g4.result: CPC_CASE := --guard 3 --seed 34 --offset 2000 --cfo -0.12 --symbols 24
+$(BUILD)/results/cpc_blind_2k_g4.result: CPC_RUN := +guard=2
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_BLIND)))): CPC_BUILD := 2k
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_BLIND)))): CPC_MODE := \
+	--nmax 2048 --ldet 4 --switch 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_BLIND)))): CPC_PLUS := \
+	+auto=1 +ldet=4 +switch=1
+
+$(BUILD)/results/cpc_blind_4k_g8.result: CPC_CASE := --mode 1 --guard 2 --seed 41 --offset 3000 --cfo 0.27 --symbols 18
+$(BUILD)/results/cpc_blind_4k_g32.result: CPC_CASE := --mode 1 --guard 0 --seed 42 --offset 500 --cfo -0.31 --symbols 18
+$(BUILD)/results/cpc_blind_8k_g4.result: CPC_CASE := --mode 2 --guard 3 --seed 43 --offset 4321 --cfo 0.15 --symbols 13
+$(BUILD)/results/cpc_blind_8k_g16.result: CPC_CASE := --mode 2 --guard 1 --seed 44 --offset 7000 --cfo -0.44 --symbols 14
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_blind_8k_%,$(CPC_BLIND)))): CPC_BUILD := full
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_blind_8k_%,$(CPC_BLIND)))): CPC_MODE := \
+	--nmax 8192 --ldet 3 --lfine 2 --switch 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_blind_8k_%,$(CPC_BLIND)))): CPC_PLUS := \
+	+auto=1 +ldet=3 +lfine=2 +switch=1 +mode=0 +guard=0 +watchdog=4000000
+
+# Monitor: guard 1/8 then 1/32 on the 2K build, three periods per round
+$(BUILD)/results/cpc_mon_2k.result: CPC_CASE := --guard 2 --seed 51 --offset 1000 --cfo 0.1 --symbols 12 \
+	--guard2 0 --symbols2 16
+$(BUILD)/results/cpc_mon_2k.result: CPC_BUILD := 2k
+$(BUILD)/results/cpc_mon_2k.result: CPC_MODE := --nmax 2048 --ldet 3 --monitor 1
+$(BUILD)/results/cpc_mon_2k.result: CPC_PLUS := +auto=1 +ldet=3 +guard=0 +run_all=1
 
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_TESTS))): $(BUILD)/results/%.result: \
-		$(CPC_OUT)/build.stamp $(CPC_DIR)/cpc_model.py
+		$(CPC_OUT)/full/build.stamp $(CPC_OUT)/2k/build.stamp $(CPC_DIR)/cpc_model.py
 	@mkdir -p $(BUILD)/results $(CPC_OUT)/$*
 	@rm -f $@
 	@{ $(PYTHON) $(CPC_DIR)/cpc_model.py gen $(CPC_CASE) --stim $(CPC_OUT)/$*/stim.txt \
 		--truth $(CPC_OUT)/$*/truth.txt && \
-	  test -x $(CPC_BIN) && \
-	  $(CPC_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +stim=$(CPC_OUT)/$*/stim.txt +out=$(CPC_OUT)/$*/out.txt \
-		+guard=$(word 2,$(CPC_CASE)) > $(CPC_OUT)/$*/sim.log 2>&1 ; \
+	  test -x $(CPC_OUT)/$(CPC_BUILD)/obj/Vtb_erd_cpc && \
+	  $(CPC_OUT)/$(CPC_BUILD)/obj/Vtb_erd_cpc $(VL_RUN_FLAGS) $(VL_COV_RUN) +stim=$(CPC_OUT)/$*/stim.txt \
+		+out=$(CPC_OUT)/$*/out.txt $(CPC_RUN) $(CPC_PLUS) > $(CPC_OUT)/$*/sim.log 2>&1 ; \
 	  cat $(CPC_OUT)/$*/sim.log ; \
-	  $(PYTHON) $(CPC_DIR)/cpc_model.py check $(CPC_CASE) --stim $(CPC_OUT)/$*/stim.txt \
+	  $(PYTHON) $(CPC_DIR)/cpc_model.py check $(CPC_CASE) $(CPC_MODE) --stim $(CPC_OUT)/$*/stim.txt \
 		--truth $(CPC_OUT)/$*/truth.txt --result $(CPC_OUT)/$*/out.txt \
 		--log $(CPC_OUT)/$*/sim.log --verdict $@ ; } > $(BUILD)/results/$*.log 2>&1 || true
 	@test -s $@ || printf 'FAIL\nno verdict (build or stimulus failed)\n' > $@
