@@ -93,9 +93,9 @@ module erd_cpc
   // The timing and frequency path restarts when mode or guard change while
   // running, so the controller can switch to a detected pair without
   // stopping the lag lines and the detection.
-  mode_e mode_r;
+  mode_e  mode_r;
   guard_e guard_r;
-  logic fixed_run;
+  logic   fixed_run;
 
   assign fixed_run = i_run && mode_r == i_mode && guard_r == i_guard;
 
@@ -143,15 +143,15 @@ module erd_cpc
       .MARK_W   (2),
       .LAG_SHIFT(LAG_SHIFT)
   ) u_sum (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_run     (i_run),
-      .i_mode    (i_mode),
-      .i_guard   (i_guard),
-      .i_valid   (i_valid),
-      .i_data    (i_data),
-      .i_pos     (i_pos),
-      .i_mark    (mark),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_run         (i_run),
+      .i_mode        (i_mode),
+      .i_guard       (i_guard),
+      .i_valid       (i_valid),
+      .i_data        (i_data),
+      .i_pos         (i_pos),
+      .i_mark        (mark),
       .o_valid       (fixed_valid),
       .o_pos         (sum_pos),
       .o_mark        (sum_mark),

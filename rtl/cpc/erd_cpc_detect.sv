@@ -12,23 +12,23 @@ module erd_cpc_detect
     parameter int unsigned SCORE_W = 16,
     localparam int unsigned HYP_W = $clog2(HYPS)
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
     // Low stops and clears the detection
-    input  logic                                 i_enable,
+    input  logic                           i_enable,
     // Scores, hypothesis h = 4 * mode + guard
-    input  logic   [       HYPS-1:0]             i_done,
-    input  logic   [       HYPS-1:0]             i_ok,
-    input  logic   [       HYPS-1:0][SCORE_W:0]  i_score_metric,
-    input  logic   [       HYPS-1:0][SCORE_W-1:0] i_score_phi,
-    output logic                                 o_round_start,
+    input  logic   [HYPS-1:0]              i_done,
+    input  logic   [HYPS-1:0]              i_ok,
+    input  logic   [HYPS-1:0][  SCORE_W:0] i_score_metric,
+    input  logic   [HYPS-1:0][SCORE_W-1:0] i_score_phi,
+    output logic                           o_round_start,
     // Results
-    output logic                                 o_detect_valid,
-    output mode_e                                o_detect_mode,
-    output guard_e                               o_detect_guard,
-    output logic                                 o_mon_valid,
-    output mode_e                                o_mon_mode,
-    output guard_e                               o_mon_guard
+    output logic                           o_detect_valid,
+    output mode_e                          o_detect_mode,
+    output guard_e                         o_detect_guard,
+    output logic                           o_mon_valid,
+    output mode_e                          o_mon_mode,
+    output guard_e                         o_mon_guard
 );
 
   localparam int unsigned PROD_W = 2 * SCORE_W + 2;
@@ -55,11 +55,21 @@ module erd_cpc_detect
   assign better = candidate_ok_r && (!have_best_r || candidate_prod_r > best_prod_r);
 
   // Cross products of the signed metric scores and the Phi scores
+  logic signed [  SCORE_W:0] candidate_metric;
+  logic signed [  SCORE_W:0] best_metric;
+  logic signed [SCORE_W+1:0] candidate_phi;
+  logic signed [SCORE_W+1:0] best_phi;
+
+  assign candidate_metric = i_score_metric[index_r];
+  assign best_metric = i_score_metric[best_r];
+  assign candidate_phi = {2'b00, i_score_phi[index_r]};
+  assign best_phi = {2'b00, i_score_phi[best_r]};
+
   always_ff @(posedge i_clk) begin
     if (state_r == DECIDE_PRODUCT) begin
-      candidate_ok_r <= i_ok[index_r];
-      candidate_prod_r <= PROD_W'($signed(i_score_metric[index_r])) * $signed({1'b0, i_score_phi[best_r]});
-      best_prod_r <= PROD_W'($signed(i_score_metric[best_r])) * $signed({1'b0, i_score_phi[index_r]});
+      candidate_ok_r   <= i_ok[index_r];
+      candidate_prod_r <= PROD_W'(candidate_metric) * PROD_W'(best_phi);
+      best_prod_r      <= PROD_W'(best_metric) * PROD_W'(candidate_phi);
     end
   end
 

@@ -14,20 +14,20 @@ module erd_cpc_lag
     localparam int unsigned GUARDS = 4,
     localparam int unsigned GUARD_IW = $clog2(GUARDS)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_run,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_run,
     // New product, held from the clock after i_start for four clocks
-    input  logic                        i_start,
-    input  logic signed [   PROD_W-1:0] i_prod_re,
-    input  logic signed [   PROD_W-1:0] i_prod_im,
-    input  logic        [   PROD_W-1:0] i_prod_energy,
+    input  logic                       i_start,
+    input  logic signed [  PROD_W-1:0] i_prod_re,
+    input  logic signed [  PROD_W-1:0] i_prod_im,
+    input  logic        [  PROD_W-1:0] i_prod_energy,
     // Updated sums, one guard per clock
-    output logic                        o_valid,
+    output logic                       o_valid,
     output logic        [GUARD_IW-1:0] o_guard,
-    output logic signed [  GAMMA_W-1:0] o_gamma_re,
-    output logic signed [  GAMMA_W-1:0] o_gamma_im,
-    output logic        [    PHI_W-1:0] o_phi
+    output logic signed [ GAMMA_W-1:0] o_gamma_re,
+    output logic signed [ GAMMA_W-1:0] o_gamma_im,
+    output logic        [   PHI_W-1:0] o_phi
 );
 
   localparam int unsigned DEPTH = 1 << (LOG_N - 2);
@@ -51,7 +51,7 @@ module erd_cpc_lag
   logic [GUARD_IW-1:0] update_guard;
   logic update;
 
-  assign step = {step_r, i_start};
+  assign step   = {step_r, i_start};
   assign update = |step_r;
 
   always_comb begin

@@ -16,29 +16,29 @@ module erd_cpc_sum
     localparam int unsigned GAMMA_W = 17 + $clog2(NMAX / 4),
     localparam int unsigned PHI_W = 16 + $clog2(NMAX / 4)
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_run,
-    input  mode_e                                 i_mode,
-    input  guard_e                                i_guard,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_run,
+    input  mode_e                                  i_mode,
+    input  guard_e                                 i_guard,
     // Samples and their position in the symbol period
-    input  logic                                  i_valid,
-    input  cplx_t                                 i_data,
-    input  logic        [           POS_W-1:0]    i_pos,
-    input  logic        [          MARK_W-1:0]    i_mark,
+    input  logic                                   i_valid,
+    input  cplx_t                                  i_data,
+    input  logic        [  POS_W-1:0]              i_pos,
+    input  logic        [ MARK_W-1:0]              i_mark,
     // Sums of i_mode and i_guard for the window that starts at o_pos
-    output logic                                  o_valid,
-    output logic        [           POS_W-1:0]    o_pos,
-    output logic        [          MARK_W-1:0]    o_mark,
-    output logic signed [         GAMMA_W-1:0]    o_gamma_re,
-    output logic signed [         GAMMA_W-1:0]    o_gamma_im,
-    output logic        [           PHI_W-1:0]    o_phi,
+    output logic                                   o_valid,
+    output logic        [  POS_W-1:0]              o_pos,
+    output logic        [ MARK_W-1:0]              o_mark,
+    output logic signed [GAMMA_W-1:0]              o_gamma_re,
+    output logic signed [GAMMA_W-1:0]              o_gamma_im,
+    output logic        [  PHI_W-1:0]              o_phi,
     // Sums of every hypothesis, one guard per clock for each FFT size
-    output logic        [           MODES-1:0]    o_hyp_valid,
-    output logic        [           MODES-1:0][1:0] o_hyp_guard,
-    output logic signed [MODES-1:0][GAMMA_W-1:0]  o_hyp_gamma_re,
-    output logic signed [MODES-1:0][GAMMA_W-1:0]  o_hyp_gamma_im,
-    output logic        [MODES-1:0][  PHI_W-1:0]  o_hyp_phi
+    output logic        [  MODES-1:0]              o_hyp_valid,
+    output logic        [  MODES-1:0][        1:0] o_hyp_guard,
+    output logic signed [  MODES-1:0][GAMMA_W-1:0] o_hyp_gamma_re,
+    output logic signed [  MODES-1:0][GAMMA_W-1:0] o_hyp_gamma_im,
+    output logic        [  MODES-1:0][  PHI_W-1:0] o_hyp_phi
 );
 
   localparam int unsigned SMP_W = 8;
@@ -90,8 +90,8 @@ module erd_cpc_sum
   end
 
   // Fixed stream label
-  logic [POS_W-1:0] period_last;
-  logic [POS_W-1:0] pos_r;
+  logic [ POS_W-1:0] period_last;
+  logic [ POS_W-1:0] pos_r;
   logic [MARK_W-1:0] mark_r;
 
   assign period_last = POS_W'(fft_n(i_mode) + guard_len(i_mode, i_guard) - 1);

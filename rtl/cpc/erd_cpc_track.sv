@@ -8,31 +8,31 @@
 module erd_cpc_track
   import erd_pkg::*;
 #(
-    parameter int unsigned LOG_N = 11,
-    parameter int unsigned GAMMA_W = 28,
-    parameter int unsigned PHI_W = 27,
-    parameter int unsigned POS_W = 14,
-    parameter int unsigned SCORE_W = 16,
-    localparam int unsigned GUARDS = 4
+    parameter  int unsigned LOG_N   = 11,
+    parameter  int unsigned GAMMA_W = 28,
+    parameter  int unsigned PHI_W   = 27,
+    parameter  int unsigned POS_W   = 14,
+    parameter  int unsigned SCORE_W = 16,
+    localparam int unsigned GUARDS  = 4
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Low clears every tracker
-    input  logic                                     i_enable,
-    input  logic                                     i_round_start,
-    input  logic        [                     7:0]   i_rho,
-    input  logic        [                     3:0]   i_l_det,
+    input  logic                                   i_enable,
+    input  logic                                   i_round_start,
+    input  logic        [        7:0]              i_rho,
+    input  logic        [        3:0]              i_l_det,
     // Sums, one guard per clock
-    input  logic                                     i_valid,
-    input  logic        [                     1:0]   i_guard,
-    input  logic signed [               GAMMA_W-1:0] i_gamma_re,
-    input  logic signed [               GAMMA_W-1:0] i_gamma_im,
-    input  logic        [                 PHI_W-1:0] i_phi,
+    input  logic                                   i_valid,
+    input  logic        [        1:0]              i_guard,
+    input  logic signed [GAMMA_W-1:0]              i_gamma_re,
+    input  logic signed [GAMMA_W-1:0]              i_gamma_im,
+    input  logic        [  PHI_W-1:0]              i_phi,
     // Scores of the last finished round
-    output logic        [                GUARDS-1:0] o_done,
-    output logic        [                GUARDS-1:0] o_ok,
-    output logic signed [GUARDS-1:0][     SCORE_W:0] o_score_metric,
-    output logic        [GUARDS-1:0][   SCORE_W-1:0] o_score_phi
+    output logic        [ GUARDS-1:0]              o_done,
+    output logic        [ GUARDS-1:0]              o_ok,
+    output logic signed [ GUARDS-1:0][  SCORE_W:0] o_score_metric,
+    output logic        [ GUARDS-1:0][SCORE_W-1:0] o_score_phi
 );
 
   localparam int unsigned METRIC_W = PHI_W + 1;
@@ -99,10 +99,10 @@ module erd_cpc_track
 
   always_ff @(posedge i_clk) begin
     m_guard_r <= {m_guard_r[4:1], i_guard};
-    m_phi_r   <= {m_phi_r[4:1], i_phi};
+    m_phi_r <= {m_phi_r[4:1], i_phi};
 
-    a1_re_r    <= GAMMA_W'(i_gamma_re < 0 ? -i_gamma_re : i_gamma_re);
-    a1_im_r    <= GAMMA_W'(i_gamma_im < 0 ? -i_gamma_im : i_gamma_im);
+    a1_re_r <= GAMMA_W'(i_gamma_re < 0 ? -i_gamma_re : i_gamma_re);
+    a1_im_r <= GAMMA_W'(i_gamma_im < 0 ? -i_gamma_im : i_gamma_im);
     rho_prod_r <= RHO_PROD_W'(i_rho) * RHO_PROD_W'(i_phi);
 
     a2_large_r <= (a1_re_r > a1_im_r) ? a1_re_r : a1_im_r;
@@ -141,8 +141,8 @@ module erd_cpc_track
   logic [1:0] t2_guard_r;
 
   assign t1_guard = m_guard_r[5];
-  assign t1_take = pos_r[t1_guard] == '0 || metric_r > peak_r[t1_guard];
-  assign t1_end = pos_r[t1_guard] == period(t1_guard) - 1'b1;
+  assign t1_take  = pos_r[t1_guard] == '0 || metric_r > peak_r[t1_guard];
+  assign t1_end   = pos_r[t1_guard] == period(t1_guard) - 1'b1;
 
   // T2: peak sums and position against the first period
   logic signed [DIFF_W-1:0] t2_diff;
@@ -150,7 +150,7 @@ module erd_cpc_track
   logic [1:0] t3_guard_r;
   logic signed [DIFF_W-1:0] t3_diff_r;
 
-  assign t2_diff = $signed({1'b0, peak_pos_r[t2_guard_r]}) - $signed({1'b0, first_pos_r[t2_guard_r]});
+  assign t2_diff = DIFF_W'(peak_pos_r[t2_guard_r]) - DIFF_W'(first_pos_r[t2_guard_r]);
 
   // T3: difference wrapped into half a period either side
   logic signed [DIFF_W-1:0] t3_period;
@@ -177,9 +177,9 @@ module erd_cpc_track
   logic [1:0] t5_guard_r;
 
   assign t4_first = count_r[t4_guard_r] == '0;
-  assign t4_last = count_r[t4_guard_r] == periods - 1'b1;
+  assign t4_last  = count_r[t4_guard_r] == periods - 1'b1;
   // The first period sets the reference, so its own difference is zero
-  assign t4_diff = t4_first ? '0 : t4_diff_r;
+  assign t4_diff  = t4_first ? '0 : t4_diff_r;
 
   // T5: scaled extremes against the sum, normalization shift
   logic signed [SCALE_D_W-1:0] t5_high;
@@ -203,6 +203,7 @@ module erd_cpc_track
   logic t6_stable;
   logic signed [SUM_M_W-1:0] t6_metric;
   logic [SUM_PHI_W-1:0] t6_phi;
+  logic signed [SUM_PHI_W:0] t6_phi_signed;
   logic t7_last_r;
   logic [1:0] t7_guard_r;
   logic t7_stable_r;
@@ -225,6 +226,7 @@ module erd_cpc_track
   assign t6_stable = t6_high_r - t6_sum <= t6_bound_r && t6_sum - t6_low_r <= t6_bound_r;
   assign t6_metric = sum_metric_r[t6_guard_r] >>> t6_shift_r;
   assign t6_phi = sum_phi_r[t6_guard_r] >> t6_shift_r;
+  assign t6_phi_signed = (SUM_PHI_W + 1)'(t6_phi);
 
   // Tracker pipeline control
   always_ff @(posedge i_clk) begin
@@ -250,13 +252,13 @@ module erd_cpc_track
   always_ff @(posedge i_clk) begin
     t2_guard_r <= t1_guard;
     t3_guard_r <= t2_guard_r;
-    t3_diff_r  <= t2_diff;
+    t3_diff_r <= t2_diff;
     t4_guard_r <= t3_guard_r;
-    t4_diff_r  <= t3_wrapped;
+    t4_diff_r <= t3_wrapped;
     t5_guard_r <= t4_guard_r;
     t6_guard_r <= t5_guard_r;
-    t6_high_r  <= t5_high;
-    t6_low_r   <= t5_low;
+    t6_high_r <= t5_high;
+    t6_low_r <= t5_low;
     t6_bound_r <= t5_bound;
     t6_shift_r <= (t5_length > NORM_W'(SCORE_W)) ? t5_length - NORM_W'(SCORE_W) : '0;
     t7_guard_r <= t6_guard_r;
@@ -351,7 +353,7 @@ module erd_cpc_track
 
   a_score_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
-      t6_last_r |-> t6_metric <= $signed({1'b0, t6_phi}) && t6_metric >= -$signed({1'b0, t6_phi}))
+      t6_last_r |-> t6_metric <= t6_phi_signed && t6_metric >= -t6_phi_signed)
   else $error("erd_cpc_track: peak metric sum beyond its Phi sum");
 `endif
 

@@ -158,7 +158,7 @@ module tb_erd_cpc;
     while (fed < samples.size() && (run_all != 0 || !angle_seen)) begin
       if (switch_pending) begin
         repeat (SWITCH_GAP) @(posedge clk);
-        mode <= detect_mode;
+        mode  <= detect_mode;
         guard <= detect_guard;
         period = fft_n(detect_mode) + guard_len(detect_mode, detect_guard);
         base = fed;
@@ -214,7 +214,8 @@ module tb_erd_cpc;
       if (detect_valid) begin
         $fdisplay(out_fd, "D %0d %0d %0d", fed, detect_mode, detect_guard);
         detected = 1'b1;
-        if (switch_arg != 0 && (detect_mode != mode || detect_guard != guard)) switch_pending = 1'b1;
+        if (switch_arg != 0 && (detect_mode != mode || detect_guard != guard))
+          switch_pending = 1'b1;
       end
       if (mon_valid) $fdisplay(out_fd, "N %0d %0d %0d", fed, mon_mode, mon_guard);
     end

@@ -8,7 +8,7 @@ CPC_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_
 	$(shell cat rtl/cpc/files.f) $(CPC_DIR)/tb_erd_cpc.sv
 CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
-	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k
+	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
 CPC_TESTS := $(CPC_FIXED) $(CPC_BLIND)
 TESTS += $(CPC_TESTS)
 
@@ -62,6 +62,13 @@ $(BUILD)/results/cpc_mon_2k.result: CPC_CASE := --guard 2 --seed 51 --offset 100
 $(BUILD)/results/cpc_mon_2k.result: CPC_BUILD := 2k
 $(BUILD)/results/cpc_mon_2k.result: CPC_MODE := --nmax 2048 --ldet 3 --monitor 1
 $(BUILD)/results/cpc_mon_2k.result: CPC_PLUS := +auto=1 +ldet=3 +guard=0 +run_all=1
+
+# Monitor across a change of mode: 4K 1/8 then 2K 1/16 on the full build
+$(BUILD)/results/cpc_mon_4k_2k.result: CPC_CASE := --mode 1 --guard 2 --seed 52 --offset 2500 --cfo -0.2 \
+	--symbols 16 --mode2 0 --guard2 1 --symbols2 44
+$(BUILD)/results/cpc_mon_4k_2k.result: CPC_BUILD := full
+$(BUILD)/results/cpc_mon_4k_2k.result: CPC_MODE := --nmax 8192 --ldet 3 --monitor 1
+$(BUILD)/results/cpc_mon_4k_2k.result: CPC_PLUS := +auto=1 +ldet=3 +run_all=1 +watchdog=4000000
 
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_TESTS))): $(BUILD)/results/%.result: \
 		$(CPC_OUT)/full/build.stamp $(CPC_OUT)/2k/build.stamp $(CPC_DIR)/cpc_model.py
