@@ -130,8 +130,20 @@ module erd_cpc_lag
   logic signed [GAMMA_W-1:0] gamma_im_nxt;
   logic [PHI_W-1:0] phi_nxt;
 
-  assign full = count_r >= window(update_guard);
-  assign ready = count_r + 1'b1 >= window(update_guard);
+  // Fill flags of every guard against constants, so only a bit is selected
+  // in front of the two adds
+  logic [GUARDS-1:0] full_by_guard;
+  logic [GUARDS-1:0] ready_by_guard;
+
+  always_comb begin
+    for (int unsigned g = 0; g < GUARDS; g++) begin
+      full_by_guard[g]  = count_r >= window(GUARD_IW'(g));
+      ready_by_guard[g] = count_r + 1'b1 >= window(GUARD_IW'(g));
+    end
+  end
+
+  assign full = full_by_guard[update_guard];
+  assign ready = ready_by_guard[update_guard];
   assign old_re = full ? old_prod.re : '0;
   assign old_im = full ? old_prod.im : '0;
   assign old_energy = full ? old_prod.energy : '0;
