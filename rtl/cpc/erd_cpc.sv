@@ -489,6 +489,14 @@ module erd_cpc
   a_cfo_start_with_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
   else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
+
+  a_detect_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !blind_run) o_detect_valid |-> 32'(o_detect_mode) < MODES)
+  else $error("erd_cpc: detected mode outside the build");
+
+  a_monitor_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !blind_run) o_mon_valid |-> 32'(o_mon_mode) < MODES)
+  else $error("erd_cpc: monitored mode outside the build");
 `endif
 
 endmodule
