@@ -5,26 +5,28 @@ module erd_acq_win
     parameter  int unsigned NMAX  = 8192,
     localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4)
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_run,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_run,
+    input  logic                        i_abort,
     // Samples, and the one that opens the window
-    input  logic                      i_valid,
-    input  cplx_t                     i_data,
-    input  logic                      i_start,
-    input  logic      [    POS_W-1:0] i_fft_size,
+    input  logic                        i_valid,
+    input  cplx_t                       i_data,
+    input  logic                        i_start,
+    input  logic        [    POS_W-1:0] i_fft_size,
     // Tag fields
-    input  logic                      i_sel_take,
-    input  cfg_sel_t                  i_sel,
-    input  cfg_bank_t [          1:0] i_bank,
-    input  logic      [SYM_IDX_W-1:0] i_index,
-    input  sym_kind_e                 i_kind,
-    input  logic                      i_gap,
+    input  logic                        i_sel_take,
+    input  cfg_sel_t                    i_sel,
+    input  cfg_bank_t   [          1:0] i_bank,
+    input  logic        [SYM_IDX_W-1:0] i_index,
+    input  sym_kind_e                   i_kind,
+    input  logic                        i_gap,
+    input  logic signed [          3:0] i_shift,
     // Window
-    output logic                      o_win_valid,
-    output logic                      o_win_first,
-    output cplx_t                     o_win_data,
-    output sym_tag_t                  o_win_tag
+    output logic                        o_win_valid,
+    output logic                        o_win_first,
+    output cplx_t                       o_win_data,
+    output sym_tag_t                    o_win_tag
 );
 
   // Sample count
@@ -36,6 +38,10 @@ module erd_acq_win
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
+      active_r <= 1'b0;
+      valid_r  <= 1'b0;
+      first_r  <= 1'b0;
+    end else if (i_abort) begin
       active_r <= 1'b0;
       valid_r  <= 1'b0;
       first_r  <= 1'b0;
@@ -82,7 +88,7 @@ module erd_acq_win
       tag_r.mode     <= i_bank[sel_r.bank].mode;
       tag_r.guard    <= i_bank[sel_r.bank].guard;
       tag_r.kind     <= i_kind;
-      tag_r.shift    <= '0;
+      tag_r.shift    <= SHIFT_W'(i_shift);
       tag_r.exponent <= '0;
       tag_r.gap      <= i_gap;
       tag_r.drop     <= 1'b0;
@@ -98,7 +104,7 @@ module erd_acq_win
   logic [POS_W:0] count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !i_run || i_abort) begin
       count_r <= '0;
     end else if (o_win_first) begin
       count_r <= 1;
@@ -112,6 +118,10 @@ module erd_acq_win
       (o_win_first |-> count_r == 0 || count_r == (POS_W + 1)'(i_fft_size))
       and (o_win_valid && !o_win_first |-> count_r != 0 && count_r < (POS_W + 1)'(i_fft_size)))
   else $error("erd_acq_win: window of other than N samples");
+
+  a_no_start_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_abort |-> !i_start)
+  else $error("erd_acq_win: window opened with an abort");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> !active_r)
