@@ -22,6 +22,9 @@ rtl/cpc/erd_cpc.sv
 rtl/acq/erd_acq_timer.sv
 rtl/acq/erd_acq_verify.sv
 rtl/acq/erd_acq_sleep.sv
+rtl/acq/erd_acq_slip.sv
+rtl/acq/erd_acq_mon.sv
+rtl/acq/erd_acq_scan.sv
 rtl/acq/erd_acq_seq.sv
 rtl/acq/erd_acq_win.sv
 rtl/acq/erd_acq.sv

@@ -4,6 +4,7 @@
 // with its tag. The correlator serves cold acquisition, blind detection, the
 // tracking monitor and warm verify. Frequency changes, slips and the symbol
 // plan act only at symbol boundaries, so no window sees a change inside it.
+// Scan contexts park the branch's state while it acquires another channel.
 module erd_acq
   import erd_pkg::*;
 #(
@@ -42,6 +43,7 @@ module erd_acq
     input  logic                        i_drift,
     // Sleep, drain and SRAM power
     input  logic                        i_sleep,
+    input  logic                        i_pwr_off = 1'b0,
     output logic                        o_drain,
     input  logic                        i_drain_done,
     output logic                        o_pwr_sleep,
@@ -59,6 +61,23 @@ module erd_acq
     output logic                        o_track_en,
     output logic                        o_est_clear,
     output logic                        o_loop_reset,
+    // Scan contexts and the tuner
+    input  logic                        i_scan_park = 1'b0,
+    input  logic                        i_scan_restore = 1'b0,
+    input  logic                        i_scan_slot = 1'b0,
+    output logic                        o_scan_ready,
+    output logic                        o_scan_busy,
+    output logic        [          1:0] o_scan_valid,
+    output logic                        o_scan_last_slot,
+    output logic                        o_retune_req,
+    input  logic                        i_retune_ack = 1'b0,
+    // Tracking loop words, saved on a park and loaded on a restore
+    input  logic signed [  PHASE_W-1:0] i_freq_trk = '0,
+    input  trk_status_t                 i_trk_status = '0,
+    output logic                        o_ctx_load,
+    output logic signed [  PHASE_W-1:0] o_ctx_freq,
+    output logic signed [  RATIO_W-1:0] o_ctx_ratio,
+    output logic                        o_ctx_gear,
     // Status
     output acq_status_t                 o_status,
     output logic                        o_ev_lock_acquired,
@@ -68,7 +87,8 @@ module erd_acq
     output logic                        o_ev_drift,
     output logic                        o_ev_dropout,
     output logic                        o_ev_mode_change,
-    output logic                        o_ev_warm_fail
+    output logic                        o_ev_warm_fail,
+    output logic                        o_ev_retune_timeout
 );
 
   localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4);
@@ -177,12 +197,26 @@ module erd_acq
   mode_e cpc_mon_mode;
   guard_e cpc_mon_guard;
 
+  // Scan context outputs
+  logic scan_restored;
+  logic restore_load;
+  logic timer_load;
+  mode_e load_mode;
+  guard_e load_guard;
+  logic [POS_W-1:0] load_theta;
+  logic [POS_W-1:0] load_pos;
+  logic [23:0] load_clocks8;
+
+  // A cold start after a failed restore stays in the parked mode
   always_ff @(posedge i_clk) begin
     if (launch) begin
-      mode_r   <= fit_mode(current_mode);
-      guard_r  <= current_guard;
+      mode_r   <= scan_restored ? load_mode : fit_mode(current_mode);
+      guard_r  <= scan_restored ? load_guard : current_guard;
       rho_r    <= current_rho;
       l_fine_r <= current_l_fine;
+    end else if (restore_load) begin
+      mode_r  <= load_mode;
+      guard_r <= load_guard;
     end else if (detect_take) begin
       mode_r  <= fit_mode(cpc_detect_mode);
       guard_r <= cpc_detect_guard;
@@ -200,6 +234,7 @@ module erd_acq
   logic [POS_W-1:0] theta_r;
   logic [POS_W-1:0] jump_pos;
   logic jump_back;
+  logic [23:0] clocks8;
 
   erd_acq_timer #(
       .NMAX(NMAX)
@@ -220,12 +255,16 @@ module erd_acq
       .i_jump_pos       (jump_pos),
       .i_jump_back      (jump_back),
       .i_watch          (watch),
+      .i_load           (timer_load),
+      .i_load_pos       (load_pos),
+      .i_load_clocks8   (load_clocks8),
       .o_sample         (sample),
       .o_pos            (pos),
       .o_boundary       (at_boundary),
       .o_coasting       (coasting),
       .o_coast_end      (coast_end),
       .o_rate_valid     (rate_valid),
+      .o_clocks8        (clocks8),
       .o_dropout        (dropout)
   );
 
@@ -251,6 +290,38 @@ module erd_acq
       theta_r <= '0;
     end else if (state == ACQ_FINE && cpc_fine_valid) begin
       theta_r <= cpc_fine_pos;
+    end else if (restore_load) begin
+      theta_r <= load_theta;
+    end
+  end
+
+  // After a wake from power-off the lag lines hold no valid samples, so the
+  // correlator's running sums restart with one clock of i_run low. Its fine
+  // position goes with them, and the warm verify then keeps the frequency.
+  logic pwr_off_r;
+  logic refill_r;
+  logic cpc_run;
+  logic cpc_theta_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pwr_off_r <= 1'b0;
+      refill_r  <= 1'b0;
+    end else begin
+      if (sleep_start) begin
+        pwr_off_r <= i_pwr_off;
+      end
+      refill_r <= woken && pwr_off_r;
+    end
+  end
+
+  assign cpc_run = run && !refill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !cpc_run) begin
+      cpc_theta_valid_r <= 1'b0;
+    end else if (cpc_fine_valid) begin
+      cpc_theta_valid_r <= 1'b1;
     end
   end
 
@@ -265,7 +336,7 @@ module erd_acq
   ) u_cpc (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_run         (run),
+      .i_run         (cpc_run),
       .i_mode        (mode_r),
       .i_guard       (guard_r),
       .i_rho         (rho_r),
@@ -325,6 +396,7 @@ module erd_acq
       .i_metric_pos  (cpc_metric_pos),
       .i_metric      (cpc_metric),
       .o_cfo_start   (cfo_start_verify),
+      .i_cfo_ready   (cpc_theta_valid_r),
       .i_cfo_valid   (cpc_cfo_valid),
       .o_done        (verify_done),
       .o_pass        (verify_pass),
@@ -337,6 +409,8 @@ module erd_acq
   logic asleep;
   logic woken;
 
+  logic sleep_drain;
+
   erd_acq_sleep u_sleep (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -344,7 +418,7 @@ module erd_acq
       .i_warm      (sleep_warm),
       .i_sleep     (i_sleep),
       .i_boundary  (at_boundary),
-      .o_drain     (o_drain),
+      .o_drain     (sleep_drain),
       .i_drain_done(i_drain_done),
       .o_pwr_sleep (o_pwr_sleep),
       .i_pwr_down  (i_pwr_down),
@@ -353,6 +427,74 @@ module erd_acq
       .o_asleep    (asleep),
       .o_woken     (woken)
   );
+
+  // Scan contexts
+  logic scan_drain;
+  logic park_start;
+  logic park_drained;
+  logic scan_cold;
+  logic restore_start;
+  logic tracking_steady;
+  logic signed [PHASE_W-1:0] load_freq_acq;
+  logic [SYM_IDX_W-1:0] load_index;
+
+  assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid && i_enable
+      && !i_sleep && !i_restart;
+
+  erd_acq_scan #(
+      .NMAX(NMAX)
+  ) u_scan (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_park             (i_scan_park),
+      .i_restore          (i_scan_restore && state != ACQ_SLEEP && !i_sleep),
+      .i_slot             (i_scan_slot),
+      .i_tracking         (tracking_steady),
+      .i_boundary         (at_boundary),
+      .o_drain            (scan_drain),
+      .i_drain_done       (i_drain_done),
+      .o_retune_req       (o_retune_req),
+      .i_retune_ack       (i_retune_ack),
+      .i_freq_acq         (freq),
+      .i_freq_trk         (i_freq_trk),
+      .i_ratio_adj        (i_trk_status.ratio_adj),
+      .i_gear             (i_trk_status.gear),
+      .i_mode             (mode_r),
+      .i_guard            (guard_r),
+      .i_theta            (theta_r),
+      .i_pos              (pos),
+      .i_clocks8          (clocks8),
+      .i_index            (index),
+      .o_park_start       (park_start),
+      .o_park_drained     (park_drained),
+      .o_scan_cold        (scan_cold),
+      .o_restore_start    (restore_start),
+      .o_restore_load     (restore_load),
+      .o_timer_load       (timer_load),
+      .o_load_freq_acq    (load_freq_acq),
+      .o_load_freq_trk    (o_ctx_freq),
+      .o_load_ratio_adj   (o_ctx_ratio),
+      .o_load_gear        (o_ctx_gear),
+      .o_load_mode        (load_mode),
+      .o_load_guard       (load_guard),
+      .o_load_theta       (load_theta),
+      .o_load_pos         (load_pos),
+      .o_load_clocks8     (load_clocks8),
+      .o_load_index       (load_index),
+      .o_restored         (scan_restored),
+      .o_ready            (o_scan_ready),
+      .o_busy             (o_scan_busy),
+      .o_valid            (o_scan_valid),
+      .o_last_slot        (o_scan_last_slot),
+      .o_ev_retune_timeout(o_ev_retune_timeout)
+  );
+
+  assign o_drain = sleep_drain || scan_drain;
+
+  // The smoothed channel delay is not part of a context
+  logic unused_delay;
+  assign unused_delay = ^i_trk_status.delay;
+  assign o_ctx_load   = restore_load;
 
   // Frequency steps: -angle/2**16 carriers from the correlator, and the
   // integer offset from the pilot search, both scaled by 2**32/N
@@ -397,7 +539,7 @@ module erd_acq
       .i_sleep           (i_sleep),
       .i_restart         (i_restart),
       .i_fft_overrun     (i_fft_overrun),
-      .i_auto_mode       (current_auto_mode),
+      .i_auto_mode       (current_auto_mode && !scan_restored),
       .i_mon_periods     (current_mon_periods),
       .i_n_loss          (current_n_loss),
       .i_boundary        (at_boundary),
@@ -440,6 +582,13 @@ module erd_acq
       .i_woken           (woken),
       .o_sleep_start     (sleep_start),
       .o_sleep_warm      (sleep_warm),
+      .i_park_start      (park_start),
+      .i_park_drained    (park_drained),
+      .i_scan_cold       (scan_cold),
+      .i_restore_start   (restore_start),
+      .i_restore_load    (restore_load),
+      .i_load_freq       (load_freq_acq),
+      .i_load_index      (load_index),
       .i_slip_req_valid  (i_slip_req_valid),
       .i_slip_req_count  (i_slip_req_count),
       .i_slip_busy       (i_slip_busy),

@@ -4,7 +4,8 @@
 // symbol while tracking and judges lock from the pilot correlation. Gaps in
 // tracking (drift past the guard, a dropout, sleep) keep timing and the loop
 // words and end in a warm verify; a second failed verify falls back to cold
-// acquisition. Frequency steps, slips and the symbol plan act only at
+// acquisition. A parked scan context is restored like a warm start once the
+// tuner is back. Frequency steps, slips and the symbol plan act only at
 // boundaries.
 module erd_acq_seq
   import erd_pkg::*;
@@ -64,6 +65,14 @@ module erd_acq_seq
     input  logic                        i_woken,
     output logic                        o_sleep_start,
     output logic                        o_sleep_warm,
+    // Scan contexts
+    input  logic                        i_park_start,
+    input  logic                        i_park_drained,
+    input  logic                        i_scan_cold,
+    input  logic                        i_restore_start,
+    input  logic                        i_restore_load,
+    input  logic signed [  PHASE_W-1:0] i_load_freq,
+    input  logic        [SYM_IDX_W-1:0] i_load_index,
     // Window drift
     input  logic                        i_slip_req_valid,
     input  logic signed [   SLIP_W-1:0] i_slip_req_count,
@@ -104,20 +113,13 @@ module erd_acq_seq
   // an answer from erd_plt before giving up on the step
   localparam int unsigned INT_TRIES = 4;
   localparam int unsigned ANSWER_SYMBOLS = 8;
-  localparam int signed SLIP_MAX = 4;
 
+  // STEP_WAIT of ACQ_VERIFY waits for the predicted boundary of a restore
   typedef enum logic [1:0] {
     STEP_A,
     STEP_B,
     STEP_WAIT
   } step_e;
-
-  typedef enum logic [1:0] {
-    SLIP_IDLE,
-    SLIP_PEND,
-    SLIP_SENT,
-    SLIP_BUSY
-  } slip_state_e;
 
   // Control state
   acq_state_e state_r;
@@ -134,6 +136,7 @@ module erd_acq_seq
   logic timing_valid_nxt;
   logic setup_r;
   logic setup_nxt;
+  logic reload_r;
   logic lock_r;
   logic lock_nxt;
   logic track_en_r;
@@ -169,10 +172,6 @@ module erd_acq_seq
   logic signed [INT_OFS_W-1:0] int_offset_nxt;
   logic [2:0] wait_count_r;
   logic [2:0] wait_count_nxt;
-  logic [3:0] loss_count_r;
-  logic [3:0] loss_count_nxt;
-  logic [3:0] mon_count_r;
-  logic [3:0] mon_count_nxt;
   logic [SYM_IDX_W-1:0] index_r;
   logic [SYM_IDX_W-1:0] index_nxt;
   logic [1:0] index_shift_r;
@@ -182,10 +181,6 @@ module erd_acq_seq
   logic win_plan_nxt;
   sym_kind_e kind_r;
   sym_kind_e kind_nxt;
-  slip_state_e slip_state_r;
-  slip_state_e slip_state_nxt;
-  logic signed [3:0] slip_count_r;
-  logic signed [3:0] slip_count_nxt;
   logic signed [3:0] shift_r;
   logic signed [3:0] shift_nxt;
 
@@ -193,7 +188,6 @@ module erd_acq_seq
   logic flush_nxt;
   logic est_clear_nxt;
   logic cfo_start_nxt;
-  logic slip_valid_nxt;
   logic verify_start_nxt;
   logic verify_abort_nxt;
   logic coast_start_nxt;
@@ -202,7 +196,6 @@ module erd_acq_seq
   logic ev_lock_acquired_nxt;
   logic ev_lock_lost_nxt;
   logic ev_int_fail_nxt;
-  logic ev_slip_nxt;
   logic ev_drift_nxt;
   logic ev_dropout_nxt;
   logic ev_mode_change_nxt;
@@ -210,34 +203,71 @@ module erd_acq_seq
 
   // Conditions
   logic tracking;
+  logic scanning;
   logic warm_ok;
   logic verify_wait;
   logic detect_take;
+  logic tracking_start;
   logic cold;
   logic go_cold;
   logic warm_gap;
   logic verify_fail;
-  logic [3:0] loss_limit;
-  logic [3:0] mon_limit;
-  logic signed [3:0] slip_clipped;
+  logic sleep_enter;
 
   assign tracking = state_r == ACQ_TRACK || state_r == ACQ_LOCKED;
+  assign scanning = state_r == ACQ_SCAN;
   assign warm_ok = i_rate_valid && (tracking || state_r == ACQ_VERIFY);
   assign verify_wait = state_r == ACQ_VERIFY && step_r == STEP_A;
   assign detect_take = state_r == ACQ_DETECT && auto_r && !detected_r && run_r && !relaunch_r
       && i_detect_valid;
-  assign loss_limit = (i_n_loss == '0) ? 4'd1 : i_n_loss;
-  assign mon_limit = (i_mon_periods == '0) ? 4'd1 : i_mon_periods;
+  assign sleep_enter = i_sleep && !scanning && state_r != ACQ_SLEEP;
 
-  always_comb begin
-    if (i_slip_req_count > SLIP_W'(SLIP_MAX)) begin
-      slip_clipped = 4'(SLIP_MAX);
-    end else if (i_slip_req_count < -SLIP_W'(SLIP_MAX)) begin
-      slip_clipped = -4'(SLIP_MAX);
-    end else begin
-      slip_clipped = 4'(i_slip_req_count);
-    end
-  end
+  // Slip handshake
+  logic slip_issue;
+  logic slip_cancel;
+  logic slip_valid_r;
+  logic ev_slip_r;
+
+  assign slip_cancel = warm_gap || sleep_enter || go_cold || i_park_start || i_restore_start;
+
+  erd_acq_slip u_slip (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_tracking (tracking),
+      .i_boundary (i_boundary),
+      .i_cancel   (slip_cancel),
+      .i_req_valid(i_slip_req_valid),
+      .i_req_count(i_slip_req_count),
+      .i_busy     (i_slip_busy),
+      .o_issue    (slip_issue),
+      .o_count    (o_slip_count)
+  );
+
+  // Lock and monitor verdicts
+  logic lock_gained;
+  logic check_failed;
+  logic lock_loss;
+  logic mode_change;
+
+  erd_acq_mon u_mon (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tracking     (tracking),
+      .i_locked       (state_r == ACQ_LOCKED),
+      .i_warm_check   (warm_check_r),
+      .i_clear        (tracking_start || go_cold),
+      .i_n_loss       (i_n_loss),
+      .i_mon_periods  (i_mon_periods),
+      .i_auto         (auto_r),
+      .i_lock_eval    (i_lock_eval),
+      .i_lock_pass    (i_lock_pass),
+      .i_round_valid  (i_round_valid),
+      .i_round_differs(i_round_differs),
+      .o_lock_gained  (lock_gained),
+      .o_check_failed (check_failed),
+      .o_lock_lost    (lock_loss),
+      .o_mode_change  (mode_change)
+  );
 
   always_comb begin
     state_nxt = state_r;
@@ -264,19 +294,14 @@ module erd_acq_seq
     int_fails_nxt = int_fails_r;
     int_offset_nxt = int_offset_r;
     wait_count_nxt = wait_count_r;
-    loss_count_nxt = loss_count_r;
-    mon_count_nxt = mon_count_r;
     index_nxt = index_r;
     index_shift_nxt = index_shift_r;
     win_plan_nxt = win_plan_r;
     kind_nxt = kind_r;
-    slip_state_nxt = slip_state_r;
-    slip_count_nxt = slip_count_r;
     shift_nxt = shift_r;
     flush_nxt = 1'b0;
     est_clear_nxt = 1'b0;
     cfo_start_nxt = 1'b0;
-    slip_valid_nxt = 1'b0;
     verify_start_nxt = 1'b0;
     verify_abort_nxt = 1'b0;
     coast_start_nxt = 1'b0;
@@ -285,11 +310,11 @@ module erd_acq_seq
     ev_lock_acquired_nxt = 1'b0;
     ev_lock_lost_nxt = 1'b0;
     ev_int_fail_nxt = 1'b0;
-    ev_slip_nxt = 1'b0;
     ev_drift_nxt = 1'b0;
     ev_dropout_nxt = 1'b0;
     ev_mode_change_nxt = 1'b0;
     ev_warm_fail_nxt = 1'b0;
+    tracking_start = 1'b0;
     cold = 1'b0;
     go_cold = 1'b0;
     warm_gap = 1'b0;
@@ -318,18 +343,6 @@ module erd_acq_seq
     if (setup_r) begin
       timing_valid_nxt = 1'b1;
       cfo_start_nxt = 1'b1;
-    end
-
-    // Slip handshake
-    if (i_slip_req_valid && tracking && slip_state_r == SLIP_IDLE && i_slip_req_count != '0) begin
-      slip_state_nxt = SLIP_PEND;
-      slip_count_nxt = slip_clipped;
-    end
-    if (slip_state_r == SLIP_SENT) begin
-      slip_state_nxt = SLIP_BUSY;
-    end
-    if (slip_state_r == SLIP_BUSY && !i_slip_busy) begin
-      slip_state_nxt = SLIP_IDLE;
     end
 
     // Symbol plan at the boundary
@@ -396,22 +409,22 @@ module erd_acq_seq
             kind_nxt = KIND_DATA;
             track_en_nxt = 1'b1;
             est_clear_nxt = 1'b1;
-            loss_count_nxt = '0;
-            mon_count_nxt = '0;
+            tracking_start = 1'b1;
           end
         end
         ACQ_TRACK, ACQ_LOCKED: begin
           win_plan_nxt = 1'b1;
           kind_nxt = KIND_DATA;
-          if (slip_state_r == SLIP_PEND && !i_slip_busy) begin
-            slip_valid_nxt = 1'b1;
-            ev_slip_nxt = 1'b1;
-            shift_nxt = slip_count_r;
-            slip_state_nxt = SLIP_SENT;
+          if (slip_issue) begin
+            shift_nxt = o_slip_count;
             measure_restart_nxt = 1'b1;
           end
         end
         ACQ_VERIFY: begin
+          if (step_r == STEP_WAIT) begin
+            step_nxt = STEP_B;
+            verify_start_nxt = 1'b1;
+          end
           if (step_r == STEP_B && i_verify_done) begin
             if (i_verify_pass) begin
               state_nxt = ACQ_TRACK;
@@ -420,8 +433,7 @@ module erd_acq_seq
               track_en_nxt = 1'b1;
               est_clear_nxt = 1'b1;
               warm_check_nxt = 1'b1;
-              loss_count_nxt = '0;
-              mon_count_nxt = '0;
+              tracking_start = 1'b1;
               measure_restart_nxt = 1'b1;
             end else begin
               verify_fail = 1'b1;
@@ -466,40 +478,25 @@ module erd_acq_seq
       cfo_start_nxt = 1'b1;
     end
 
-    // Lock, loss of lock, and the pilot check of a warm start
-    if (i_lock_eval && tracking) begin
-      if (i_lock_pass) begin
-        loss_count_nxt = '0;
-        if (state_r == ACQ_TRACK) begin
-          state_nxt = ACQ_LOCKED;
-          lock_nxt = 1'b1;
-          ev_lock_acquired_nxt = 1'b1;
-          warm_check_nxt = 1'b0;
-          warm_failed_nxt = 1'b0;
-        end
-      end else if (warm_check_r) begin
-        verify_fail = 1'b1;
-        warm_gap = 1'b1;
-      end else begin
-        loss_count_nxt = loss_count_r + 1'b1;
-        if (loss_count_r + 1'b1 >= loss_limit) begin
-          cold = 1'b1;
-          ev_lock_lost_nxt = state_r == ACQ_LOCKED;
-        end
-      end
+    // Lock, loss of lock, the pilot check of a warm start, and the monitor
+    if (lock_gained) begin
+      state_nxt = ACQ_LOCKED;
+      lock_nxt = 1'b1;
+      ev_lock_acquired_nxt = 1'b1;
+      warm_check_nxt = 1'b0;
+      warm_failed_nxt = 1'b0;
     end
-
-    // Tracking monitor
-    if (tracking && auto_r && i_round_valid) begin
-      if (i_round_differs) begin
-        mon_count_nxt = mon_count_r + 1'b1;
-        if (mon_count_r + 1'b1 >= mon_limit) begin
-          ev_mode_change_nxt = 1'b1;
-          cold = 1'b1;
-        end
-      end else begin
-        mon_count_nxt = '0;
-      end
+    if (check_failed) begin
+      verify_fail = 1'b1;
+      warm_gap = 1'b1;
+    end
+    if (lock_loss) begin
+      cold = 1'b1;
+      ev_lock_lost_nxt = state_r == ACQ_LOCKED;
+    end
+    if (mode_change) begin
+      ev_mode_change_nxt = 1'b1;
+      cold = 1'b1;
     end
 
     // Drift past the guard
@@ -562,11 +559,6 @@ module erd_acq_seq
       win_plan_nxt = 1'b0;
       shift_nxt = '0;
       freq_pending_nxt = 1'b0;
-      if (slip_state_r == SLIP_PEND) begin
-        slip_state_nxt = SLIP_IDLE;
-        slip_valid_nxt = 1'b0;
-        ev_slip_nxt = 1'b0;
-      end
     end
 
     // Sequence breaks
@@ -580,8 +572,27 @@ module erd_acq_seq
       cold = i_enable;
     end
 
-    // Sleep, drain and wake
-    if (state_r == ACQ_SLEEP) begin
+    // Scan, sleep, drain and wake
+    if (scanning) begin
+      state_nxt = ACQ_SCAN;
+      step_nxt  = STEP_A;
+      if (i_park_drained) begin
+        track_en_nxt  = 1'b0;
+        est_clear_nxt = 1'b1;
+      end
+      go_cold = !i_enable || i_scan_cold;
+      if (i_restore_load && i_enable) begin
+        state_nxt = ACQ_VERIFY;
+        step_nxt = STEP_WAIT;
+        run_nxt = 1'b1;
+        timing_valid_nxt = 1'b1;
+        freq_nxt = i_load_freq;
+        index_nxt = i_load_index;
+        index_shift_nxt = '0;
+        warm_failed_nxt = 1'b0;
+        gap_nxt = 1'b1;
+      end
+    end else if (state_r == ACQ_SLEEP) begin
       state_nxt = ACQ_SLEEP;
       if (cold || !i_enable) begin
         wake_cold_nxt = 1'b1;
@@ -612,11 +623,6 @@ module erd_acq_seq
       warm_check_nxt = 1'b0;
       warm_failed_nxt = 1'b0;
       freq_pending_nxt = 1'b0;
-      if (slip_state_r == SLIP_PEND) begin
-        slip_state_nxt = SLIP_IDLE;
-        slip_valid_nxt = 1'b0;
-        ev_slip_nxt = 1'b0;
-      end
       if (!(warm_ok && !cold && i_enable)) begin
         // Cold sleep: everything stops now
         flush_nxt = state_r != ACQ_IDLE;
@@ -629,13 +635,51 @@ module erd_acq_seq
         cfo_start_nxt = 1'b0;
         coast_start_nxt = 1'b0;
       end
+    end else if (i_park_start) begin
+      // Park: the current window finishes, then the held symbols drain
+      state_nxt = ACQ_SCAN;
+      step_nxt = STEP_A;
+      verify_abort_nxt = 1'b1;
+      verify_start_nxt = 1'b0;
+      lock_nxt = 1'b0;
+      gap_nxt = 1'b1;
+      warm_check_nxt = 1'b0;
+      warm_failed_nxt = 1'b0;
+      freq_pending_nxt = 1'b0;
     end else begin
       go_cold = !i_enable || cold;
     end
 
+    // Restore: nothing runs until the tuner acknowledges, so the scanned
+    // channel never reaches the output as the restored service
+    if (i_restore_start) begin
+      state_nxt = ACQ_SCAN;
+      step_nxt = STEP_A;
+      go_cold = 1'b0;
+      flush_nxt = state_r != ACQ_IDLE;
+      est_clear_nxt = state_r != ACQ_IDLE;
+      run_nxt = 1'b0;
+      relaunch_nxt = 1'b0;
+      timing_valid_nxt = 1'b0;
+      setup_nxt = 1'b0;
+      lock_nxt = 1'b0;
+      track_en_nxt = 1'b0;
+      gap_nxt = 1'b1;
+      warm_check_nxt = 1'b0;
+      warm_failed_nxt = 1'b0;
+      win_plan_nxt = 1'b0;
+      shift_nxt = '0;
+      cfo_start_nxt = 1'b0;
+      freq_pending_nxt = 1'b0;
+      verify_start_nxt = 1'b0;
+      verify_abort_nxt = 1'b1;
+      coast_start_nxt = 1'b0;
+      sleep_start_nxt = 1'b0;
+    end
+
     // Launch a cold acquisition, or go idle
     if (go_cold) begin
-      flush_nxt = state_r != ACQ_IDLE && state_r != ACQ_SLEEP;
+      flush_nxt = state_r != ACQ_IDLE && state_r != ACQ_SLEEP && state_r != ACQ_SCAN;
       est_clear_nxt = flush_nxt;
       state_nxt = i_enable ? ACQ_DETECT : ACQ_IDLE;
       step_nxt = STEP_A;
@@ -659,24 +703,17 @@ module erd_acq_seq
       int_retry_nxt = 1'b0;
       int_fails_nxt = '0;
       wait_count_nxt = '0;
-      loss_count_nxt = '0;
-      mon_count_nxt = '0;
       index_shift_nxt = '0;
       win_plan_nxt = 1'b0;
       shift_nxt = '0;
       verify_start_nxt = 1'b0;
       verify_abort_nxt = 1'b1;
       coast_start_nxt = 1'b0;
-      if (slip_state_r == SLIP_PEND) begin
-        slip_state_nxt = SLIP_IDLE;
-        slip_valid_nxt = 1'b0;
-        ev_slip_nxt = 1'b0;
-      end
     end else if (launch_r || relaunch_r) begin
       run_nxt = 1'b1;
     end
     if (state_r == ACQ_DETECT && i_coarse_valid && (!auto_r || detected_r) && !relaunch_r
-        && !go_cold && !i_sleep) begin
+        && !go_cold && !i_sleep && !i_restore_start) begin
       state_nxt = ACQ_FINE;
     end
   end
@@ -690,6 +727,7 @@ module erd_acq_seq
       run_r          <= 1'b0;
       timing_valid_r <= 1'b0;
       setup_r        <= 1'b0;
+      reload_r       <= 1'b0;
       lock_r         <= 1'b0;
       track_en_r     <= 1'b0;
       gap_r          <= 1'b1;
@@ -707,14 +745,10 @@ module erd_acq_seq
       int_fails_r    <= '0;
       int_offset_r   <= '0;
       wait_count_r   <= '0;
-      loss_count_r   <= '0;
-      mon_count_r    <= '0;
       index_r        <= '0;
       index_shift_r  <= '0;
       win_plan_r     <= 1'b0;
       kind_r         <= KIND_DATA;
-      slip_state_r   <= SLIP_IDLE;
-      slip_count_r   <= '0;
       shift_r        <= '0;
     end else begin
       state_r        <= state_nxt;
@@ -724,6 +758,7 @@ module erd_acq_seq
       run_r          <= run_nxt;
       timing_valid_r <= timing_valid_nxt;
       setup_r        <= setup_nxt;
+      reload_r       <= scanning && i_restore_load && i_enable;
       lock_r         <= lock_nxt;
       track_en_r     <= track_en_nxt;
       gap_r          <= gap_nxt;
@@ -740,14 +775,10 @@ module erd_acq_seq
       int_fails_r    <= int_fails_nxt;
       int_offset_r   <= int_offset_nxt;
       wait_count_r   <= wait_count_nxt;
-      loss_count_r   <= loss_count_nxt;
-      mon_count_r    <= mon_count_nxt;
       index_r        <= index_nxt;
       index_shift_r  <= index_shift_nxt;
       win_plan_r     <= win_plan_nxt;
       kind_r         <= kind_nxt;
-      slip_state_r   <= slip_state_nxt;
-      slip_count_r   <= slip_count_nxt;
       shift_r        <= shift_nxt;
       if (launch_r) begin
         auto_r <= i_auto_mode;
@@ -769,7 +800,6 @@ module erd_acq_seq
   logic flush_r;
   logic est_clear_r;
   logic cfo_start_r;
-  logic slip_valid_r;
   logic verify_start_r;
   logic verify_abort_r;
   logic coast_start_r;
@@ -778,7 +808,6 @@ module erd_acq_seq
   logic ev_lock_acquired_r;
   logic ev_lock_lost_r;
   logic ev_int_fail_r;
-  logic ev_slip_r;
   logic ev_drift_r;
   logic ev_dropout_r;
   logic ev_mode_change_r;
@@ -807,7 +836,7 @@ module erd_acq_seq
       flush_r            <= flush_nxt;
       est_clear_r        <= est_clear_nxt;
       cfo_start_r        <= cfo_start_nxt;
-      slip_valid_r       <= slip_valid_nxt;
+      slip_valid_r       <= slip_issue;
       verify_start_r     <= verify_start_nxt;
       verify_abort_r     <= verify_abort_nxt && !verify_start_nxt;
       coast_start_r      <= coast_start_nxt;
@@ -816,7 +845,7 @@ module erd_acq_seq
       ev_lock_acquired_r <= ev_lock_acquired_nxt;
       ev_lock_lost_r     <= ev_lock_lost_nxt;
       ev_int_fail_r      <= ev_int_fail_nxt;
-      ev_slip_r          <= ev_slip_nxt;
+      ev_slip_r          <= slip_issue;
       ev_drift_r         <= ev_drift_nxt;
       ev_dropout_r       <= ev_dropout_nxt;
       ev_mode_change_r   <= ev_mode_change_nxt;
@@ -830,7 +859,7 @@ module erd_acq_seq
   assign o_resume = verify_wait && (resume_r || i_in_valid);
   assign o_jump = state_r == ACQ_VERIFY && step_r == STEP_B && i_verify_done && i_verify_pass;
   assign o_watch = timing_valid_r && !i_coasting && !coast_start_r && state_r != ACQ_SLEEP
-      && !verify_wait;
+      && !scanning && !verify_wait;
   assign o_detect_take = detect_take;
   assign o_cfo_start = cfo_start_r;
   assign o_auto = auto_r;
@@ -840,11 +869,10 @@ module erd_acq_seq
   assign o_sleep_start = sleep_start_r;
   assign o_sleep_warm = sleep_warm_r;
   assign o_slip_valid = slip_valid_r;
-  assign o_slip_count = slip_count_r;
   assign o_state = state_r;
   assign o_launch = launch_r;
   assign o_run = run_r;
-  assign o_setup = setup_r;
+  assign o_setup = setup_r || reload_r;
   assign o_timing_valid = timing_valid_r;
   assign o_lock = lock_r;
   assign o_track_en = track_en_r;
@@ -870,15 +898,15 @@ module erd_acq_seq
 `ifndef SYNTHESIS
   a_fsm_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {[ACQ_IDLE : ACQ_SLEEP]}
+      state_r inside {[ACQ_IDLE : ACQ_SCAN]}
       && (state_r == $past(
       state_r
-  ) || state_r inside {ACQ_IDLE, ACQ_DETECT, ACQ_SLEEP} ||
+  ) || state_r inside {ACQ_IDLE, ACQ_DETECT, ACQ_SLEEP, ACQ_SCAN} ||
       (state_r <= ACQ_LOCKED && state_r == acq_state_e'($past(
       state_r
   ) + 1'b1)) || (state_r == ACQ_VERIFY && $past(
       state_r
-  ) inside {ACQ_TRACK, ACQ_LOCKED, ACQ_SLEEP}) || (state_r == ACQ_TRACK && $past(
+  ) inside {ACQ_TRACK, ACQ_LOCKED, ACQ_SLEEP, ACQ_SCAN}) || (state_r == ACQ_TRACK && $past(
       state_r
   ) == ACQ_VERIFY)))
   else $error("erd_acq_seq: illegal state change %0d to %0d", $past(state_r), state_r);
@@ -887,25 +915,18 @@ module erd_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r inside {STEP_A, STEP_B, STEP_WAIT})
   else $error("erd_acq_seq: illegal step");
 
-  a_slip_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slip_valid_nxt |-> i_boundary && tracking && slip_state_r == SLIP_PEND)
+  a_slip_while_tracking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slip_issue |-> i_boundary && tracking)
   else $error("erd_acq_seq: slip away from a tracking boundary");
-
-  a_one_slip_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slip_valid_r |-> slip_state_r == SLIP_SENT && !i_slip_busy)
-  else $error("erd_acq_seq: slip while another is in flight");
-
-  a_slip_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slip_valid_r |-> slip_count_r != 0 && slip_count_r >= -4'(SLIP_MAX) && slip_count_r <= 4'(SLIP_MAX))
-  else $error("erd_acq_seq: slip count %0d", slip_count_r);
 
   a_no_plan_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ACQ_SLEEP || i_coasting |-> !win_plan_nxt || win_plan_r)
   else $error("erd_acq_seq: window planned while asleep or coasting");
+
+  a_no_plan_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scanning |-> !win_plan_nxt || win_plan_r)
+  else $error("erd_acq_seq: window planned while parked");
 
   a_warm_keeps_loops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_reset |-> state_r == ACQ_DETECT)
@@ -915,6 +936,10 @@ module erd_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       coast_start_r |-> state_r inside {ACQ_VERIFY, ACQ_SLEEP} && timing_valid_r)
   else $error("erd_acq_seq: coast outside a warm gap");
+
+  a_restore_stops_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restore_start |=> !run_r && !track_en_r)
+  else $error("erd_acq_seq: still running after a restore request");
 `endif
 
 endmodule

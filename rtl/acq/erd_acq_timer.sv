@@ -3,7 +3,8 @@
 // and in a gap (sleep, dropout) it coasts: a rate accumulator makes virtual
 // samples at the measured rate, so the position and the boundaries go on as
 // if the input had never stopped. The first real sample after the input
-// resumes ends the coast. It also watches the front end for a dropout.
+// resumes ends the coast. It also watches the front end for a dropout. A
+// restored scan context loads the position and the measured rate at once.
 module erd_acq_timer
   import erd_pkg::*;
 #(
@@ -28,6 +29,10 @@ module erd_acq_timer
     input  logic [POS_W-1:0] i_jump_pos,
     input  logic             i_jump_back,
     input  logic             i_watch,
+    // Restore of a parked context
+    input  logic             i_load,
+    input  logic [POS_W-1:0] i_load_pos,
+    input  logic [     23:0] i_load_clocks8,
     // Position and boundaries
     output logic             o_sample,
     output logic [POS_W-1:0] o_pos,
@@ -35,6 +40,7 @@ module erd_acq_timer
     output logic             o_coasting,
     output logic             o_coast_end,
     output logic             o_rate_valid,
+    output logic [     23:0] o_clocks8,
     output logic             o_dropout
 );
 
@@ -79,6 +85,8 @@ module erd_acq_timer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       pos_r <= '0;
+    end else if (i_load) begin
+      pos_r <= i_load_pos;
     end else if (tick) begin
       if (jump_now) begin
         pos_r <= i_jump_pos;
@@ -119,7 +127,11 @@ module erd_acq_timer
       if (clocks_r != '1) begin
         clocks_r <= clocks_r + 1'b1;
       end
-      if (!i_measure || i_measure_restart || coasting_r) begin
+      if (i_load) begin
+        measuring_r  <= 1'b0;
+        clocks8_r    <= i_load_clocks8;
+        rate_valid_r <= 1'b1;
+      end else if (!i_measure || i_measure_restart || coasting_r) begin
         measuring_r <= 1'b0;
       end else if (real_boundary) begin
         measuring_r <= 1'b1;
@@ -181,6 +193,7 @@ module erd_acq_timer
   assign o_coasting = coasting_r;
   assign o_coast_end = coast_exit;
   assign o_rate_valid = rate_valid_r;
+  assign o_clocks8 = clocks8_r;
   assign o_dropout = i_watch && idle_r == IDLE_W'(DROPOUT_CLKS);
 
 `ifndef SYNTHESIS

@@ -28,6 +28,7 @@ module erd_acq_verify
     input  logic        [   POS_W-1:0] i_metric_pos,
     input  logic signed [METRIC_W-1:0] i_metric,
     output logic                       o_cfo_start,
+    input  logic                       i_cfo_ready,
     input  logic                       i_cfo_valid,
     // Verdict, held until the next start
     output logic                       o_done,
@@ -193,7 +194,7 @@ module erd_acq_verify
         count_r      <= '0;
         periods_r    <= '0;
         cfo_expect_r <= 1'b0;
-        cfo_done_r   <= 1'b0;
+        cfo_done_r   <= !i_cfo_ready;
         pass_r       <= 1'b0;
       end
     end

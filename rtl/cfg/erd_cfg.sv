@@ -43,8 +43,22 @@ module erd_cfg
     input  acq_status_t              i_acq_status,
     input  trk_status_t              i_trk_status,
     input  logic                     i_pwr_ready,
-    input  event_t                   i_event
+    input  event_t                   i_event,
+    // Scan contexts
+    output logic                     o_scan_park,
+    output logic                     o_scan_restore,
+    output logic                     o_scan_slot,
+    input  logic                     i_scan_ready = 1'b0,
+    input  logic                     i_scan_busy = 1'b0,
+    input  logic        [       1:0] i_scan_valid = '0,
+    input  logic                     i_scan_last_slot = 1'b0
 );
+
+  // Scan command and status
+  localparam logic [APB_AW-1:0] REG_SCAN = 12'h110;
+  localparam int unsigned SCAN_PARK = 0;
+  localparam int unsigned SCAN_RESTORE = 1;
+  localparam int unsigned SCAN_SLOT = 4;
 
   localparam int unsigned IRQ_W = EVENTS + 1;
   localparam int unsigned COEF_WORDS = FIR_SETS * FIR_PHASES * FIR_TAPS;
@@ -247,6 +261,7 @@ module erd_cfg
   logic is_estimate;
   logic is_fir;
   logic is_map;
+  logic is_scan;
   logic mapped;
   logic read_only;
   logic [3:0] count_index;
@@ -270,6 +285,7 @@ module erd_cfg
       32'(coef_word) < COEF_WORDS;
   assign map_addr = i_paddr[MAP_AW+1:2];
   assign is_map = aligned && i_paddr[11] == REG_MAP[11];
+  assign is_scan = i_paddr == REG_SCAN;
 
   always_comb begin
     is_shadow = 1'b0;
@@ -286,7 +302,7 @@ module erd_cfg
 
   assign read_only = is_id || is_status || is_estimate;
   assign mapped = is_id || is_ctrl || is_commit || is_status || is_irq_status || is_irq_mask ||
-      is_shadow || is_count || is_estimate || is_fir || is_map;
+      is_shadow || is_count || is_estimate || is_fir || is_map || is_scan;
 
   // Access phases
   logic access;
@@ -295,6 +311,7 @@ module erd_cfg
   logic transfer;
   logic map_busy;
   logic coef_in_use;
+  logic scan_refused;
   logic error;
   logic write_ok;
   logic [BIN_W-1:0] map_rdata;
@@ -312,6 +329,11 @@ module erd_cfg
       coef_word
   ) == bank_r[1].fir_set;
 
+  // Park only while tracking and idle, restore only of a parked slot
+  assign scan_refused = (i_pwdata[SCAN_PARK] && i_pwdata[SCAN_RESTORE])
+      || (i_pwdata[SCAN_PARK] && !i_scan_ready)
+      || (i_pwdata[SCAN_RESTORE] && (i_scan_busy || !i_scan_valid[i_pwdata[SCAN_SLOT]]));
+
   always_comb begin
     error = 1'b0;
     if (!mapped) begin
@@ -325,6 +347,8 @@ module erd_cfg
         error = pending_r || map_busy;
       end else if (is_fir) begin
         error = coef_in_use;
+      end else if (is_scan) begin
+        error = scan_refused;
       end
     end
   end
@@ -549,10 +573,37 @@ module erd_cfg
       read_data[COEF_W-1:0] = coef_rdata;
     end else if (is_map) begin
       read_data[BIN_W-1:0] = map_rdata;
+    end else if (is_scan) begin
+      read_data[0]   = i_scan_busy;
+      read_data[2:1] = i_scan_valid;
+      read_data[4]   = i_scan_last_slot;
     end
   end
 
   assign o_prdata = (transfer && !i_pwrite && !error) ? read_data : '0;
+
+  // Scan pulses
+  logic scan_park_r;
+  logic scan_restore_r;
+  logic scan_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_park_r    <= 1'b0;
+      scan_restore_r <= 1'b0;
+      scan_slot_r    <= 1'b0;
+    end else begin
+      scan_park_r    <= write_ok && is_scan && i_pwdata[SCAN_PARK];
+      scan_restore_r <= write_ok && is_scan && i_pwdata[SCAN_RESTORE];
+      if (write_ok && is_scan) begin
+        scan_slot_r <= i_pwdata[SCAN_SLOT];
+      end
+    end
+  end
+
+  assign o_scan_park = scan_park_r;
+  assign o_scan_restore = scan_restore_r;
+  assign o_scan_slot = scan_slot_r;
 
   // Outputs
   assign o_bank = bank_r;
@@ -645,6 +696,10 @@ module erd_cfg
       {enable_r, sleep_r, pwr_off_r}
   ))
   else $error("erd_cfg: CTRL changed without a write");
+
+  a_scan_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_scan_park && o_scan_restore))
+  else $error("erd_cfg: park and restore together");
 
   a_read_only_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && i_pwrite && read_only) |->

@@ -3,7 +3,7 @@
 ACQ_DIR := dv/unit/acq
 ACQ_OUT := $(BUILD)/acq
 ACQ_BIN := $(ACQ_OUT)/obj/Vtb_erd_acq
-ACQ_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv \
+ACQ_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_sync.sv \
 	$(shell cat rtl/cpc/files.f rtl/acq/files.f) $(ACQ_DIR)/tb_erd_acq.sv
 ACQ_TESTS := acq_2k_g8 acq_2k_g32_restart acq_2k_g16_breaks acq_2k_g8_warm acq_2k_g4_warm_fail
 TESTS += $(ACQ_TESTS)

@@ -40,6 +40,13 @@ module tb_erd_cfg;
   trk_status_t trk_status = '0;
   logic pwr_ready = 1'b0;
   event_t events = '0;
+  logic scan_park;
+  logic scan_restore;
+  logic scan_slot;
+  logic scan_ready = 1'b0;
+  logic scan_busy = 1'b0;
+  logic [1:0] scan_valid = '0;
+  logic scan_last_slot = 1'b0;
 
   always #5 clk = !clk;
 
@@ -75,8 +82,15 @@ module tb_erd_cfg;
       .o_coef        (coef),
       .i_acq_status  (acq_status),
       .i_trk_status  (trk_status),
-      .i_pwr_ready   (pwr_ready),
-      .i_event       (events)
+      .i_pwr_ready     (pwr_ready),
+      .i_event         (events),
+      .o_scan_park     (scan_park),
+      .o_scan_restore  (scan_restore),
+      .o_scan_slot     (scan_slot),
+      .i_scan_ready    (scan_ready),
+      .i_scan_busy     (scan_busy),
+      .i_scan_valid    (scan_valid),
+      .i_scan_last_slot(scan_last_slot)
   );
 
   int errors = 0;
@@ -104,7 +118,8 @@ module tb_erd_cfg;
     K_COUNT,
     K_EST,
     K_FIR,
-    K_MAP
+    K_MAP,
+    K_SCAN
   } kind_e;
 
   bit [31:0] m_shadow[int];
@@ -192,6 +207,7 @@ module tb_erd_cfg;
       'h0C: return K_STATUS;
       'h10: return K_IRQ_STATUS;
       'h14: return K_IRQ_MASK;
+      'h110: return K_SCAN;
       default: return K_NONE;
     endcase
   endfunction
@@ -390,6 +406,9 @@ module tb_erd_cfg;
         else if (k == K_FIR && ((addr - 'h400) / 4 / 24 == m_bank[0]['h3C][1:0] ||
                                 (addr - 'h400) / 4 / 24 == m_bank[1]['h3C][1:0]))
           err = 1;
+        else if (k == K_SCAN && ((pwdata[0] && pwdata[1]) || (pwdata[0] && !scan_ready)
+                                 || (pwdata[1] && (scan_busy || !scan_valid[pwdata[4]]))))
+          err = 1;
       end else begin
         case (k)
           K_ID: rdata = 32'h4552_4401;
@@ -412,6 +431,7 @@ module tb_erd_cfg;
           end
           K_FIR: rdata = {16'b0, m_fir[(addr-'h400)/4]};
           K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
+          K_SCAN: rdata = {27'b0, scan_last_slot, 1'b0, scan_valid, scan_busy};
           default: rdata = 0;
         endcase
       end
@@ -930,6 +950,44 @@ module tb_erd_cfg;
     trk_status = '0;
   endtask
 
+  // SCAN: refusals against the ready, busy and valid inputs, and the pulses
+  int scan_parks = 0;
+  int scan_restores = 0;
+  logic scan_slot_seen;
+
+  always @(posedge clk) begin
+    if (scan_park) scan_parks++;
+    if (scan_restore) scan_restores++;
+    if (scan_park || scan_restore) scan_slot_seen = scan_slot;
+    if (scan_park && scan_restore) fail("park and restore pulsed together");
+  end
+
+  task automatic test_scan();
+    expect_rd('h110, 32'h0);
+    expect_wr('h110, 32'h1, 1);
+    expect_wr('h110, 32'h2, 1);
+    expect_wr('h110, 32'h0, 0);
+    scan_ready = 1'b1;
+    expect_wr('h110, 32'h3, 1);
+    expect_wr('h110, 32'h11, 0);
+    idle(2);
+    if (scan_parks != 1 || scan_slot_seen !== 1'b1) fail("park of slot 1 not pulsed");
+    scan_ready = 1'b0;
+    scan_busy = 1'b1;
+    scan_valid = 2'b10;
+    scan_last_slot = 1'b1;
+    expect_rd('h110, 32'h15);
+    expect_wr('h110, 32'h12, 1);
+    scan_busy = 1'b0;
+    expect_wr('h110, 32'h2, 1);
+    expect_wr('h110, 32'h12, 0);
+    idle(2);
+    if (scan_restores != 1 || scan_slot_seen !== 1'b1) fail("restore of slot 1 not pulsed");
+    if (scan_parks != 1) fail("refused park pulsed");
+    scan_valid = 2'b00;
+    scan_last_slot = 1'b0;
+  endtask
+
   task automatic test_events();
     bit [31:0] d;
     event_t ev;
@@ -1110,6 +1168,8 @@ module tb_erd_cfg;
     test_new_fields();
     $display("test: control and estimates");
     test_ctrl_and_estimates();
+    $display("test: scan register");
+    test_scan();
     $display("test: events");
     test_events();
     $display("test: random traffic");
