@@ -650,7 +650,8 @@ module erd_acq
       .i_fft_size (fft_size),
       .i_sel_take (boundary_late_r),
       .i_sel      (i_sel),
-      .i_bank     (i_bank),
+      .i_mode     (mode_r),
+      .i_guard    (guard_r),
       .i_index    (index),
       .i_kind     (kind),
       .i_gap      (gap),
@@ -742,7 +743,9 @@ module erd_acq
   a_freq_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       o_freq_acq
-  ) |-> o_boundary || !o_timing_valid)
+  ) |-> o_boundary || !o_timing_valid || !$past(
+      o_timing_valid
+  ))
   else $error("erd_acq: frequency changed away from a boundary");
 
   a_window_with_timing :
@@ -767,8 +770,12 @@ module erd_acq
 
   a_sleep_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_drain || o_pwr_sleep) |-> state == ACQ_SLEEP)
+      (sleep_drain || o_pwr_sleep) |-> state == ACQ_SLEEP)
   else $error("erd_acq: drain or power request outside sleep");
+
+  a_park_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_drain |-> state == ACQ_SCAN)
+  else $error("erd_acq: park drain outside a scan");
 
   a_verify_single_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfo_start_verify |-> verifying)

@@ -17,7 +17,8 @@ module erd_acq_win
     // Tag fields
     input  logic                        i_sel_take,
     input  cfg_sel_t                    i_sel,
-    input  cfg_bank_t   [          1:0] i_bank,
+    input  mode_e                       i_mode,
+    input  guard_e                      i_guard,
     input  logic        [SYM_IDX_W-1:0] i_index,
     input  sym_kind_e                   i_kind,
     input  logic                        i_gap,
@@ -85,8 +86,8 @@ module erd_acq_win
       tag_r.epoch    <= sel_r.epoch;
       tag_r.bank     <= sel_r.bank;
       tag_r.map_bank <= sel_r.map_bank;
-      tag_r.mode     <= i_bank[sel_r.bank].mode;
-      tag_r.guard    <= i_bank[sel_r.bank].guard;
+      tag_r.mode     <= i_mode;
+      tag_r.guard    <= i_guard;
       tag_r.kind     <= i_kind;
       tag_r.shift    <= SHIFT_W'(i_shift);
       tag_r.exponent <= '0;

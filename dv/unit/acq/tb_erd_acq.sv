@@ -19,7 +19,11 @@ module tb_erd_acq;
   // locked; 3 = slips of +3 and -2, drift past the guard, a dropout, then
   // sleep and wake with a carrier step while asleep, each recovered warm;
   // 4 = wake whose first pilot check fails once, then a dropout that hides a
-  // timing jump, so both verifies fail and cold acquisition follows
+  // timing jump, so both verifies fail and cold acquisition follows;
+  // 5 = park, a second channel acquired cold, restore with a late tuner
+  // acknowledge; 6 = restore after the parked channel's timing moved, so both
+  // verifies fail and cold acquisition follows in the parked mode while the
+  // bank names another; 7 = the tuner never answers the park, then a restore
   int scenario;
   int phase_shift;
   int first_symbol;
@@ -35,6 +39,7 @@ module tb_erd_acq;
 
   logic clk;
   logic rst_n;
+  int unsigned clocks = 0;
   logic enable;
   logic valid;
   cplx_t data;
@@ -83,60 +88,92 @@ module tb_erd_acq;
   logic ev_dropout;
   logic ev_mode_change;
   logic ev_warm_fail;
+  logic scan_park;
+  logic scan_restore;
+  logic scan_ready;
+  logic scan_busy;
+  logic [1:0] scan_valid;
+  logic scan_last_slot;
+  logic retune_req;
+  logic retune_ack;
+  logic signed [PHASE_W-1:0] freq_trk;
+  trk_status_t trk_status;
+  logic ctx_load;
+  logic signed [PHASE_W-1:0] ctx_freq;
+  logic signed [RATIO_W-1:0] ctx_ratio;
+  logic ctx_gear;
+  logic ev_retune_timeout;
 
   erd_acq #(
       .NMAX(NMAX)
   ) u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_enable          (enable),
-      .i_pwr_ready       (pwr_ready),
-      .i_in_valid        (in_valid),
-      .i_valid           (valid),
-      .i_data            (data),
-      .i_bank            (bank),
-      .i_sel             (sel),
-      .i_restart         (restart),
-      .o_boundary        (boundary),
-      .o_timing_valid    (timing_valid),
-      .o_win_valid       (win_valid),
-      .o_win_first       (win_first),
-      .o_win_data        (win_data),
-      .o_win_tag         (win_tag),
-      .i_fft_overrun     (fft_overrun),
-      .o_flush           (flush),
-      .o_freq_acq        (freq_acq),
-      .o_slip_valid      (slip_valid),
-      .o_slip_count      (slip_count),
-      .i_slip_busy       (slip_busy),
-      .i_slip_req_valid  (slip_req_valid),
-      .i_slip_req_count  (slip_req_count),
-      .i_drift           (drift),
-      .i_sleep           (sleep),
-      .o_drain           (drain),
-      .i_drain_done      (drain_done),
-      .o_pwr_sleep       (pwr_sleep),
-      .i_pwr_down        (pwr_down),
-      .i_int_done        (int_done),
-      .i_int_ok          (int_ok),
-      .i_int_offset      (int_offset),
-      .i_phase_done      (phase_done),
-      .i_phase           (phase),
-      .i_lock_valid      (lock_valid),
-      .i_lock_corr       (lock_corr),
-      .i_lock_energy     (lock_energy),
-      .o_track_en        (track_en),
-      .o_est_clear       (est_clear),
-      .o_loop_reset      (loop_reset),
-      .o_status          (status),
-      .o_ev_lock_acquired(ev_lock_acquired),
-      .o_ev_lock_lost    (ev_lock_lost),
-      .o_ev_int_fail     (ev_int_fail),
-      .o_ev_slip         (ev_slip),
-      .o_ev_drift        (ev_drift),
-      .o_ev_dropout      (ev_dropout),
-      .o_ev_mode_change  (ev_mode_change),
-      .o_ev_warm_fail    (ev_warm_fail)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_enable           (enable),
+      .i_pwr_ready        (pwr_ready),
+      .i_in_valid         (in_valid),
+      .i_valid            (valid),
+      .i_data             (data),
+      .i_bank             (bank),
+      .i_sel              (sel),
+      .i_restart          (restart),
+      .o_boundary         (boundary),
+      .o_timing_valid     (timing_valid),
+      .o_win_valid        (win_valid),
+      .o_win_first        (win_first),
+      .o_win_data         (win_data),
+      .o_win_tag          (win_tag),
+      .i_fft_overrun      (fft_overrun),
+      .o_flush            (flush),
+      .o_freq_acq         (freq_acq),
+      .o_slip_valid       (slip_valid),
+      .o_slip_count       (slip_count),
+      .i_slip_busy        (slip_busy),
+      .i_slip_req_valid   (slip_req_valid),
+      .i_slip_req_count   (slip_req_count),
+      .i_drift            (drift),
+      .i_sleep            (sleep),
+      .o_drain            (drain),
+      .i_drain_done       (drain_done),
+      .o_pwr_sleep        (pwr_sleep),
+      .i_pwr_down         (pwr_down),
+      .i_int_done         (int_done),
+      .i_int_ok           (int_ok),
+      .i_int_offset       (int_offset),
+      .i_phase_done       (phase_done),
+      .i_phase            (phase),
+      .i_lock_valid       (lock_valid),
+      .i_lock_corr        (lock_corr),
+      .i_lock_energy      (lock_energy),
+      .o_track_en         (track_en),
+      .o_est_clear        (est_clear),
+      .o_loop_reset       (loop_reset),
+      .o_status           (status),
+      .o_ev_lock_acquired (ev_lock_acquired),
+      .o_ev_lock_lost     (ev_lock_lost),
+      .o_ev_int_fail      (ev_int_fail),
+      .o_ev_slip          (ev_slip),
+      .o_ev_drift         (ev_drift),
+      .o_ev_dropout       (ev_dropout),
+      .o_ev_mode_change   (ev_mode_change),
+      .o_ev_warm_fail     (ev_warm_fail),
+      .i_pwr_off          (1'b0),
+      .i_scan_park        (scan_park),
+      .i_scan_restore     (scan_restore),
+      .i_scan_slot        (1'b1),
+      .o_scan_ready       (scan_ready),
+      .o_scan_busy        (scan_busy),
+      .o_scan_valid       (scan_valid),
+      .o_scan_last_slot   (scan_last_slot),
+      .o_retune_req       (retune_req),
+      .i_retune_ack       (retune_ack),
+      .i_freq_trk         (freq_trk),
+      .i_trk_status       (trk_status),
+      .o_ctx_load         (ctx_load),
+      .o_ctx_freq         (ctx_freq),
+      .o_ctx_ratio        (ctx_ratio),
+      .o_ctx_gear         (ctx_gear),
+      .o_ev_retune_timeout(ev_retune_timeout)
   );
 
   initial clk = 1'b0;
@@ -191,6 +228,14 @@ module tb_erd_acq;
   // sample again without moving on.
   int stim_re[$];
   int stim_im[$];
+  int stim_b_re[$];
+  int stim_b_im[$];
+  int fed_b;
+  logic on_b;
+  int offset_a;
+  int offset_b;
+  real cfo_a;
+  real cfo_b;
   int fed;
   int drive_index;
   logic [31:0] phase_acc;
@@ -228,6 +273,25 @@ module tb_erd_acq;
       stim_im.push_back(im);
     end
     $fclose(fd);
+    if ($value$plusargs("stim_b=%s", stim_path)) begin
+      int cfo_b_micro;
+      fd = $fopen(stim_path, "r");
+      if (fd == 0) $fatal(1, "tb_erd_acq: cannot open %s", stim_path);
+      while ($fscanf(
+          fd, "%d %d", re, im
+      ) == 2) begin
+        stim_b_re.push_back(re);
+        stim_b_im.push_back(im);
+      end
+      $fclose(fd);
+      if (!$value$plusargs("offset_b=%d", offset_b)) offset_b = 0;
+      if (!$value$plusargs("cfo_b_micro=%d", cfo_b_micro)) cfo_b_micro = 0;
+      cfo_b = real'(cfo_b_micro) / 1.0e6;
+    end
+    offset_a = offset;
+    cfo_a = cfo_true;
+    fed_b = 0;
+    on_b = 1'b0;
 
     fft_size = 2048;
     guard_size = fft_size >> (5 - guard_arg);
@@ -273,8 +337,13 @@ module tb_erd_acq;
       if (cfo_step_from >= 0 && n >= cfo_step_from) begin
         angle = angle - TWO_PI * CFO_STEP * real'(n) / real'(fft_size);
       end
-      x = real'(stim_re[n]) * $cos(angle) + real'(stim_im[n]) * $sin(angle);
-      y = real'(stim_im[n]) * $cos(angle) - real'(stim_re[n]) * $sin(angle);
+      if (on_b) begin
+        x = real'(stim_b_re[fed_b]) * $cos(angle) + real'(stim_b_im[fed_b]) * $sin(angle);
+        y = real'(stim_b_im[fed_b]) * $cos(angle) - real'(stim_b_re[fed_b]) * $sin(angle);
+      end else begin
+        x = real'(stim_re[n]) * $cos(angle) + real'(stim_im[n]) * $sin(angle);
+        y = real'(stim_im[n]) * $cos(angle) - real'(stim_re[n]) * $sin(angle);
+      end
       data.re  <= 16'($rtoi(x >= 0.0 ? x + 0.5 : x - 0.5));
       data.im  <= 16'($rtoi(y >= 0.0 ? y + 0.5 : y - 0.5));
       in_valid <= !mute && pwr_ready;
@@ -285,9 +354,12 @@ module tb_erd_acq;
         fed++;
       end else begin
         valid <= 1'b1;
-        drive_index = n;
+        drive_index = on_b ? fed_b : n;
         phase_acc   = phase_acc + 32'(freq_acq);
-        if (repeat_left > 0) repeat_left--;
+        if (on_b) begin
+          fed_b++;
+          fed++;
+        end else if (repeat_left > 0) repeat_left--;
         else fed++;
       end
       @(posedge clk);
@@ -380,6 +452,7 @@ module tb_erd_acq;
   int boundaries;
   int boundaries_off;
   logic lock_prev;
+  logic timing_prev = 1'b0;
   logic signed [PHASE_W-1:0] freq_prev;
   logic signed [PHASE_W-1:0] int_freq;
   logic signed [INT_OFS_W-1:0] int_expected;
@@ -485,10 +558,11 @@ module tb_erd_acq;
       end
 
       // Frequency changes only at boundaries
-      if (freq_acq != freq_prev && !boundary && timing_valid) begin
+      if (freq_acq != freq_prev && !boundary && timing_valid && timing_prev) begin
         fail("frequency word changed away from a boundary");
       end
-      freq_prev = freq_acq;
+      freq_prev   = freq_acq;
+      timing_prev = timing_valid;
       if (slip_valid && scenario != 3) fail("slip without a request");
 
       if (flush) begin
@@ -534,7 +608,8 @@ module tb_erd_acq;
       // Boundary against the true first guard sample
       if (boundary) begin
         if (!timing_valid) fail("boundary without valid timing");
-        if (status.state != ACQ_VERIFY && status.state != ACQ_SLEEP && state_prev != ACQ_VERIFY) begin
+        if (status.state != ACQ_VERIFY && status.state != ACQ_SLEEP && state_prev != ACQ_VERIFY
+            && status.state != ACQ_SCAN) begin
           int off;
           off = wrap(last_sample + offset - expect_off, period);
           if (last_boundary >= 0 && last_sample - last_boundary != int'(period) + spacing_adjust) begin
@@ -635,6 +710,10 @@ module tb_erd_acq;
             fail("data windows not one per period");
           end
           // Through a warm gap the index counts transmitter symbols
+          if (tag_prev.kind == KIND_DATA && win_tag.gap) begin
+            $display("TB gap: index moved by %0d over %0d transmitter periods",
+                     win_tag.index - tag_prev.index, periods);
+          end
           if (tag_prev.kind == KIND_DATA && win_tag.gap && win_tag.index - tag_prev.index != periods) begin
             fail($sformatf(
                  "index moved by %0d over %0d periods of a gap",
@@ -879,6 +958,186 @@ module tb_erd_acq;
     end
   end
 
+  // Tuner model. It switches channels when it raises the acknowledge, and
+  // drops the acknowledge some clocks after the request falls.
+  localparam int unsigned ACK_DROP_CLOCKS = 20;
+  localparam int unsigned RESTORE_CLOCKS = 4;
+  int tuner_delay;
+  int tuner_count;
+  logic tuner_dead;
+  int scan_step;
+  int scan_windows;
+  int restore_clock;
+  int ack_clock;
+  logic restoring;
+  logic req_prev;
+  int a_first_symbol;
+  sym_tag_t a_tag;
+  int a_win;
+  int timeouts;
+  int ctx_loads;
+  int retunes;
+
+  initial begin
+    retune_ack = 1'b0;
+    scan_park = 1'b0;
+    scan_restore = 1'b0;
+    tuner_delay = 400;
+    tuner_count = 0;
+    tuner_dead = 1'b0;
+    scan_step = 0;
+    scan_windows = 0;
+    restore_clock = -1;
+    ack_clock = -1;
+    restoring = 1'b0;
+    req_prev = 1'b0;
+    timeouts = 0;
+    ctx_loads = 0;
+    retunes = 0;
+  end
+
+  // Loop words of each channel as erd_trk would hold them
+  always_comb begin
+    freq_trk = on_b ? -32'sd777 : 32'sd12345;
+    trk_status = '0;
+    trk_status.ratio_adj = on_b ? -32'sd5 : 32'sd4242;
+    trk_status.gear = !on_b;
+  end
+
+  task automatic switch_channel();
+    generation++;
+    if (!on_b) begin
+      a_first_symbol = first_symbol;
+      a_tag = tag_prev;
+      a_win = win_prev;
+      tag_prev_valid = 1'b0;
+      last_boundary = -1;
+      data_seen = 1'b0;
+      offset = offset_b;
+      cfo_true = cfo_b;
+      on_b = 1'b1;
+    end else begin
+      first_symbol = a_first_symbol;
+      tag_prev = a_tag;
+      win_prev = a_win;
+      tag_prev_valid = 1'b1;
+      last_boundary = -1;
+      offset = offset_a;
+      cfo_true = cfo_a;
+      data_seen = 1'b0;
+      on_b = 1'b0;
+      // The parked channel's timing moved while the branch was away
+      if (scenario == 6) jump_samples = int'(period) / 3;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retune_ack <= 1'b0;
+      tuner_count = 0;
+    end else if (retune_req && !retune_ack && !tuner_dead) begin
+      tuner_count++;
+      if (tuner_count >= tuner_delay) begin
+        retune_ack <= 1'b1;
+        tuner_count = 0;
+        retunes++;
+        ack_clock = int'(clocks);
+        if (scenario != 7) switch_channel();
+      end
+    end else if (!retune_req && retune_ack) begin
+      tuner_count++;
+      if (tuner_count >= ACK_DROP_CLOCKS) begin
+        retune_ack <= 1'b0;
+        tuner_count = 0;
+      end
+    end
+  end
+
+  // Scan checks and steps
+  always @(posedge clk) begin
+    scan_park <= 1'b0;
+    scan_restore <= 1'b0;
+    if (rst_n && !finished) begin
+      if (retune_req && !req_prev && drain_clocks != 0)
+        fail("retune request before the drain ended");
+      if (retune_req && !req_prev && retune_ack)
+        fail("retune request while the acknowledge is high");
+      if (!retune_req && req_prev && !retune_ack && !ev_retune_timeout && timeouts == 0)
+        fail("retune request dropped without an acknowledge");
+      req_prev = retune_req;
+      if (ev_retune_timeout) begin
+        timeouts++;
+        if (retune_req) fail("request still high after the timeout");
+      end
+
+      // Nothing of the scanned channel goes out as the restored service
+      if (restoring && !retune_ack && int'(clocks) - restore_clock > 2 && (win_first || track_en)) begin
+        fail("window or tracking before the restore acknowledge");
+      end
+      if (ctx_load) begin
+        ctx_loads++;
+        if (!restoring || ack_clock < 0) fail("context loaded without an acknowledge");
+        else if (int'(clocks) - ack_clock > int'(RESTORE_CLOCKS))
+          fail($sformatf("context loaded %0d clocks after the acknowledge", int'(clocks) - ack_clock
+               ));
+        $display("TB restore: context loaded %0d clocks after the tuner acknowledge",
+                 int'(clocks) - ack_clock);
+        if (ctx_freq != 32'sd12345 || ctx_ratio != 32'sd4242 || !ctx_gear)
+          fail("restored loop words differ from the parked ones");
+        restoring = 1'b0;
+      end
+
+      if (win_first && win_tag.kind == KIND_DATA) scan_windows++;
+      if (scenario >= 5) begin
+        case (scan_step)
+          0: begin
+            tuner_dead = scenario == 7;
+            if (lock_acquired == 1 && scan_windows >= 3 && scan_ready) begin
+              scan_park <= 1'b1;
+              scan_step = 1;
+            end
+          end
+          1: begin
+            if (scenario == 7 && timeouts == 1) begin
+              if (status.state != ACQ_SCAN || scan_busy || scan_valid != 2'b10)
+                fail("not parked with slot 1 valid after the timeout");
+              tuner_dead  = 1'b0;
+              tuner_delay = 50;
+              scan_restore <= 1'b1;
+              restoring = 1'b1;
+              restore_clock = int'(clocks);
+              ack_clock = -1;
+              scan_windows = 0;
+              scan_step = 2;
+            end
+            if (scenario != 7 && on_b && lock_acquired == 2 && scan_windows >= 3 && !scan_busy) begin
+              // The scanned channel's estimates are readable
+              if (abs_real(
+                      residual(status.freq)
+                  ) > 0.02 || status.mode != MODE_2K || status.guard != guard_e'(guard_arg) ||
+                      !status.timing_valid)
+                fail("estimates of the scanned channel");
+              if (scan_valid != 2'b10 || !scan_last_slot) fail("scan status after the park");
+              // A late acknowledge: the tuner keeps the scanned channel for three periods
+              tuner_delay = 3 * 8 * int'(period);
+              if (scenario == 6) bank[1].mode = MODE_8K;
+              scan_restore <= 1'b1;
+              restoring = 1'b1;
+              restore_clock = int'(clocks);
+              ack_clock = -1;
+              scan_windows = 0;
+              scan_step = 2;
+            end
+          end
+          2: begin
+            if (lock_acquired == 3 - (scenario == 7 ? 1 : 0) && scan_windows >= 4) finished = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
   // End of a mute, in stream samples from its start
   int mute_from;
   always @(posedge clk) begin
@@ -1041,6 +1300,31 @@ module tb_erd_acq;
       expected_flushes = 3;
       expected_locks = 3;
     end
+    if (scenario >= 5) begin
+      acq_state_e cold_states[$];
+      cold_states = '{
+          ACQ_DETECT,
+          ACQ_FINE,
+          ACQ_FRAC,
+          ACQ_INT,
+          ACQ_PHASE,
+          ACQ_FRAC2,
+          ACQ_TRACK,
+          ACQ_LOCKED
+      };
+      expected = '{ACQ_IDLE};
+      expected = {expected, cold_states, ACQ_SCAN};
+      if (scenario != 7) expected = {expected, cold_states, ACQ_SCAN};
+      expected.push_back(ACQ_VERIFY);
+      if (scenario == 6) expected = {expected, cold_states};
+      else expected = {expected, ACQ_TRACK, ACQ_LOCKED};
+      expected_flushes = scenario == 6 ? 2 : 1;
+      expected_locks   = scenario == 7 ? 2 : 3;
+      if (timeouts != (scenario == 7 ? 1 : 0)) fail($sformatf("%0d retune timeouts", timeouts));
+      if (ctx_loads != 1) fail($sformatf("%0d context loads", ctx_loads));
+      if (retunes != (scenario == 7 ? 1 : 2)) fail($sformatf("%0d retunes", retunes));
+      if (scan_valid != 2'b00) fail("slot still valid after the restore");
+    end
     if (states.size() != expected.size()) begin
       fail($sformatf("%0d state changes, expected %0d", states.size(), expected.size()));
     end
@@ -1065,7 +1349,7 @@ module tb_erd_acq;
            flushes
            ));
     end
-    if (loop_resets != (scenario == 2 ? 3 : scenario == 3 ? 1 : 2)) begin
+    if (loop_resets != (scenario == 2 || scenario == 6 ? 3 : scenario == 3 || scenario == 7 ? 1 : 2)) begin
       fail($sformatf("%0d loop resets", loop_resets));
     end
     if (status.int_offset != int_expected) fail("integer offset in the status");
@@ -1077,9 +1361,9 @@ module tb_erd_acq;
     if (slip_events != (scenario == 3 ? 2 : 0) || slips != slip_events)
       fail($sformatf("%0d slip events for %0d slips", slip_events, slips));
     if (drift_events != (scenario == 3 ? 1 : 0)) fail($sformatf("%0d drift events", drift_events));
-    if (dropout_events != (scenario >= 3 ? 1 : 0))
+    if (dropout_events != (scenario == 3 || scenario == 4 ? 1 : 0))
       fail($sformatf("%0d dropout events", dropout_events));
-    if (warm_fail_events != (scenario == 4 ? 1 : 0))
+    if (warm_fail_events != (scenario == 4 || scenario == 6 ? 1 : 0))
       fail($sformatf("%0d warm-fail events", warm_fail_events));
     if (mode_change_events != 0) fail("mode change without a monitor");
     if (drains != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d drains", drains));
@@ -1100,12 +1384,10 @@ module tb_erd_acq;
     $finish;
   endtask
 
-  // Watchdog
-  int unsigned clocks;
-  initial clocks = 0;
+  // Watchdog, longer for the scan scenarios that acquire three times
   always @(posedge clk) begin
     clocks++;
-    if (clocks > WATCHDOG_CLOCKS) begin
+    if (clocks > WATCHDOG_CLOCKS + (scenario >= 5 ? WATCHDOG_CLOCKS / 2 : 0)) begin
       $display("TB FAIL watchdog after %0d clocks", clocks);
       $finish;
     end
