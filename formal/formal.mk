@@ -64,3 +64,12 @@ $(eval $(call formal_sim,sim_cfg_reset,tb_erd_cfg_formal,$(FORMAL_CFG_SRC),+rese
 $(eval $(call formal_sim,sim_sbm_pwr,tb_erd_sbm_pwr_formal,$(FORMAL_PWR_SRC),))
 $(eval $(call formal_sim,sim_out,tb_erd_out_formal,$(FORMAL_OUT_SRC),))
 $(eval $(call formal_sim,sim_out_reset,tb_erd_out_formal,$(FORMAL_OUT_SRC),+resets))
+
+# Scan contexts: bounded restore and the tuner handshake
+FORMAL_CTX_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/acq/erd_acq_scan.sv \
+	formal/erd_acq_ctx_props.sv formal/erd_acq_ctx_formal.sv
+FORMAL_CHECKS += erd_acq_ctx sim_acq_ctx
+
+$(eval $(call formal_proof,erd_acq_ctx,erd_acq_ctx,,$(FORMAL_CTX_SRC)))
+$(eval $(call formal_sim,sim_acq_ctx,tb_erd_acq_ctx_formal,$(FORMAL_CTX_SRC),))
+formal: $(FORMAL_DIR)/results/erd_acq_ctx.result $(FORMAL_DIR)/results/sim_acq_ctx.result

@@ -262,6 +262,18 @@ static inline int32_t erd_delay_est(uint32_t word)
 #define ERD_DETECT_DETECTED_SHIFT   5
 #define ERD_DETECT_DETECTED_MASK    0x00000020u
 
+/* Scan contexts: PARK and RESTORE are write pulses, reads give the status */
+#define ERD_SCAN                    0x110u
+#define ERD_SCAN_PARK_MASK          0x00000001u
+#define ERD_SCAN_RESTORE_MASK       0x00000002u
+#define ERD_SCAN_SLOT_SHIFT         4
+#define ERD_SCAN_SLOT_MASK          0x00000010u
+#define ERD_SCAN_BUSY_MASK          0x00000001u
+#define ERD_SCAN_VALID_SHIFT        1
+#define ERD_SCAN_VALID_MASK         0x00000006u
+#define ERD_SCAN_LAST_SLOT_SHIFT    4
+#define ERD_SCAN_LAST_SLOT_MASK     0x00000010u
+
 /* Frequency-interpolator coefficients, signed Q1.14; sets in use refuse writes */
 #define ERD_FIR(set, phase, tap) \
     (0x400u + 4u * (24u * (uint32_t)(set) + 8u * (uint32_t)(phase) + (uint32_t)(tap)))

@@ -106,6 +106,8 @@ module erd_acq_scan
   logic [1:0] boundaries_r;
   logic [TIMEOUT_W-1:0] wait_r;
   logic timeout;
+  logic park_go;
+  logic restore_go;
   logic save;
   logic load;
   logic timer_load_r;
@@ -115,6 +117,8 @@ module erd_acq_scan
   logic [1:0] valid_r;
 
   assign timeout = wait_r == TIMEOUT_W'(RETUNE_TIMEOUT_CLKS);
+  assign park_go = state_r == SCN_IDLE && i_park && i_tracking;
+  assign restore_go = state_r == SCN_IDLE && !park_go && i_restore && valid_r[i_slot];
   assign save = state_r == SCN_DRAIN && i_drain_done;
   assign load = state_r == SCN_RESTORE_REQ && req_r && ack;
   assign o_ready = state_r == SCN_IDLE && i_tracking;
@@ -145,13 +149,13 @@ module erd_acq_scan
       end
       case (state_r)
         SCN_IDLE: begin
-          if (i_park && i_tracking) begin
+          if (park_go) begin
             state_r      <= SCN_WAIT;
             slot_r       <= i_slot;
             last_slot_r  <= i_slot;
             boundaries_r <= '0;
             restored_r   <= 1'b0;
-          end else if (i_restore && valid_r[i_slot]) begin
+          end else if (restore_go) begin
             state_r    <= SCN_RESTORE_REQ;
             slot_r     <= i_slot;
             wait_r     <= '0;
@@ -272,10 +276,10 @@ module erd_acq_scan
 
   assign o_drain = drain_r;
   assign o_retune_req = req_r;
-  assign o_park_start = state_r == SCN_IDLE && i_park && i_tracking;
+  assign o_park_start = park_go;
   assign o_park_drained = save;
   assign o_scan_cold = state_r == SCN_PARK_REQ && req_r && ack && !timeout;
-  assign o_restore_start = state_r == SCN_IDLE && !i_park && i_restore && valid_r[i_slot];
+  assign o_restore_start = restore_go;
   assign o_restore_load = load && !timeout;
   assign o_timer_load = timer_load_r;
   assign o_load_freq_acq = slot_q[slot_r].freq_acq;

@@ -1,0 +1,90 @@
+// erd_acq_scan with its restore and handshake properties
+module erd_acq_ctx_formal
+  import erd_pkg::*;
+#(
+    parameter  int unsigned NMAX                = 2048,
+    parameter  int unsigned RETUNE_TIMEOUT_CLKS = 1 << 18,
+    localparam int unsigned POS_W               = $clog2(NMAX + NMAX / 4)
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_park,
+    input  logic                        i_restore,
+    input  logic                        i_slot,
+    input  logic                        i_tracking,
+    input  logic                        i_boundary,
+    input  logic                        i_drain_done,
+    input  logic                        i_retune_ack,
+    input  logic signed [  PHASE_W-1:0] i_freq_acq,
+    input  logic        [    POS_W-1:0] i_pos,
+    input  logic        [         23:0] i_clocks8,
+    input  logic        [SYM_IDX_W-1:0] i_index,
+    output logic                        o_retune_req,
+    output logic                        o_restore_load,
+    output logic                        o_timer_load,
+    output logic                        o_ev_retune_timeout
+);
+
+  logic restore_start;
+
+  erd_acq_scan #(
+      .NMAX               (NMAX),
+      .RETUNE_TIMEOUT_CLKS(RETUNE_TIMEOUT_CLKS)
+  ) u_dut (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_park             (i_park),
+      .i_restore          (i_restore),
+      .i_slot             (i_slot),
+      .i_tracking         (i_tracking),
+      .i_boundary         (i_boundary),
+      .o_drain            (),
+      .i_drain_done       (i_drain_done),
+      .o_retune_req       (o_retune_req),
+      .i_retune_ack       (i_retune_ack),
+      .i_freq_acq         (i_freq_acq),
+      .i_freq_trk         (i_freq_acq),
+      .i_ratio_adj        (i_freq_acq),
+      .i_gear             (i_slot),
+      .i_mode             (MODE_2K),
+      .i_guard            (GUARD_1_8),
+      .i_theta            (i_pos),
+      .i_pos              (i_pos),
+      .i_clocks8          (i_clocks8),
+      .i_index            (i_index),
+      .o_park_start       (),
+      .o_park_drained     (),
+      .o_scan_cold        (),
+      .o_restore_start    (restore_start),
+      .o_restore_load     (o_restore_load),
+      .o_timer_load       (o_timer_load),
+      .o_load_freq_acq    (),
+      .o_load_freq_trk    (),
+      .o_load_ratio_adj   (),
+      .o_load_gear        (),
+      .o_load_mode        (),
+      .o_load_guard       (),
+      .o_load_theta       (),
+      .o_load_pos         (),
+      .o_load_clocks8     (),
+      .o_load_index       (),
+      .o_restored         (),
+      .o_ready            (),
+      .o_busy             (),
+      .o_valid            (),
+      .o_last_slot        (),
+      .o_ev_retune_timeout(o_ev_retune_timeout)
+  );
+
+  erd_acq_ctx_props u_props (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_restore_start(restore_start),
+      .i_retune_req   (o_retune_req),
+      .i_retune_ack   (i_retune_ack),
+      .i_restore_load (o_restore_load),
+      .i_timer_load   (o_timer_load),
+      .i_ev_timeout   (o_ev_retune_timeout)
+  );
+
+endmodule

@@ -1,0 +1,124 @@
+// Bounded restore and tuner handshake of the scan contexts, checked from the
+// ports of erd_acq_scan. The acknowledge is seen through the same two
+// synchronizer stages as in the block.
+module erd_acq_ctx_props #(
+    parameter int unsigned RESTORE_CLKS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_restore_start,
+    input logic i_retune_req,
+    input logic i_retune_ack,
+    input logic i_restore_load,
+    input logic i_timer_load,
+    input logic i_ev_timeout
+);
+
+  // Synchronized acknowledge
+  logic [1:0] ack_pipe_r;
+  logic ack_seen;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_pipe_r <= '0;
+    end else begin
+      ack_pipe_r <= {ack_pipe_r[0], i_retune_ack};
+    end
+  end
+
+  assign ack_seen = ack_pipe_r[1];
+
+  // Previous clock
+  logic started_r = 1'b0;
+  logic reset_seen_r = 1'b0;
+  logic run_r;
+  logic req_r;
+  logic ack_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    if (!i_rst_n) begin
+      reset_seen_r <= 1'b1;
+    end
+    run_r <= i_rst_n;
+    req_r <= i_retune_req;
+    ack_r <= ack_seen;
+  end
+
+  logic after_run;
+  assign after_run = started_r && reset_seen_r && run_r && i_rst_n;
+
+  // Restore in progress, and clocks since the block saw the acknowledge
+  logic restoring_r;
+  logic acked_r;
+  logic [3:0] since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restoring_r <= 1'b0;
+      acked_r     <= 1'b0;
+      since_r     <= '0;
+    end else begin
+      if (restoring_r && i_retune_req && ack_seen) begin
+        acked_r <= 1'b1;
+      end
+      if (acked_r && since_r != '1) begin
+        since_r <= since_r + 1'b1;
+      end
+      if (i_timer_load || i_ev_timeout) begin
+        restoring_r <= 1'b0;
+        acked_r     <= 1'b0;
+        since_r     <= '0;
+      end
+      if (i_restore_start) begin
+        restoring_r <= 1'b1;
+      end
+    end
+  end
+
+  // Rules
+  logic late_restore;
+  logic early_load;
+  logic early_raise;
+  logic early_drop;
+
+  assign late_restore = acked_r && since_r >= 4'(RESTORE_CLKS);
+  assign early_load   = i_restore_load && !(ack_seen && i_retune_req && restoring_r);
+  assign early_raise  = i_retune_req && !req_r && ack_r;
+  assign early_drop   = !i_retune_req && req_r && !ack_r && !i_ev_timeout;
+
+`ifdef FORMAL
+  a_bounded_restore :
+  assert property (@(posedge i_clk) !after_run || !late_restore);
+
+  a_load_after_ack :
+  assert property (@(posedge i_clk) !after_run || !early_load);
+
+  a_raise_after_ack_low :
+  assert property (@(posedge i_clk) !after_run || !early_raise);
+
+  a_drop_after_ack :
+  assert property (@(posedge i_clk) !after_run || !early_drop);
+`else
+  a_bounded_restore :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restoring_r && i_retune_req && ack_seen |-> ##[1:RESTORE_CLKS] i_timer_load)
+  else $error("erd_acq_ctx_props: restore not done %0d clocks after the acknowledge", RESTORE_CLKS);
+
+  a_load_after_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restore_load |-> ack_seen && i_retune_req && restoring_r)
+  else $error("erd_acq_ctx_props: context loaded before the acknowledge");
+
+  a_raise_after_ack_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
+      i_retune_req && !req_r |-> !ack_r)
+  else $error("erd_acq_ctx_props: request raised while the acknowledge was high");
+
+  a_drop_after_ack :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
+      !i_retune_req && req_r |-> ack_r || i_ev_timeout)
+  else $error("erd_acq_ctx_props: request dropped without an acknowledge or a timeout");
+`endif
+
+endmodule

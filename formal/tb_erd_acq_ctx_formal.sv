@@ -1,0 +1,93 @@
+// Tuner with slow, late and missing acknowledges for the scan restore properties
+module tb_erd_acq_ctx_formal;
+  import erd_pkg::*;
+
+  localparam int unsigned CYCLES = 200_000;
+  localparam int unsigned TIMEOUT_CLKS = 64;
+  localparam int unsigned RESET_EVERY = 5_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic park;
+  logic restore;
+  logic slot;
+  logic tracking;
+  logic boundary;
+  logic drain_done;
+  logic retune_ack;
+  logic retune_req;
+  logic restore_load;
+  logic timer_load;
+  logic ev_timeout;
+
+  always #5 clk = ~clk;
+
+  erd_acq_ctx_formal #(
+      .RETUNE_TIMEOUT_CLKS(TIMEOUT_CLKS)
+  ) u_wrap (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_park             (park),
+      .i_restore          (restore),
+      .i_slot             (slot),
+      .i_tracking         (tracking),
+      .i_boundary         (boundary),
+      .i_drain_done       (drain_done),
+      .i_retune_ack       (retune_ack),
+      .i_freq_acq         (32'sd1000),
+      .i_pos              (12'd5),
+      .i_clocks8          (24'd200_000),
+      .i_index            (20'd7),
+      .o_retune_req       (retune_req),
+      .o_restore_load     (restore_load),
+      .o_timer_load       (timer_load),
+      .o_ev_retune_timeout(ev_timeout)
+  );
+
+  // The tuner follows the request after a random delay, sometimes past the
+  // timeout, and now and then never answers
+  int unsigned cycle;
+  int unsigned delay;
+  int unsigned loads;
+  int unsigned timeouts;
+
+  always @(posedge clk) begin
+    cycle      <= cycle + 1;
+    rst_n      <= (cycle % RESET_EVERY) > 3;
+    park       <= $urandom_range(0, 199) == 0;
+    restore    <= $urandom_range(0, 99) == 0;
+    slot       <= 1'($urandom);
+    tracking   <= $urandom_range(0, 3) != 0;
+    boundary   <= $urandom_range(0, 15) == 0;
+    drain_done <= $urandom_range(0, 31) == 0;
+    if (restore_load) loads <= loads + 1;
+    if (ev_timeout) timeouts <= timeouts + 1;
+    if (retune_ack != retune_req) begin
+      if (delay == 0) begin
+        retune_ack <= retune_req;
+        delay <= ($urandom_range(0, 4) == 0) ? $urandom_range(50, 150) : $urandom_range(0, 30);
+      end else begin
+        delay <= delay - 1;
+      end
+    end
+  end
+
+  initial begin
+    void'($urandom(11));
+    cycle = 0;
+    delay = 0;
+    loads = 0;
+    timeouts = 0;
+    rst_n = 1'b0;
+    retune_ack = 1'b0;
+    wait (cycle == CYCLES);
+    $display("restores %0d timeouts %0d", loads, timeouts);
+    if (loads > 20 && timeouts > 20) begin
+      $display("RESULT PASS");
+    end else begin
+      $display("RESULT FAIL too few restores or timeouts");
+    end
+    $finish;
+  end
+
+endmodule
