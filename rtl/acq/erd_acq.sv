@@ -298,6 +298,9 @@ module erd_acq
   // After a wake from power-off the lag lines hold no valid samples, so the
   // correlator's running sums restart with one clock of i_run low. Its fine
   // position goes with them, and the warm verify then keeps the frequency.
+  logic drained;
+  logic asleep;
+  logic woken;
   logic pwr_off_r;
   logic refill_r;
   logic cpc_run;
@@ -405,9 +408,6 @@ module erd_acq
   );
 
   // Sleep and wake
-  logic drained;
-  logic asleep;
-  logic woken;
 
   logic sleep_drain;
 
