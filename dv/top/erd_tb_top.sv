@@ -269,6 +269,7 @@ module erd_tb_top
     int stall_symbols = plusarg_int("STALL_SYMBOLS", 0);
     int measure_from = plusarg_int("MEASURE_FROM_SAMPLE", 0);
     int expect_dropouts = plusarg_int("EXPECT_DROPOUTS", -1);
+    int dropouts_seen = 0;
     logic [31:0] data;
 
     monitor.ready_percent = plusarg_int("READY_PCT", 100);
@@ -285,7 +286,9 @@ module erd_tb_top
       tb_note($sformatf("output stalled for %0d symbol periods", stall_symbols));
     end
 
+    // The end of the stimulus is itself a dropout, so dropouts are counted before it is seen
     while (driver.running) @(posedge clk);
+    if (expect_dropouts >= 0) read_count(3, dropouts_seen);
     cycles(4 * symbol_cycles());
     figures.push_back(scoreboard.mer_summary());
     expect_that(scoreboard.checked >= min_symbols, $sformatf(
@@ -362,11 +365,9 @@ module erd_tb_top
 
     // Dropouts while tracking: counted, then a warm start with GAP
     if (expect_dropouts >= 0) begin
-      int value;
-      read_count(3, value);
-      figures.push_back($sformatf("DROPOUT count %0d", value));
-      expect_that(value == expect_dropouts, $sformatf(
-                  "DROPOUT count %0d, expected %0d", value, expect_dropouts));
+      figures.push_back($sformatf("DROPOUT count %0d at the end of the stimulus", dropouts_seen));
+      expect_that(dropouts_seen == expect_dropouts, $sformatf(
+                  "DROPOUT count %0d, expected %0d", dropouts_seen, expect_dropouts));
     end
     if (plusarg_int("WARM_FIGURE", 0)) begin
       int first = first_result_after(driver.resume_cycle);
@@ -860,6 +861,8 @@ module erd_tb_top
     for (int i = 0; i < window && driver.running; i++) begin
       real residual;
       read_register(REG_SCO_EST, data);
+      expect_that($signed(data) <= 322_123 && $signed(data) >= -322_123, $sformatf(
+                  "SCO_EST %0d beyond the 300 ppm saturation", $signed(data)));
       residual = real'($signed(data)) / (2.0 ** 30) * 1e6 - truth;
       sum += residual;
       square_sum += residual ** 2;
@@ -1418,7 +1421,7 @@ module erd_tb_top
         12'h0BC,
         12'h0FC,
         12'h10C,
-        12'h110,
+        12'h180,
         12'h1FC,
         12'h3FC,
         12'h580,
