@@ -7,7 +7,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G RETUNE_TIMEOUT_CLKS=16 erd_pkg.sv erd_sync.sv erd_acq_scan.sv erd_acq_ctx_props.sv erd_acq_ctx_formal.sv --top erd_acq_ctx_formal
+read_slang -D FORMAL -D SYNTHESIS -G TIMEOUT_CLKS=16 erd_pkg.sv erd_sync.sv erd_acq_scan.sv erd_acq_ctx_props.sv erd_acq_ctx_formal.sv --top erd_acq_ctx_formal
 prep -top erd_acq_ctx_formal
 
 [files]

@@ -3,7 +3,7 @@ module erd_acq_ctx_formal
   import erd_pkg::*;
 #(
     parameter  int unsigned NMAX                = 2048,
-    parameter  int unsigned RETUNE_TIMEOUT_CLKS = 1 << 18,
+    parameter  int unsigned TIMEOUT_CLKS = 1 << 18,
     localparam int unsigned POS_W               = $clog2(NMAX + NMAX / 4)
 ) (
     input  logic                        i_clk,
@@ -29,7 +29,7 @@ module erd_acq_ctx_formal
 
   erd_acq_scan #(
       .NMAX               (NMAX),
-      .RETUNE_TIMEOUT_CLKS(RETUNE_TIMEOUT_CLKS)
+      .TIMEOUT_CLKS(TIMEOUT_CLKS)
   ) u_dut (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

@@ -18,7 +18,6 @@ FORMAL_OUT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/out/erd_out
 .PHONY: formal
 
 formal: $(foreach c,$(FORMAL_CHECKS),$(FORMAL_DIR)/results/$(c).result)
-	@echo "NOT-RUN context_restore (scan contexts are not built)"
 	@dv/summarize.sh $(FORMAL_DIR)/results /dev/null $(FORMAL_CHECKS)
 
 # One proof: $(1) result name, $(2) sby file, $(3) task, $(4) sources

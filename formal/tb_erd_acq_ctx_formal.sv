@@ -23,7 +23,7 @@ module tb_erd_acq_ctx_formal;
   always #5 clk = ~clk;
 
   erd_acq_ctx_formal #(
-      .RETUNE_TIMEOUT_CLKS(TIMEOUT_CLKS)
+      .TIMEOUT_CLKS(TIMEOUT_CLKS)
   ) u_wrap (
       .i_clk              (clk),
       .i_rst_n            (rst_n),

@@ -43,7 +43,7 @@ module erd_acq
     input  logic                        i_drift,
     // Sleep, drain and SRAM power
     input  logic                        i_sleep,
-    input  logic                        i_pwr_off = 1'b0,
+    input  logic                        i_pwr_off,
     output logic                        o_drain,
     input  logic                        i_drain_done,
     output logic                        o_pwr_sleep,
@@ -62,18 +62,18 @@ module erd_acq
     output logic                        o_est_clear,
     output logic                        o_loop_reset,
     // Scan contexts and the tuner
-    input  logic                        i_scan_park = 1'b0,
-    input  logic                        i_scan_restore = 1'b0,
-    input  logic                        i_scan_slot = 1'b0,
+    input  logic                        i_scan_park,
+    input  logic                        i_scan_restore,
+    input  logic                        i_scan_slot,
     output logic                        o_scan_ready,
     output logic                        o_scan_busy,
     output logic        [          1:0] o_scan_valid,
     output logic                        o_scan_last_slot,
     output logic                        o_retune_req,
-    input  logic                        i_retune_ack = 1'b0,
+    input  logic                        i_retune_ack,
     // Tracking loop words, saved on a park and loaded on a restore
-    input  logic signed [  PHASE_W-1:0] i_freq_trk = '0,
-    input  trk_status_t                 i_trk_status = '0,
+    input  logic signed [  PHASE_W-1:0] i_freq_trk,
+    input  trk_status_t                 i_trk_status,
     output logic                        o_ctx_load,
     output logic signed [  PHASE_W-1:0] o_ctx_freq,
     output logic signed [  RATIO_W-1:0] o_ctx_ratio,
@@ -297,7 +297,8 @@ module erd_acq
 
   // After a wake from power-off the lag lines hold no valid samples, so the
   // correlator's running sums restart with one clock of i_run low. Its fine
-  // position goes with them, and the warm verify then keeps the frequency.
+  // position goes with them, so we load ours back one clock after the
+  // restart or a context restore, once the correlator runs in the known mode.
   logic drained;
   logic asleep;
   logic woken;
@@ -320,10 +321,26 @@ module erd_acq
 
   assign cpc_run = run && !refill_r;
 
+  logic [1:0] cpc_run_r;
+  logic [1:0] restore_load_r;
+  logic cpc_theta_load;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpc_run_r      <= '0;
+      restore_load_r <= '0;
+    end else begin
+      cpc_run_r      <= {cpc_run_r[0], cpc_run};
+      restore_load_r <= {restore_load_r[0], restore_load};
+    end
+  end
+
+  assign cpc_theta_load = cpc_run && timing_valid && ((cpc_run_r == 2'b01) || restore_load_r[1]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !cpc_run) begin
       cpc_theta_valid_r <= 1'b0;
-    end else if (cpc_fine_valid) begin
+    end else if (cpc_fine_valid || cpc_theta_load) begin
       cpc_theta_valid_r <= 1'b1;
     end
   end
@@ -354,6 +371,8 @@ module erd_acq
       .o_fine_valid  (cpc_fine_valid),
       .o_fine_pos    (cpc_fine_pos),
       .i_cfo_start   (cfo_start_seq || cfo_start_verify),
+      .i_theta_load  (cpc_theta_load),
+      .i_theta       (theta_r),
       .o_cfo_valid   (cpc_cfo_valid),
       .o_cfo_angle   (cpc_cfo_angle),
       .o_detect_valid(cpc_detect_valid),

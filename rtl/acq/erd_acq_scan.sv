@@ -8,7 +8,7 @@ module erd_acq_scan
   import erd_pkg::*;
 #(
     parameter  int unsigned NMAX                = 8192,
-    parameter  int unsigned RETUNE_TIMEOUT_CLKS = 1 << 18,
+    parameter  int unsigned TIMEOUT_CLKS = RETUNE_TIMEOUT_CLKS,
     localparam int unsigned POS_W               = $clog2(NMAX + NMAX / 4),
     localparam int unsigned CLK_W               = 24
 ) (
@@ -65,7 +65,7 @@ module erd_acq_scan
     output logic                        o_ev_retune_timeout
 );
 
-  localparam int unsigned TIMEOUT_W = $clog2(RETUNE_TIMEOUT_CLKS + 1);
+  localparam int unsigned TIMEOUT_W = $clog2(TIMEOUT_CLKS + 1);
 
   typedef enum logic [2:0] {
     SCN_IDLE,
@@ -116,7 +116,7 @@ module erd_acq_scan
   logic ev_timeout_r;
   logic [1:0] valid_r;
 
-  assign timeout = wait_r == TIMEOUT_W'(RETUNE_TIMEOUT_CLKS);
+  assign timeout = wait_r == TIMEOUT_W'(TIMEOUT_CLKS);
   assign park_go = state_r == SCN_IDLE && i_park && i_tracking;
   assign restore_go = state_r == SCN_IDLE && !park_go && i_restore && valid_r[i_slot];
   assign save = state_r == SCN_DRAIN && i_drain_done;

@@ -48,14 +48,13 @@ module erd_cfg
     output logic                     o_scan_park,
     output logic                     o_scan_restore,
     output logic                     o_scan_slot,
-    input  logic                     i_scan_ready = 1'b0,
-    input  logic                     i_scan_busy = 1'b0,
-    input  logic        [       1:0] i_scan_valid = '0,
-    input  logic                     i_scan_last_slot = 1'b0
+    input  logic                     i_scan_ready,
+    input  logic                     i_scan_busy,
+    input  logic        [       1:0] i_scan_valid,
+    input  logic                     i_scan_last_slot
 );
 
   // Scan command and status
-  localparam logic [APB_AW-1:0] REG_SCAN = 12'h110;
   localparam int unsigned SCAN_PARK = 0;
   localparam int unsigned SCAN_RESTORE = 1;
   localparam int unsigned SCAN_SLOT = 4;

@@ -45,6 +45,9 @@ package erd_pkg;
   // Clocks without a front-end sample that make an input dropout
   localparam int unsigned DROPOUT_CLKS = 1024;
 
+  // Clocks that the tuner may take for each edge of its acknowledge
+  localparam int unsigned RETUNE_TIMEOUT_CLKS = 1 << 18;
+
   // Output scale: an equalized carrier of value 1.0 leaves as 2**OUT_FRAC
   localparam int unsigned OUT_FRAC = 9;
 
@@ -291,6 +294,7 @@ package erd_pkg;
   localparam logic [APB_AW-1:0] REG_SCO_EST = 12'h100;
   localparam logic [APB_AW-1:0] REG_DELAY_EST = 12'h104;
   localparam logic [APB_AW-1:0] REG_DETECT = 12'h108;
+  localparam logic [APB_AW-1:0] REG_SCAN = 12'h110;
   localparam logic [APB_AW-1:0] REG_FIR = 12'h400;
   localparam logic [APB_AW-1:0] REG_MAP = 12'h800;
 

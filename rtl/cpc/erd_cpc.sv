@@ -36,6 +36,9 @@ module erd_cpc
     output logic        [   POS_W-1:0] o_fine_pos,
     // Fractional frequency offset
     input  logic                       i_cfo_start,
+    // Fine position kept by the synchronizer across a restart of the sums
+    input  logic                       i_theta_load,
+    input  logic        [   POS_W-1:0] i_theta,
     output logic                       o_cfo_valid,
     output logic signed [ ANGLE_W-1:0] o_cfo_angle,
     // Blind detection of mode and guard
@@ -393,7 +396,7 @@ module erd_cpc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !fixed_run) begin
       theta_valid_r <= 1'b0;
-    end else if (fine_valid) begin
+    end else if (fine_valid || i_theta_load) begin
       theta_valid_r <= 1'b1;
     end
   end
@@ -401,6 +404,8 @@ module erd_cpc
   always_ff @(posedge i_clk) begin
     if (fine_valid) begin
       theta_r <= fine_pos;
+    end else if (i_theta_load) begin
+      theta_r <= i_theta;
     end
   end
 

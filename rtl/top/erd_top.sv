@@ -47,6 +47,13 @@ module erd_top
   logic restart;
   logic sleep;
   logic pwr_off;
+  logic scan_park;
+  logic scan_restore;
+  logic scan_slot;
+  logic scan_ready;
+  logic scan_busy;
+  logic [1:0] scan_valid;
+  logic scan_last_slot;
   trk_status_t trk_status;
   hold_t hold;
   event_t events;
@@ -93,6 +100,11 @@ module erd_top
   logic ev_dropout;
   logic ev_mode_change;
   logic ev_warm_fail;
+  logic ev_retune_timeout;
+  logic ctx_load;
+  logic signed [PHASE_W-1:0] ctx_freq;
+  logic signed [RATIO_W-1:0] ctx_ratio;
+  logic ctx_gear;
 
   // FFT
   logic fft_overrun;
@@ -183,6 +195,13 @@ module erd_top
       .o_restart     (restart),
       .o_sleep       (sleep),
       .o_pwr_off     (pwr_off),
+      .o_scan_park   (scan_park),
+      .o_scan_restore(scan_restore),
+      .o_scan_slot   (scan_slot),
+      .i_scan_ready  (scan_ready),
+      .i_scan_busy   (scan_busy),
+      .i_scan_valid  (scan_valid),
+      .i_scan_last_slot(scan_last_slot),
       .i_boundary    (boundary),
       .i_timing_valid(timing_valid),
       .i_hold        (hold),
@@ -251,6 +270,22 @@ module erd_top
       .i_drain_done      (drain_done),
       .o_pwr_sleep       (pwr_sleep),
       .i_pwr_down        (pwr_down),
+      .i_pwr_off         (pwr_off),
+      .i_scan_park       (scan_park),
+      .i_scan_restore    (scan_restore),
+      .i_scan_slot       (scan_slot),
+      .o_scan_ready      (scan_ready),
+      .o_scan_busy       (scan_busy),
+      .o_scan_valid      (scan_valid),
+      .o_scan_last_slot  (scan_last_slot),
+      .o_retune_req      (o_retune_req),
+      .i_retune_ack      (i_retune_ack),
+      .i_freq_trk        (freq_trk),
+      .i_trk_status      (trk_status),
+      .o_ctx_load        (ctx_load),
+      .o_ctx_freq        (ctx_freq),
+      .o_ctx_ratio       (ctx_ratio),
+      .o_ctx_gear        (ctx_gear),
       .i_int_done        (int_done),
       .i_int_ok          (int_ok),
       .i_int_offset      (int_offset),
@@ -270,7 +305,8 @@ module erd_top
       .o_ev_drift        (ev_drift),
       .o_ev_dropout      (ev_dropout),
       .o_ev_mode_change  (ev_mode_change),
-      .o_ev_warm_fail    (ev_warm_fail)
+      .o_ev_warm_fail    (ev_warm_fail),
+      .o_ev_retune_timeout(ev_retune_timeout)
   );
 
   erd_fft #(
@@ -459,14 +495,12 @@ module erd_top
     events.dropout = ev_dropout;
     events.mode_change = ev_mode_change;
     events.warm_fail = ev_warm_fail;
+    events.retune_timeout = ev_retune_timeout;
   end
-
-  // Scan contexts are not built yet, so the tuner is never asked to retune
-  assign o_retune_req = 1'b0;
 
   // APB protection attributes carry no meaning for this block
   logic unused_pins;
-  assign unused_pins = ^{i_pprot, i_retune_ack};
+  assign unused_pins = ^{i_pprot, ctx_load, ctx_freq, ctx_ratio, ctx_gear};
 
 `ifndef SYNTHESIS
   a_rd_port1_exclusive :

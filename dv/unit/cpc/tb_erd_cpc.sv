@@ -56,6 +56,8 @@ module tb_erd_cpc;
       .o_fine_valid  (fine_valid),
       .o_fine_pos    (fine_pos),
       .i_cfo_start   (cfo_start),
+      .i_theta_load  (1'b0),
+      .i_theta       ('0),
       .o_cfo_valid   (cfo_valid),
       .o_cfo_angle   (cfo_angle),
       .o_detect_valid(detect_valid),
