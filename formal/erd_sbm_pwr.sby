@@ -1,13 +1,15 @@
-# The timeout is cut to 16 clocks so that pdr converges quickly.
+# Power handshake at the design timeout of 4096 clocks, by k-induction with
+# the strengthening assertions of erd_sbm_pwr_formal.sv
 
 [options]
 mode prove
+depth 12
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G PWR_TIMEOUT_CLKS=16 erd_pkg.sv erd_sync.sv erd_sbm_pwr.sv erd_sbm_pwr_props.sv erd_sbm_pwr_formal.sv --top erd_sbm_pwr_formal
+read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_sync.sv erd_sbm_pwr.sv erd_sbm_pwr_props.sv erd_sbm_pwr_formal.sv --top erd_sbm_pwr_formal
 prep -top erd_sbm_pwr_formal
 
 [files]

@@ -8,9 +8,12 @@ module erd_sbm_pwr_props
 ) (
     input logic                       i_clk,
     input logic                       i_rst_n,
+    input logic                       i_sleep,
+    input logic                       i_off,
     input logic [PWR_GROUPS-1:0][1:0] i_pwr_req,
     input logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     input logic                       i_pwr_ready,
+    input logic                       i_pwr_down,
     input logic                       i_ev_pwr_timeout
 );
 
@@ -41,42 +44,61 @@ module erd_sbm_pwr_props
     ack_r     <= ack_seen;
   end
 
+  // State the sleep controls asked for two clocks ago
+  logic [1:0][1:0] target_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    target_pipe_r <= {
+      target_pipe_r[0], !i_sleep ? 2'(PWR_ON) : i_off ? 2'(PWR_OFF) : 2'(PWR_RET)
+    };
+  end
+
   logic after_reset;
   logic after_run;
 
   assign after_reset = started_r && !run_r;
   assign after_run   = started_r && run_r;
 
-  // Groups that have read on since their request went on
+  // Groups that have read on since their request went on, and groups whose
+  // retention or off request has been acknowledged since it was last set
   logic [PWR_GROUPS-1:0] acked_r;
+  logic [PWR_GROUPS-1:0] slept_r;
 
   always_ff @(posedge i_clk) begin
     for (int group = 0; group < PWR_GROUPS; group++) begin
       if (!i_rst_n) begin
         acked_r[group] <= 1'b0;
+        slept_r[group] <= 1'b0;
       end else begin
         acked_r[group] <= i_pwr_req[group] == 2'(PWR_ON) &&
             (acked_r[group] || ack_seen[group] == 2'(PWR_ON));
+        slept_r[group] <= i_pwr_req[group] != 2'(PWR_ON) && (ack_seen[group] == i_pwr_req[group]
+            || (slept_r[group] && i_pwr_req[group] == req_r[group]));
       end
     end
   end
 
   // Per-group rules
   logic [PWR_GROUPS-1:0] moved_early;
+  logic [PWR_GROUPS-1:0] moved_astray;
   logic [PWR_GROUPS-1:0] raised_early;
-  logic [PWR_GROUPS-1:0] out_of_order;
+  logic [PWR_GROUPS-1:0] lowered_early;
   logic [PWR_GROUPS-1:0] not_on;
+  logic [PWR_GROUPS-1:0] not_asleep;
 
   always_comb begin
     for (int group = 0; group < PWR_GROUPS; group++) begin
       moved_early[group] = i_pwr_req[group] != req_r[group] && ack_r[group] != req_r[group];
+      moved_astray[group] = i_pwr_req[group] != req_r[group] && i_pwr_req[group] != target_pipe_r[1];
       not_on[group] = i_pwr_req[group] != 2'(PWR_ON) || ack_seen[group] != 2'(PWR_ON);
+      not_asleep[group] = i_pwr_req[group] == 2'(PWR_ON) || ack_seen[group] != i_pwr_req[group];
       raised_early[group] = 1'b0;
-      out_of_order[group] = 1'b0;
+      lowered_early[group] = 1'b0;
       if (group > 0) begin
         raised_early[group] = i_pwr_req[group] == 2'(PWR_ON) && req_r[group] != 2'(PWR_ON) &&
             !acked_r[group-1];
-        out_of_order[group] = i_pwr_req[group] == 2'(PWR_ON) && i_pwr_req[group-1] != 2'(PWR_ON);
+        lowered_early[group] = i_pwr_req[group] != 2'(PWR_ON) && req_r[group] == 2'(PWR_ON) &&
+            !slept_r[group-1];
       end
     end
   end
@@ -113,11 +135,17 @@ module erd_sbm_pwr_props
   a_ready_all_on :
   assert property (@(posedge i_clk) !(i_rst_n && i_pwr_ready) || not_on == '0);
 
-  a_order_held :
-  assert property (@(posedge i_clk) !i_rst_n || out_of_order == '0);
+  a_req_follows_target :
+  assert property (@(posedge i_clk) !after_run || moved_astray == '0);
+
+  a_down_all_asleep :
+  assert property (@(posedge i_clk) !(i_rst_n && i_pwr_down) || not_asleep == '0);
 
   a_raise_after_previous :
   assert property (@(posedge i_clk) !after_run || raised_early == '0);
+
+  a_lower_after_previous :
+  assert property (@(posedge i_clk) !after_run || lowered_early == '0);
 
   a_timeout_once :
   assert property (@(posedge i_clk)
@@ -135,13 +163,21 @@ module erd_sbm_pwr_props
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pwr_ready |-> not_on == '0)
   else $error("erd_sbm_pwr_props: ready while a group is not on (%b)", not_on);
 
-  a_order_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_of_order == '0)
-  else $error("erd_sbm_pwr_props: group on ahead of the group before it (%b)", out_of_order);
+  a_req_follows_target :
+  assert property (@(posedge i_clk) after_run |-> moved_astray == '0)
+  else $error("erd_sbm_pwr_props: request moved away from the asked state (%b)", moved_astray);
+
+  a_down_all_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pwr_down |-> not_asleep == '0)
+  else $error("erd_sbm_pwr_props: down while a group is not asleep (%b)", not_asleep);
 
   a_raise_after_previous :
   assert property (@(posedge i_clk) after_run |-> raised_early == '0)
   else $error("erd_sbm_pwr_props: group raised before the previous one acknowledged");
+
+  a_lower_after_previous :
+  assert property (@(posedge i_clk) after_run |-> lowered_early == '0)
+  else $error("erd_sbm_pwr_props: group left on before the previous one acknowledged its sleep");
 
   a_timeout_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

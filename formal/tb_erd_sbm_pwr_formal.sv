@@ -1,5 +1,5 @@
-// Power controller model with slow, late and spurious acknowledges for the
-// erd_sbm_pwr handshake properties
+// Power controller model with slow, late and spurious acknowledges, and
+// random sleep and wake, for the erd_sbm_pwr handshake properties
 module tb_erd_sbm_pwr_formal;
   import erd_pkg::*;
 
@@ -12,6 +12,9 @@ module tb_erd_sbm_pwr_formal;
   logic [PWR_GROUPS-1:0][1:0] pwr_req;
   logic [PWR_GROUPS-1:0][1:0] pwr_ack;
   logic pwr_ready;
+  logic pwr_down;
+  logic sleep;
+  logic off;
   logic sbm_on;
   logic ev_timeout;
 
@@ -22,9 +25,12 @@ module tb_erd_sbm_pwr_formal;
   ) u_wrap (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
+      .i_sleep         (sleep),
+      .i_off           (off),
       .o_pwr_req       (pwr_req),
       .i_pwr_ack       (pwr_ack),
       .o_pwr_ready     (pwr_ready),
+      .o_pwr_down      (pwr_down),
       .o_sbm_on        (sbm_on),
       .o_ev_pwr_timeout(ev_timeout)
   );
@@ -36,14 +42,36 @@ module tb_erd_sbm_pwr_formal;
   int unsigned ready_rises;
   int unsigned timeouts;
   int unsigned glitches;
+  int unsigned retention_downs;
+  int unsigned off_downs;
   logic ready_r;
+  logic down_r;
 
   always @(posedge clk) begin
     cycle   <= cycle + 1;
     rst_n   <= (cycle % RESET_EVERY) > 3;
     ready_r <= pwr_ready;
+    down_r  <= pwr_down;
     if (pwr_ready && !ready_r) begin
       ready_rises <= ready_rises + 1;
+    end
+    if (pwr_down && !down_r) begin
+      if (pwr_req[0] == PWR_OFF) begin
+        off_downs <= off_downs + 1;
+      end else begin
+        retention_downs <= retention_downs + 1;
+      end
+    end
+    // Sleep and wake at random, mostly once the walk has finished and now and
+    // then half way through it
+    if ($urandom_range(0, 599) == 0 || (pwr_ready && !sleep && $urandom_range(0, 99) == 0)
+        || (pwr_down && sleep && $urandom_range(0, 99) == 0)) begin
+      sleep <= !sleep;
+      if (!sleep) begin
+        off <= 1'($urandom);
+      end
+    end else if ($urandom_range(0, 2999) == 0) begin
+      off <= !off;
     end
     if (ev_timeout) begin
       timeouts <= timeouts + 1;
@@ -75,17 +103,23 @@ module tb_erd_sbm_pwr_formal;
     ready_rises = 0;
     timeouts = 0;
     glitches = 0;
+    retention_downs = 0;
+    off_downs = 0;
+    sleep = 1'b0;
+    off = 1'b0;
     rst_n = 1'b0;
     pwr_ack = '0;
     for (int group = 0; group < PWR_GROUPS; group++) begin
       delay[group] = 0;
     end
     wait (cycle == CYCLES);
-    $display("ready_rises %0d timeouts %0d glitches %0d", ready_rises, timeouts, glitches);
-    if (ready_rises > 20 && timeouts > 20 && glitches > 20) begin
+    $display("ready_rises %0d retention_downs %0d off_downs %0d timeouts %0d glitches %0d",
+             ready_rises, retention_downs, off_downs, timeouts, glitches);
+    if (ready_rises > 20 && retention_downs > 20 && off_downs > 20 && timeouts > 20
+        && glitches > 20) begin
       $display("RESULT PASS");
     end else begin
-      $display("RESULT FAIL too few power-ups, timeouts or glitches");
+      $display("RESULT FAIL too few power-ups, sleeps, timeouts or glitches");
     end
     $finish;
   end

@@ -108,6 +108,8 @@ module erd_out
   logic drop;
   logic drop_pending_r;
   logic [USED_W-1:0] used_r;
+  logic [USED_W-1:0] used_nxt;
+  logic [OUT_FREE_W-1:0] free_r;
 
   // Buffer writes
   word_t header_word;
@@ -248,17 +250,21 @@ module erd_out
 
   // Fill levels. used_r counts words admitted and not yet read, so it
   // includes words reserved for the rest of the symbol being written.
+  assign used_nxt = used_r + (admit ? symbol_words(in_tag_r.mode) : '0) - USED_W'(rd_issue);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r      <= '0;
       rd_ptr_r      <= '0;
       used_r        <= '0;
+      free_r        <= OUT_FREE_W'(DEPTH);
       avail_r       <= '0;
       rd_inflight_r <= 1'b0;
     end else begin
       wr_ptr_r      <= wr_ptr_r + AW'(write_count);
       rd_ptr_r      <= rd_ptr_r + AW'(rd_issue);
-      used_r        <= used_r + (admit ? symbol_words(in_tag_r.mode) : '0) - USED_W'(rd_issue);
+      used_r        <= used_nxt;
+      free_r        <= OUT_FREE_W'(DEPTH) - OUT_FREE_W'(used_nxt);
       avail_r       <= avail_r + USED_W'(write_count) - USED_W'(rd_issue);
       rd_inflight_r <= rd_issue;
     end
@@ -362,7 +368,7 @@ module erd_out
     end
   end
 
-  assign o_free = '0;
+  assign o_free = free_r;
 
 `ifndef SYNTHESIS
   // Output framing, tracked from the stream alone
@@ -418,6 +424,17 @@ module erd_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    32'(used_r) <= DEPTH && avail_r <= used_r)
   else $error("erd_out: buffer over-full");
+
+  a_free_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(o_free) <= DEPTH && 32'(o_free) + 32'(used_r) == DEPTH)
+  else $error("erd_out: free count %0d does not match the fill %0d", o_free, used_r);
+
+  a_free_covers_admit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_first && mode_fits(in_tag_r.mode) |->
+                   admit == (32'(o_free) >= 32'(symbol_words(in_tag_r.mode))))
+  else $error("erd_out: admission disagrees with the free count");
 
   a_prefetch_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(prefetch_count_r) <= PREFETCH_DEPTH)

@@ -3,7 +3,9 @@
 // into the slot of the symbol three places earlier, reading that symbol's
 // carrier k out of the same address just before and streaming it on o_y.
 // Slots are split into even and odd carrier banks, so the read of carrier k
-// and the write of carrier k-1 always land in different single-port RAMs.
+// and the write of carrier k-1 always land in different single-port RAMs. A
+// drain streams the held symbols out oldest first with no new symbol, each
+// once erd_out has room for all of it or a timeout has passed.
 module erd_sbm
   import erd_pkg::*;
 #(
@@ -48,6 +50,8 @@ module erd_sbm
 );
 
   localparam int unsigned PWR_TIMEOUT_CLKS = 4096;
+  localparam int unsigned DRAIN_TIMEOUT_CLKS = 1 << 17;
+  localparam int unsigned DRAIN_TIMER_W = $clog2(DRAIN_TIMEOUT_CLKS + 1);
 
   // Delay geometry
   localparam int unsigned SLOTS = 3;
@@ -93,6 +97,15 @@ module erd_sbm
     endcase
   endfunction
 
+  // Output buffer words of a symbol, header included
+  function automatic logic [OUT_FREE_W-1:0] out_words(mode_e mode);
+    case (mode)
+      MODE_2K: return OUT_FREE_W'(carriers(MODE_2K) + 1);
+      MODE_4K: return OUT_FREE_W'(carriers(MODE_4K) + 1);
+      default: return OUT_FREE_W'(carriers(MODE_8K) + 1);
+    endcase
+  endfunction
+
   function automatic logic [BIN_W-1:0] first_bin(mode_e mode);
     case (mode)
       MODE_2K: return BIN_W'(fft_n(MODE_2K) - centre_carrier(MODE_2K));
@@ -111,12 +124,25 @@ module erd_sbm
 
   // Power
   logic sbm_on;
+  logic pwr_ready;
+  logic pwr_sleep;
+  logic all_requested_on;
 
   // Delay slots
   sym_tag_t [SLOTS-1:0] slot_tag_r;
   logic [SLOTS-1:0] slot_valid_r;
   logic [SLOT_W-1:0] slot_head_r;
   logic slot_full;
+  logic held_any;
+  logic [SLOT_W-1:0] oldest_slot;
+
+  // Drain
+  logic drain_r;
+  logic drain_room_r;
+  logic drain_expired;
+  logic drain_start;
+  logic drain_done_r;
+  logic [DRAIN_TIMER_W-1:0] drain_timer_r;
 
   // Pass control
   logic pass_start;
@@ -125,6 +151,7 @@ module erd_sbm
   logic pass_active_r;
   logic pass_reading_r;
   logic pass_writing_r;
+  logic pass_draining_r;
   logic [FFT_BUF_W-1:0] pass_buf_r;
   logic [SLOT_W-1:0] pass_slot_r;
   sym_tag_t pass_rd_tag_r;
@@ -179,24 +206,42 @@ module erd_sbm
   logic est_start_r;
 
   // SRAM power sequencing
+  // Sleep waits until no pass runs and no drain is pending, and a pass never
+  // starts once sleep has been passed on.
+  assign pwr_sleep = i_pwr_sleep && !pass_active_r && !drain_r && !i_drain && !i_pass1_done;
+
   erd_sbm_pwr #(
       .PWR_TIMEOUT_CLKS(PWR_TIMEOUT_CLKS)
   ) u_pwr (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
+      .i_sleep         (pwr_sleep),
+      .i_off           (i_pwr_off),
       .o_pwr_req       (o_pwr_req),
       .i_pwr_ack       (i_pwr_ack),
-      .o_pwr_ready     (o_pwr_ready),
+      .o_pwr_ready     (pwr_ready),
+      .o_pwr_down      (o_pwr_down),
       .o_sbm_on        (sbm_on),
       .o_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 
+  assign o_pwr_ready = pwr_ready;
+
+  always_comb begin
+    all_requested_on = 1'b1;
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      if (o_pwr_req[group] != PWR_ON) begin
+        all_requested_on = 1'b0;
+      end
+    end
+  end
+
   // Pass start and end
   assign slot_full = slot_valid_r[slot_head_r];
-  // A symbol offered during a flush, or while the delay RAMs are not powered,
-  // is dropped and its FFT buffer handed straight back.
-  assign pass_start = i_pass1_done && !pass_active_r && !i_flush && sbm_on;
-  assign pass_discard = i_pass1_done && !pass_active_r && (i_flush || !sbm_on);
+  // A symbol offered during a flush or a drain, or while the RAMs are not
+  // powered, is dropped and its FFT buffer handed straight back.
+  assign pass_start = i_pass1_done && !pass_active_r && !i_flush && pwr_ready && !drain_r;
+  assign pass_discard = i_pass1_done && !pass_active_r && (i_flush || !pwr_ready || drain_r);
   assign rd_count_start = slot_full ? carrier_count(slot_tag_r[slot_head_r].mode) : '0;
   assign pass_done = pass_active_r && !need_write && !need_read && !wr_valid_r && !rd_valid_r
       && !out_queue_valid && pass_released_r;
@@ -206,20 +251,30 @@ module erd_sbm
       pass_active_r   <= 1'b0;
       pass_reading_r  <= 1'b0;
       pass_writing_r  <= 1'b0;
+      pass_draining_r <= 1'b0;
       pass_released_r <= 1'b0;
       est_start_r     <= 1'b0;
     end else begin
-      est_start_r <= pass_start && slot_full;
+      est_start_r <= (pass_start && slot_full) || drain_start;
       if (pass_start) begin
         pass_active_r   <= 1'b1;
         pass_reading_r  <= slot_full;
         pass_writing_r  <= 1'b1;
+        pass_draining_r <= 1'b0;
         pass_released_r <= 1'b0;
+      end else if (drain_start) begin
+        // A drain pass only reads, and has no FFT buffer to give back
+        pass_active_r   <= 1'b1;
+        pass_reading_r  <= 1'b1;
+        pass_writing_r  <= 1'b0;
+        pass_draining_r <= 1'b1;
+        pass_released_r <= 1'b1;
       end else begin
         if (pass_done) begin
-          pass_active_r  <= 1'b0;
-          pass_reading_r <= 1'b0;
-          pass_writing_r <= 1'b0;
+          pass_active_r   <= 1'b0;
+          pass_reading_r  <= 1'b0;
+          pass_writing_r  <= 1'b0;
+          pass_draining_r <= 1'b0;
         end
         if (i_flush) begin
           pass_writing_r <= 1'b0;
@@ -241,6 +296,12 @@ module erd_sbm
       pass_rd_last_r  <= rd_count_start - 1'b1;
       pass_wr_count_r <= carrier_count(i_pass1_tag.mode);
       pass_bin_mask_r <= bin_mask(i_pass1_tag.mode);
+    end else if (drain_start) begin
+      pass_slot_r     <= oldest_slot;
+      pass_rd_tag_r   <= slot_tag_r[oldest_slot];
+      pass_rd_count_r <= carrier_count(slot_tag_r[oldest_slot].mode);
+      pass_rd_last_r  <= carrier_count(slot_tag_r[oldest_slot].mode) - 1'b1;
+      pass_wr_count_r <= '0;
     end
   end
 
@@ -254,7 +315,11 @@ module erd_sbm
         slot_valid_r[pass_slot_r] <= 1'b1;
         slot_head_r <= (32'(pass_slot_r) == SLOTS - 1) ? '0 : pass_slot_r + 1'b1;
       end
-      if (i_flush) begin
+      if (pass_done && pass_draining_r) begin
+        slot_valid_r[pass_slot_r] <= 1'b0;
+      end
+      // Held symbols do not outlive a flush or the delay RAMs leaving on
+      if (i_flush || o_pwr_req[PWR_GRP_SBM] != PWR_ON) begin
         slot_valid_r <= '0;
       end
     end
@@ -265,6 +330,51 @@ module erd_sbm
       slot_tag_r[pass_slot_r] <= pass_wr_tag_r;
     end
   end
+
+  // Held symbols, oldest first. The slots fill in turn from the head, so the
+  // held ones are the last of the three counted from the head.
+  assign held_any = slot_valid_r != '0;
+
+  always_comb begin
+    oldest_slot = slot_head_r;
+    for (int step = SLOTS - 1; step >= 0; step--) begin
+      logic [SLOT_W-1:0] slot;
+      slot = SLOT_W'((32'(slot_head_r) + step) % SLOTS);
+      if (slot_valid_r[slot]) begin
+        oldest_slot = slot;
+      end
+    end
+  end
+
+  // Drain. Room is looked at one clock after the previous pass, so that the
+  // output buffer already counts that symbol.
+  assign drain_expired = 32'(drain_timer_r) == DRAIN_TIMEOUT_CLKS;
+  assign drain_start = drain_r && !pass_active_r && held_any && !i_flush && pwr_ready
+      && (drain_room_r || drain_expired);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r       <= 1'b0;
+      drain_room_r  <= 1'b0;
+      drain_done_r  <= 1'b0;
+      drain_timer_r <= '0;
+    end else begin
+      drain_room_r <= !pass_active_r && i_out_free >= out_words(slot_tag_r[oldest_slot].mode);
+      drain_done_r <= drain_r && !pass_active_r && !held_any;
+      if (i_drain) begin
+        drain_r <= 1'b1;
+      end else if (drain_r && !pass_active_r && !held_any) begin
+        drain_r <= 1'b0;
+      end
+      if (!drain_r || pass_active_r) begin
+        drain_timer_r <= '0;
+      end else if (!drain_expired) begin
+        drain_timer_r <= drain_timer_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_drain_done = drain_done_r;
 
   // FFT fetch, running ahead of the slot walk by the read latency
   assign fetch_issue = pass_active_r && pass_writing_r && !i_flush
@@ -476,11 +586,6 @@ module erd_sbm
     end
   end
 
-  logic unused_drain;
-  assign unused_drain = ^{i_drain, i_out_free, i_pwr_sleep, i_pwr_off};
-  assign o_drain_done = 1'b0;
-  assign o_pwr_down = 1'b0;
-
 `ifndef SYNTHESIS
   // Pass length, counted for the throughput check
   localparam int unsigned PASS_SLACK = 16;
@@ -530,6 +635,39 @@ module erd_sbm
   a_powered_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass1_done |-> sbm_on)
   else $error("erd_sbm: pass 2 requested before the delay RAMs are on");
+
+  a_no_pass_unpowered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_active_r |-> all_requested_on)
+  else $error("erd_sbm: pass 2 running while a power group is not requested on");
+
+  a_no_symbol_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass1_done |-> !drain_r)
+  else $error("erd_sbm: new symbol offered during a drain");
+
+  // Drain order: the drained slot is held and every other held slot is younger
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_drain_order
+    a_drain_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     drain_start && slot_valid_r[slot] && 32'(oldest_slot) != slot |->
+                     slot_tag_r[slot].index - slot_tag_r[oldest_slot].index <= SYM_IDX_W'(SLOTS)
+                     && slot_tag_r[slot].index != slot_tag_r[oldest_slot].index)
+    else $error("erd_sbm: drain of symbol %0d ahead of an older one", slot_tag_r[oldest_slot].index);
+  end
+
+  a_drain_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_start |-> slot_valid_r[oldest_slot])
+  else $error("erd_sbm: drain pass on an empty slot");
+
+  a_drain_done_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_drain_done |-> !drain_r && slot_valid_r == '0 && !pass_active_r)
+  else $error("erd_sbm: drain done with symbols still held");
+
+  a_drain_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   drain_start && !drain_expired |->
+                   $past(i_out_free) >= out_words(slot_tag_r[oldest_slot].mode))
+  else $error("erd_sbm: drain pass started without room in the output buffer");
 
   a_fft_data_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_arrive |-> i_fft_rd_valid)

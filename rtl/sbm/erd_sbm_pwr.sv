@@ -1,8 +1,9 @@
-// SRAM power sequencer. After reset every group is requested off, and the
-// groups are then brought up one at a time in pipeline order (cpc, fft, est,
-// sbm, out), each waiting for its own acknowledge. A request only moves while
-// the synchronized acknowledge equals it, and a wait that runs past
-// PWR_TIMEOUT_CLKS is reported once and then continues.
+// SRAM power sequencer. Every group is walked to the target state (on when
+// awake, retention or off in sleep) one at a time in pipeline order (cpc,
+// fft, est, sbm, out), each step waiting for the acknowledge of the group
+// before. A new target restarts the walk at group 0, and a request only moves
+// while the synchronized acknowledge equals it. A wait in which nothing moves
+// for PWR_TIMEOUT_CLKS is reported once and then continues.
 module erd_sbm_pwr
   import erd_pkg::*;
 #(
@@ -10,9 +11,12 @@ module erd_sbm_pwr
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_sleep,
+    input  logic                       i_off,
     output logic [PWR_GROUPS-1:0][1:0] o_pwr_req,
     input  logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     output logic                       o_pwr_ready,
+    output logic                       o_pwr_down,
     output logic                       o_sbm_on,
     output logic                       o_ev_pwr_timeout
 );
@@ -33,18 +37,28 @@ module erd_sbm_pwr
   seq_state_e state_nxt;
   logic [GROUP_W-1:0] group_r;
   logic [GROUP_W-1:0] group_nxt;
+  pwr_state_e target_r;
+  pwr_state_e walk_target_r;
+  pwr_state_e walk_target_nxt;
   pwr_state_e [PWR_GROUPS-1:0] req_r;
   pwr_state_e [PWR_GROUPS-1:0] req_nxt;
   logic [SETTLE_W-1:0] settle_r;
   logic [TIMER_W-1:0] timer_r;
   logic [TIMER_W-1:0] timer_nxt;
   logic timeout_nxt;
+  logic moved;
   logic ready_r;
+  logic down_r;
   logic [PWR_GROUPS-1:0][1:0] ack_sync;
+  logic [PWR_GROUPS-1:0][1:0] ack_last_r;
   pwr_state_e ack_group;
   pwr_state_e req_group;
+  logic group_settled;
+  logic ahead_settled;
+  logic last_group;
   logic waiting;
   logic [PWR_GROUPS-1:0] group_on;
+  logic [PWR_GROUPS-1:0] group_asleep;
 
   // Acknowledge synchronizer
   erd_sync #(
@@ -59,31 +73,59 @@ module erd_sbm_pwr
 
   assign ack_group = pwr_state_e'(ack_sync[group_r]);
   assign req_group = req_r[group_r];
-  assign waiting   = (state_r == SEQ_REQUEST || state_r == SEQ_WAIT_ACK) && ack_group != req_group;
+  assign group_settled = ack_group == req_group;
+  assign ahead_settled = group_r == '0
+      || (req_r[group_r-1'b1] == walk_target_r && ack_sync[group_r-1'b1] == walk_target_r);
+  assign last_group = 32'(group_r) == PWR_GROUPS - 1;
+  assign waiting = (state_r == SEQ_REQUEST || state_r == SEQ_WAIT_ACK) && !group_settled;
 
-  // Sequencer
+  // Target, registered from the sleep controls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_r <= PWR_ON;
+    end else if (!i_sleep) begin
+      target_r <= PWR_ON;
+    end else begin
+      target_r <= i_off ? PWR_OFF : PWR_RET;
+    end
+  end
+
+  // Walk
   always_comb begin
-    state_nxt = state_r;
-    group_nxt = group_r;
-    req_nxt   = req_r;
+    state_nxt       = state_r;
+    group_nxt       = group_r;
+    req_nxt         = req_r;
+    walk_target_nxt = walk_target_r;
 
     case (state_r)
       SEQ_SETTLE: begin
         if (32'(settle_r) == SYNC_STAGES) begin
-          state_nxt = SEQ_REQUEST;
+          state_nxt       = SEQ_REQUEST;
+          group_nxt       = '0;
+          walk_target_nxt = target_r;
         end
       end
 
       SEQ_REQUEST: begin
-        if (ack_group == req_group) begin
-          req_nxt[group_r] = PWR_ON;
-          state_nxt = SEQ_WAIT_ACK;
+        if (group_settled) begin
+          if (req_group != walk_target_r) begin
+            // The group ahead is checked again, because its acknowledge may
+            // have moved since the walk left it.
+            if (ahead_settled) begin
+              req_nxt[group_r] = walk_target_r;
+              state_nxt = SEQ_WAIT_ACK;
+            end
+          end else if (last_group) begin
+            state_nxt = SEQ_DONE;
+          end else begin
+            group_nxt = group_r + 1'b1;
+          end
         end
       end
 
       SEQ_WAIT_ACK: begin
-        if (ack_group == PWR_ON) begin
-          if (32'(group_r) == PWR_GROUPS - 1) begin
+        if (group_settled) begin
+          if (last_group) begin
             state_nxt = SEQ_DONE;
           end else begin
             group_nxt = group_r + 1'b1;
@@ -94,18 +136,29 @@ module erd_sbm_pwr
 
       default: ;
     endcase
+
+    // A new target restarts the walk. A group left waiting is picked up
+    // again when the walk reaches it, and its request still only moves once
+    // its acknowledge has caught up.
+    if (state_r != SEQ_SETTLE && target_r != walk_target_r) begin
+      state_nxt       = SEQ_REQUEST;
+      group_nxt       = '0;
+      req_nxt         = req_r;
+      walk_target_nxt = target_r;
+    end
   end
 
-  // Acknowledge timeout
+  // Acknowledge timeout. A wait ends only when a request or a synchronized
+  // acknowledge moves, so a restart of the walk alone never re-arms it.
+  assign moved = req_nxt != req_r || ack_sync != ack_last_r;
+
   always_comb begin
-    timer_nxt   = '0;
+    timer_nxt   = timer_r;
     timeout_nxt = 1'b0;
-    if (waiting && state_nxt == state_r && group_nxt == group_r) begin
-      if (32'(timer_r) < PWR_TIMEOUT_CLKS) begin
-        timer_nxt = timer_r + 1'b1;
-      end else begin
-        timer_nxt = timer_r;
-      end
+    if (moved) begin
+      timer_nxt = '0;
+    end else if (waiting && 32'(timer_r) < PWR_TIMEOUT_CLKS) begin
+      timer_nxt   = timer_r + 1'b1;
       timeout_nxt = 32'(timer_r) == PWR_TIMEOUT_CLKS - 1;
     end
   end
@@ -114,34 +167,42 @@ module erd_sbm_pwr
     if (!i_rst_n) begin
       state_r          <= SEQ_SETTLE;
       group_r          <= '0;
+      walk_target_r    <= PWR_ON;
       req_r            <= {PWR_GROUPS{PWR_OFF}};
       settle_r         <= '0;
       timer_r          <= '0;
+      ack_last_r       <= '0;
       o_ev_pwr_timeout <= 1'b0;
       ready_r          <= 1'b0;
+      down_r           <= 1'b0;
     end else begin
       state_r          <= state_nxt;
       group_r          <= group_nxt;
+      walk_target_r    <= walk_target_nxt;
       req_r            <= req_nxt;
       timer_r          <= timer_nxt;
+      ack_last_r       <= ack_sync;
       o_ev_pwr_timeout <= timeout_nxt;
       if (state_r == SEQ_SETTLE) begin
         settle_r <= settle_r + 1'b1;
       end
       ready_r <= &group_on;
+      down_r  <= &group_asleep;
     end
   end
 
-  // Both sides must read on before a group is used
+  // Both sides must read the same state before a group counts as on or asleep
   always_comb begin
     for (int group = 0; group < PWR_GROUPS; group++) begin
       o_pwr_req[group] = req_r[group];
-      group_on[group]  = req_r[group] == PWR_ON && pwr_state_e'(ack_sync[group]) == PWR_ON;
+      group_on[group] = req_r[group] == PWR_ON && pwr_state_e'(ack_sync[group]) == PWR_ON;
+      group_asleep[group] = req_r[group] != PWR_ON && ack_sync[group] == req_r[group];
     end
   end
 
   assign o_pwr_ready = ready_r && (&group_on);
-  assign o_sbm_on = group_on[PWR_GRP_SBM];
+  assign o_pwr_down  = down_r && (&group_asleep);
+  assign o_sbm_on    = group_on[PWR_GRP_SBM];
 
 `ifndef SYNTHESIS
   for (genvar group = 0; group < PWR_GROUPS; group++) begin : g_handshake
@@ -168,11 +229,33 @@ module erd_sbm_pwr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pwr_ready |-> &group_on)
   else $error("erd_sbm_pwr: ready while a group is not on");
 
+  a_down_all_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pwr_down |-> &group_asleep)
+  else $error("erd_sbm_pwr: down while a group is on or unacknowledged");
+
+  a_ready_or_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pwr_ready && o_pwr_down))
+  else $error("erd_sbm_pwr: ready and down together");
+
+  // Pipeline order, on the way up and on the way down
   for (genvar group = 1; group < PWR_GROUPS; group++) begin : g_order
-    a_pipeline_order :
+    a_wake_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     req_r[group] == PWR_ON |-> req_r[group-1] == PWR_ON)
-    else $error("erd_sbm_pwr: group %0d raised before the group ahead of it", group);
+                     req_r[group] == PWR_ON && $past(
+        req_r[group] != PWR_ON
+    ) |-> $past(
+        group_on[group-1]
+    ))
+    else $error("erd_sbm_pwr: group %0d raised before the group ahead of it was on", group);
+
+    a_sleep_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     req_r[group] != PWR_ON && $past(
+        req_r[group] == PWR_ON
+    ) |-> $past(
+        group_asleep[group-1]
+    ))
+    else $error("erd_sbm_pwr: group %0d left on before the group ahead of it was asleep", group);
   end
 
   a_timeout_pulse :
