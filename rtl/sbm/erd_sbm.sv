@@ -459,7 +459,7 @@ module erd_sbm
       && (!need_write || fetch_queue_valid) && (!need_read || out_room);
 
   always_ff @(posedge i_clk) begin
-    if (pass_start) begin
+    if (pass_start || drain_start) begin
       seq_k_r <= '0;
     end else if (seq_step) begin
       seq_k_r <= seq_k_r + 1'b1;
@@ -594,7 +594,7 @@ module erd_sbm
   logic pass_clean_r;
 
   always_ff @(posedge i_clk) begin
-    if (pass_start) begin
+    if (pass_start || drain_start) begin
       pass_clocks  <= 0;
       stall_clocks <= 0;
       pass_clean_r <= 1'b1;

@@ -187,7 +187,7 @@ module erd_sbm_pwr
         settle_r <= settle_r + 1'b1;
       end
       ready_r <= &group_on;
-      down_r  <= &group_asleep;
+      down_r  <= walk_target_r != PWR_ON && target_r == walk_target_r && (&group_asleep);
     end
   end
 

@@ -1,4 +1,4 @@
-// Unit testbench of pass 2, the three-symbol delay and SRAM power sequencing
+// Unit testbench of pass 2, the three-symbol delay, drains and SRAM power
 module tb_erd_sbm;
   import erd_pkg::*;
 
@@ -6,12 +6,19 @@ module tb_erd_sbm;
   parameter int unsigned SEED = 1;
 
   localparam int unsigned PWR_TIMEOUT_CLKS = 4096;
+  localparam int unsigned DRAIN_TIMEOUT_CLKS = 1 << 17;
+  localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1;
+  // Clocks from a first beat leaving pass 2 to its admission in erd_out,
+  // longer than the equalizer and framer take
+  localparam int unsigned ADMIT_LATENCY = 24;
+  // Clocks with room in the output buffer after which a drain pass must run
+  localparam int unsigned DRAIN_REACTION = 8;
   localparam int unsigned DELAY_SYMBOLS = 3;
   // Clocks a pass may take beyond one per carrier when never stalled
   localparam int unsigned PASS_SLACK = 16;
   // Clocks after the release and the last beat before the next symbol may come
   localparam int unsigned PASS_END_CLOCKS = 16;
-  localparam longint unsigned WATCHDOG_CLOCKS = 3_000_000;
+  localparam longint unsigned WATCHDOG_CLOCKS = 6_000_000;
 
   class data_symbol;
     sym_tag_t tag;
@@ -42,6 +49,12 @@ module tb_erd_sbm;
   logic [PWR_GROUPS-1:0][1:0] pwr_req;
   logic [PWR_GROUPS-1:0][1:0] pwr_ack;
   logic pwr_ready;
+  logic pwr_sleep;
+  logic pwr_off;
+  logic pwr_down;
+  logic drain;
+  logic drain_done;
+  logic [OUT_FREE_W-1:0] out_free;
   logic ev_pwr_timeout;
   hold_t hold;
 
@@ -53,6 +66,9 @@ module tb_erd_sbm;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_flush          (flush),
+      .i_drain          (drain),
+      .o_drain_done     (drain_done),
+      .i_out_free       (out_free),
       .i_pass1_done     (pass1_done),
       .i_pass1_buf      (pass1_buf),
       .i_pass1_tag      (pass1_tag),
@@ -72,6 +88,9 @@ module tb_erd_sbm;
       .o_pwr_req        (pwr_req),
       .i_pwr_ack        (pwr_ack),
       .o_pwr_ready      (pwr_ready),
+      .i_pwr_sleep      (pwr_sleep),
+      .i_pwr_off        (pwr_off),
+      .o_pwr_down       (pwr_down),
       .o_ev_pwr_timeout (ev_pwr_timeout),
       .o_hold           (hold)
   );
@@ -156,6 +175,18 @@ module tb_erd_sbm;
                 fail($sformatf("group %0d raised before group %0d was on", group, ahead));
               end
             end
+          end else begin
+            if (pwr_req[group] != (!pwr_sleep ? PWR_ON : pwr_off ? PWR_OFF : PWR_RET)) begin
+              fail($sformatf("group %0d requested %0d against the sleep controls", group,
+                             pwr_req[group]));
+            end
+            if (prev_req[group] == PWR_ON) begin
+              for (int ahead = 0; ahead < group; ahead++) begin
+                if (pwr_req[ahead] == PWR_ON || pwr_ack[ahead] != pwr_req[ahead]) begin
+                  fail($sformatf("group %0d left on before group %0d was asleep", group, ahead));
+                end
+              end
+            end
           end
         end
       end
@@ -165,6 +196,16 @@ module tb_erd_sbm;
             fail("ready while a group is not on");
           end
         end
+      end
+      if (pwr_down) begin
+        for (int group = 0; group < PWR_GROUPS; group++) begin
+          if (pwr_req[group] == PWR_ON || pwr_ack[group] != pwr_req[group]) begin
+            fail("down while a group is not asleep");
+          end
+        end
+      end
+      if ((y_valid || fft_rd_en) && pwr_req != {PWR_GROUPS{PWR_ON}}) begin
+        fail("pass 2 running while a power group is not requested on");
       end
       if (ev_pwr_timeout) begin
         timeouts_seen++;
@@ -192,6 +233,56 @@ module tb_erd_sbm;
   car_beat_t prev_beat;
   longint unsigned last_beat_cycle;
   int unsigned worst_excess;
+
+  // Output buffer model: a symbol is admitted whole if its words fit when its
+  // first beat arrives and dropped otherwise, and the sink reads one word
+  // every sink_period clocks (never when 0)
+  int unsigned out_used;
+  int unsigned sink_period;
+  int unsigned sink_count;
+  int unsigned out_admits;
+  int unsigned out_drops;
+  longint unsigned admit_due_q[$];
+  int unsigned admit_words_q[$];
+  logic [3:0][OUT_FREE_W-1:0] free_history;
+
+  always @(posedge clk) begin
+    if (sink_period != 0) begin
+      sink_count++;
+      if (sink_count >= sink_period) begin
+        sink_count = 0;
+        if (out_used > 0) begin
+          out_used--;
+        end
+      end
+    end
+    while (admit_due_q.size() != 0 && admit_due_q[0] <= cycle) begin
+      int unsigned words;
+      void'(admit_due_q.pop_front());
+      words = admit_words_q.pop_front();
+      if (NMAX - out_used >= words) begin
+        out_used += words;
+        out_admits++;
+      end else begin
+        out_drops++;
+      end
+    end
+    out_free <= OUT_FREE_W'(NMAX - out_used);
+    free_history <= {free_history[2:0], out_free};
+  end
+
+  // Drain checks
+  logic drain_pending;
+  logic drain_waiting;
+  longint unsigned drain_wait_start;
+  int unsigned drain_room_clocks;
+  int unsigned drains;
+  int unsigned drain_dones;
+  int unsigned drain_timeouts;
+
+  function automatic int unsigned symbol_words(mode_e mode);
+    return carriers(mode) + 1;
+  endfunction
 
   function automatic void offer(data_symbol sym, logic with_flush);
     if (with_flush) begin
@@ -233,6 +324,41 @@ module tb_erd_sbm;
       end
 
       // Estimate start, once per streamed symbol and ahead of its first beat
+      if (est_start && drain_pending && est_starts_pending < stream_q.size()) begin
+        longint unsigned waited;
+        waited = cycle - drain_wait_start;
+        if (free_history[1] < symbol_words(stream_q[est_starts_pending].tag.mode)) begin
+          drain_timeouts++;
+          if (waited < DRAIN_TIMEOUT_CLKS || waited > DRAIN_TIMEOUT_CLKS + 64) begin
+            fail($sformatf("drain pass without room started after %0d clocks", waited));
+          end
+        end
+        drain_waiting = 1'b0;
+      end
+      if (drain_pending && drain_waiting && stream_q.size() > est_starts_pending
+          && out_free >= symbol_words(stream_q[est_starts_pending].tag.mode)) begin
+        drain_room_clocks++;
+        if (drain_room_clocks > DRAIN_REACTION + 16) begin
+          fail("drain pass waits although the output buffer has room");
+          drain_room_clocks = 0;
+        end
+      end else begin
+        drain_room_clocks = 0;
+      end
+      if (drain_pending && pwr_req != {PWR_GROUPS{PWR_ON}}) begin
+        fail("power walk started during a drain");
+      end
+      if (drain_done) begin
+        drain_dones++;
+        if (!drain_pending) begin
+          fail("drain done without a drain");
+        end
+        if (stream_q.size() != 0) begin
+          fail($sformatf("drain done with %0d symbols still due", stream_q.size()));
+        end
+        drain_pending = 1'b0;
+      end
+
       if (est_start) begin
         if (est_starts_pending >= stream_q.size()) begin
           fail("estimate start without a held symbol");
@@ -283,7 +409,15 @@ module tb_erd_sbm;
                  int'(sym.tag.exponent)
                  ));
           end
+          if (beat_index == 0) begin
+            admit_due_q.push_back(cycle + ADMIT_LATENCY);
+            admit_words_q.push_back(symbol_words(sym.tag.mode));
+          end
           if (beat_index == count - 1) begin
+            if (drain_pending) begin
+              drain_waiting = 1'b1;
+              drain_wait_start = cycle;
+            end
             void'(stream_q.pop_front());
             est_starts_pending--;
             beat_index = 0;
@@ -439,6 +573,97 @@ module tb_erd_sbm;
     flush <= 1'b0;
   endtask
 
+  // Drains the delay and checks that exactly the held symbols came out
+  task automatic drain_now(int unsigned expect_out);
+    int unsigned outs_before;
+    int unsigned dones_before;
+    longint unsigned start;
+    outs_before  = symbols_out;
+    dones_before = drain_dones;
+    if (held_q.size() != expect_out) begin
+      fail($sformatf("testbench holds %0d symbols, expected %0d", held_q.size(), expect_out));
+    end
+    @(negedge clk);
+    drain <= 1'b1;
+    @(posedge clk);
+    while (held_q.size() != 0) begin
+      stream_q.push_back(held_q.pop_front());
+    end
+    drain_pending = 1'b1;
+    drain_waiting = 1'b1;
+    drain_wait_start = cycle;
+    drains++;
+    @(negedge clk);
+    drain <= 1'b0;
+    start = cycle;
+    while (drain_pending && cycle - start < 4 * DRAIN_TIMEOUT_CLKS + 8 * NMAX * 4) begin
+      @(negedge clk);
+    end
+    if (drain_pending) begin
+      fail("drain did not finish");
+      drain_pending = 1'b0;
+    end else if (expect_out == 0 && cycle - start > 4) begin
+      fail($sformatf("drain of an empty delay took %0d clocks", cycle - start));
+    end
+    if (symbols_out != outs_before + expect_out || drain_dones != dones_before + 1) begin
+      fail($sformatf("drain put out %0d symbols and %0d done pulses, expected %0d and 1",
+                     symbols_out - outs_before, drain_dones - dones_before, expect_out));
+    end
+    repeat (4) @(negedge clk);
+    if (hold != '0) begin
+      fail($sformatf("bank holds %b kept after a drain", hold));
+    end
+  endtask
+
+  // Sleep, with retention or off, and wake; slow_group acknowledges late
+  task automatic sleep_now(logic off, int unsigned slow_group, int unsigned slow_delay);
+    longint unsigned start;
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      ack_delay[group] = (group == slow_group) ? slow_delay : $urandom_range(1, 200);
+    end
+    @(negedge clk);
+    pwr_off   <= off;
+    pwr_sleep <= 1'b1;
+    start = cycle;
+    // The delay RAMs lose what they held once their group leaves on
+    while (pwr_req[PWR_GRP_SBM] == PWR_ON && cycle - start < 100000) @(negedge clk);
+    held_q.delete();
+    while (!pwr_down && cycle - start < 100000) @(negedge clk);
+    if (!pwr_down) begin
+      fail("sleep did not finish");
+    end
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      if (pwr_req[group] != (off ? PWR_OFF : PWR_RET)) begin
+        fail($sformatf("group %0d asleep in state %0d", group, pwr_req[group]));
+      end
+    end
+    if (pwr_ready) begin
+      fail("ready while asleep");
+    end
+    repeat (4) @(negedge clk);
+    if (hold != '0) begin
+      fail($sformatf("bank holds %b kept in sleep", hold));
+    end
+  endtask
+
+  task automatic wake_now(int unsigned slow_group, int unsigned slow_delay);
+    longint unsigned start;
+    for (int group = 0; group < PWR_GROUPS; group++) begin
+      ack_delay[group] = (group == slow_group) ? slow_delay : $urandom_range(1, 200);
+      ack_via_retention[group] = 1'b0;
+    end
+    @(negedge clk);
+    pwr_sleep <= 1'b0;
+    start = cycle;
+    while (!pwr_ready && cycle - start < 100000) @(negedge clk);
+    if (!pwr_ready) begin
+      fail("wake did not finish");
+    end
+    if (pwr_down) begin
+      fail("down while awake");
+    end
+  endtask
+
   task automatic power_up(int unsigned slow_group, int unsigned slow_delay);
     longint unsigned start;
     for (int group = 0; group < PWR_GROUPS; group++) begin
@@ -461,6 +686,7 @@ module tb_erd_sbm;
     repeat (clocks) @(negedge clk);
     held_q.delete();
     stream_q.delete();
+    drain_pending = 1'b0;
     buffer_owned = '0;
     beat_index = 0;
     est_starts_pending = 0;
@@ -486,6 +712,8 @@ module tb_erd_sbm;
     int unsigned outs_before;
     int unsigned start_timeouts;
     int unsigned slow_group;
+    int unsigned start_drops;
+    int unsigned start_drain_timeouts;
 
     void'($urandom(SEED));
     cycle = 0;
@@ -504,6 +732,20 @@ module tb_erd_sbm;
     buffer_owned = '0;
     ready_percent = 100;
     flush = 1'b0;
+    drain = 1'b0;
+    pwr_sleep = 1'b0;
+    pwr_off = 1'b0;
+    out_used = 0;
+    sink_period = 1;
+    sink_count = 0;
+    out_admits = 0;
+    out_drops = 0;
+    drain_pending = 1'b0;
+    drain_waiting = 1'b0;
+    drain_room_clocks = 0;
+    drains = 0;
+    drain_dones = 0;
+    drain_timeouts = 0;
     pass1_done = 1'b0;
     pass1_buf = '0;
     pass1_tag = '0;
@@ -613,6 +855,138 @@ module tb_erd_sbm;
       fail("delay not empty after a reset");
     end
 
+    // Drain of 0 to 3 held symbols into a fast sink
+    $display("phase: drain, fast sink");
+    ready_percent = 100;
+    sink_period = 1;
+    for (int held = 0; held <= DELAY_SYMBOLS; held++) begin
+      flush_now();
+      run_symbols(held, largest_mode(), 1'b0);
+      drain_now(held);
+      outs_before = symbols_out;
+      run_symbols(3, largest_mode(), 1'b0);
+      if (symbols_out != outs_before) begin
+        fail("output during the refill after a drain");
+      end
+      held_q.delete();
+      flush_now();
+    end
+
+    // Drain into a sink taking one word every 8 clocks, after a burst that
+    // leaves the output buffer busy, with backpressure on the way
+    $display("phase: drain, slow sink");
+    sink_period = 8;
+    ready_percent = 80;
+    // Symbols come one symbol period apart at most as fast as the sink
+    // empties the buffer, and the last one is still in the buffer at the drain
+    start_drops = out_drops;
+    for (int n = 0; n < 5; n++) begin
+      while (out_used != 0) @(negedge clk);
+      run_symbols(1, largest_mode(), 1'b0);
+    end
+    if (out_used == 0) begin
+      fail("output buffer empty at the drain");
+    end
+    drain_now(DELAY_SYMBOLS);
+    if (out_drops != start_drops) begin
+      fail($sformatf("%0d symbols dropped draining into a slow sink", out_drops - start_drops));
+    end
+    ready_percent = 100;
+    while (out_used != 0) @(negedge clk);
+
+    // Drain into a stalled sink: each pass waits out the timeout, then goes
+    // and is dropped
+    $display("phase: drain, stalled sink");
+    sink_period = 0;
+    run_symbols(3, largest_mode(), 1'b0);
+    out_used = NMAX - 8;
+    start_drops = out_drops;
+    start_drain_timeouts = drain_timeouts;
+    drain_now(DELAY_SYMBOLS);
+    if (out_drops - start_drops != DELAY_SYMBOLS
+        || drain_timeouts - start_drain_timeouts != DELAY_SYMBOLS) begin
+      fail($sformatf("stalled sink: %0d drops and %0d timed out passes, expected %0d",
+                     out_drops - start_drops, drain_timeouts - start_drain_timeouts,
+                     DELAY_SYMBOLS));
+    end
+    out_used = 0;
+    sink_period = 1;
+
+    // Sleep in retention after a drain, then wake
+    $display("phase: sleep in retention");
+    run_symbols(4, largest_mode(), 1'b0);
+    drain_now(DELAY_SYMBOLS);
+    sleep_now(1'b0, PWR_GROUPS, 0);
+    wake_now(PWR_GROUPS, 0);
+    outs_before = symbols_out;
+    run_symbols(4, largest_mode(), 1'b1);
+    if (symbols_out != outs_before + 1) begin
+      fail("delay not empty after a wake");
+    end
+
+    // Sleep with the RAMs off while symbols are held, which drops them
+    $display("phase: sleep off with symbols held");
+    sleep_now(1'b1, PWR_GROUPS, 0);
+    wake_now(PWR_GROUPS, 0);
+    outs_before = symbols_out;
+    run_symbols(4, largest_mode(), 1'b0);
+    if (symbols_out != outs_before + 1) begin
+      fail("symbols held across a power-off");
+    end
+
+    // Slow acknowledges on the way down and up, one timeout each
+    $display("phase: acknowledge timeouts in sleep and wake");
+    run_symbols(3, largest_mode(), 1'b0);
+    drain_now(DELAY_SYMBOLS);
+    for (int round = 0; round < 2; round++) begin
+      slow_group = $urandom_range(PWR_GROUPS - 1);
+      timeout_group = slow_group;
+      start_timeouts = timeouts_seen;
+      sleep_now(1'(round), slow_group, PWR_TIMEOUT_CLKS + 600);
+      timeouts_expected++;
+      slow_group = $urandom_range(PWR_GROUPS - 1);
+      timeout_group = slow_group;
+      wake_now(slow_group, PWR_TIMEOUT_CLKS + 300);
+      timeouts_expected++;
+      timeout_group = PWR_GROUPS;
+      if (timeouts_seen - start_timeouts != 2) begin
+        fail($sformatf("%0d timeout events for two slow acknowledges",
+                       timeouts_seen - start_timeouts));
+      end
+    end
+
+    // Sleep and wake changed half way through the walks
+    $display("phase: interrupted sleep and wake");
+    for (int round = 0; round < 4; round++) begin
+      for (int group = 0; group < PWR_GROUPS; group++) begin
+        ack_delay[group] = $urandom_range(20, 100);
+      end
+      @(negedge clk);
+      pwr_off   <= 1'($urandom);
+      pwr_sleep <= 1'b1;
+      repeat ($urandom_range(30, 1200)) @(negedge clk);
+      held_q.delete();
+      wake_now(PWR_GROUPS, 0);
+    end
+
+    // Sleep asked for during a drain waits for the drain to end
+    $display("phase: sleep during a drain");
+    sink_period = 8;
+    run_symbols(3, largest_mode(), 1'b0);
+    fork
+      drain_now(DELAY_SYMBOLS);
+      begin
+        repeat (20) @(negedge clk);
+        pwr_off   <= 1'b0;
+        pwr_sleep <= 1'b1;
+      end
+    join
+    while (!pwr_down) @(negedge clk);
+    wake_now(PWR_GROUPS, 0);
+    sink_period = 1;
+    run_symbols(3, largest_mode(), 1'b0);
+    drain_now(DELAY_SYMBOLS);
+
     repeat (50) @(negedge clk);
     if (buffer_owned != '0) begin
       fail("FFT buffers still owned at the end");
@@ -621,8 +995,9 @@ module tb_erd_sbm;
       fail($sformatf("%0d timeout events, expected %0d", timeouts_seen, timeouts_expected));
     end
 
-    $display("sent %0d symbols, %0d out, %0d flushes, %0d power timeouts, worst pass excess %0d",
-             symbols_in, symbols_out, flushes, timeouts_seen, worst_excess);
+    $display("sent %0d symbols, %0d out, %0d flushes, %0d power timeouts, worst pass excess %0d, %0d drains, %0d drain timeouts, %0d buffer drops",
+             symbols_in, symbols_out, flushes, timeouts_seen, worst_excess, drains,
+             drain_timeouts, out_drops);
     if (errors == 0 && symbols_out > 0) begin
       $display("TEST PASSED");
     end else begin
