@@ -11,6 +11,9 @@ module tb_erd_out;
   // A stalled output leaves the prefetch FIFO full with this many words
   localparam int unsigned PREFETCH_WORDS = 4;
   localparam longint unsigned WATCHDOG_CLOCKS = 4_000_000;
+  localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1;
+  // Words read from the buffer ahead of the output: prefetch FIFO and read
+  localparam int unsigned READ_AHEAD = 5;
 
   class out_symbol;
     sym_tag_t tag;
@@ -35,6 +38,11 @@ module tb_erd_out;
   logic tuser;
   logic tlast;
   logic ev_drop;
+  logic [OUT_FREE_W-1:0] free;
+  logic [OUT_FREE_W-1:0] free_prev;
+  longint unsigned last_decide_cycle;
+  longint unsigned free_checks;
+  int unsigned free_lowest;
   hold_t hold;
 
   always #5 clk = ~clk;
@@ -53,6 +61,7 @@ module tb_erd_out;
       .o_tuser  (tuser),
       .o_tlast  (tlast),
       .o_ev_drop(ev_drop),
+      .o_free   (free),
       .o_hold   (hold)
   );
 
@@ -133,6 +142,7 @@ module tb_erd_out;
       words_admitted = 0;
       words_accepted = 0;
       prev_stall = 1'b0;
+      last_decide_cycle = cycle;
       if (in_reset && (tvalid || ev_drop)) begin
         fail("output active during reset");
       end
@@ -164,6 +174,12 @@ module tb_erd_out;
         void'(decide_cycle_q.pop_front());
         outstanding = decide_outstanding_q.pop_front();
         words = sym.words();
+        last_decide_cycle = cycle;
+        // The free count of the clock before the decision is what it used
+        if (ev_drop != (free_prev < words)) begin
+          fail($sformatf("symbol %0d: drop %b with %0d words free, %0d needed", sym.tag.index,
+                         ev_drop, free_prev, words));
+        end
         if (sym.directed && ev_drop == sym.expect_admit) begin
           fail($sformatf(
                "boundary symbol %0d: drop %b, expected admission %b",
@@ -192,6 +208,24 @@ module tb_erd_out;
       end else if (ev_drop) begin
         fail("drop event without a symbol");
       end
+
+      // Free words against the model, away from admission decisions
+      if (free > NMAX) begin
+        fail($sformatf("free count %0d above the buffer size", free));
+      end
+      if (cycle > last_decide_cycle + 2 && decide_q.size() == 0) begin
+        longint unsigned outstanding;
+        outstanding = words_admitted - words_accepted;
+        free_checks++;
+        if (longint'(free) < longint'(NMAX) - longint'(outstanding)
+            || longint'(free) > longint'(NMAX) - longint'(outstanding) + READ_AHEAD) begin
+          fail($sformatf("free count %0d with %0d words outstanding", free, outstanding));
+        end
+      end
+      if (free < free_lowest) begin
+        free_lowest = free;
+      end
+      free_prev = free;
 
       // First beats enter the model with the outstanding word count
       if (in_valid && in_beat.first) begin
@@ -395,6 +429,10 @@ module tb_erd_out;
     void'($urandom(SEED));
     cycle = 0;
     in_reset = 1'b0;
+    last_decide_cycle = 0;
+    free_checks = 0;
+    free_lowest = NMAX;
+    free_prev = '0;
     errors = 0;
     symbols_sent = 0;
     symbols_out = 0;
@@ -529,9 +567,13 @@ module tb_erd_out;
       fail("buffer not empty at the end");
     end
 
-    $display("sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets", symbols_sent,
-             symbols_out, drops_seen, drop_flags_seen, resets);
-    if (errors == 0 && symbols_out > 0) begin
+    if (free != NMAX) begin
+      fail($sformatf("free count %0d of an empty buffer", free));
+    end
+    $display("sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d free checks, lowest free %0d",
+             symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, free_checks,
+             free_lowest);
+    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED with %0d errors", errors);
