@@ -128,6 +128,8 @@ package erd_fft_tb_pkg;
     fate_e fate = FATE_OPEN;
     int sent;
     bit accepted;
+    bit deferred;
+    bit claimed;
     longint first_cycle = -1;
     longint last_cycle = -1;
     longint start_cycle = -1;
@@ -621,7 +623,7 @@ package erd_fft_tb_pkg;
 
     function int occupied();
       int count = waiting.size() + results.size();
-      if (capture != null && capture.accepted) count++;
+      if (capture != null && capture.accepted && (!capture.deferred || capture.claimed)) count++;
       if (computing != null) count += 2;
       return count;
     endfunction
@@ -723,6 +725,11 @@ package erd_fft_tb_pkg;
         computing.start_cycle = s.cycle;
         trace($sformatf("%s may start its transform", computing.name()));
       end
+      if (capture != null && capture.accepted && capture.deferred && !capture.claimed &&
+          free_buffers() >= 1) begin
+        capture.claimed = 1;
+        trace($sformatf("%s takes a buffer", capture.name()));
+      end
 
       resolve_decisions(s.cycle);
       check_hold(s);
@@ -811,9 +818,15 @@ package erd_fft_tb_pkg;
         capture = null;
       end
 
+      // With no buffer free, a window may wait in the sample FIFO for the
+      // source of a running 2K transform, if no other window waits
       free_count = free_buffers();
       ambiguous = free_count >= 1 && free_count - recently_freed(s.cycle - SLACK, s.cycle) < 1;
-      w.accepted = free_count >= 1;
+      w.deferred = free_count == 0 && computing != null && computing.mode == MODE_2K &&
+          waiting.size() == 0;
+      w.claimed = 0;
+      w.accepted = free_count >= 1 || w.deferred;
+      if (w.deferred) trace($sformatf("%s waits for a buffer", w.name()));
       capture = w;
       capture_count = 0;
 
@@ -1086,6 +1099,7 @@ package erd_fft_tb_pkg;
           end
         end
         "overrun": setup_overrun();
+        "mode_change_hold": setup_mode_change_hold();
         "flush": setup_cuts(CUT_FLUSH);
         "reset": setup_cuts(CUT_RESET);
         default: error($sformatf("unknown scenario %s", scenario));
@@ -1114,6 +1128,21 @@ package erd_fft_tb_pkg;
       windows[5].wait_free = 1;
       windows[5].abort_after = windows[5].n / 2;
       windows[5].expected_fate = FATE_ABANDONED;
+    endfunction
+
+    // An 8K window followed by 2K windows a 2K GI 1/32 guard apart, with the
+    // 8K result held until the fifth 2K window has started. Every 2K window
+    // must still come out.
+    function void setup_mode_change_hold();
+      if (windows.size() < 7 || windows[0].mode != MODE_8K) begin
+        error("mode change scenario needs an 8K window and six 2K windows");
+        return;
+      end
+      windows[0].hold_result = 1;
+      for (int i = 1; i < windows.size(); i++) begin
+        if (windows[i].mode != MODE_2K) error($sformatf("%s is not 2K", windows[i].name()));
+        windows[i].gap = SPACING * 64;
+      end
     endfunction
 
     // Cuts in mid-transform with the next window in capture, in mid-capture,
@@ -1205,6 +1234,12 @@ package erd_fft_tb_pkg;
           now_cycle == windows[4].first_cycle + 200) begin
         reader.unhold();
       end
+      if (scenario == "mode_change_hold" && windows.size() > 5 && windows[5].first_cycle >= 0 &&
+          now_cycle == windows[5].first_cycle + 200) begin
+        note($sformatf("8K result released %0d clocks after it was done",
+                       now_cycle - windows[0].done_cycle));
+        reader.unhold();
+      end
     endfunction
 
     task run();
@@ -1262,6 +1297,12 @@ package erd_fft_tb_pkg;
         if (w.fate == FATE_RELEASED && !w.checked) error($sformatf("%s never checked", w.name()));
       end
       if (!model.empty()) error("buffers still occupied at the end");
+      if (scenario == "mode_change_hold") begin
+        int held_back = 0;
+        foreach (windows[i]) if (windows[i].deferred) held_back++;
+        $display("SUMMARY %0d 2K windows waited for a buffer", held_back);
+        if (held_back < 2) error($sformatf("only %0d windows waited for a buffer", held_back));
+      end
       if (scenario == "overrun" && (model.discards != 2 || model.abandons != 1)) begin
         error($sformatf(
               "%0d discards and %0d abandons, expected 2 and 1", model.discards, model.abandons));

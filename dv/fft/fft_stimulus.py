@@ -90,6 +90,8 @@ def plan(test, rng):
         return [(mode, "ofdm", 100 + i) for i in range(count)]
     if name == "fft_mixed":
         return [(int(rng.integers(0, 3)), "ofdm", 200 + i) for i in range(16)]
+    if name == "fft_mode_change_hold":
+        return [(2, "ofdm", 500)] + [(0, "ofdm", 501 + i) for i in range(6)]
     if name == "fft_overrun":
         return [(1, "ofdm", 300 + i) for i in range(8)]
     if name in ("fft_flush", "fft_reset"):

@@ -2,9 +2,9 @@
 
 FFT_DIR := $(BUILD)/fft
 FFT_FILES_F := $(wildcard rtl/fft/files.f)
-FFT_RTL := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv \
+FFT_RTL := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram_1r1w.sv \
 	$(if $(FFT_FILES_F),-f $(FFT_FILES_F),rtl/fft/erd_fft.sv)
-FFT_RTL_DEPS := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv \
+FFT_RTL_DEPS := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram_1r1w.sv \
 	$(if $(FFT_FILES_F),$(FFT_FILES_F) $(filter %.sv,$(shell cat $(FFT_FILES_F))),rtl/fft/erd_fft.sv)
 FFT_TB := dv/fft/erd_fft_if.sv dv/fft/erd_fft_tb_pkg.sv dv/fft/erd_fft_tb.sv
 
@@ -12,7 +12,7 @@ FFT_TESTS_full := fft_sqnr_2k fft_sqnr_4k fft_sqnr_8k \
 	fft_sqnr_tone_2k fft_sqnr_tone_4k fft_sqnr_tone_8k \
 	fft_sqnr_offtone_2k fft_sqnr_offtone_4k fft_sqnr_offtone_8k \
 	fft_stream_2k fft_stream_4k fft_stream_8k \
-	fft_mixed fft_overrun fft_flush fft_reset
+	fft_mixed fft_overrun fft_flush fft_reset fft_mode_change_hold
 FFT_TESTS_2k := fft_sqnr_2k_n2k fft_sqnr_tone_2k_n2k fft_sqnr_offtone_2k_n2k fft_stream_2k_n2k
 
 TESTS += $(FFT_TESTS_full) $(FFT_TESTS_2k)

@@ -2,7 +2,9 @@
 // captured into a free buffer in digit-reversed order, then the engine runs
 // its stages between that buffer and a second free one, while the third
 // captures the next window. The result stays in its buffer, where two read
-// ports fetch bins in natural order until the buffer is released.
+// ports fetch bins in natural order until the buffer is released. A window
+// that starts while every buffer is taken, but a 2K transform is running,
+// collects its samples in a FIFO until that transform frees its source.
 module erd_fft
   import erd_pkg::*;
 #(
@@ -37,6 +39,17 @@ module erd_fft
   localparam int unsigned AW = LOG2NMAX - 2;
   localparam int unsigned DEPTH = NMAX / 4;
   localparam int unsigned BANKS = 4;
+
+  // A 2K transform takes about 3,200 clocks, so a window held back behind
+  // it gathers about 400 samples at one sample per 8 clocks.
+  localparam int unsigned DEFER_DEPTH = 512;
+
+  typedef struct packed {
+    cplx_t               data;
+    logic [LOG2NMAX-1:0] position;
+    logic                first;
+    logic                last;
+  } defer_entry_t;
 
   typedef enum logic [2:0] {
     BUF_FREE,
@@ -132,27 +145,52 @@ module erd_fft
   end
 
   // Capture
-  logic                  capture_active_r;
-  logic  [FFT_BUF_W-1:0] capture_buf_r;
-  logic  [    BIN_W-1:0] capture_count_r;
-  mode_e                 capture_mode_r;
-  logic  [   MANT_W-1:0] capture_peak_r;
-  logic                  first;
-  logic                  accept_first;
-  logic                  take;
-  logic  [FFT_BUF_W-1:0] take_buf;
-  logic  [    BIN_W-1:0] take_index;
-  mode_e                 take_mode;
-  logic                  take_last;
-  logic  [ LOG2NMAX-1:0] take_position;
+  logic                         capture_active_r;
+  logic         [FFT_BUF_W-1:0] capture_buf_r;
+  logic         [    BIN_W-1:0] capture_count_r;
+  mode_e                        capture_mode_r;
+  logic         [   MANT_W-1:0] capture_peak_r;
+  logic                         first;
+  logic                         accept_first;
+  logic                         take;
+  logic         [FFT_BUF_W-1:0] take_buf;
+  logic         [    BIN_W-1:0] take_index;
+  mode_e                        take_mode;
+  logic                         take_last;
+  logic         [ LOG2NMAX-1:0] take_position;
 
-  assign first        = i_in_valid && i_in_first;
-  assign accept_first = first && (capture_active_r || capture_free_found);
-  assign take         = accept_first || (i_in_valid && !i_in_first && capture_active_r);
-  assign take_buf     = (first && !capture_active_r) ? capture_free_buf : capture_buf_r;
-  assign take_index   = first ? '0 : capture_count_r;
-  assign take_mode    = (NMAX < NMAX_FULL) ? MODE_2K : (first ? i_in_tag.mode : capture_mode_r);
-  assign take_last    = (32'(take_index) == fft_n(take_mode) - 1);
+  // Deferred capture
+  logic                         defer_r;
+  logic                         defer_claimed_r;
+  logic         [FFT_BUF_W-1:0] defer_buf_r;
+  sym_tag_t                     defer_tag_r;
+  logic                         engine_2k;
+  logic                         defer_ok;
+  logic                         defer_begin;
+  logic                         defer_restart;
+  logic                         take_defer;
+  logic                         defer_claim;
+  logic                         defer_clear;
+  logic                         defer_pop_valid;
+  defer_entry_t                 defer_push_entry;
+  defer_entry_t                 defer_pop_entry;
+  logic                         defer_last_out;
+
+  // Every buffer taken, but the running 2K transform frees its source soon
+  assign engine_2k = (NMAX < NMAX_FULL) || tag_r[engine_src].mode == MODE_2K;
+  assign defer_ok = engine_busy && engine_2k && queue_count_r == '0 && !defer_r;
+
+  assign first = i_in_valid && i_in_first;
+  assign defer_begin = first && !capture_active_r && !capture_free_found && defer_ok;
+  assign defer_restart = first && capture_active_r && defer_r;
+  // A deferred window that is complete but not yet written blocks the next one
+  assign accept_first = first && (capture_active_r || (!defer_r && (capture_free_found || defer_ok)));
+  assign take = accept_first || (i_in_valid && !i_in_first && capture_active_r);
+  assign take_defer = take && (defer_begin || (defer_r && capture_active_r));
+  assign take_buf = (first && !capture_active_r) ? capture_free_buf : capture_buf_r;
+  assign take_index = first ? '0 : capture_count_r;
+  assign take_mode = (NMAX < NMAX_FULL) ? MODE_2K : (first ? i_in_tag.mode : capture_mode_r);
+  assign take_last = (32'(take_index) == fft_n(take_mode) - 1);
 
   // Digit-reversed position of the sample. Odd sizes keep the last sample
   // bit on top, where the final radix-2 stage pairs the two halves.
@@ -201,7 +239,8 @@ module erd_fft
     if (!i_rst_n) begin
       o_overrun <= 1'b0;
     end else begin
-      o_overrun <= first && !i_flush && (capture_active_r || !capture_free_found);
+      o_overrun <= first && !i_flush
+          && (capture_active_r || defer_r || (!capture_free_found && !defer_ok));
     end
   end
 
@@ -224,22 +263,82 @@ module erd_fft
   logic  [   MANT_W-1:0] window_peak;
   logic                  window_done;
 
+  // Deferred samples, written once a buffer is claimed
+  assign defer_clear = i_flush || defer_restart;
+  assign defer_claim = defer_r && !defer_claimed_r && capture_free_found;
+  assign defer_push_entry = '{
+          data: i_in_data,
+          position: take_position,
+          first: first,
+          last: take_last
+      };
+
+  erd_fft_defer #(
+      .WIDTH($bits(defer_entry_t)),
+      .DEPTH(DEFER_DEPTH)
+  ) u_defer (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (defer_clear),
+      .i_push  (take_defer),
+      .i_data  (defer_push_entry),
+      .i_pop_en(defer_claimed_r),
+      .o_valid (defer_pop_valid),
+      .o_data  (defer_pop_entry)
+  );
+
+  assign defer_last_out = defer_pop_valid && defer_pop_entry.last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      defer_r         <= 1'b0;
+      defer_claimed_r <= 1'b0;
+    end else begin
+      if (defer_begin) begin
+        defer_r <= 1'b1;
+      end else if (defer_last_out) begin
+        defer_r         <= 1'b0;
+        defer_claimed_r <= 1'b0;
+      end
+      if (defer_claim) begin
+        defer_claimed_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (defer_claim) begin
+      defer_buf_r <= capture_free_buf;
+    end
+    if (take_defer && first) begin
+      defer_tag_r <= i_in_tag;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       write_valid_r <= 1'b0;
       peak_valid_r  <= 1'b0;
     end else begin
-      write_valid_r <= take;
+      write_valid_r <= (take && !take_defer) || defer_pop_valid;
       peak_valid_r  <= write_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    write_first_r    <= first;
-    write_last_r     <= take_last;
-    write_buf_r      <= take_buf;
-    write_position_r <= take_position;
-    write_data_r     <= i_in_data;
+    if (defer_pop_valid) begin
+      write_first_r    <= defer_pop_entry.first;
+      write_last_r     <= defer_pop_entry.last;
+      write_buf_r      <= defer_buf_r;
+      write_position_r <= defer_pop_entry.position;
+      write_data_r     <= defer_pop_entry.data;
+    end else begin
+      write_first_r    <= first;
+      write_last_r     <= take_last;
+      write_buf_r      <= take_buf;
+      write_position_r <= take_position;
+      write_data_r     <= i_in_data;
+    end
   end
 
   assign rail_re = write_data_r.re[MANT_W-1] ? -write_data_r.re : write_data_r.re;
@@ -281,7 +380,7 @@ module erd_fft
       state_nxt[start_src] = BUF_BUSY;
       state_nxt[start_dst] = BUF_BUSY;
     end
-    if (first && !capture_active_r && capture_free_found) begin
+    if ((first && !capture_active_r && capture_free_found && !defer_r) || defer_claim) begin
       state_nxt[capture_free_buf] = BUF_CAPTURE;
     end
     if (window_done) begin
@@ -300,8 +399,13 @@ module erd_fft
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept_first) begin
+    if (accept_first && !take_defer) begin
       tag_r[take_buf] <= i_in_tag;
+    end
+    if (defer_claim) begin
+      tag_r[capture_free_buf] <= (take_defer && first) ? i_in_tag : defer_tag_r;
+    end else if (defer_claimed_r && take_defer && first) begin
+      tag_r[defer_buf_r] <= i_in_tag;
     end
     if (start) begin
       tag_r[start_dst] <= tag_r[start_src];
@@ -474,9 +578,13 @@ module erd_fft
     end
   end
 
-  // Bank holds
+  // Bank holds, including a window still waiting for its buffer
   always_comb begin
     o_hold = '0;
+    if (defer_r) begin
+      o_hold.bank[defer_tag_r.bank]         = 1'b1;
+      o_hold.map_bank[defer_tag_r.map_bank] = 1'b1;
+    end
     for (int buffer = 0; buffer < FFT_BUFS; buffer++) begin
       if (state_r[buffer] != BUF_FREE) begin
         o_hold.bank[tag_r[buffer].bank]         = 1'b1;
@@ -576,7 +684,7 @@ module erd_fft
   // Capture is never lost while a buffer is free
   a_capture_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      first && !i_flush && (capture_active_r || free_for_capture != '0)
+      first && !i_flush && !defer_r && !defer_begin && (capture_active_r || free_for_capture != '0)
       |=> capture_active_r && state_r[capture_buf_r] == BUF_CAPTURE
       && tag_r[capture_buf_r] == $past(
       i_in_tag
@@ -585,9 +693,30 @@ module erd_fft
 
   a_overrun_only_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overrun |-> $past(
-      first && (capture_active_r || free_for_capture == '0)
+      first && (capture_active_r || defer_r || (free_for_capture == '0 && !defer_ok))
   ))
   else $error("erd_fft: overrun without cause");
+
+  // Deferred capture
+  a_defer_source_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer_begin |-> engine_busy && engine_2k && queue_count_r == '0)
+  else $error("erd_fft: window held back with no transform to free a buffer");
+
+  a_defer_one_path :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer_pop_valid |-> !(take && !take_defer))
+  else $error("erd_fft: deferred and direct samples in the same clock");
+
+  a_defer_claimed_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer_pop_valid |-> defer_claimed_r && state_r[defer_buf_r] == BUF_CAPTURE)
+  else $error("erd_fft: deferred sample written to a buffer it does not own");
+
+  a_defer_no_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      defer_r && !defer_claimed_r |-> queue_count_r == '0)
+  else $error("erd_fft: window waits for a transform while another waits for a buffer");
 
   // Results in window order
   a_result_order :

@@ -431,9 +431,11 @@ module erd_out
   else $error("erd_out: free count %0d does not match the fill %0d", o_free, used_r);
 
   a_free_covers_admit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   in_first && mode_fits(in_tag_r.mode) |->
-                   admit == (32'(o_free) >= 32'(symbol_words(in_tag_r.mode))))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first && mode_fits(
+      in_tag_r.mode
+  ) |-> admit == (32'(o_free) >= 32'(symbol_words(
+      in_tag_r.mode
+  ))))
   else $error("erd_out: admission disagrees with the free count");
 
   a_prefetch_bound :

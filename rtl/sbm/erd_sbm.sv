@@ -646,12 +646,15 @@ module erd_sbm
 
   // Drain order: the drained slot is held and every other held slot is younger
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_drain_order
+    logic [SYM_IDX_W-1:0] younger_by;
+    assign younger_by = slot_tag_r[slot].index - slot_tag_r[oldest_slot].index;
+
     a_drain_oldest :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      drain_start && slot_valid_r[slot] && 32'(oldest_slot) != slot |->
-                     slot_tag_r[slot].index - slot_tag_r[oldest_slot].index <= SYM_IDX_W'(SLOTS)
-                     && slot_tag_r[slot].index != slot_tag_r[oldest_slot].index)
-    else $error("erd_sbm: drain of symbol %0d ahead of an older one", slot_tag_r[oldest_slot].index);
+                     younger_by != '0 && !younger_by[SYM_IDX_W-1])
+    else
+      $error("erd_sbm: drain of symbol %0d ahead of an older one", slot_tag_r[oldest_slot].index);
   end
 
   a_drain_held :
@@ -664,9 +667,11 @@ module erd_sbm
   else $error("erd_sbm: drain done with symbols still held");
 
   a_drain_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   drain_start && !drain_expired |->
-                   $past(i_out_free) >= out_words(slot_tag_r[oldest_slot].mode))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_start && !drain_expired |-> $past(
+      i_out_free
+  ) >= out_words(
+      slot_tag_r[oldest_slot].mode
+  ))
   else $error("erd_sbm: drain pass started without room in the output buffer");
 
   a_fft_data_on_time :

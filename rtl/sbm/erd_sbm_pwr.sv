@@ -240,8 +240,7 @@ module erd_sbm_pwr
   // Pipeline order, on the way up and on the way down
   for (genvar group = 1; group < PWR_GROUPS; group++) begin : g_order
     a_wake_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     req_r[group] == PWR_ON && $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[group] == PWR_ON && $past(
         req_r[group] != PWR_ON
     ) |-> $past(
         group_on[group-1]
@@ -249,8 +248,7 @@ module erd_sbm_pwr
     else $error("erd_sbm_pwr: group %0d raised before the group ahead of it was on", group);
 
     a_sleep_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     req_r[group] != PWR_ON && $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[group] != PWR_ON && $past(
         req_r[group] == PWR_ON
     ) |-> $past(
         group_asleep[group-1]
