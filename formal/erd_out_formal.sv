@@ -2,7 +2,8 @@
 module erd_out_formal
   import erd_pkg::*;
 #(
-    parameter int unsigned NMAX = 2048
+    parameter int unsigned NMAX = 2048,
+    localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -15,6 +16,7 @@ module erd_out_formal
     output logic                      o_tuser,
     output logic                      o_tlast,
     output logic                      o_ev_drop,
+    output logic     [OUT_FREE_W-1:0] o_free,
     output hold_t                     o_hold
 );
 
@@ -32,10 +34,13 @@ module erd_out_formal
       .o_tuser  (o_tuser),
       .o_tlast  (o_tlast),
       .o_ev_drop(o_ev_drop),
+      .o_free   (o_free),
       .o_hold   (o_hold)
   );
 
-  erd_out_props u_props (
+  erd_out_props #(
+      .NMAX(NMAX)
+  ) u_props (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_valid  (i_valid),
@@ -47,6 +52,7 @@ module erd_out_formal
       .i_tuser  (o_tuser),
       .i_tlast  (o_tlast),
       .i_ev_drop(o_ev_drop),
+      .i_free   (o_free),
       .i_hold   (o_hold)
   );
 

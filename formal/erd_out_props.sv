@@ -4,7 +4,9 @@
 module erd_out_props
   import erd_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 8
+    parameter int unsigned QUEUE_DEPTH = 8,
+    parameter int unsigned NMAX = 2048,
+    localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -17,6 +19,7 @@ module erd_out_props
     input logic                      i_tuser,
     input logic                      i_tlast,
     input logic                      i_ev_drop,
+    input logic     [OUT_FREE_W-1:0] i_free,
     input hold_t                     i_hold
 );
 
@@ -196,6 +199,30 @@ module erd_out_props
     end
   end
 
+  // Free count against admission. The decision one clock after the first
+  // beat uses the free count of that clock, and the drop event follows.
+  logic first_r;
+  logic decide_r;
+  logic [BEAT_W:0] first_words_r;
+  logic [BEAT_W:0] decide_words_r;
+  logic [OUT_FREE_W-1:0] decide_free_r;
+  logic free_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r  <= 1'b0;
+      decide_r <= 1'b0;
+    end else begin
+      first_r  <= in_first && i_beat.first;
+      decide_r <= first_r;
+    end
+    first_words_r  <= (BEAT_W + 1)'(carrier_count(i_tag.mode)) + 1'b1;
+    decide_words_r <= first_words_r;
+    decide_free_r  <= i_free;
+  end
+
+  assign free_ok = i_ev_drop == (32'(decide_free_r) < 32'(decide_words_r));
+
   // Stream stability
   logic stall_r;
   logic [AXIS_OUT_W+1:0] beat_r;
@@ -234,6 +261,12 @@ module erd_out_props
   a_queue_bound :
   assert property (@(posedge i_clk) !i_rst_n || 32'(queue_count_r) < QUEUE_DEPTH);
 
+  a_free_bound :
+  assert property (@(posedge i_clk) !(started_r && i_rst_n) || 32'(i_free) <= NMAX);
+
+  a_free_admission :
+  assert property (@(posedge i_clk) !(i_rst_n && decide_r) || free_ok);
+
   a_hold_kept :
   assert property (@(posedge i_clk) !i_rst_n || (needed & ~i_hold) == '0);
 
@@ -264,6 +297,20 @@ module erd_out_props
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) < QUEUE_DEPTH)
   else $error("erd_out_props: more admitted symbols than the model holds");
+
+  a_free_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_free) <= NMAX)
+  else $error("erd_out_props: free count %0d above the buffer size", i_free);
+
+  a_free_admission :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_r |-> free_ok)
+  else
+    $error(
+        "erd_out_props: drop %b with %0d words free, %0d needed",
+        i_ev_drop,
+        decide_free_r,
+        decide_words_r
+    );
 
   a_hold_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (needed & ~i_hold) == '0)

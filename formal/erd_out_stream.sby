@@ -1,5 +1,5 @@
-# Stream stability only, unbounded. The order assertions need the bounded
-# run in erd_out_order.sby, so they are removed here.
+# Stream stability only, unbounded. The order and free-count assertions need
+# the bounded run in erd_out_order.sby, so they are removed here.
 
 [options]
 mode prove
@@ -11,7 +11,7 @@ smtbmc yices
 [script]
 read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
 prep -top erd_out_formal
-chformal -remove -assert */*a_header_in_order */*a_carrier_framed */*a_queue_bound */*a_hold_kept
+chformal -remove -assert */*a_header_in_order */*a_carrier_framed */*a_queue_bound */*a_hold_kept */*a_free_bound */*a_free_admission
 
 [files]
 rtl/common/erd_pkg.sv

@@ -46,8 +46,7 @@ module erd_sbm_pwr_formal
 `ifdef FORMAL
   // Induction strengthening, tying the model to the registers it mirrors
   a_model_sync :
-  assert property (@(posedge i_clk)
-      !u_props.started_r || u_props.ack_seen == u_dut.ack_sync);
+  assert property (@(posedge i_clk) !u_props.started_r || u_props.ack_seen == u_dut.ack_sync);
 
   a_model_ack_last :
   assert property (@(posedge i_clk)

@@ -48,9 +48,7 @@ module erd_sbm_pwr_props
   logic [1:0][1:0] target_pipe_r;
 
   always_ff @(posedge i_clk) begin
-    target_pipe_r <= {
-      target_pipe_r[0], !i_sleep ? 2'(PWR_ON) : i_off ? 2'(PWR_OFF) : 2'(PWR_RET)
-    };
+    target_pipe_r <= {target_pipe_r[0], !i_sleep ? 2'(PWR_ON) : i_off ? 2'(PWR_OFF) : 2'(PWR_RET)};
   end
 
   logic after_reset;

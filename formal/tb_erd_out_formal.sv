@@ -16,6 +16,7 @@ module tb_erd_out_formal;
   logic [AXIS_OUT_W-1:0] tdata;
   logic tuser;
   logic tlast;
+  logic [$clog2(NMAX + 2):0] free;
   logic ev_drop;
   hold_t hold;
 
@@ -35,6 +36,7 @@ module tb_erd_out_formal;
       .o_tuser  (tuser),
       .o_tlast  (tlast),
       .o_ev_drop(ev_drop),
+      .o_free   (free),
       .o_hold   (hold)
   );
 

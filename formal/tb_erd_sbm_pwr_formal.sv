@@ -64,8 +64,13 @@ module tb_erd_sbm_pwr_formal;
     end
     // Sleep and wake at random, mostly once the walk has finished and now and
     // then half way through it
-    if ($urandom_range(0, 599) == 0 || (pwr_ready && !sleep && $urandom_range(0, 99) == 0)
-        || (pwr_down && sleep && $urandom_range(0, 99) == 0)) begin
+    if ($urandom_range(
+            0, 599
+        ) == 0 || (pwr_ready && !sleep && $urandom_range(
+            0, 99
+        ) == 0) || (pwr_down && sleep && $urandom_range(
+            0, 99
+        ) == 0)) begin
       sleep <= !sleep;
       if (!sleep) begin
         off <= 1'($urandom);
