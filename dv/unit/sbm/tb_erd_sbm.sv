@@ -605,6 +605,8 @@ module tb_erd_sbm;
     end else if (expect_out == 0 && cycle - start > 4) begin
       fail($sformatf("drain of an empty delay took %0d clocks", cycle - start));
     end
+    $display("drain of %0d symbols took %0d clocks, sink period %0d", expect_out, cycle - start,
+             sink_period);
     if (symbols_out != outs_before + expect_out || drain_dones != dones_before + 1) begin
       fail($sformatf("drain put out %0d symbols and %0d done pulses, expected %0d and 1",
                      symbols_out - outs_before, drain_dones - dones_before, expect_out));
