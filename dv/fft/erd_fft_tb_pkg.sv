@@ -1236,8 +1236,8 @@ package erd_fft_tb_pkg;
       end
       if (scenario == "mode_change_hold" && windows.size() > 5 && windows[5].first_cycle >= 0 &&
           now_cycle == windows[5].first_cycle + 200) begin
-        note($sformatf("8K result released %0d clocks after it was done",
-                       now_cycle - windows[0].done_cycle));
+        note($sformatf(
+             "8K result released %0d clocks after it was done", now_cycle - windows[0].done_cycle));
         reader.unhold();
       end
     endfunction

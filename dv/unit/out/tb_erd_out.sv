@@ -177,8 +177,13 @@ module tb_erd_out;
         last_decide_cycle = cycle;
         // The free count of the clock before the decision is what it used
         if (ev_drop != (free_prev < words)) begin
-          fail($sformatf("symbol %0d: drop %b with %0d words free, %0d needed", sym.tag.index,
-                         ev_drop, free_prev, words));
+          fail($sformatf(
+               "symbol %0d: drop %b with %0d words free, %0d needed",
+               sym.tag.index,
+               ev_drop,
+               free_prev,
+               words
+               ));
         end
         if (sym.directed && ev_drop == sym.expect_admit) begin
           fail($sformatf(
@@ -570,9 +575,9 @@ module tb_erd_out;
     if (free != NMAX) begin
       fail($sformatf("free count %0d of an empty buffer", free));
     end
-    $display("sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d free checks, lowest free %0d",
-             symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, free_checks,
-             free_lowest);
+    $display(
+        "sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d free checks, lowest free %0d",
+        symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, free_checks, free_lowest);
     if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4) begin
       $display("TEST PASSED");
     end else begin

@@ -177,8 +177,8 @@ module tb_erd_sbm;
             end
           end else begin
             if (pwr_req[group] != (!pwr_sleep ? PWR_ON : pwr_off ? PWR_OFF : PWR_RET)) begin
-              fail($sformatf("group %0d requested %0d against the sleep controls", group,
-                             pwr_req[group]));
+              fail($sformatf(
+                   "group %0d requested %0d against the sleep controls", group, pwr_req[group]));
             end
             if (prev_req[group] == PWR_ON) begin
               for (int ahead = 0; ahead < group; ahead++) begin
@@ -336,7 +336,9 @@ module tb_erd_sbm;
         drain_waiting = 1'b0;
       end
       if (drain_pending && drain_waiting && stream_q.size() > est_starts_pending
-          && out_free >= symbol_words(stream_q[est_starts_pending].tag.mode)) begin
+          && out_free >= symbol_words(
+              stream_q[est_starts_pending].tag.mode
+          )) begin
         drain_room_clocks++;
         if (drain_room_clocks > DRAIN_REACTION + 16) begin
           fail("drain pass waits although the output buffer has room");
@@ -608,8 +610,12 @@ module tb_erd_sbm;
     $display("drain of %0d symbols took %0d clocks, sink period %0d", expect_out, cycle - start,
              sink_period);
     if (symbols_out != outs_before + expect_out || drain_dones != dones_before + 1) begin
-      fail($sformatf("drain put out %0d symbols and %0d done pulses, expected %0d and 1",
-                     symbols_out - outs_before, drain_dones - dones_before, expect_out));
+      fail($sformatf(
+           "drain put out %0d symbols and %0d done pulses, expected %0d and 1",
+           symbols_out - outs_before,
+           drain_dones - dones_before,
+           expect_out
+           ));
     end
     repeat (4) @(negedge clk);
     if (hold != '0) begin
@@ -860,7 +866,7 @@ module tb_erd_sbm;
     // Drain of 0 to 3 held symbols into a fast sink
     $display("phase: drain, fast sink");
     ready_percent = 100;
-    sink_period = 1;
+    sink_period   = 1;
     for (int held = 0; held <= DELAY_SYMBOLS; held++) begin
       flush_now();
       run_symbols(held, largest_mode(), 1'b0);
@@ -877,11 +883,11 @@ module tb_erd_sbm;
     // Drain into a sink taking one word every 8 clocks, after a burst that
     // leaves the output buffer busy, with backpressure on the way
     $display("phase: drain, slow sink");
-    sink_period = 8;
+    sink_period   = 8;
     ready_percent = 80;
     // Symbols come one symbol period apart at most as fast as the sink
     // empties the buffer, and the last one is still in the buffer at the drain
-    start_drops = out_drops;
+    start_drops   = out_drops;
     for (int n = 0; n < 5; n++) begin
       while (out_used != 0) @(negedge clk);
       run_symbols(1, largest_mode(), 1'b0);
@@ -907,9 +913,12 @@ module tb_erd_sbm;
     drain_now(DELAY_SYMBOLS);
     if (out_drops - start_drops != DELAY_SYMBOLS
         || drain_timeouts - start_drain_timeouts != DELAY_SYMBOLS) begin
-      fail($sformatf("stalled sink: %0d drops and %0d timed out passes, expected %0d",
-                     out_drops - start_drops, drain_timeouts - start_drain_timeouts,
-                     DELAY_SYMBOLS));
+      fail($sformatf(
+           "stalled sink: %0d drops and %0d timed out passes, expected %0d",
+           out_drops - start_drops,
+           drain_timeouts - start_drain_timeouts,
+           DELAY_SYMBOLS
+           ));
     end
     out_used = 0;
     sink_period = 1;
@@ -952,8 +961,8 @@ module tb_erd_sbm;
       timeouts_expected++;
       timeout_group = PWR_GROUPS;
       if (timeouts_seen - start_timeouts != 2) begin
-        fail($sformatf("%0d timeout events for two slow acknowledges",
-                       timeouts_seen - start_timeouts));
+        fail($sformatf(
+             "%0d timeout events for two slow acknowledges", timeouts_seen - start_timeouts));
       end
     end
 
@@ -997,9 +1006,10 @@ module tb_erd_sbm;
       fail($sformatf("%0d timeout events, expected %0d", timeouts_seen, timeouts_expected));
     end
 
-    $display("sent %0d symbols, %0d out, %0d flushes, %0d power timeouts, worst pass excess %0d, %0d drains, %0d drain timeouts, %0d buffer drops",
-             symbols_in, symbols_out, flushes, timeouts_seen, worst_excess, drains,
-             drain_timeouts, out_drops);
+    $display(
+        "sent %0d symbols, %0d out, %0d flushes, %0d power timeouts, worst pass excess %0d, %0d drains, %0d drain timeouts, %0d buffer drops",
+        symbols_in, symbols_out, flushes, timeouts_seen, worst_excess, drains, drain_timeouts,
+        out_drops);
     if (errors == 0 && symbols_out > 0) begin
       $display("TEST PASSED");
     end else begin
