@@ -127,7 +127,7 @@ module erd_che_grid
         .DEPTH(GRID_DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (write || i_rd_en[b]),
+        .i_en   ((write || i_rd_en[b]) && i_rst_n),
         .i_we   (write),
         .i_addr (write ? position : i_rd_addr),
         .i_wdata(i_sp.value),

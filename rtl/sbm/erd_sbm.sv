@@ -508,7 +508,7 @@ module erd_sbm
           .DEPTH(DEPTH)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_en   (rd_hit || wr_hit),
+          .i_en   ((rd_hit || wr_hit) && i_rst_n),
           .i_we   (wr_hit),
           .i_addr (addr[AW-1:0]),
           .i_wdata(wr_data_r),
