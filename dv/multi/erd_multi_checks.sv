@@ -1,0 +1,54 @@
+// Port rules of one branch as the interface specification states them
+module erd_multi_checks
+  import erd_pkg::*;
+  import erd_tb_pkg::*;
+#(
+    parameter int BRANCH = 0
+) (
+    erd_tb_if tb_if
+);
+  wire clk = tb_if.clk;
+  wire rst_n = tb_if.rst_n;
+
+  // Output beat held until accepted
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tb_if.m_tvalid && !tb_if.m_tready |=> tb_if.m_tvalid && $stable(
+      {tb_if.m_tdata, tb_if.m_tuser, tb_if.m_tlast}
+  ))
+  else tb_error($sformatf("branch %0d: output beat changed before it was accepted", BRANCH));
+
+  // Outputs idle from the second clock of reset
+  a_reset_idle :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == '0 && !tb_if.retune_req)
+  else tb_error($sformatf("branch %0d: an output is not idle in reset", BRANCH));
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {tb_if.m_tvalid, tb_if.pready, tb_if.irq, tb_if.pwr_req, tb_if.retune_req}
+  ))
+  else tb_error($sformatf("branch %0d: X on a control output", BRANCH));
+
+  // Scan contexts are not built, so the tuner is never asked to move
+  a_no_retune :
+  assert property (@(posedge clk) disable iff (!rst_n) !tb_if.retune_req)
+  else tb_error($sformatf("branch %0d: o_retune_req raised", BRANCH));
+
+  a_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_if.psel && tb_if.penable |-> tb_if.pready)
+  else tb_error($sformatf("branch %0d: APB wait state", BRANCH));
+
+  // Power requests change only once acknowledged, and never ask for state 3
+  for (genvar g = 0; g < PWR_GROUPS; g++) begin : g_power
+    a_request_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tb_if.pwr_req[g] != $past(tb_if.pwr_req[g]) |-> $past(tb_if.pwr_ack[g]) == $past(tb_if.pwr_req[g]))
+    else tb_error($sformatf("branch %0d: power group %0d request changed before its acknowledge", BRANCH, g));
+
+    a_request_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != 2'd3)
+    else tb_error($sformatf("branch %0d: power group %0d requests state 3", BRANCH, g));
+  end
+endmodule

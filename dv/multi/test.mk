@@ -1,0 +1,28 @@
+# Four-branch bench: erd_top on one transmission through four channels, combined by CSI
+
+MULTI_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/multi/erd_multi_pkg.sv \
+	dv/multi/erd_multi_checks.sv dv/multi/erd_multi_top.sv
+MULTI_TB_FLAGS := --timescale 1ps/1ps --top-module erd_multi_top
+MULTI_RUN := dv/multi/run_multi.sh
+
+# The 2K build only. A failed build leaves "failed" in the stamp, so the tests report FAIL.
+$(BUILD)/multi/sim/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(MULTI_TB_SOURCES)
+	@mkdir -p $(@D)
+	@if $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(MULTI_TB_FLAGS) -GNMAX=$(NMAX_2k) -f $(TOP_F) \
+	    $(MULTI_TB_SOURCES) -Mdir $(@D)/obj -o erd_multi > $(@D)/build.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
+
+$(BUILD)/multi/gen/%/stamp: $(GEN_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_multi.py
+	@mkdir -p $(@D)
+	@if $(PYTHON) dv/multi/gen_multi.py $< -o $(@D) > $(@D)/gen.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
+
+# $(1) test, $(2) case, $(3) plusargs
+define multi_test
+TESTS += $(1)
+$(BUILD)/results/$(1).result: $(BUILD)/multi/sim/stamp $(BUILD)/multi/gen/$(2)/stamp $(MULTI_RUN)
+	@$(MULTI_RUN) $(BUILD) $(2) $(1) '$(VL_RUN_FLAGS) $$(VL_COV_RUN)' $(3)
+endef
+
+# Maximum-ratio combining of four Rayleigh branches
+$(eval $(call multi_test,multi_mrc_2k,multi_mrc_2k,+MIN_SYMBOLS=10 +MRC_GAIN_DB=6.0 +MER_MARGIN=1.0 +MAX_KCYCLES=2400))
