@@ -10,6 +10,10 @@ module erd_multi_checks
   wire clk = tb_if.clk;
   wire rst_n = tb_if.rst_n;
 
+  // The first edge has no past, and the outputs still hold their initial values there
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   // Output beat held until accepted
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -20,7 +24,7 @@ module erd_multi_checks
 
   // Outputs idle from the second clock of reset
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n && $past(
+  assert property (@(posedge clk) clocked && !rst_n && $past(
       !rst_n
   ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == '0 && !tb_if.retune_req)
   else tb_error($sformatf("branch %0d: an output is not idle in reset", BRANCH));

@@ -163,7 +163,22 @@ module erd_multi_top
     join_none
     cycles(2);
     while (air.running) @(posedge clk);
-    cycles(4 * period);
+
+    // Wait for every branch to stay quiet for two symbol periods
+    begin
+      longint unsigned quiet_from = cycle;
+      longint unsigned ended = cycle;
+      int unsigned beats = 0;
+      while (cycle - quiet_from < 2 * period && cycle - ended < 8 * period) begin
+        int unsigned now = 0;
+        foreach (branches[b]) now += branches[b].monitor.beats;
+        if (now != beats) begin
+          beats = now;
+          quiet_from = cycle;
+        end
+        @(posedge clk);
+      end
+    end
 
     // Per-branch figures from the branch scoreboards
     foreach (branches[b]) begin

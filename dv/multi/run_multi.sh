@@ -29,5 +29,6 @@ case $verdict in
   PASS*) [ $status -eq 0 ] || fail "simulator exit status $status after PASS"
          printf 'PASS %s\n%s\n' "${verdict#PASS }" "$(grep '^FIGURE' "$log" | cut -d' ' -f2- | paste -sd';' -)" > "$result" ;;
   FAIL*) fail "${verdict#FAIL }" ;;
-  *) fail "no result, simulator exit status $status" ;;
+  *) stop=$(grep -m1 '%Error' "$log" | cut -c1-200)
+     fail "no result, simulator exit status $status${stop:+: $stop}" ;;
 esac
