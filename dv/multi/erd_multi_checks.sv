@@ -11,7 +11,7 @@ module erd_multi_checks
   wire rst_n = tb_if.rst_n;
 
   // The first edge has no past, and the outputs still hold their initial values there
-  bit clocked = 1'b0;
+  bit  clocked = 1'b0;
   always @(posedge clk) clocked <= 1'b1;
 
   // Output beat held until accepted
@@ -47,9 +47,16 @@ module erd_multi_checks
   // Power requests change only once acknowledged, and never ask for state 3
   for (genvar g = 0; g < PWR_GROUPS; g++) begin : g_power
     a_request_settled :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        tb_if.pwr_req[g] != $past(tb_if.pwr_req[g]) |-> $past(tb_if.pwr_ack[g]) == $past(tb_if.pwr_req[g]))
-    else tb_error($sformatf("branch %0d: power group %0d request changed before its acknowledge", BRANCH, g));
+    assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != $past(
+        tb_if.pwr_req[g]
+    ) |-> $past(
+        tb_if.pwr_ack[g]
+    ) == $past(
+        tb_if.pwr_req[g]
+    ))
+    else
+      tb_error($sformatf(
+               "branch %0d: power group %0d request changed before its acknowledge", BRANCH, g));
 
     a_request_legal :
     assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != 2'd3)

@@ -20,7 +20,7 @@ package erd_multi_pkg;
     int unsigned retunes;
 
     function new(int id, virtual erd_tb_if vif, erd_case home);
-      this.id = id;
+      this.id  = id;
       this.vif = vif;
       channels.push_back(home);
     endfunction
@@ -131,8 +131,9 @@ package erd_multi_pkg;
           int unmatched = scoreboard.unmatched;
           int sent = -1;
           scoreboard.check(symbol);
-          if (scoreboard.unmatched == unmatched && model.aligned &&
-              stimulus.find(symbol.index + model.index_offset) >= 0)
+          if (scoreboard.unmatched == unmatched && model.aligned && stimulus.find(
+              symbol.index + model.index_offset
+              ) >= 0)
             sent = symbol.index + model.index_offset;
           symbols.push_back(symbol);
           tx_index.push_back(sent);
@@ -430,7 +431,8 @@ package erd_multi_pkg;
 
     function automatic real best_branch_db();
       real best = -100.0;
-      foreach (branch_design[b]) if (branch_design[b].db_value() > best) best = branch_design[b].db_value();
+      foreach (branch_design[b])
+      if (branch_design[b].db_value() > best) best = branch_design[b].db_value();
       return best;
     endfunction
   endclass

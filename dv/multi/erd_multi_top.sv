@@ -49,11 +49,7 @@ module erd_multi_top
         .i_retune_ack   (tb_if.retune_ack)
     );
 
-    erd_multi_checks #(
-        .BRANCH(b)
-    ) checks (
-        .tb_if(tb_if)
-    );
+    erd_multi_checks #(.BRANCH(b)) checks (.tb_if(tb_if));
 
     initial begin
       tb_if.s_tvalid = 1'b0;
@@ -184,9 +180,11 @@ module erd_multi_top
     foreach (branches[b]) begin
       erd_scoreboard board = branches[b].scoreboard;
       tb_note($sformatf("branch %0d: %s", b, board.mer_summary()));
-      expect_that(board.checked >= min_symbols, $sformatf(
-                  "branch %0d: %0d symbols out, at least %0d expected", b, board.checked, min_symbols));
-      expect_that(board.drop_flags == 0, $sformatf("branch %0d: %0d drop flags", b, board.drop_flags));
+      expect_that(
+          board.checked >= min_symbols, $sformatf(
+          "branch %0d: %0d symbols out, at least %0d expected", b, board.checked, min_symbols));
+      expect_that(board.drop_flags == 0, $sformatf("branch %0d: %0d drop flags", b, board.drop_flags
+                  ));
       if (board.checked > 0)
         expect_that(board.csi_ratio_low >= 0.5 && board.csi_ratio_high <= 2.0, $sformatf(
                     "branch %0d: CSI %.2f..%.2f times the true-channel model",
@@ -224,9 +222,15 @@ module erd_multi_top
                       predicted["genie_mrc_db"]
                       ));
     line = "index offsets";
-    foreach (combiner.offsets[b]) foreach (combiner.offsets[b][r]) line = {line, $sformatf(" %0d", combiner.offsets[b][r])};
+    foreach (combiner.offsets[b]) begin
+      foreach (combiner.offsets[b][r]) line = {line, $sformatf(" %0d", combiner.offsets[b][r])};
+    end
     figures.push_back($sformatf(
-                      "%s, model CSI %.3f..%.3f of the read mean", line, combiner.csi_ratio_low, combiner.csi_ratio_high));
+                      "%s, model CSI %.3f..%.3f of the read mean",
+                      line,
+                      combiner.csi_ratio_low,
+                      combiner.csi_ratio_high
+                      ));
 
     // Checks on the combined stream
     expect_that(combiner.combined >= min_symbols, $sformatf(
@@ -235,27 +239,31 @@ module erd_multi_top
                 min_symbols
                 ));
     if (combiner.combined > 0) begin
-      expect_that(combiner.output_mer.db_value() >= combiner.model_mer.db_value() - margin, $sformatf(
+      expect_that(combiner.output_mer.db_value() >= combiner.model_mer.db_value() - margin,
+                  $sformatf(
                   "combined MER %.2f dB is more than %.1f dB below the model (%.2f dB)",
                   combiner.output_mer.db_value(),
                   margin,
                   combiner.model_mer.db_value()
                   ));
-      expect_that(combiner.output_mer.db_value() >= combiner.best_branch_db() + gain_floor, $sformatf(
+      expect_that(combiner.output_mer.db_value() >= combiner.best_branch_db() + gain_floor,
+                  $sformatf(
                   "combined MER %.2f dB is less than %.1f dB above the best branch (%.2f dB)",
                   combiner.output_mer.db_value(),
                   gain_floor,
                   combiner.best_branch_db()
                   ));
-      foreach (branches[b])
-        expect_that(combiner.branch_design[b].db_value() >= combiner.branch_model[b].db_value() - margin,
-                    $sformatf(
-                    "branch %0d: MER %.2f dB is more than %.1f dB below its genie (%.2f dB)",
-                    b,
-                    combiner.branch_design[b].db_value(),
-                    margin,
-                    combiner.branch_model[b].db_value()
-                    ));
+      foreach (branches[b]) begin
+        expect_that(
+            combiner.branch_design[b].db_value() >= combiner.branch_model[b].db_value() - margin,
+            $sformatf(
+            "branch %0d: MER %.2f dB is more than %.1f dB below its genie (%.2f dB)",
+            b,
+            combiner.branch_design[b].db_value(),
+            margin,
+            combiner.branch_model[b].db_value()
+            ));
+      end
     end
     expect_that(combiner.misaligned == 0, $sformatf(
                 "%0d keys carry different transmitted symbols", combiner.misaligned));
@@ -271,7 +279,8 @@ module erd_multi_top
     void'($urandom(plusarg_int("SEED", 1)));
     max_cycles = longint'(plusarg_int("MAX_KCYCLES", 4000)) * 1000;
     if (!$value$plusargs("CASE=%s", case_dir)) finish_test("no +CASE");
-    if (!load_predictions({case_dir, "/multi.txt"})) finish_test({"cannot read ", case_dir, "/multi.txt"});
+    if (!load_predictions({case_dir, "/multi.txt"}))
+      finish_test({"cannot read ", case_dir, "/multi.txt"});
 
     air = new();
     air.clock_vif = branch_vif[0];
@@ -284,17 +293,25 @@ module erd_multi_top
       combiner.branches[b] = branches[b];
       branches[b].apb.idle();
       branches[b].power.run();
-      fork
-        branches[b].monitor.run();
-        branches[b].score_forever();
-        branches[b].tuner.follow();
-      join_none
+      begin
+        automatic erd_branch branch = branches[b];
+        fork
+          branch.monitor.run();
+          branch.score_forever();
+          branch.tuner.follow();
+        join_none
+      end
     end
     air.limit = branches[0].stimulus.samples.size();
-    foreach (branches[b])
+    foreach (branches[b]) begin
       if (branches[b].stimulus.samples.size() != air.limit)
-        finish_test($sformatf("branch %0d stream has %0d samples, branch 0 %0d", b,
-                              branches[b].stimulus.samples.size(), air.limit));
+        finish_test($sformatf(
+                    "branch %0d stream has %0d samples, branch 0 %0d",
+                    b,
+                    branches[b].stimulus.samples.size(),
+                    air.limit
+                    ));
+    end
 
     cycles(4);
     rst_n <= 1'b0;
