@@ -1054,7 +1054,13 @@ package erd_tb_pkg;
       if (expected.tx == null) begin
         unmatched++;
         if (!signal_absent)
-          tb_error($sformatf("symbol %0d matches no transmitted symbol", symbol.index));
+          tb_error($sformatf(
+                   "symbol %0d (mode %0d guard %0d gap %0d) matches no transmitted symbol",
+                   symbol.index,
+                   symbol.mode,
+                   symbol.guard,
+                   symbol.gap
+                   ));
         return;
       end
 
