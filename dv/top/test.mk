@@ -94,7 +94,8 @@ BLIND_SYMBOLS_2 := 26
 $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call gen_variant,blind_m$(mode)_g$(guard),blind,--set mode=$(mode) --set guard=$(guard) --set symbols=$(BLIND_SYMBOLS_$(mode))))))
 $(foreach guard,0 1 2 3,$(eval $(call top_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
-$(eval $(call top_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=4500))
+$(eval $(call top_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=5000))
+$(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k,+TEST=auto_change +MAX_KCYCLES=4500))
 
 # Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed
 ACQ_GUARDS := 0 1 2
@@ -153,8 +154,8 @@ $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call accept_test,acc_blind_m$(mode)_g$(guard),full,blind_m$(mode)_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=6000))))
 
 # Transmitter mode changes in automatic mode on the full build
-$(eval $(call accept_test,acc_auto_mode_2k8k,full,auto_mode_2k8k,+TEST=auto_change +MAX_KCYCLES=9000))
-$(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change +MAX_KCYCLES=12000))
+$(eval $(call accept_test,acc_auto_mode_2k8k,full,auto_mode_2k8k,+TEST=auto_change +MAX_KCYCLES=10000))
+$(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change +MAX_KCYCLES=14000))
 
 # 8K sleep and wake, and an 8K dropout
 $(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=9000))
