@@ -29,6 +29,14 @@ rtl/che/erd_che_grid.sv
 rtl/che/erd_che_time.sv
 rtl/che/erd_che_fir.sv
 rtl/che/erd_che.sv
+rtl/trk/erd_trk_pkg.sv
+rtl/common/erd_recip.sv
+rtl/trk/erd_trk_mac.sv
+rtl/trk/erd_trk_pilot.sv
+rtl/trk/erd_trk_fit.sv
+rtl/trk/erd_trk_sco.sv
+rtl/trk/erd_trk_loop.sv
+rtl/trk/erd_trk_drift.sv
 rtl/trk/erd_trk.sv
 rtl/plt/erd_plt_rot.sv
 rtl/plt/erd_plt_cplist.sv

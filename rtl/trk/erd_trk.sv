@@ -1,11 +1,14 @@
-// Carrier-frequency tracking loop. The common phase error of each data
-// symbol is turned into a frequency-word error e(n) by a constant multiply
-// for the symbol's mode and guard, and the loop filter (KP + KI z^-1) /
-// (1 - z^-1) adds KP e(n) + KI e(n-1) to the accumulated word u. Only u is
-// state besides e(n-1), so a change of gains never steps the output.
+// Tracking loops. The CFO loop takes one error per data symbol, the common
+// phase error in gear 0 and a quarter of the intercept of the D = 4 pilot
+// fit in gear 1, and the SCO loop takes the estimate of every batch of the
+// F/M estimator. Both are (KP + KI z^-1) / (1 - z^-1) filters with gains of
+// the symbol's bank, and the smoothed channel delay asks for window slips.
 module erd_trk
   import erd_pkg::*;
-(
+  import erd_trk_pkg::*;
+#(
+    parameter int unsigned NMAX = 8192
+) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  cfg_bank_t   [        1:0] i_bank,
@@ -41,16 +44,13 @@ module erd_trk
     output trk_status_t               o_status
 );
 
-  // e = cpe * 2**16 / (N + Ng) = cpe * m(guard) / 2**(11 + mode)
+  // e = angle * 2**16 / (N + Ng) = angle * m(guard) / 2**(11 + mode)
   localparam int unsigned SCALE_W = 16;
   localparam int unsigned SCALE_FRAC = 11;
   localparam int unsigned PROD_W = ANGLE_W + SCALE_W + 1;
   localparam int unsigned ERR_W = 24;
-  localparam int unsigned ERR_LO_W = 16;
-  localparam int unsigned ERR_HI_W = ERR_W - ERR_LO_W;
-  localparam int unsigned PART_W = GAIN_W + ERR_LO_W;
-  localparam int unsigned STEP_W = GAIN_W + ERR_W;
-  localparam int unsigned U_W = PHASE_W + GAIN_W;
+  // 300 ppm in Q2.30
+  localparam logic [31:0] RATIO_LIMIT = 32'd322123;
 
   // round(2**(10 - g) / (2**(5 - g) + 1) * 2**11) for guard g
   function automatic logic [SCALE_W-1:0] guard_scale(guard_e guard);
@@ -62,184 +62,291 @@ module erd_trk
     endcase
   endfunction
 
-  // Gains and scale of the symbol
-  logic t1_valid_r;
+  // Pilot phases and the reference store
+  logic pilot_busy;
+  logic job_valid;
+  trk_job_t job;
+
+  erd_trk_pilot #(
+      .NMAX(NMAX)
+  ) u_pilot (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_bank     (i_bank),
+      .i_clear    (i_clear),
+      .i_track_en (i_track_en),
+      .i_sp_valid (i_sp_valid),
+      .i_sp       (i_sp),
+      .i_sp_tag   (i_sp_tag),
+      .o_busy     (pilot_busy),
+      .o_job_valid(job_valid),
+      .o_job      (job)
+  );
+
+  // Fit of each pair
+  logic pair_valid;
+  pair_result_t pair;
+  logic pair_ready;
+  logic done_valid;
+  trk_job_t done_job;
+  logic done_fit;
+  logic signed [ANGLE_W-1:0] done_a;
+  logic done_ready;
+  logic fit_busy;
+
+  erd_trk_fit u_fit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_job_valid (job_valid),
+      .i_job       (job),
+      .o_pair_valid(pair_valid),
+      .o_pair      (pair),
+      .i_pair_ready(pair_ready),
+      .o_done_valid(done_valid),
+      .o_done_job  (done_job),
+      .o_done_fit  (done_fit),
+      .o_done_a    (done_a),
+      .i_done_ready(done_ready),
+      .o_busy      (fit_busy)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fit_valid <= 1'b0;
+    end else begin
+      o_fit_valid <= pair_valid && pair_ready && pair.fit && !i_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pair_valid && pair_ready && pair.fit) begin
+      o_fit_a <= pair.a;
+      o_fit_b <= pair.b;
+    end
+  end
+
+  // SCO estimator
+  logic sco_busy;
+
+  erd_trk_sco u_sco (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_pair_valid(pair_valid),
+      .i_pair      (pair),
+      .o_pair_ready(pair_ready),
+      .i_done_valid(done_valid),
+      .i_done_job  (done_job),
+      .o_done_ready(done_ready),
+      .o_sco_valid (o_sco_valid),
+      .o_sco_est   (o_sco_est),
+      .o_busy      (sco_busy)
+  );
+
+  // Symbol results for the CFO loop: the fit of the last symbol done
+  logic fit_have_r;
+  logic [SYM_IDX_W-1:0] fit_index_r;
+  logic signed [ANGLE_W-1:0] fit_a_r;
+  sym_tag_t last_tag_r;
+  logic symbol_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fit_have_r <= 1'b0;
+    end else if (done_valid && done_ready) begin
+      fit_have_r <= done_fit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid && done_ready) begin
+      fit_index_r <= done_job.tag.index;
+      fit_a_r <= done_a;
+      last_tag_r <= done_job.tag;
+    end
+  end
+
+  assign symbol_pending = pilot_busy || fit_busy;
+
+  // CPE of the symbol, held until its pilots are through the fit
+  logic cpe_have_r;
   logic signed [ANGLE_W-1:0] cpe_r;
+  sym_tag_t cpe_tag_r;
+  logic cpe_accept;
+  logic cfo_fire;
+
+  assign cpe_accept = i_cpe_valid && i_track_en && !i_clear && i_cpe_tag.kind == KIND_DATA;
+  assign cfo_fire = cpe_have_r && !symbol_pending && i_track_en && !i_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      cpe_have_r <= 1'b0;
+    end else if (cpe_accept) begin
+      cpe_have_r <= 1'b1;
+    end else if (cfo_fire) begin
+      cpe_have_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpe_accept) begin
+      cpe_r <= i_cpe;
+      cpe_tag_r <= i_cpe_tag;
+    end
+  end
+
+  // Gear: gear 1 after gear_symbols consecutive locked data symbols
+  logic gear_r;
+  logic [7:0] locked_r;
+  cfg_bank_t cpe_bank;
+  logic use_fit;
+
+  assign cpe_bank = i_bank[cpe_tag_r.bank];
+  assign use_fit  = gear_r && fit_have_r && fit_index_r == cpe_tag_r.index;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_loop_reset || !i_lock) begin
+      gear_r   <= 1'b0;
+      locked_r <= '0;
+    end else if (cfo_fire) begin
+      if (locked_r != '1) begin
+        locked_r <= locked_r + 1'b1;
+      end
+      if (cpe_bank.gear_symbols != '0 && locked_r + 1'b1 >= cpe_bank.gear_symbols) begin
+        gear_r <= 1'b1;
+      end
+    end
+  end
+
+  // CFO error: angle times scale
+  logic c1_valid_r;
+  logic signed [ANGLE_W-1:0] angle_r;
   logic [SCALE_W-1:0] scale_r;
   logic [4:0] scale_shift_r;
-  logic [GAIN_W-1:0] kp_r;
-  logic [GAIN_W-1:0] ki_r;
-  cfg_bank_t cpe_bank;
-  logic accept;
-
-  assign cpe_bank = i_bank[i_cpe_tag.bank];
-  assign accept   = i_cpe_valid && i_track_en && !i_clear;
+  logic [GAIN_W-1:0] cfo_kp_r;
+  logic [GAIN_W-1:0] cfo_ki_r;
+  logic [31:0] cfo_limit_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t1_valid_r <= 1'b0;
+    if (!i_rst_n || i_clear) begin
+      c1_valid_r <= 1'b0;
     end else begin
-      t1_valid_r <= accept;
+      c1_valid_r <= cfo_fire;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      cpe_r <= i_cpe;
-      scale_r <= guard_scale(i_cpe_tag.guard);
-      scale_shift_r <= 5'(SCALE_FRAC + int'(i_cpe_tag.mode));
-      kp_r <= cpe_bank.kp[i_cpe_tag.mode][LOOP_CFO][0];
-      ki_r <= cpe_bank.ki[i_cpe_tag.mode][LOOP_CFO][0];
+    if (cfo_fire) begin
+      angle_r <= use_fit ? fit_a_r : cpe_r;
+      scale_r <= guard_scale(cpe_tag_r.guard);
+      // The intercept spans four symbols, so two more bits of shift
+      scale_shift_r <= 5'(SCALE_FRAC + int'(cpe_tag_r.mode)) + (use_fit ? 5'd2 : 5'd0);
+      cfo_kp_r <= cpe_bank.kp[cpe_tag_r.mode][LOOP_CFO][gear_r];
+      cfo_ki_r <= cpe_bank.ki[cpe_tag_r.mode][LOOP_CFO][gear_r];
+      cfo_limit_r <= 32'd1 << (20 - int'(cpe_tag_r.mode));
     end
   end
 
-  // Angle times scale
-  logic t2_valid_r;
+  logic c2_valid_r;
   logic signed [PROD_W-1:0] prod_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t2_valid_r <= 1'b0;
-    end else begin
-      t2_valid_r <= t1_valid_r && !i_clear;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (t1_valid_r) begin
-      prod_r <= PROD_W'(cpe_r) * $signed({1'b0, scale_r});
-    end
-  end
-
-  // Error word, rounded
-  logic t3_valid_r;
-  logic signed [ERR_W-1:0] err_r;
-  logic signed [ERR_W-1:0] err_prev_r;
   logic signed [PROD_W-1:0] prod_round;
+  logic cfo_valid_r;
+  logic signed [ERR_W-1:0] cfo_err_r;
 
   assign prod_round = prod_r + (PROD_W'(1) <<< (scale_shift_r - 1'b1));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t3_valid_r <= 1'b0;
+    if (!i_rst_n || i_clear) begin
+      c2_valid_r  <= 1'b0;
+      cfo_valid_r <= 1'b0;
     end else begin
-      t3_valid_r <= t2_valid_r && !i_clear;
+      c2_valid_r  <= c1_valid_r;
+      cfo_valid_r <= c2_valid_r && i_track_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (t2_valid_r) begin
-      err_r <= ERR_W'(prod_round >>> scale_shift_r);
+    if (c1_valid_r) begin
+      prod_r <= PROD_W'(angle_r) * $signed({1'b0, scale_r});
+    end
+    if (c2_valid_r) begin
+      cfo_err_r <= ERR_W'(prod_round >>> scale_shift_r);
     end
   end
 
-  // KP e(n) and KI e(n-1) as split products
-  logic t4_valid_r;
-  logic signed [PART_W:0] kp_lo_r;
-  logic signed [PART_W-ERR_LO_W+ERR_HI_W:0] kp_hi_r;
-  logic signed [PART_W:0] ki_lo_r;
-  logic signed [PART_W-ERR_LO_W+ERR_HI_W:0] ki_hi_r;
+  logic cfo_busy;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t4_valid_r <= 1'b0;
-    end else begin
-      t4_valid_r <= t3_valid_r && !i_clear;
-    end
-  end
+  erd_trk_loop #(
+      .ERR_W(ERR_W)
+  ) u_cfo_loop (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_reset (i_loop_reset),
+      .i_valid (cfo_valid_r && !i_clear),
+      .i_err   (cfo_err_r),
+      .i_kp    (cfo_kp_r),
+      .i_ki    (cfo_ki_r),
+      .i_negate(1'b0),
+      .i_limit (cfo_limit_r),
+      .o_u     (o_freq_trk),
+      .o_busy  (cfo_busy)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (t3_valid_r) begin
-      kp_lo_r <= $signed({1'b0, PART_W'(kp_r) * PART_W'(err_r[ERR_LO_W-1:0])});
-      kp_hi_r <= $signed({1'b0, kp_r}) * $signed(err_r[ERR_W-1:ERR_LO_W]);
-      ki_lo_r <= $signed({1'b0, PART_W'(ki_r) * PART_W'(err_prev_r[ERR_LO_W-1:0])});
-      ki_hi_r <= $signed({1'b0, ki_r}) * $signed(err_prev_r[ERR_W-1:ERR_LO_W]);
-    end
-  end
+  // SCO loop, once per batch, with the gains of the batch's last symbol
+  logic sco_loop_busy;
+  cfg_bank_t sco_bank;
+  logic sco_update;
 
-  logic t5_valid_r;
-  logic signed [STEP_W:0] kp_term_r;
-  logic signed [STEP_W:0] ki_term_r;
+  assign sco_bank   = i_bank[last_tag_r.bank];
+  assign sco_update = o_sco_valid && i_track_en && !i_clear;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t5_valid_r <= 1'b0;
-    end else begin
-      t5_valid_r <= t4_valid_r && !i_clear;
-    end
-  end
+  erd_trk_loop #(
+      .ERR_W(ERR_W)
+  ) u_sco_loop (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
+      .i_reset (i_loop_reset),
+      .i_valid (sco_update),
+      .i_err   (ERR_W'(o_sco_est)),
+      .i_kp    (sco_bank.kp[last_tag_r.mode][LOOP_SCO][gear_r]),
+      .i_ki    (sco_bank.ki[last_tag_r.mode][LOOP_SCO][gear_r]),
+      .i_negate(1'b1),
+      .i_limit (RATIO_LIMIT),
+      .o_u     (o_ratio_adj),
+      .o_busy  (sco_loop_busy)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (t4_valid_r) begin
-      kp_term_r <= ((STEP_W + 1)'(kp_hi_r) <<< ERR_LO_W) + (STEP_W + 1)'(kp_lo_r);
-      ki_term_r <= ((STEP_W + 1)'(ki_hi_r) <<< ERR_LO_W) + (STEP_W + 1)'(ki_lo_r);
-    end
-  end
+  // Window drift
+  logic signed [DELAY_W-1:0] delay_smooth;
 
-  // Accumulate: u carries GAIN_W fraction bits below the frequency word
-  logic t6_valid_r;
-  logic signed [STEP_W+1:0] step_r;
-  logic signed [U_W-1:0] u_r;
+  erd_trk_drift u_drift (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (i_clear),
+      .i_track_en      (i_track_en),
+      .i_delay_valid   (i_delay_valid),
+      .i_delay         (i_delay),
+      .i_delay_tag     (i_delay_tag),
+      .o_slip_req_valid(o_slip_req_valid),
+      .o_slip_req_count(o_slip_req_count),
+      .o_drift         (o_drift),
+      .o_delay         (delay_smooth)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      t6_valid_r <= 1'b0;
-    end else begin
-      t6_valid_r <= t5_valid_r && !i_clear;
-    end
-  end
+  assign o_status.gear = gear_r;
+  assign o_status.ratio_adj = o_ratio_adj;
+  assign o_status.delay = delay_smooth;
 
-  always_ff @(posedge i_clk) begin
-    if (t5_valid_r) begin
-      step_r <= (STEP_W + 2)'(kp_term_r) + (STEP_W + 2)'(ki_term_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      u_r <= '0;
-      err_prev_r <= '0;
-    end else if (i_clear) begin
-      u_r <= '0;
-      err_prev_r <= '0;
-    end else begin
-      if (t6_valid_r) begin
-        u_r <= u_r + U_W'(step_r);
-      end
-      // e(n-1) moves on once both products of the symbol are taken
-      if (t3_valid_r) begin
-        err_prev_r <= err_r;
-      end else if (!i_track_en) begin
-        err_prev_r <= '0;
-      end
-    end
-  end
-
-  assign o_freq_trk  = u_r[U_W-1:GAIN_W];
-
-  // The sampling-clock loop is not built yet, so the ratio stays nominal
-  assign o_ratio_adj = '0;
-
-  // Only the gains of the bank and the bank, mode and guard of the tag are used,
-  // and u keeps its fraction bits
   logic unused_bits;
-  assign unused_bits = ^{cpe_bank, i_cpe_tag, u_r[GAIN_W-1:0], i_loop_reset, i_lock, i_sp_valid, i_sp,
-                         i_sp_tag, i_delay_valid, i_delay, i_delay_tag};
-
-  assign o_slip_req_valid = 1'b0;
-  assign o_slip_req_count = '0;
-  assign o_drift = 1'b0;
-  assign o_fit_valid = 1'b0;
-  assign o_fit_a = '0;
-  assign o_fit_b = '0;
-  assign o_sco_valid = 1'b0;
-  assign o_sco_est = '0;
-  assign o_status = '0;
+  assign unused_bits = ^{sco_busy, last_tag_r, cpe_tag_r, cpe_bank, sco_bank};
 
 `ifndef SYNTHESIS
   a_one_symbol_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpe_valid |-> !(t1_valid_r || t2_valid_r || t3_valid_r
-      || t4_valid_r || t5_valid_r || t6_valid_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpe_accept |-> !cpe_have_r && !c1_valid_r && !c2_valid_r
+      && !cfo_valid_r && !cfo_busy)
   else $error("erd_trk: CPE arrived while the previous update is in flight");
 
   a_cpe_of_data :
@@ -247,13 +354,35 @@ module erd_trk
   else $error("erd_trk: CPE of a symbol that is not data");
 
   a_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_track_en && !t1_valid_r && !t2_valid_r && !t3_valid_r
-      && !t4_valid_r && !t5_valid_r && !t6_valid_r |=> $stable(
-      u_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_track_en && !cfo_busy && !sco_loop_busy |=> $stable(
+      o_freq_trk
+  ) && $stable(
+      o_ratio_adj
   ) || $past(
-      i_clear
+      i_loop_reset
   ))
   else $error("erd_trk: loop moved while frozen");
+
+  a_freq_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_freq_trk <= 32'sd1048576 && o_freq_trk >= -32'sd1048576)
+  else $error("erd_trk: frequency word beyond half a carrier");
+
+  a_ratio_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ratio_adj <= $signed(
+      RATIO_LIMIT
+  ) && o_ratio_adj >= -$signed(
+      RATIO_LIMIT
+  ))
+  else $error("erd_trk: ratio adjustment beyond 300 ppm");
+
+  a_gear_zero_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || i_loop_reset |=> !gear_r)
+  else $error("erd_trk: gear 1 after a start");
+
+  a_sco_done_before_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && i_sp.first && i_track_en |-> !sco_busy
+      || !done_job.batch_last)
+  else $error("erd_trk: batch estimate still running at the next symbol");
 `endif
 
 endmodule
