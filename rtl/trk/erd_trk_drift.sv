@@ -22,7 +22,8 @@ module erd_trk_drift
   // Smoothed delay in 1x samples with 16 fraction bits
   localparam int unsigned FRAC = 16;
   localparam int unsigned DS_W = 32;
-  localparam int unsigned SLIP_MAX = 4;
+  localparam logic signed [DS_W-1:0] SLIP_MAX = 32'sd4;
+  localparam logic signed [SLIP_W-1:0] COUNT_MAX = 4'sd4;
   localparam logic signed [DS_W-1:0] ONE = DS_W'(1) <<< FRAC;
   localparam logic signed [DS_W-1:0] DELAY_LIMIT = DS_W'(127) <<< FRAC;
 
@@ -97,10 +98,10 @@ module erd_trk_drift
   assign error_round = (error_r + (ONE >>> 1)) >>> FRAC;
 
   always_comb begin
-    if (error_round > DS_W'(SLIP_MAX)) begin
-      slip_count = SLIP_W'(SLIP_MAX);
-    end else if (error_round < -DS_W'(SLIP_MAX)) begin
-      slip_count = -SLIP_W'(SLIP_MAX);
+    if (error_round > SLIP_MAX) begin
+      slip_count = COUNT_MAX;
+    end else if (error_round < -SLIP_MAX) begin
+      slip_count = -COUNT_MAX;
     end else begin
       slip_count = SLIP_W'(error_round);
     end
@@ -122,7 +123,7 @@ module erd_trk_drift
         slip_pending_r <= 1'b1;
         o_slip_req_valid <= 1'b1;
       end
-      if (t3_valid_r && 32'(error_abs) > half_guard_r && !drift_pending_r) begin
+      if (t3_valid_r && error_abs > $signed(half_guard_r) && !drift_pending_r) begin
         drift_pending_r <= 1'b1;
         o_drift <= 1'b1;
       end
@@ -151,7 +152,7 @@ module erd_trk_drift
 
   a_slip_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip_req_valid |-> o_slip_req_count != '0
-      && o_slip_req_count <= SLIP_W'(SLIP_MAX) && o_slip_req_count >= -SLIP_W'(SLIP_MAX))
+      && o_slip_req_count <= COUNT_MAX && o_slip_req_count >= -COUNT_MAX)
   else $error("erd_trk_drift: slip count %0d out of range", o_slip_req_count);
 
   a_one_request :
@@ -159,8 +160,7 @@ module erd_trk_drift
   else $error("erd_trk_drift: slip requested while one is pending");
 
   a_delay_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_delay >= -DELAY_W'(127 * 256) && o_delay <= DELAY_W'(
-      127 * 256))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_delay >= -16'sd32512 && o_delay <= 16'sd32512)
   else $error("erd_trk_drift: delay status out of range");
 
   a_frozen :

@@ -154,7 +154,7 @@ module erd_trk_fit
   logic signed [NORM_W-1:0] rounded;
   logic big;
 
-  assign rounded = (shift_val_r[NORM_W-1:0] + 1'b1) >>> 1;
+  assign rounded = $signed(shift_val_r[NORM_W-1:0] + 1'b1) >>> 1;
   assign big = shift_val_r[RES_W-1:NORM_W-1] != '0 && shift_val_r[RES_W-1:NORM_W-1] != '1;
 
   // Results of the lane

@@ -349,7 +349,7 @@ module erd_trk_pilot
   logic [COUNT_PILOT_W-1:0] s4_ord_r;
   logic s4_write;
 
-  assign s4_write = s4_valid_r && sym_store_r;
+  assign s4_write = s4_valid_r && sym_store_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -420,7 +420,7 @@ module erd_trk_pilot
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     logic read;
 
-    assign read = s3_valid_r && ((lane_active_r[0] && lane_slot_r[0] == SLOT_W'(s))
+    assign read = s3_valid_r && i_rst_n && ((lane_active_r[0] && lane_slot_r[0] == SLOT_W'(s))
         || (lane_active_r[1] && lane_slot_r[1] == SLOT_W'(s)));
 
     erd_ram_1r1w #(
@@ -740,10 +740,12 @@ module erd_trk_pilot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(ord) < DEPTH)
   else $error("erd_trk_pilot: more pilots than the store holds");
 
-  a_shift_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_valid_r |->
-      lane_shift_r[0] >= -CUM_W'(1024) && lane_shift_r[0] <= CUM_W'(1024))
-  else $error("erd_trk_pilot: net shift of a pair out of range");
+  for (genvar l = 0; l < LANES; l++) begin : g_shift_range
+    a_shift_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_valid_r && lane_active_r[l] |->
+        lane_shift_r[l] >= -CUM_W'(1024) && lane_shift_r[l] <= CUM_W'(1024))
+    else $error("erd_trk_pilot: net shift of lane %0d out of range", l);
+  end
 
   // The unwrapped phase stays within 256 turns
   for (genvar l = 0; l < LANES; l++) begin : g_phase_range

@@ -220,7 +220,7 @@ module erd_trk_sco
   logic big;
   logic signed [31:0] rounded_sat;
 
-  assign rounded = (shift_val_r[NORM_W-1:0] + 1'b1) >>> 1;
+  assign rounded = $signed(shift_val_r[NORM_W-1:0] + 1'b1) >>> 1;
   assign big = shift_val_r[RES_W-1:NORM_W-1] != '0 && shift_val_r[RES_W-1:NORM_W-1] != '1;
 
   always_comb begin
@@ -406,7 +406,7 @@ module erd_trk_sco
     end
   end
 
-  assign beta_we = state_r == ST_BWRITE;
+  assign beta_we = state_r == ST_BWRITE && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_BSHIFT && shift_left_r == NORM_SHIFT_W'(1)) begin
@@ -415,7 +415,7 @@ module erd_trk_sco
   end
 
   // Histogram: every beta against every other, members within 2 ppm
-  assign beta_re = state_r == ST_HOUTER || state_r == ST_HINNER;
+  assign beta_re = (state_r == ST_HOUTER || state_r == ST_HINNER) && i_rst_n;
   assign beta_raddr = state_r == ST_HOUTER ? outer_r : inner_r;
 
   always_ff @(posedge i_clk) begin

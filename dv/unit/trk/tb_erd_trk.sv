@@ -21,17 +21,48 @@ module tb_erd_trk;
   logic signed [PHASE_W-1:0] freq_trk;
   logic signed [RATIO_W-1:0] ratio_adj;
 
+  logic loop_reset = 1'b0;
+  sym_tag_t idle_tag;
+  logic slip_req_valid;
+  logic signed [SLIP_W-1:0] slip_req_count;
+  logic drift;
+  logic fit_valid;
+  logic signed [ANGLE_W-1:0] fit_a;
+  logic signed [31:0] fit_b;
+  logic sco_valid;
+  logic signed [RATIO_W-1:0] sco_est;
+  trk_status_t status;
+
+  assign idle_tag = '0;
+
   erd_trk u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_bank     (bank),
-      .i_clear    (clear),
-      .i_track_en (track_en),
-      .i_cpe_valid(cpe_valid),
-      .i_cpe      (cpe),
-      .i_cpe_tag  (cpe_tag),
-      .o_freq_trk (freq_trk),
-      .o_ratio_adj(ratio_adj)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_bank          (bank),
+      .i_clear         (clear),
+      .i_loop_reset    (loop_reset),
+      .i_track_en      (track_en),
+      .i_lock          (1'b1),
+      .i_sp_valid      (1'b0),
+      .i_sp            ('0),
+      .i_sp_tag        (idle_tag),
+      .i_cpe_valid     (cpe_valid),
+      .i_cpe           (cpe),
+      .i_cpe_tag       (cpe_tag),
+      .i_delay_valid   (1'b0),
+      .i_delay         ('0),
+      .i_delay_tag     (idle_tag),
+      .o_freq_trk      (freq_trk),
+      .o_ratio_adj     (ratio_adj),
+      .o_slip_req_valid(slip_req_valid),
+      .o_slip_req_count(slip_req_count),
+      .o_drift         (drift),
+      .o_fit_valid     (fit_valid),
+      .o_fit_a         (fit_a),
+      .o_fit_b         (fit_b),
+      .o_sco_valid     (sco_valid),
+      .o_sco_est       (sco_est),
+      .o_status        (status)
   );
 
   always #1.5625 clk = !clk;
@@ -136,14 +167,27 @@ module tb_erd_trk;
           "%s: design %0d, model %0.2f", what, freq_trk, model_u));
   endtask
 
+  // Cold start: histories and loop words go to zero
   task automatic do_clear();
+    @(posedge clk);
+    clear <= 1'b1;
+    loop_reset <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    loop_reset <= 1'b0;
+    @(posedge clk);
+    model_clear();
+    updates = 0;
+  endtask
+
+  // Warm start: e(n-1) goes to zero and u stays
+  task automatic do_warm_clear();
     @(posedge clk);
     clear <= 1'b1;
     @(posedge clk);
     clear <= 1'b0;
     @(posedge clk);
-    model_clear();
-    updates = 0;
+    model_e_prev = 0.0;
   endtask
 
   // Closed loop from a fixed offset: the CPE is what a residual offset turns
@@ -242,21 +286,28 @@ module tb_erd_trk;
     send(200, MODE_2K, GUARD_1_32, 1'b1);
     compare("gain change under error, second symbol");
 
-    // Frozen while tracking is off, and e(n-1) starts again from zero
+    // Frozen while tracking is off: neither u nor e(n-1) moves
     held = freq_trk;
     track_en <= 1'b0;
     send(5000, MODE_2K, GUARD_1_32, 1'b0);
     check(freq_trk == held, "u moved while tracking was off");
     track_en <= 1'b1;
-    model_e_prev = 0.0;
     send(-400, MODE_2K, GUARD_1_32, 1'b0);
     compare("first update after a freeze");
 
-    // Clear
+    // Warm start keeps u and clears e(n-1)
+    held = freq_trk;
+    do_warm_clear();
+    check(freq_trk == held, "u changed on a clear without loop reset");
+    send(250, MODE_2K, GUARD_1_32, 1'b0);
+    compare("first update after a warm clear");
+
+    // Cold start
     do_clear();
-    check(freq_trk == 0, "u not cleared");
+    check(freq_trk == 0, "u not reset");
+    check(status.gear == 1'b0, "gear 1 with gear_symbols 0");
     send(300, MODE_8K, GUARD_1_4, 1'b0);
-    compare("first update after clear");
+    compare("first update after a loop reset");
 
     finish();
   end
