@@ -177,7 +177,7 @@ module erd_trk
   logic cfo_fire;
 
   assign cpe_accept = i_cpe_valid && i_track_en && !i_clear && i_cpe_tag.kind == KIND_DATA;
-  assign cfo_fire = cpe_have_r && !symbol_pending && i_track_en && !i_clear;
+  assign cfo_fire   = cpe_have_r && !symbol_pending && i_track_en && !i_clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -60,9 +60,9 @@ module erd_trk_drift
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      t1_first_r <= !have_r;
-      t1_delay_r <= DS_W'(i_delay) <<< (FRAC - DELAY_FRAC);
-      t1_smooth_r <= smooth_r - (DS_W'(i_delay_tag.shift) <<< FRAC);
+      t1_first_r   <= !have_r;
+      t1_delay_r   <= DS_W'(i_delay) <<< (FRAC - DELAY_FRAC);
+      t1_smooth_r  <= smooth_r - (DS_W'(i_delay_tag.shift) <<< FRAC);
       half_guard_r <= DS_W'(guard_len(i_delay_tag.mode, i_delay_tag.guard)) << (FRAC - 1);
     end
   end
@@ -90,11 +90,11 @@ module erd_trk_drift
   end
 
   // Requests
-  logic signed [DS_W-1:0] error_abs;
-  logic signed [DS_W-1:0] error_round;
+  logic signed [  DS_W-1:0] error_abs;
+  logic signed [  DS_W-1:0] error_round;
   logic signed [SLIP_W-1:0] slip_count;
 
-  assign error_abs = error_r < 0 ? -error_r : error_r;
+  assign error_abs   = error_r < 0 ? -error_r : error_r;
   assign error_round = (error_r + (ONE >>> 1)) >>> FRAC;
 
   always_comb begin
@@ -120,7 +120,7 @@ module erd_trk_drift
         slip_pending_r <= 1'b0;
       end
       if (t3_valid_r && error_abs >= ONE && !slip_pending_r) begin
-        slip_pending_r <= 1'b1;
+        slip_pending_r   <= 1'b1;
         o_slip_req_valid <= 1'b1;
       end
       if (t3_valid_r && error_abs > $signed(half_guard_r) && !drift_pending_r) begin
@@ -164,8 +164,11 @@ module erd_trk_drift
   else $error("erd_trk_drift: delay status out of range");
 
   a_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_track_en && !t1_valid_r |=> $stable(smooth_r)
-      || $past(i_clear))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_track_en && !t1_valid_r |=> $stable(
+      smooth_r
+  ) || $past(
+      i_clear
+  ))
   else $error("erd_trk_drift: smoothed delay moved while frozen");
 `endif
 

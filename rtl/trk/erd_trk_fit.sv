@@ -6,22 +6,22 @@ module erd_trk_fit
   import erd_pkg::*;
   import erd_trk_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_clear,
-    input  logic                      i_job_valid,
-    input  trk_job_t                  i_job,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic                       i_job_valid,
+    input  trk_job_t                   i_job,
     // Pair results
-    output logic                      o_pair_valid,
-    output pair_result_t              o_pair,
-    input  logic                      i_pair_ready,
+    output logic                       o_pair_valid,
+    output pair_result_t               o_pair,
+    input  logic                       i_pair_ready,
     // Symbol done
-    output logic                      o_done_valid,
-    output trk_job_t                  o_done_job,
-    output logic                      o_done_fit,
-    output logic signed [ANGLE_W-1:0] o_done_a,
-    input  logic                      i_done_ready,
-    output logic                      o_busy
+    output logic                       o_done_valid,
+    output trk_job_t                   o_done_job,
+    output logic                       o_done_fit,
+    output logic signed  [ANGLE_W-1:0] o_done_a,
+    input  logic                       i_done_ready,
+    output logic                       o_busy
 );
 
   localparam int unsigned LIMBS = 5;
@@ -237,13 +237,13 @@ module erd_trk_fit
             state_r <= ST_NEXT;
             if (lane.fit) begin
               done_fit_r <= 1'b1;
-              done_a_r <= a_r;
+              done_a_r   <= a_r;
             end
           end
         end
         ST_NEXT: begin
           if (!lane_r && job_r.lanes[1].active) begin
-            lane_r <= 1'b1;
+            lane_r  <= 1'b1;
             state_r <= ST_BNUM;
           end else begin
             state_r <= ST_DONE;
@@ -276,7 +276,7 @@ module erd_trk_fit
       numer_r <= mac_result[OP_W-1:0];
     end
     if ((state_r == ST_BMUL || state_r == ST_AMUL) && mac_done) begin
-      shift_val_r <= mac_result;
+      shift_val_r  <= mac_result;
       // b keeps 16 more fraction bits than a, in turns per carrier times 2**32
       shift_left_r <= state_r == ST_BMUL ? NORM_SHIFT_W'(78) - norm_count_r : NORM_SHIFT_W'(94) - norm_count_r;
     end else if (state_r == ST_SHIFT) begin

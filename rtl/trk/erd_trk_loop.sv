@@ -7,18 +7,18 @@ module erd_trk_loop
 #(
     parameter int unsigned ERR_W = 24
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_clear,
-    input  logic                      i_reset,
-    input  logic                      i_valid,
-    input  logic signed [  ERR_W-1:0] i_err,
-    input  logic        [ GAIN_W-1:0] i_kp,
-    input  logic        [ GAIN_W-1:0] i_ki,
-    input  logic                      i_negate,
-    input  logic        [       31:0] i_limit,
-    output logic signed [       31:0] o_u,
-    output logic                      o_busy
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_clear,
+    input  logic                     i_reset,
+    input  logic                     i_valid,
+    input  logic signed [ ERR_W-1:0] i_err,
+    input  logic        [GAIN_W-1:0] i_kp,
+    input  logic        [GAIN_W-1:0] i_ki,
+    input  logic                     i_negate,
+    input  logic        [      31:0] i_limit,
+    output logic signed [      31:0] o_u,
+    output logic                     o_busy
 );
 
   localparam int unsigned ERR_LO_W = 16;
@@ -148,7 +148,11 @@ module erd_trk_loop
 
   a_increment :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset && sum_r <= limit_r
-      && sum_r >= -limit_r |=> u_r == $past(u_r) + U_W'($past(step_r)))
+      && sum_r >= -limit_r |=> u_r == $past(
+      u_r
+  ) + U_W'($past(
+      step_r
+  )))
   else $error("erd_trk_loop: u changed by other than KP e(n) + KI e(n-1)");
 
   a_bound :

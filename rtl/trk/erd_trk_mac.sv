@@ -91,8 +91,8 @@ module erd_trk_mac #(
   logic signed [16:0] x_limb;
   logic signed [16:0] y_limb;
 
-  assign x_op = term_r ? c_r : a_r;
-  assign y_op = term_r ? d_r : b_r;
+  assign x_op   = term_r ? c_r : a_r;
+  assign y_op   = term_r ? d_r : b_r;
   assign x_limb = $signed({(i_r == IDX_W'(LIMBS - 1)) && x_op[16*i_r+15], x_op[16*i_r+:16]});
   assign y_limb = $signed({(j == IDX_W'(LIMBS - 1)) && y_op[16*j+15], y_op[16*j+:16]});
 

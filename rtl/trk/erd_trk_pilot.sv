@@ -10,17 +10,17 @@ module erd_trk_pilot
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  cfg_bank_t   [      1:0] i_bank,
-    input  logic                    i_clear,
-    input  logic                    i_track_en,
-    input  logic                    i_sp_valid,
-    input  car_beat_t               i_sp,
-    input  sym_tag_t                i_sp_tag,
-    output logic                    o_busy,
-    output logic                    o_job_valid,
-    output trk_job_t                o_job
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  cfg_bank_t [1:0] i_bank,
+    input  logic            i_clear,
+    input  logic            i_track_en,
+    input  logic            i_sp_valid,
+    input  car_beat_t       i_sp,
+    input  sym_tag_t        i_sp_tag,
+    output logic            o_busy,
+    output logic            o_job_valid,
+    output trk_job_t        o_job
 );
 
   localparam int unsigned DEPTH = 576 * NMAX / 8192;
@@ -68,11 +68,14 @@ module erd_trk_pilot
   end
 
 
-  // Stage 1: the input pilot
+  // Stage 1: the input pilot, and whether its symbol follows the last one
   logic s1_valid_r;
   car_beat_t s1_sp_r;
   sym_tag_t s1_tag_r;
   logic [COUNT_PILOT_W-1:0] s1_ord_r;
+  logic s1_consecutive_r;
+  logic have_last_r;
+  logic [SYM_IDX_W-1:0] last_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -84,9 +87,10 @@ module erd_trk_pilot
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      s1_sp_r  <= i_sp;
+      s1_sp_r <= i_sp;
       s1_tag_r <= i_sp_tag;
       s1_ord_r <= ord;
+      s1_consecutive_r <= have_last_r && i_sp_tag.index == last_index_r + 1'b1;
     end
   end
 
@@ -96,8 +100,6 @@ module erd_trk_pilot
   logic batch_active_r;
   logic batch_end_r;
   logic batch_broken_r;
-  logic have_last_r;
-  logic [SYM_IDX_W-1:0] last_index_r;
   logic [BATCH_W-1:0] pos_r;
   logic [6:0] batch_f_r;
   logic [5:0] batch_m_r;
@@ -119,8 +121,7 @@ module erd_trk_pilot
 
   assign bank = i_bank[s1_tag_r.bank];
   assign s1_start = s1_valid_r && s1_sp_r.first;
-  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !have_last_r
-      || s1_tag_r.index != last_index_r + 1'b1;
+  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !s1_consecutive_r;
   assign pos = new_batch ? '0 : pos_r + 1'b1;
   assign f_now = new_batch ? bank.trk_f : batch_f_r;
   assign m_now = new_batch ? bank.trk_m : batch_m_r;
@@ -133,18 +134,18 @@ module erd_trk_pilot
   // references i and i + 4 of the symbol's pilot phase
   always_comb begin
     if (ring_mode) begin
-      cand_ref[0] = REF_W'(pos - BATCH_W'(4));
-      cand_lag[0] = LAG_W'(1);
+      cand_ref[0]   = REF_W'(pos - BATCH_W'(4));
+      cand_lag[0]   = LAG_W'(1);
       cand_valid[0] = pos >= BATCH_W'(4) && pos - BATCH_W'(4) < BATCH_W'(f_now);
-      cand_ref[1] = REF_W'(pos - BATCH_W'(8));
-      cand_lag[1] = LAG_W'(2);
+      cand_ref[1]   = REF_W'(pos - BATCH_W'(8));
+      cand_lag[1]   = LAG_W'(2);
       cand_valid[1] = pos >= BATCH_W'(8) && pos - BATCH_W'(8) < BATCH_W'(f_now);
     end else begin
-      cand_ref[0] = REF_W'(phase) + REF_W'(4);
-      cand_lag[0] = LAG_W'(quarter - 1'b1);
+      cand_ref[0]   = REF_W'(phase) + REF_W'(4);
+      cand_lag[0]   = LAG_W'(quarter - 1'b1);
       cand_valid[0] = quarter >= BATCH_W'(2) && 7'(phase) + 7'd4 < f_now && quarter - 1'b1 <= BATCH_W'(m_now);
-      cand_ref[1] = REF_W'(phase);
-      cand_lag[1] = LAG_W'(quarter);
+      cand_ref[1]   = REF_W'(phase);
+      cand_lag[1]   = LAG_W'(quarter);
       cand_valid[1] = quarter >= BATCH_W'(1) && 7'(phase) < f_now && quarter <= BATCH_W'(m_now);
     end
   end
@@ -270,12 +271,12 @@ module erd_trk_pilot
 
   always_comb begin
     fit_target = sym_tag_r.index - SYM_IDX_W'(4);
-    fit_found = 1'b0;
-    fit_slot = '0;
+    fit_found  = 1'b0;
+    fit_slot   = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_valid_r[s] && slot_index_r[s] == fit_target && slot_mode_r[s] == sym_tag_r.mode) begin
         fit_found = 1'b1;
-        fit_slot = SLOT_W'(s);
+        fit_slot  = SLOT_W'(s);
       end
     end
     for (int l = 0; l < LANES; l++) begin
@@ -285,7 +286,7 @@ module erd_trk_pilot
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_valid_r[s] && slot_index_r[s] == target[l] && slot_mode_r[s] == sym_tag_r.mode) begin
           target_found[l] = 1'b1;
-          target_slot[l] = SLOT_W'(s);
+          target_slot[l]  = SLOT_W'(s);
         end
       end
     end
@@ -302,10 +303,10 @@ module erd_trk_pilot
   always_comb begin
     sco_missing = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      lane_sco[l] = sym_cand_valid_r[l] && target_found[l];
-      lane_fit[l] = lane_sco[l] && sym_cand_lag_r[l] == LAG_W'(1);
+      lane_sco[l]  = sym_cand_valid_r[l] && target_found[l];
+      lane_fit[l]  = lane_sco[l] && sym_cand_lag_r[l] == LAG_W'(1);
       lane_slot[l] = target_slot[l];
-      sco_missing = sco_missing || (sym_cand_valid_r[l] && !target_found[l]);
+      sco_missing  = sco_missing || (sym_cand_valid_r[l] && !target_found[l]);
     end
     if (!lane_fit[0] && !lane_fit[1] && fit_found) begin
       if (!lane_sco[0]) begin
@@ -328,6 +329,7 @@ module erd_trk_pilot
   logic [LANES-1:0] lane_sco_r;
   logic [LANES-1:0][SLOT_W-1:0] lane_slot_r;
   logic [LANES-1:0][COUNT_PILOT_W-1:0] lane_ref_count_r;
+  logic [LANES-1:0][CUM_W-1:0] lane_ref_cum_r;
   logic signed [CUM_W-1:0] lane_shift_r[LANES];
 
   always_ff @(posedge i_clk) begin
@@ -338,7 +340,7 @@ module erd_trk_pilot
       lane_slot_r <= lane_slot;
       for (int l = 0; l < LANES; l++) begin
         lane_ref_count_r[l] <= slot_count_r[lane_slot[l]];
-        lane_shift_r[l] <= sym_cum_r - slot_cum_r[lane_slot[l]];
+        lane_ref_cum_r[l]   <= slot_cum_r[lane_slot[l]];
       end
     end
   end
@@ -399,6 +401,15 @@ module erd_trk_pilot
     end else begin
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
+    end
+  end
+
+  // Net tagged shift between r and s
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && s3_sp_r.first) begin
+      for (int l = 0; l < LANES; l++) begin
+        lane_shift_r[l] <= sym_cum_r - lane_ref_cum_r[l];
+      end
     end
   end
 

@@ -25,37 +25,37 @@ package erd_trk_pkg;
 
   // One pair of the symbol: its role and its phase sums
   typedef struct packed {
-    logic                     active;
-    logic                     fit;
-    logic                     sco;
-    logic [REF_W-1:0]         ref_index;
-    logic [LAG_W-1:0]         lag;
-    logic signed [SP_W-1:0]   sum_p;
-    logic signed [SXP_W-1:0]  sum_xp;
+    logic                    active;
+    logic                    fit;
+    logic                    sco;
+    logic [REF_W-1:0]        ref_index;
+    logic [LAG_W-1:0]        lag;
+    logic signed [SP_W-1:0]  sum_p;
+    logic signed [SXP_W-1:0] sum_xp;
   } lane_sums_t;
 
   // Everything the fit needs of one symbol
   typedef struct packed {
-    sym_tag_t                       tag;
-    logic [COUNT_PILOT_W-1:0]       count;
-    logic signed [S1_W-1:0]         sum_x;
-    logic [S2_W-1:0]                sum_xx;
-    logic                           batch_first;
-    logic                           batch_last;
-    logic [6:0]                     batch_f;
-    logic [5:0]                     batch_m;
-    lane_sums_t [LANES-1:0]         lanes;
+    sym_tag_t                 tag;
+    logic [COUNT_PILOT_W-1:0] count;
+    logic signed [S1_W-1:0]   sum_x;
+    logic [S2_W-1:0]          sum_xx;
+    logic                     batch_first;
+    logic                     batch_last;
+    logic [6:0]               batch_f;
+    logic [5:0]               batch_m;
+    lane_sums_t [LANES-1:0]   lanes;
   } trk_job_t;
 
   // Result of one pair
   typedef struct packed {
-    logic                        fit;
-    logic                        sco;
-    logic [REF_W-1:0]            ref_index;
-    logic [LAG_W-1:0]            lag;
-    logic signed [ANGLE_W-1:0]   a;
-    logic signed [31:0]          b;
-    logic signed [ALPHA_W-1:0]   alpha;
+    logic                      fit;
+    logic                      sco;
+    logic [REF_W-1:0]          ref_index;
+    logic [LAG_W-1:0]          lag;
+    logic signed [ANGLE_W-1:0] a;
+    logic signed [31:0]        b;
+    logic signed [ALPHA_W-1:0] alpha;
   } pair_result_t;
 
 endpackage

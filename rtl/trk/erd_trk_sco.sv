@@ -7,18 +7,18 @@ module erd_trk_sco
   import erd_pkg::*;
   import erd_trk_pkg::*;
 (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  logic                      i_clear,
-    input  logic                      i_pair_valid,
-    input  pair_result_t              i_pair,
-    output logic                      o_pair_ready,
-    input  logic                      i_done_valid,
-    input  trk_job_t                  i_done_job,
-    output logic                      o_done_ready,
-    output logic                      o_sco_valid,
-    output logic signed [RATIO_W-1:0] o_sco_est,
-    output logic                      o_busy
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_clear,
+    input  logic                       i_pair_valid,
+    input  pair_result_t               i_pair,
+    output logic                       o_pair_ready,
+    input  logic                       i_done_valid,
+    input  trk_job_t                   i_done_job,
+    output logic                       o_done_ready,
+    output logic                       o_sco_valid,
+    output logic signed  [RATIO_W-1:0] o_sco_est,
+    output logic                       o_busy
 );
 
   localparam int unsigned LIMBS = 5;
@@ -265,10 +265,10 @@ module erd_trk_sco
           if (mac_done) begin
             launched_r <= 1'b0;
             case (state_r)
-              ST_Q1: state_r <= ST_Q2;
-              ST_Q2: state_r <= ST_Q3;
-              ST_Q3: state_r <= ST_QNORM;
-              ST_NUM: state_r <= ST_BETA;
+              ST_Q1:   state_r <= ST_Q2;
+              ST_Q2:   state_r <= ST_Q3;
+              ST_Q3:   state_r <= ST_QNORM;
+              ST_NUM:  state_r <= ST_BETA;
               ST_BETA: state_r <= ST_BSHIFT;
               default: state_r <= ST_MSHIFT;
             endcase
@@ -357,8 +357,8 @@ module erd_trk_sco
       period_r <= (BIN_W + 1)'(fft_n(i_done_job.tag.mode) + guard_len(i_done_job.tag.mode, i_done_job.tag.guard));
     end
     if (take_pair) begin
-      ref_r <= i_pair.ref_index;
-      lag_r <= i_pair.lag;
+      ref_r   <= i_pair.ref_index;
+      lag_r   <= i_pair.lag;
       alpha_r <= i_pair.alpha;
     end
     if (mac_done) begin
@@ -420,10 +420,10 @@ module erd_trk_sco
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      read_valid_r <= 1'b0;
+      read_valid_r   <= 1'b0;
       member_valid_r <= 1'b0;
     end else begin
-      read_valid_r <= state_r == ST_HINNER;
+      read_valid_r   <= state_r == ST_HINNER;
       member_valid_r <= read_valid_r;
     end
   end
@@ -437,7 +437,7 @@ module erd_trk_sco
     if (state_r == ST_HOUTER) begin
       inner_r <= '0;
       count_r <= '0;
-      sum_r <= '0;
+      sum_r   <= '0;
     end
     if (state_r == ST_HWAIT) begin
       centre_r <= beta_rdata;
@@ -453,13 +453,13 @@ module erd_trk_sco
     end
     if (member_valid_r && member_r) begin
       count_r <= count_r + 1'b1;
-      sum_r <= sum_r + SUM_W'(member_value_r);
+      sum_r   <= sum_r + SUM_W'(member_value_r);
     end
     if (state_r == ST_HNEXT) begin
       outer_r <= outer_r + 1'b1;
       if (count_r > best_count_r) begin
         best_count_r <= count_r;
-        best_sum_r <= sum_r;
+        best_sum_r   <= sum_r;
       end
     end
   end

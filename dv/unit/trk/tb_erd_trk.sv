@@ -163,8 +163,7 @@ module tb_erd_trk;
     real tol;
     diff = real'(freq_trk) - model_u;
     tol  = 2.0 + 0.05 * real'(updates);
-    check(diff <= tol && diff >= -tol, $sformatf(
-          "%s: design %0d, model %0.2f", what, freq_trk, model_u));
+    check(diff <= tol && diff >= -tol, $sformatf("%s: design %0d, model %0.2f", what, freq_trk, model_u));
   endtask
 
   // Cold start: histories and loop words go to zero
@@ -192,8 +191,7 @@ module tb_erd_trk;
 
   // Closed loop from a fixed offset: the CPE is what a residual offset turns
   // over one symbol, quantized to the binary angle
-  function automatic int residual_angle(real offset_word, logic signed [PHASE_W-1:0] word,
-                                        mode_e mode, guard_e guard);
+  function automatic int residual_angle(real offset_word, logic signed [PHASE_W-1:0] word, mode_e mode, guard_e guard);
     real turns;
     int  angle;
     turns = (offset_word - real'(word)) / TWO_32 * symbol_samples(mode, guard);
@@ -260,16 +258,11 @@ module tb_erd_trk;
         settle_symbol = n;
       end
     end
-    check(residual_hz <= 2.0 && residual_hz >= -2.0, $sformatf(
-          "2K residual %0.3f Hz after 100 symbols", residual_hz));
-    $display(
-        "erd_trk: 2K step from 100 Hz: residual %0.3f Hz after 100 symbols, within 2 Hz from symbol %0d",
-        residual_hz, settle_symbol);
-    summary = $sformatf(
-        "; 2K 100 Hz step: %0.3f Hz after 100 symbols, within 2 Hz from symbol %0d",
-        residual_hz,
-        settle_symbol
-    );
+    check(residual_hz <= 2.0 && residual_hz >= -2.0, $sformatf("2K residual %0.3f Hz after 100 symbols", residual_hz));
+    $display("erd_trk: 2K step from 100 Hz: residual %0.3f Hz after 100 symbols, within 2 Hz from symbol %0d",
+             residual_hz, settle_symbol);
+    summary = $sformatf("; 2K 100 Hz step: %0.3f Hz after 100 symbols, within 2 Hz from symbol %0d", residual_hz,
+                        settle_symbol);
 
     // Gain change with zero error: u must not move at all
     send(0, MODE_2K, GUARD_1_32, 1'b0);

@@ -162,8 +162,8 @@ module tb_erd_trk_track;
   endfunction
 
   // One symbol of pilots, back to back, then its CPE
-  task automatic send_symbol(int index, mode_e mode, guard_e guard, int shift, real delay_samples,
-                             real phase_turns, real cpe_turns);
+  task automatic send_symbol(int index, mode_e mode, guard_e guard, int shift, real delay_samples, real phase_turns,
+                             real cpe_turns);
     int n;
     int k_first;
     int count;
@@ -180,10 +180,10 @@ module tb_erd_trk_track;
     tag.shift = SHIFT_W'(shift);
     store_shift[index] = shift;
     for (p = 0; p < count; p++) begin
-      int k;
+      int  k;
       real ph;
-      int re;
-      int im;
+      int  re;
+      int  im;
       k = k_first + 12 * p;
       ph = chan[k] + phase_turns - real'(k - kc_of(mode)) * delay_samples / real'(n);
       re = $rtoi($floor(AMPLITUDE * $cos(TWO_PI * ph) + 0.5));
@@ -223,8 +223,8 @@ module tb_erd_trk_track;
     real unwrapped;
     real previous;
     real net_shift;
-    int n;
-    int k_first;
+    int  n;
+    int  k_first;
     n = int'(fft_n(mode));
     k_first = 3 * (s % 4);
     net_shift = 0.0;
@@ -270,8 +270,8 @@ module tb_erd_trk_track;
   real cfo_e_prev = 0.0;
   real sco_u = 0.0;
   real sco_e_prev = 0.0;
-  int locked = 0;
-  int gear = 0;
+  int  locked = 0;
+  int  gear = 0;
 
   function automatic real gain(logic [GAIN_W-1:0] value);
     return real'(value) / 65536.0;
@@ -326,17 +326,16 @@ module tb_erd_trk_track;
   real worst_b;
   real worst_sco_ppm;
 
-  int f_of_run;
-  int m_of_run;
+  int  f_of_run;
+  int  m_of_run;
 
-  task automatic run(string name, mode_e mode, guard_e guard, int symbols, real beta_ppm, real theta,
-                     int outlier, real outlier_delay, int slip_at, int slip, int gear_symbols,
-                     int expect_batches, int settle);
-    int n;
-    int period;
-    int window;
-    int fits_before;
-    int sco_before;
+  task automatic run(string name, mode_e mode, guard_e guard, int symbols, real beta_ppm, real theta, int outlier,
+                     real outlier_delay, int slip_at, int slip, int gear_symbols, int expect_batches, int settle);
+    int  n;
+    int  period;
+    int  window;
+    int  fits_before;
+    int  sco_before;
     real cfo_tol;
     n = int'(fft_n(mode));
     period = n + int'(guard_len(mode, guard));
@@ -344,7 +343,7 @@ module tb_erd_trk_track;
     sco_before = sco_count;
     for (int l = 0; l < symbols; l++) begin
       real alpha;
-      int shift;
+      int  shift;
       real design_err_angle;
       shift = (l == slip_at) ? slip : 0;
       window += shift;
@@ -359,16 +358,15 @@ module tb_erd_trk_track;
         real da;
         real db;
         model_fit(l, l - 4, mode);
-        check(fit_count == fits_before + 1, $sformatf("%s symbol %0d: %0d fits", name, l,
-                                                      fit_count - fits_before));
+        check(fit_count == fits_before + 1, $sformatf("%s symbol %0d: %0d fits", name, l, fit_count - fits_before));
         da = wrap_turn(real'(fit_last_a) / TWO_16 - model_a) * TWO_16;
         db = real'(fit_last_b) - model_b * TWO_32;
         if (abs_real(da) > worst_a) worst_a = abs_real(da);
         if (abs_real(db) > worst_b) worst_b = abs_real(db);
-        check(abs_real(da) <= 3.0, $sformatf("%s symbol %0d: a %0d, model %0.2f", name, l, fit_last_a,
-                                         model_a * TWO_16));
-        check(abs_real(db) <= 64.0, $sformatf("%s symbol %0d: b %0d, model %0.1f", name, l, fit_last_b,
-                                          model_b * TWO_32));
+        check(abs_real(da) <= 3.0, $sformatf("%s symbol %0d: a %0d, model %0.2f", name, l, fit_last_a, model_a * TWO_16
+              ));
+        check(abs_real(db) <= 64.0, $sformatf("%s symbol %0d: b %0d, model %0.1f", name, l, fit_last_b, model_b * TWO_32
+              ));
         if (l - 4 < slip_at && l >= slip_at) begin
           check(abs_real(wrap_turn(real'(fit_last_a) / TWO_16 - 4.0 * theta)) * TWO_16 <= 4.0, $sformatf(
                 "%s symbol %0d: intercept %0d across the slip is not 4 theta", name, l, fit_last_a));
@@ -385,8 +383,8 @@ module tb_erd_trk_track;
       end
       model_cfo(design_err_angle, mode, guard, gear_symbols);
       cfo_tol = 3.0 + 0.05 * real'(l);
-      check(abs_real(real'(freq_trk) - cfo_u) <= cfo_tol, $sformatf("%s symbol %0d: freq_trk %0d, model %0.1f", name,
-                                                           l, freq_trk, cfo_u));
+      check(abs_real(real'(freq_trk) - cfo_u) <= cfo_tol, $sformatf(
+            "%s symbol %0d: freq_trk %0d, model %0.1f", name, l, freq_trk, cfo_u));
       check(int'(status.gear) == gear, $sformatf("%s symbol %0d: gear %0d, model %0d", name, l, status.gear, gear));
 
       // SCO estimate and loop
@@ -394,16 +392,16 @@ module tb_erd_trk_track;
         real est_ppm;
         est_ppm = real'(sco_last) / TWO_30 * 1.0e6;
         if (abs_real(est_ppm - beta_ppm) > worst_sco_ppm) worst_sco_ppm = abs_real(est_ppm - beta_ppm);
-        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf("%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f",
-                                                           name, l, est_ppm, beta_ppm));
+        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf(
+              "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
         model_sco(real'(sco_last), mode);
-        check(abs_real(real'(ratio_adj) - sco_u) <= 2.0, $sformatf("%s symbol %0d: ratio_adj %0d, model %0.1f",
-                                                                name, l, ratio_adj, sco_u));
+        check(abs_real(real'(ratio_adj) - sco_u) <= 2.0, $sformatf(
+              "%s symbol %0d: ratio_adj %0d, model %0.1f", name, l, ratio_adj, sco_u));
         sco_before = sco_count;
       end
     end
-    check(sco_count >= expect_batches, $sformatf("%s: %0d SCO estimates, %0d expected", name, sco_count,
-                                                 expect_batches));
+    check(sco_count >= expect_batches, $sformatf("%s: %0d SCO estimates, %0d expected", name, sco_count, expect_batches
+          ));
   endtask
 
   // Window drift against a model of the smoothing
@@ -427,9 +425,9 @@ module tb_erd_trk_track;
   task automatic drift_test();
     real smooth;
     real reference;
-    int slips_before;
-    int pending;
-    int index;
+    int  slips_before;
+    int  pending;
+    int  index;
     cold_start();
     index = 0;
     send_delay(index++, MODE_2K, GUARD_1_32, 0, 5.0);
