@@ -32,6 +32,7 @@ rtl/che/erd_che.sv
 rtl/trk/erd_trk_pkg.sv
 rtl/common/erd_recip.sv
 rtl/trk/erd_trk_mac.sv
+rtl/trk/erd_trk_pair.sv
 rtl/trk/erd_trk_pilot.sv
 rtl/trk/erd_trk_fit.sv
 rtl/trk/erd_trk_sco.sv

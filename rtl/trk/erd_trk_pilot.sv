@@ -1,9 +1,8 @@
-// Reference store and per-pilot phase sums of the tracking loops. Scattered
-// pilots of each data symbol are written to one of eight slot RAMs, and up to
-// two pairs (s, r) per symbol read the same pilot of r from its slot, so the
-// angle of Y(s,k) Y*(r,k) comes out of a CORDIC per lane at the pilot rate.
-// The angles are unwrapped along k, the ramp of the net tagged shift is
-// removed, and the sums of the fit leave as one job per symbol.
+// Reference store of the tracking loops. Scattered pilots of each data symbol
+// are written to one of eight slot RAMs, and up to two pairs (s, r) per
+// symbol read the pilot of r at the same position, so both pair lanes run at
+// the pilot rate. The batch position of the symbol decides its pairs, and the
+// sums of the fit leave as one job per symbol.
 module erd_trk_pilot
   import erd_pkg::*;
   import erd_trk_pkg::*;
@@ -25,11 +24,6 @@ module erd_trk_pilot
 
   localparam int unsigned DEPTH = 576 * NMAX / 8192;
   localparam int unsigned AW = $clog2(DEPTH);
-  localparam int unsigned CORDIC_STAGES = 16;
-  localparam int unsigned CORDIC_LAT = CORDIC_STAGES + 1;
-  localparam int unsigned PROD_W = 2 * MANT_W;
-  localparam int unsigned VEC_W = PROD_W + 1;
-  localparam int unsigned RAMP_W = X_W + CUM_W;
 
   function automatic logic [BIN_W-1:0] centre(mode_e mode);
     case (mode)
@@ -349,6 +343,7 @@ module erd_trk_pilot
   logic s4_valid_r;
   car_beat_t s4_sp_r;
   logic [COUNT_PILOT_W-1:0] s4_ord_r;
+  logic signed [X_W-1:0] s4_x_r;
   logic s4_write;
 
   assign s4_write = s4_valid_r && sym_store_r && i_rst_n;
@@ -421,6 +416,7 @@ module erd_trk_pilot
     if (s3_valid_r) begin
       s4_sp_r  <= s3_sp_r;
       s4_ord_r <= s3_ord_r;
+      s4_x_r   <= $signed({1'b0, s3_sp_r.carrier}) - $signed({1'b0, centre(sym_tag_r.mode)});
     end
   end
 
@@ -448,249 +444,71 @@ module erd_trk_pilot
     );
   end
 
-  // Stage 5: the four products of Y(s) Y*(r) per lane
+  // Pairs
+  logic [LANES-1:0] lane_done;
+  logic [LANES-1:0] lane_busy;
+  logic signed [SP_W-1:0] lane_sum_p[LANES];
+  logic signed [SXP_W-1:0] lane_sum_xp[LANES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_pair
+    erd_trk_pair u_pair (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_clear (i_clear),
+        .i_valid (s4_valid_r && lane_active_r[l]),
+        .i_first (s4_sp_r.first),
+        .i_last  (s4_sp_r.last),
+        .i_x     (s4_x_r),
+        .i_mode  (sym_tag_r.mode),
+        .i_shift (lane_shift_r[l]),
+        .i_new   (s4_sp_r.value),
+        .i_ref   (ram_rdata[lane_slot_r[l]]),
+        .o_done  (lane_done[l]),
+        .o_sum_p (lane_sum_p[l]),
+        .o_sum_xp(lane_sum_xp[l]),
+        .o_busy  (lane_busy[l])
+    );
+  end
+
+  // Sums over the pilots of the symbol
   logic s5_valid_r;
-  car_beat_t s5_sp_r;
-  logic signed [PROD_W-1:0] prod_rr_r[LANES];
-  logic signed [PROD_W-1:0] prod_ii_r[LANES];
-  logic signed [PROD_W-1:0] prod_ir_r[LANES];
-  logic signed [PROD_W-1:0] prod_ri_r[LANES];
+  logic s5_first_r;
+  logic s5_last_r;
+  logic signed [X_W-1:0] s5_x_r;
+  logic [2*X_W-1:0] s5_xx_r;
+  logic sums_end_r;
+  logic [COUNT_PILOT_W-1:0] sum_count_r;
+  logic signed [S1_W-1:0] sum_x_r;
+  logic [S2_W-1:0] sum_xx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       s5_valid_r <= 1'b0;
+      sums_end_r <= 1'b0;
     end else begin
       s5_valid_r <= s4_valid_r;
+      sums_end_r <= s5_valid_r && s5_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      s5_sp_r <= s4_sp_r;
-      for (int l = 0; l < LANES; l++) begin
-        cplx_t stored;
-        stored = ram_rdata[lane_slot_r[l]];
-        prod_rr_r[l] <= s4_sp_r.value.re * stored.re;
-        prod_ii_r[l] <= s4_sp_r.value.im * stored.im;
-        prod_ir_r[l] <= s4_sp_r.value.im * stored.re;
-        prod_ri_r[l] <= s4_sp_r.value.re * stored.im;
-      end
+      s5_first_r <= s4_sp_r.first;
+      s5_last_r <= s4_sp_r.last;
+      s5_x_r <= s4_x_r;
+      s5_xx_r <= (2 * X_W)'(s4_x_r * s4_x_r);
     end
-  end
-
-  // Stage 6: CORDIC input, x = k - kc alongside
-  logic s6_valid_r;
-  logic s6_first_r;
-  logic s6_last_r;
-  logic signed [X_W-1:0] s6_x_r;
-  logic signed [VEC_W-1:0] vec_re_r[LANES];
-  logic signed [VEC_W-1:0] vec_im_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      s6_valid_r <= 1'b0;
-    end else begin
-      s6_valid_r <= s5_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (s5_valid_r) begin
-      s6_first_r <= s5_sp_r.first;
-      s6_last_r  <= s5_sp_r.last;
-      s6_x_r     <= $signed({1'b0, s5_sp_r.carrier}) - $signed({1'b0, centre(sym_tag_r.mode)});
-      for (int l = 0; l < LANES; l++) begin
-        vec_re_r[l] <= VEC_W'(prod_rr_r[l]) + VEC_W'(prod_ii_r[l]);
-        vec_im_r[l] <= VEC_W'(prod_ir_r[l]) - VEC_W'(prod_ri_r[l]);
-      end
+      sum_count_r <= s5_first_r ? COUNT_PILOT_W'(1) : sum_count_r + 1'b1;
+      sum_x_r <= s5_first_r ? S1_W'(s5_x_r) : sum_x_r + S1_W'(s5_x_r);
+      sum_xx_r <= s5_first_r ? S2_W'(s5_xx_r) : sum_xx_r + S2_W'(s5_xx_r);
     end
   end
 
-  // Angle per lane, side data delayed to match
-  logic [LANES-1:0] cordic_valid;
-  logic signed [ANGLE_W-1:0] cordic_angle[LANES];
+  // The job leaves when the pairs are done, or at once without a pair
+  logic job_ready;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_cordic
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [VEC_W+1:0] magnitude;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    erd_cordic_vec #(
-        .IN_W   (VEC_W),
-        .ANGLE_W(ANGLE_W),
-        .STAGES (CORDIC_STAGES)
-    ) u_cordic (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(s6_valid_r),
-        .i_re   (vec_re_r[l]),
-        .i_im   (vec_im_r[l]),
-        .o_valid(cordic_valid[l]),
-        .o_angle(cordic_angle[l]),
-        .o_mag  (magnitude)
-    );
-  end
-
-  logic [CORDIC_LAT-1:0] side_valid_r;
-  logic [CORDIC_LAT-1:0] side_first_r;
-  logic [CORDIC_LAT-1:0] side_last_r;
-  logic [CORDIC_LAT-1:0][X_W-1:0] side_x_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      side_valid_r <= '0;
-    end else begin
-      side_valid_r <= {side_valid_r[CORDIC_LAT-2:0], s6_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    side_first_r <= {side_first_r[CORDIC_LAT-2:0], s6_first_r};
-    side_last_r  <= {side_last_r[CORDIC_LAT-2:0], s6_last_r};
-    side_x_r     <= {side_x_r[CORDIC_LAT-2:0], s6_x_r};
-  end
-
-  // Unwrap: each step between neighbouring pilots is taken into +/- pi
-  logic u1_valid_r;
-  logic u1_first_r;
-  logic u1_last_r;
-  logic signed [X_W-1:0] u1_x_r;
-  logic signed [ANGLE_W-1:0] angle_prev_r[LANES];
-  logic signed [P_W-1:0] unwrapped_r[LANES];
-  logic signed [RAMP_W-1:0] ramp_r[LANES];
-  logic side_out_valid;
-  logic side_out_first;
-
-  assign side_out_valid = side_valid_r[CORDIC_LAT-1];
-  assign side_out_first = side_first_r[CORDIC_LAT-1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u1_valid_r <= 1'b0;
-    end else begin
-      u1_valid_r <= side_out_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (side_out_valid) begin
-      u1_first_r <= side_out_first;
-      u1_last_r  <= side_last_r[CORDIC_LAT-1];
-      u1_x_r     <= side_x_r[CORDIC_LAT-1];
-      for (int l = 0; l < LANES; l++) begin
-        logic signed [ANGLE_W-1:0] step;
-        step = cordic_angle[l] - angle_prev_r[l];
-        angle_prev_r[l] <= cordic_angle[l];
-        if (side_out_first) begin
-          unwrapped_r[l] <= P_W'(cordic_angle[l]);
-        end else begin
-          unwrapped_r[l] <= unwrapped_r[l] + P_W'(step);
-        end
-        ramp_r[l] <= $signed(side_x_r[CORDIC_LAT-1]) * lane_shift_r[l];
-      end
-    end
-  end
-
-  // Remove the ramp 2 pi (k - kc) shift / N, full turn = 2**16
-  logic u2_valid_r;
-  logic u2_first_r;
-  logic u2_last_r;
-  logic signed [X_W-1:0] u2_x_r;
-  logic signed [P_W-1:0] phase_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u2_valid_r <= 1'b0;
-    end else begin
-      u2_valid_r <= u1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (u1_valid_r) begin
-      u2_first_r <= u1_first_r;
-      u2_last_r  <= u1_last_r;
-      u2_x_r     <= u1_x_r;
-      for (int l = 0; l < LANES; l++) begin
-        phase_r[l] <= unwrapped_r[l] - (P_W'(ramp_r[l]) <<< (5 - int'(sym_tag_r.mode)));
-      end
-    end
-  end
-
-  // Products x p in two halves, and x squared
-  logic u3_valid_r;
-  logic u3_first_r;
-  logic u3_last_r;
-  logic signed [X_W-1:0] u3_x_r;
-  logic [2*X_W-1:0] u3_xx_r;
-  logic signed [P_W-1:0] u3_phase_r[LANES];
-  logic signed [X_W+16:0] xp_low_r[LANES];
-  logic signed [X_W+15:0] xp_high_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u3_valid_r <= 1'b0;
-    end else begin
-      u3_valid_r <= u2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (u2_valid_r) begin
-      u3_first_r <= u2_first_r;
-      u3_last_r  <= u2_last_r;
-      u3_x_r     <= u2_x_r;
-      u3_xx_r    <= (2 * X_W)'(u2_x_r * u2_x_r);
-      u3_phase_r <= phase_r;
-      for (int l = 0; l < LANES; l++) begin
-        xp_low_r[l]  <= u2_x_r * $signed({1'b0, phase_r[l][15:0]});
-        xp_high_r[l] <= u2_x_r * $signed(phase_r[l][P_W-1:16]);
-      end
-    end
-  end
-
-  // Sums of the symbol
-  logic u4_valid_r;
-  logic u4_last_r;
-  logic [COUNT_PILOT_W-1:0] sum_count_r;
-  logic signed [S1_W-1:0] sum_x_r;
-  logic [S2_W-1:0] sum_xx_r;
-  logic signed [SP_W-1:0] sum_p_r[LANES];
-  logic signed [SXP_W-17:0] sum_xp_low_r[LANES];
-  logic signed [SXP_W-17:0] sum_xp_high_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u4_valid_r <= 1'b0;
-    end else begin
-      u4_valid_r <= u3_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (u3_valid_r) begin
-      u4_last_r <= u3_last_r;
-      if (u3_first_r) begin
-        sum_count_r <= COUNT_PILOT_W'(1);
-        sum_x_r <= S1_W'(u3_x_r);
-        sum_xx_r <= S2_W'(u3_xx_r);
-        for (int l = 0; l < LANES; l++) begin
-          sum_p_r[l] <= SP_W'(u3_phase_r[l]);
-          sum_xp_low_r[l] <= (SXP_W - 16)'(xp_low_r[l]);
-          sum_xp_high_r[l] <= (SXP_W - 16)'(xp_high_r[l]);
-        end
-      end else begin
-        sum_count_r <= sum_count_r + 1'b1;
-        sum_x_r <= sum_x_r + S1_W'(u3_x_r);
-        sum_xx_r <= sum_xx_r + S2_W'(u3_xx_r);
-        for (int l = 0; l < LANES; l++) begin
-          sum_p_r[l] <= sum_p_r[l] + SP_W'(u3_phase_r[l]);
-          sum_xp_low_r[l] <= sum_xp_low_r[l] + (SXP_W - 16)'(xp_low_r[l]);
-          sum_xp_high_r[l] <= sum_xp_high_r[l] + (SXP_W - 16)'(xp_high_r[l]);
-        end
-      end
-    end
-  end
+  assign job_ready = (sums_end_r && lane_active_r == '0) || lane_done != '0;
 
   // Job of the symbol
 
@@ -708,12 +526,12 @@ module erd_trk_pilot
     if (!i_rst_n || i_clear) begin
       o_job_valid <= 1'b0;
     end else begin
-      o_job_valid <= u4_valid_r && u4_last_r;
+      o_job_valid <= job_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (u4_valid_r && u4_last_r) begin
+    if (job_ready) begin
       o_job.tag <= sym_tag_r;
       o_job.count <= sum_count_r;
       o_job.sum_x <= sum_x_r;
@@ -728,18 +546,18 @@ module erd_trk_pilot
         o_job.lanes[l].sco <= lane_sco_r[l];
         o_job.lanes[l].ref_index <= sym_cand_ref_r[l];
         o_job.lanes[l].lag <= sym_cand_lag_r[l];
-        o_job.lanes[l].sum_p <= sum_p_r[l];
-        o_job.lanes[l].sum_xp <= (SXP_W'(sum_xp_high_r[l]) <<< 16) + SXP_W'(sum_xp_low_r[l]);
+        o_job.lanes[l].sum_p <= lane_sum_p[l];
+        o_job.lanes[l].sum_xp <= lane_sum_xp[l];
       end
     end
   end
 
   // Only the fields of the pilot and the bank that the store uses
   logic unused_bits;
-  assign unused_bits = ^{bank, s5_sp_r, cordic_valid};
+  assign unused_bits = ^{bank, s4_sp_r.carrier, s4_sp_r.exponent};
 
-  assign o_busy = open_r || s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r || s6_valid_r
-      || side_valid_r != '0 || u1_valid_r || u2_valid_r || u3_valid_r || u4_valid_r || o_job_valid;
+  assign o_busy = open_r || s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r || sums_end_r
+      || lane_busy != '0 || o_job_valid;
 
 `ifndef SYNTHESIS
   a_pilots_ascending :
@@ -751,25 +569,8 @@ module erd_trk_pilot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(ord) < DEPTH)
   else $error("erd_trk_pilot: more pilots than the store holds");
 
-  for (genvar l = 0; l < LANES; l++) begin : g_shift_range
-    a_shift_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_valid_r && lane_active_r[l] |->
-        lane_shift_r[l] >= -CUM_W'(1024) && lane_shift_r[l] <= CUM_W'(1024))
-    else $error("erd_trk_pilot: net shift of lane %0d out of range", l);
-  end
-
-  // The unwrapped phase stays within 256 turns
-  for (genvar l = 0; l < LANES; l++) begin : g_phase_range
-    a_phase_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) u3_valid_r && lane_active_r[l] |->
-        u3_phase_r[l] >= -(P_W'(1) <<< 24) && u3_phase_r[l] <= (P_W'(1) <<< 24))
-    else $error("erd_trk_pilot: unwrapped phase of lane %0d out of range", l);
-  end
-
   a_one_symbol_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && i_sp.first |-> !s1_valid_r && !s2_valid_r
-      && !s3_valid_r && !s4_valid_r && !s5_valid_r && !s6_valid_r && side_valid_r == '0 && !u1_valid_r && !u2_valid_r
-      && !u3_valid_r && !u4_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && i_sp.first |-> !o_busy)
   else $error("erd_trk_pilot: a symbol started while the previous one is in the pipeline");
 
   a_lanes_distinct :
