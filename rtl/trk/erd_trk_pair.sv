@@ -226,10 +226,11 @@ module erd_trk_pair
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_valid_r |-> i_shift >= -16'sd1024 && i_shift <= 16'sd1024)
   else $error("erd_trk_pair: net shift %0d out of range", i_shift);
 
-  // The unwrapped phase stays within 256 turns
+  // The unwrapped phase stays within 4096 turns, which keeps every sum and
+  // fit product inside its width
   a_phase_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) u3_valid_r |-> u3_phase_r >= -(32'sd1 <<< 24)
-      && u3_phase_r <= (32'sd1 <<< 24))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u3_valid_r |-> u3_phase_r >= -(32'sd1 <<< 28)
+      && u3_phase_r <= (32'sd1 <<< 28))
   else $error("erd_trk_pair: unwrapped phase out of range");
 `endif
 

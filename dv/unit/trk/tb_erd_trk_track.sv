@@ -122,6 +122,23 @@ module tb_erd_trk_track;
   int slip_last;
   int drift_count = 0;
 
+  // Clocks from the last pilot of a symbol to its fit and to the SCO estimate
+  int unsigned last_pilot_cycle = 0;
+  int unsigned fit_latency = 0;
+  int unsigned sco_latency = 0;
+
+  always @(posedge clk) begin
+    if (sp_valid && sp.last) begin
+      last_pilot_cycle = cycles;
+    end
+    if (fit_valid && cycles - last_pilot_cycle > fit_latency) begin
+      fit_latency = cycles - last_pilot_cycle;
+    end
+    if (sco_valid && cycles - last_pilot_cycle > sco_latency) begin
+      sco_latency = cycles - last_pilot_cycle;
+    end
+  end
+
   always @(posedge clk) begin
     if (fit_valid) begin
       fit_count++;
@@ -528,9 +545,11 @@ module tb_erd_trk_track;
     // Window drift
     drift_test();
 
-    summary = $sformatf("; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm", worst_a, worst_b,
-                        worst_sco_ppm);
-    $display("erd_trk:%s", summary);
+    summary = $sformatf(
+        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; latency fit %0d, SCO %0d clocks",
+        worst_a, worst_b, worst_sco_ppm, fit_latency, sco_latency);
+    $display("erd_trk: worst fit error a %0.2f LSB, b %0.1f LSB, SCO %0.4f ppm, latency fit %0d, SCO %0d clocks",
+             worst_a, worst_b, worst_sco_ppm, fit_latency, sco_latency);
     finish();
   end
 
