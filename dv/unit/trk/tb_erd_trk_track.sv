@@ -532,6 +532,12 @@ module tb_erd_trk_track;
     set_bank(8, 4, 0);
     run("2K F8 M4 outlier", MODE_2K, GUARD_1_8, 25, -150.0, -0.02, 11, 0.3, -1, 0, 0, 1, 3000);
 
+    // 2K, F = 4, M = 3: four references and a ring of four, so each symbol
+    // overwrites the slot of s - 4 while its fit reads it
+    cold_start();
+    set_bank(4, 3, 0);
+    run("2K F4 M3", MODE_2K, GUARD_1_16, 18, 250.0, -0.004, -1, 0.0, -1, 0, 0, 1, 3000);
+
     // 2K, F = 16, M = 2: the store holds the last eight symbols
     cold_start();
     set_bank(16, 2, 0);
