@@ -215,11 +215,10 @@ module erd_trk_pair
       || u4_valid_r || o_done;
 
 `ifndef SYNTHESIS
+  // A clear empties the side data but not the CORDIC, whose late outputs
+  // are then dropped
   a_cordic_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_valid_r[CORDIC_LAT-1] == cordic_valid || i_clear
-      || $past(
-      i_clear
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) side_valid_r[CORDIC_LAT-1] |-> cordic_valid)
   else $error("erd_trk_pair: CORDIC and side data out of step");
 
   a_shift_range :

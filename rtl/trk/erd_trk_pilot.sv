@@ -61,7 +61,6 @@ module erd_trk_pilot
     end
   end
 
-
   // Stage 1: the input pilot, and whether its symbol follows the last one
   logic s1_valid_r;
   car_beat_t s1_sp_r;
@@ -339,7 +338,9 @@ module erd_trk_pilot
     end
   end
 
-  // Store contents: a slot becomes valid once its last pilot is written
+  // Store contents: a slot becomes valid once its last pilot is written. A
+  // symbol that does not follow the last one empties the store, because the
+  // shifts of the symbols missed in between are unknown.
   logic s4_valid_r;
   car_beat_t s4_sp_r;
   logic [COUNT_PILOT_W-1:0] s4_ord_r;
@@ -350,6 +351,8 @@ module erd_trk_pilot
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      slot_valid_r <= '0;
+    end else if (s1_start && !s1_consecutive_r) begin
       slot_valid_r <= '0;
     end else begin
       if (s2_start && sym_store_r) begin
@@ -566,7 +569,8 @@ module erd_trk_pilot
   else $error("erd_trk_pilot: pilots not in ascending carrier order");
 
   a_store_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(ord) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && open_r && i_track_en && !i_clear
+      && !i_sp.first |-> 32'(ord_r) < DEPTH - 1)
   else $error("erd_trk_pilot: more pilots than the store holds");
 
   a_one_symbol_at_a_time :

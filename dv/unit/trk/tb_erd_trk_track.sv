@@ -421,6 +421,40 @@ module tb_erd_trk_track;
           ));
   endtask
 
+  // Clear in the middle of a symbol's pilots: u stays, e(n-1) and the store
+  // are cleared, so the next fit comes with the fourth complete symbol
+  task automatic clear_test();
+    int fits_before;
+    cold_start();
+    set_bank(1, 4, 0);
+    for (int l = 0; l < 12; l++) begin
+      fits_before = fit_count;
+      if (l == 6) begin
+        fork
+          send_symbol(l, MODE_2K, GUARD_1_32, 0, 1.0, 0.01 * real'(l), 0.01);
+          begin
+            repeat (60) @(posedge clk);
+            clear <= 1'b1;
+            @(posedge clk);
+            clear <= 1'b0;
+          end
+        join
+        cfo_e_prev = 0.0;
+      end else begin
+        send_symbol(l, MODE_2K, GUARD_1_32, 0, 1.0, 0.01 * real'(l), 0.01);
+      end
+      repeat (3000) @(posedge clk);
+      model_cfo(real'($rtoi($floor(0.01 * TWO_16 + 0.5))) / TWO_16, MODE_2K, GUARD_1_32, 0);
+      check(abs_real(real'(freq_trk) - cfo_u) <= 3.0, $sformatf(
+            "clear test symbol %0d: freq_trk %0d, model %0.1f", l, freq_trk, cfo_u));
+      if ((l >= 4 && l < 6) || l >= 11) begin
+        check(fit_count == fits_before + 1, $sformatf("clear test symbol %0d: no fit", l));
+      end else begin
+        check(fit_count == fits_before, $sformatf("clear test symbol %0d: fit without four stored symbols", l));
+      end
+    end
+  endtask
+
   // Window drift against a model of the smoothing
   task automatic send_delay(int index, mode_e mode, guard_e guard, int shift, real delay_samples);
     sym_tag_t tag;
@@ -548,12 +582,20 @@ module tb_erd_trk_track;
     set_bank(1, 2, 3);
     run("8K slip", MODE_8K, GUARD_1_4, 14, 20.0, 0.002, -1, 0.0, 9, 2, 3, 1, 5000);
 
+    // Clear during a symbol
+    clear_test();
+
     // Window drift
     drift_test();
 
     summary = $sformatf(
         "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; latency fit %0d, SCO %0d clocks",
-        worst_a, worst_b, worst_sco_ppm, fit_latency, sco_latency);
+        worst_a,
+        worst_b,
+        worst_sco_ppm,
+        fit_latency,
+        sco_latency
+    );
     $display("erd_trk: worst fit error a %0.2f LSB, b %0.1f LSB, SCO %0.4f ppm, latency fit %0d, SCO %0d clocks",
              worst_a, worst_b, worst_sco_ppm, fit_latency, sco_latency);
     finish();
