@@ -165,7 +165,7 @@ module erd_trk_fit
   logic signed [31:0] b_sat;
 
   always_comb begin
-    if (big || rounded > 64'sd2147483647 || rounded < -64'sd2147483648) begin
+    if (big || (rounded[NORM_W-1:31] != '0 && rounded[NORM_W-1:31] != '1)) begin
       b_sat = shift_val_r[RES_W-1] ? 32'sh8000_0000 : 32'sh7FFF_FFFF;
     end else begin
       b_sat = rounded[31:0];
@@ -314,7 +314,7 @@ module erd_trk_fit
   assign o_busy = state_r != ST_IDLE;
 
   logic unused_bits;
-  assign unused_bits = ^{mac_busy, recip_busy, rounded[NORM_W-1:32], lane};
+  assign unused_bits = ^{mac_busy, recip_busy, lane};
 
 `ifndef SYNTHESIS
   a_job_when_idle :

@@ -224,7 +224,7 @@ module erd_trk_sco
   assign big = shift_val_r[RES_W-1:NORM_W-1] != '0 && shift_val_r[RES_W-1:NORM_W-1] != '1;
 
   always_comb begin
-    if (big || rounded > 64'sd2147483647 || rounded < -64'sd2147483648) begin
+    if (big || (rounded[NORM_W-1:31] != '0 && rounded[NORM_W-1:31] != '1)) begin
       rounded_sat = shift_val_r[RES_W-1] ? 32'sh8000_0000 : 32'sh7FFF_FFFF;
     end else begin
       rounded_sat = rounded[31:0];
@@ -482,7 +482,7 @@ module erd_trk_sco
   assign o_busy = state_r != ST_IDLE;
 
   logic unused_bits;
-  assign unused_bits = ^{mac_busy, recip_busy, rounded[NORM_W-1:32], mac_r[RES_W-1:OP_W], i_pair, i_done_job};
+  assign unused_bits = ^{mac_busy, recip_busy, mac_r[RES_W-1:OP_W], i_pair, i_done_job};
 
 `ifndef SYNTHESIS
   a_est_bound :
