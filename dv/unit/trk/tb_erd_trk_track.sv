@@ -577,6 +577,11 @@ module tb_erd_trk_track;
     set_bank(16, 2, 0);
     run("2K F16 M2", MODE_2K, GUARD_1_4, 25, 37.5, 0.003, -1, 0.0, -1, 0, 0, 1, 3000);
 
+    // 4K, F = 2, M = 2 with a stuff of one sample
+    cold_start();
+    set_bank(2, 2, 0);
+    run("4K F2 M2", MODE_4K, GUARD_1_8, 12, -80.0, 0.03, -1, 0.0, 6, -1, 0, 1, 4000);
+
     // 8K GI 1/4 in gear 1 with a 2-sample slip: the intercept must wrap
     cold_start();
     set_bank(1, 2, 3);
