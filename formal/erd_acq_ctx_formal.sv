@@ -2,9 +2,9 @@
 module erd_acq_ctx_formal
   import erd_pkg::*;
 #(
-    parameter  int unsigned NMAX                = 2048,
+    parameter  int unsigned NMAX         = 2048,
     parameter  int unsigned TIMEOUT_CLKS = 1 << 18,
-    localparam int unsigned POS_W               = $clog2(NMAX + NMAX / 4)
+    localparam int unsigned POS_W        = $clog2(NMAX + NMAX / 4)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -28,7 +28,7 @@ module erd_acq_ctx_formal
   logic restore_start;
 
   erd_acq_scan #(
-      .NMAX               (NMAX),
+      .NMAX        (NMAX),
       .TIMEOUT_CLKS(TIMEOUT_CLKS)
   ) u_dut (
       .i_clk              (i_clk),

@@ -7,10 +7,10 @@
 module erd_acq_scan
   import erd_pkg::*;
 #(
-    parameter  int unsigned NMAX                = 8192,
+    parameter  int unsigned NMAX         = 8192,
     parameter  int unsigned TIMEOUT_CLKS = RETUNE_TIMEOUT_CLKS,
-    localparam int unsigned POS_W               = $clog2(NMAX + NMAX / 4),
-    localparam int unsigned CLK_W               = 24
+    localparam int unsigned POS_W        = $clog2(NMAX + NMAX / 4),
+    localparam int unsigned CLK_W        = 24
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,

@@ -10,6 +10,10 @@ module erd_est
     input  logic                                          i_loop_reset,
     input  logic                                          i_track_en,
     input  logic                                          i_lock,
+    input  logic                                          i_ctx_load,
+    input  logic signed [     PHASE_W-1:0]                i_ctx_freq,
+    input  logic signed [     RATIO_W-1:0]                i_ctx_ratio,
+    input  logic                                          i_ctx_gear,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
     output logic                                          o_map_rd_bank,
@@ -120,7 +124,9 @@ module erd_est
   );
 
   // Tracking loops
-  erd_trk u_trk (
+  erd_trk #(
+      .NMAX(NMAX)
+  ) u_trk (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_bank          (i_bank),
@@ -128,6 +134,10 @@ module erd_est
       .i_loop_reset    (i_loop_reset),
       .i_track_en      (i_track_en),
       .i_lock          (i_lock),
+      .i_ctx_load      (i_ctx_load),
+      .i_ctx_freq      (i_ctx_freq),
+      .i_ctx_ratio     (i_ctx_ratio),
+      .i_ctx_gear      (i_ctx_gear),
       .i_sp_valid      (sp_valid),
       .i_sp            (sp),
       .i_sp_tag        (sp_tag),
@@ -157,27 +167,27 @@ module erd_est
   erd_che #(
       .NMAX(NMAX)
   ) u_che (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_bank      (i_bank),
-      .i_clear     (i_clear),
-      .i_sp_valid  (sp_valid),
-      .i_sp        (sp),
-      .i_sp_tag    (sp_tag),
-      .i_cpe_valid (cpe_valid),
-      .i_cpe       (cpe),
-      .i_est_start (i_est_start),
-      .i_est_tag   (i_est_tag),
-      .o_h_valid   (o_h_valid),
-      .i_h_ready   (i_h_ready),
-      .o_h         (o_h),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bank       (i_bank),
+      .i_clear      (i_clear),
+      .i_sp_valid   (sp_valid),
+      .i_sp         (sp),
+      .i_sp_tag     (sp_tag),
+      .i_cpe_valid  (cpe_valid),
+      .i_cpe        (cpe),
+      .i_est_start  (i_est_start),
+      .i_est_tag    (i_est_tag),
+      .o_h_valid    (o_h_valid),
+      .i_h_ready    (i_h_ready),
+      .o_h          (o_h),
       .o_delay_valid(delay_valid),
-      .o_delay     (delay),
-      .o_delay_tag (delay_tag),
-      .o_coef_set  (o_coef_set),
-      .o_coef_phase(o_coef_phase),
-      .o_coef_tap  (o_coef_tap),
-      .i_coef      (i_coef)
+      .o_delay      (delay),
+      .o_delay_tag  (delay_tag),
+      .o_coef_set   (o_coef_set),
+      .o_coef_phase (o_coef_phase),
+      .o_coef_tap   (o_coef_tap),
+      .i_coef       (i_coef)
   );
 
 `ifndef SYNTHESIS

@@ -16,6 +16,11 @@ module erd_trk
     input  logic                      i_loop_reset,
     input  logic                      i_track_en,
     input  logic                      i_lock,
+    // Loop state of a restored scan context
+    input  logic                      i_ctx_load,
+    input  logic signed [PHASE_W-1:0] i_ctx_freq,
+    input  logic signed [RATIO_W-1:0] i_ctx_ratio,
+    input  logic                      i_ctx_gear,
     // Scattered pilots of each data symbol
     input  logic                      i_sp_valid,
     input  car_beat_t                 i_sp,
@@ -43,6 +48,12 @@ module erd_trk
     output logic signed [RATIO_W-1:0] o_sco_est,
     output trk_status_t               o_status
 );
+
+  // A restored context clears every history as a clear does, but keeps its
+  // loop words and gear
+  logic clear;
+
+  assign clear = i_clear || i_ctx_load;
 
   // e = angle * 2**16 / (N + Ng) = angle * m(guard) / 2**(11 + mode)
   localparam int unsigned SCALE_W = 16;
@@ -73,7 +84,7 @@ module erd_trk
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_bank     (i_bank),
-      .i_clear    (i_clear),
+      .i_clear    (clear),
       .i_track_en (i_track_en),
       .i_sp_valid (i_sp_valid),
       .i_sp       (i_sp),
@@ -97,7 +108,7 @@ module erd_trk
   erd_trk_fit u_fit (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
+      .i_clear     (clear),
       .i_job_valid (job_valid),
       .i_job       (job),
       .o_pair_valid(pair_valid),
@@ -115,7 +126,7 @@ module erd_trk
     if (!i_rst_n) begin
       o_fit_valid <= 1'b0;
     end else begin
-      o_fit_valid <= pair_valid && pair_ready && pair.fit && !i_clear;
+      o_fit_valid <= pair_valid && pair_ready && pair.fit && !clear;
     end
   end
 
@@ -132,7 +143,7 @@ module erd_trk
   erd_trk_sco u_sco (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
+      .i_clear     (clear),
       .i_pair_valid(pair_valid),
       .i_pair      (pair),
       .o_pair_ready(pair_ready),
@@ -152,7 +163,7 @@ module erd_trk
   logic symbol_pending;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear) begin
       fit_have_r <= 1'b0;
     end else if (done_valid && done_ready) begin
       fit_have_r <= done_fit;
@@ -176,11 +187,11 @@ module erd_trk
   logic cpe_accept;
   logic cfo_fire;
 
-  assign cpe_accept = i_cpe_valid && i_track_en && !i_clear && i_cpe_tag.kind == KIND_DATA;
-  assign cfo_fire   = cpe_have_r && !symbol_pending && i_track_en && !i_clear;
+  assign cpe_accept = i_cpe_valid && i_track_en && !clear && i_cpe_tag.kind == KIND_DATA;
+  assign cfo_fire   = cpe_have_r && !symbol_pending && i_track_en && !clear;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear) begin
       cpe_have_r <= 1'b0;
     end else if (cpe_accept) begin
       cpe_have_r <= 1'b1;
@@ -209,6 +220,9 @@ module erd_trk
     if (!i_rst_n || i_clear || i_loop_reset || !i_lock) begin
       gear_r   <= 1'b0;
       locked_r <= '0;
+    end else if (i_ctx_load) begin
+      gear_r   <= i_ctx_gear;
+      locked_r <= '0;
     end else if (cfo_fire) begin
       if (locked_r != '1) begin
         locked_r <= locked_r + 1'b1;
@@ -229,7 +243,7 @@ module erd_trk
   logic [31:0] cfo_limit_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear) begin
       c1_valid_r <= 1'b0;
     end else begin
       c1_valid_r <= cfo_fire;
@@ -257,7 +271,7 @@ module erd_trk
   assign prod_round = prod_r + (PROD_W'(1) <<< (scale_shift_r - 1'b1));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear) begin
       c2_valid_r  <= 1'b0;
       cfo_valid_r <= 1'b0;
     end else begin
@@ -282,9 +296,11 @@ module erd_trk
   ) u_cfo_loop (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_clear (i_clear),
+      .i_clear (clear),
       .i_reset (i_loop_reset),
-      .i_valid (cfo_valid_r && !i_clear),
+      .i_load  (i_ctx_load),
+      .i_load_u(i_ctx_freq),
+      .i_valid (cfo_valid_r && !clear),
       .i_err   (cfo_err_r),
       .i_kp    (cfo_kp_r),
       .i_ki    (cfo_ki_r),
@@ -300,15 +316,17 @@ module erd_trk
   logic sco_update;
 
   assign sco_bank   = i_bank[last_tag_r.bank];
-  assign sco_update = o_sco_valid && i_track_en && !i_clear;
+  assign sco_update = o_sco_valid && i_track_en && !clear;
 
   erd_trk_loop #(
       .ERR_W(ERR_W)
   ) u_sco_loop (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_clear (i_clear),
+      .i_clear (clear),
       .i_reset (i_loop_reset),
+      .i_load  (i_ctx_load),
+      .i_load_u(i_ctx_ratio),
       .i_valid (sco_update),
       .i_err   (ERR_W'(o_sco_est)),
       .i_kp    (sco_bank.kp[last_tag_r.mode][LOOP_SCO][gear_r]),
@@ -325,7 +343,7 @@ module erd_trk
   erd_trk_drift u_drift (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (i_clear),
+      .i_clear         (clear),
       .i_track_en      (i_track_en),
       .i_delay_valid   (i_delay_valid),
       .i_delay         (i_delay),
@@ -359,7 +377,7 @@ module erd_trk
   ) && $stable(
       o_ratio_adj
   ) || $past(
-      i_loop_reset
+      i_loop_reset || i_ctx_load
   ))
   else $error("erd_trk: loop moved while frozen");
 

@@ -276,7 +276,7 @@ module erd_trk_fit
       numer_r <= mac_result[OP_W-1:0];
     end
     if ((state_r == ST_BMUL || state_r == ST_AMUL) && mac_done) begin
-      shift_val_r  <= mac_result;
+      shift_val_r <= mac_result;
       // b keeps 16 more fraction bits than a, in turns per carrier times 2**32
       shift_left_r <= state_r == ST_BMUL ? NORM_SHIFT_W'(78) - norm_count_r : NORM_SHIFT_W'(94) - norm_count_r;
     end else if (state_r == ST_SHIFT) begin

@@ -11,6 +11,8 @@ module erd_trk_loop
     input  logic                     i_rst_n,
     input  logic                     i_clear,
     input  logic                     i_reset,
+    input  logic                     i_load,
+    input  logic signed [      31:0] i_load_u,
     input  logic                     i_valid,
     input  logic signed [ ERR_W-1:0] i_err,
     input  logic        [GAIN_W-1:0] i_kp,
@@ -122,6 +124,8 @@ module erd_trk_loop
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_reset) begin
       u_r <= '0;
+    end else if (i_load) begin
+      u_r <= {i_load_u, GAIN_W'(0)};
     end else if (t5_valid_r && !i_clear) begin
       if (sum_r > limit_r) begin
         u_r <= U_W'(limit_r);
@@ -141,13 +145,17 @@ module erd_trk_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !o_busy)
   else $error("erd_trk_loop: update while the previous one is in flight");
 
-  // u moves only by the filter increment (held at the limit) or a reset
+  // u moves only by the filter increment (held at the limit), a reset or a load
   a_no_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reset && !(t5_valid_r && !i_clear) |=> $stable(u_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reset && !i_load && !(t5_valid_r && !i_clear) |=>
+      $stable(
+      u_r
+  ))
   else $error("erd_trk_loop: u stepped outside an update");
 
   a_increment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset && sum_r <= limit_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset && !i_load
+      && sum_r <= limit_r
       && sum_r >= -limit_r |=> u_r == $past(
       u_r
   ) + U_W'($past(
@@ -156,7 +164,7 @@ module erd_trk_loop
   else $error("erd_trk_loop: u changed by other than KP e(n) + KI e(n-1)");
 
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset |=>
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset && !i_load |=>
       (U_W + 1)'(u_r) <= limit_r && (U_W + 1)'(u_r) >= -limit_r)
   else $error("erd_trk_loop: u beyond its limit");
 `endif

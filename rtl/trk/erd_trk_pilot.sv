@@ -134,11 +134,11 @@ module erd_trk_pilot
       cand_lag[1]   = LAG_W'(2);
       cand_valid[1] = pos >= BATCH_W'(8) && pos - BATCH_W'(8) < BATCH_W'(f_now);
     end else begin
-      cand_ref[0]   = REF_W'(phase) + REF_W'(4);
-      cand_lag[0]   = LAG_W'(quarter - 1'b1);
+      cand_ref[0] = REF_W'(phase) + REF_W'(4);
+      cand_lag[0] = LAG_W'(quarter - 1'b1);
       cand_valid[0] = quarter >= BATCH_W'(2) && 7'(phase) + 7'd4 < f_now && quarter - 1'b1 <= BATCH_W'(m_now);
-      cand_ref[1]   = REF_W'(phase);
-      cand_lag[1]   = LAG_W'(quarter);
+      cand_ref[1] = REF_W'(phase);
+      cand_lag[1] = LAG_W'(quarter);
       cand_valid[1] = quarter >= BATCH_W'(1) && 7'(phase) < f_now && quarter <= BATCH_W'(m_now);
     end
   end

@@ -354,7 +354,11 @@ module erd_trk_sco
   always_ff @(posedge i_clk) begin
     if (take_done && i_done_job.batch_first) begin
       m_r <= i_done_job.batch_m;
-      period_r <= (BIN_W + 1)'(fft_n(i_done_job.tag.mode) + guard_len(i_done_job.tag.mode, i_done_job.tag.guard));
+      period_r <= (BIN_W + 1)'(fft_n(
+          i_done_job.tag.mode
+      ) + guard_len(
+          i_done_job.tag.mode, i_done_job.tag.guard
+      ));
     end
     if (take_pair) begin
       ref_r   <= i_pair.ref_index;
