@@ -82,7 +82,8 @@ $(eval $(call top_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840
 # Sleep and wake, drain, power handshake
 $(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3000))
 $(eval $(call top_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3000))
-$(eval $(call top_test,top_wake_drift_2k,2k,sleep_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=3000))
+# The receiver clock runs 768 samples (3 Ng) off during the gap, so both verifications fail
+$(eval $(call top_test,top_wake_drift_2k,2k,wake_drift_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=4200))
 $(eval $(call top_test,top_drain_stall_2k,2k,traffic_2k_64qam,+TEST=sleep +STALL_DRAIN=1 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
 $(eval $(call top_test,top_power_handshake,2k,-,+TEST=power +PWR_MAX_DELAY_NS=2000 +SEED=9 +MAX_KCYCLES=400))
