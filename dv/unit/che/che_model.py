@@ -102,12 +102,61 @@ def generate(path, coef_path, seed, mode, scenario):
         pilots(20, -120, 3)
         pilots(21, -120, 3)
         request(21)
+    # Static channel with slips and stuffs on the symbols on either side of
+    # each requested one, whose estimate must also match the true channel
+    lines.append("C")
+    truth = slip_section(rng, lines, mode, n_fft, n_car, kc)
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\nX\n")
+    with open(truth_path(path), "w") as f:
+        for index, values in truth:
+            f.write(f"{index} " + " ".join(f"{v.real:.3f} {v.imag:.3f}" for v in values) + "\n")
     with open(coef_path, "w") as f:
         for s in coefficient_sets():
             for ph in s:
                 f.write(" ".join(str(c) for c in ph) + "\n")
+
+
+SLIP_FIRST = 500
+SLIP_SHIFTS = [0, 0, 0, 2, -1, 1, 0, -1, 3, -2, 0, 0, 0]
+SLIP_REQUESTS = [503, 504, 505, 506, 507, 508]
+SLIP_EXPONENT = 1
+SLIP_EDGE = 12
+SLIP_NMSE_DB = -30.0
+
+
+def truth_path(stim_path):
+    return stim_path.rsplit(".", 1)[0] + "_truth.txt"
+
+
+def slip_section(rng, lines, mode, n_fft, n_car, kc):
+    """Pilots of a static channel through shifted windows and common phase
+    steps, and the true channel of every requested symbol in its own window."""
+    taps = [(rng.normal() + 1j * rng.normal(), rng.uniform(0, 8)) for _ in range(3)]
+    k_all = np.arange(n_car)
+    scale = 2.0**13.5 / np.max(np.abs(channel(rng, k_all, n_fft, taps)))
+    window = 0
+    phase = 0.0
+    truth = []
+    held = {}
+    for n, shift in enumerate(SLIP_SHIFTS):
+        index = SLIP_FIRST + n
+        window += shift
+        value = int(rng.integers(-3000, 3000)) if n > 0 else 0
+        phase += value / 2**16 * 2 * np.pi
+        turn = np.exp(2j * np.pi * (k_all - kc) * window / n_fft + 1j * phase)
+        h = channel(rng, k_all, n_fft, taps) * scale * turn
+        held[index] = h
+        k = np.arange(3 * (index % 4), n_car, 12)
+        lines.append(f"P {index} {shift} {SLIP_EXPONENT} {mode} {len(k)}")
+        for v in h[k] / 2**SLIP_EXPONENT:
+            lines.append(f"{int(np.round(v.real))} {int(np.round(v.imag))}")
+        if n > 0:
+            lines.append(f"E {value}")
+        if index - 3 in SLIP_REQUESTS:
+            lines.append(f"R {index - 3} {int(rng.integers(0, 2))} {mode}")
+            truth.append((index - 3, held[index - 3]))
+    return truth
 
 
 def channel_delay(values, carriers, n_fft):
@@ -201,6 +250,14 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
     delay_range = [np.inf, -np.inf]
     with open(stim_path) as f:
         lines = [line.split() for line in f]
+    truth = {}
+    with open(truth_path(stim_path)) as f:
+        for line in f:
+            fields = line.split()
+            values = np.array([float(v) for v in fields[1:]])
+            truth[int(fields[0])] = values[0::2] + 1j * values[1::2]
+    truth_checked = 0
+    truth_worst = -np.inf
     n = 0
     while n < len(lines):
         cmd = lines[n]
@@ -263,14 +320,28 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
                 if error > tolerance[k % 3]:
                     errors.append(f"request {index} carrier {k}: ({re},{im})*2^{exp}, "
                                   f"reference {reference[k] / 2.0**exp:.2f}*2^{exp}, error {error:.2f} LSB")
+            # Against the true channel in the symbol's own window, which no
+            # sign or placement error of a window shift would leave intact
+            if index in truth and len(beats) == len(reference):
+                got = np.array([complex(int(b[0]), int(b[1])) * 2.0 ** int(b[2]) for b in beats])
+                inner = slice(SLIP_EDGE, len(reference) - SLIP_EDGE)
+                want = truth[index][inner]
+                nmse = 10 * np.log10(np.sum(np.abs(got[inner] - want) ** 2) / np.sum(np.abs(want) ** 2))
+                truth_checked += 1
+                truth_worst = max(truth_worst, nmse)
+                if nmse > SLIP_NMSE_DB:
+                    errors.append(f"request {index}: {nmse:.1f} dB from the true channel")
     if cursor != len(out_lines):
         errors.append(f"{len(out_lines) - cursor} unexpected beats")
+    if truth_checked != len(truth):
+        errors.append(f"{truth_checked} of {len(truth)} estimates checked against the true channel")
     if delays != len(delay_lines):
         errors.append(f"{len(delay_lines)} delays for {delays} symbols")
     sqnr = 10 * np.log10(sq_ref / sq_err) if sq_err > 0 else float("inf")
     summary = (f"{requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB; "
                f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
-               f"worst error {delay_worst:.0f}/256")
+               f"worst error {delay_worst:.0f}/256; "
+               f"{truth_checked} estimates across slips at worst {truth_worst:.1f} dB from the true channel")
     print(summary)
     for e in errors[:20]:
         print(e)
