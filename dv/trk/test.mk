@@ -1,0 +1,45 @@
+# erd_trk testbench: fits, SCO estimate, loops and window drift against a floating-point model
+
+TRKV_DIR := dv/trk
+TRKV_OUT := $(BUILD)/trkv
+TRKV_BIN := $(TRKV_OUT)/obj/Verd_trk_tb
+TRKV_RTL := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram_1r1w.sv \
+	rtl/common/erd_cordic_vec.sv $(wildcard rtl/common/erd_recip.sv) $(shell cat rtl/trk/files.f)
+TRKV_TB := $(TRKV_DIR)/erd_trk_tb_if.sv $(TRKV_DIR)/erd_trk_tb_pkg.sv $(TRKV_DIR)/erd_trk_tb.sv
+TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_loops trk_clear_freeze trk_bounds trk_drift
+TESTS += $(TRKV_TESTS)
+
+# Fixed seeds, so a failure reproduces
+TRKV_SEED_trk_fit := 11
+TRKV_SEED_trk_wrap := 12
+TRKV_SEED_trk_sco_corners := 13
+TRKV_SEED_trk_loops := 14
+TRKV_SEED_trk_clear_freeze := 15
+TRKV_SEED_trk_bounds := 16
+TRKV_SEED_trk_drift := 17
+
+# A failed build leaves no binary, and every test then reports FAIL
+$(TRKV_OUT)/build.stamp: $(TRKV_RTL) $(TRKV_TB) rtl/trk/files.f $(TRKV_DIR)/test.mk
+	@mkdir -p $(TRKV_OUT)
+	@rm -f $(TRKV_BIN)
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --timescale 1ns/1ps -Mdir $(TRKV_OUT)/obj --top-module erd_trk_tb \
+		-o Verd_trk_tb $(TRKV_RTL) $(TRKV_TB) > $(TRKV_OUT)/build.log 2>&1
+	@touch $@
+
+define TRKV_TEST_RULE
+$$(BUILD)/results/$(1).result: $$(TRKV_OUT)/build.stamp
+	@mkdir -p $$(BUILD)/results
+	@rm -f $$@
+	@{ test -x $$(TRKV_BIN) && $$(TRKV_BIN) $$(VL_RUN_FLAGS) $$(VL_COV_RUN) +test=$(1) \
+		+seed=$$(TRKV_SEED_$(1)) +result=$$@ ; } > $$(BUILD)/results/$(1).log 2>&1 || true
+	@test -s $$@ || printf 'FAIL\nno verdict (build failed or simulation crashed)\n' > $$@
+	@if grep -q '%Error' $$(BUILD)/results/$(1).log; then \
+	  printf 'FAIL\nassertion or runtime error in the log\n' > $$@; fi
+	@head -n 1 $$@ | sed 's/^/$(1): /'
+endef
+
+$(foreach t,$(TRKV_TESTS),$(eval $(call TRKV_TEST_RULE,$(t))))
+
+.PHONY: trkv-test
+trkv-test: $(foreach t,$(TRKV_TESTS),$(BUILD)/results/$(t).result)
+	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(TRKV_TESTS)
