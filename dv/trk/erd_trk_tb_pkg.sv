@@ -364,6 +364,10 @@ package erd_trk_tb_pkg;
       x.abs_a_check = t.abs_a_check;
       x.abs_a_true = t.abs_a_true;
       x.abs_a_limit = t.abs_a_limit;
+      if (t.step != STEP_SYMBOL && !t.lock) begin
+        gear = 1'b0;
+        lock_count = 0;
+      end
       case (t.step)
         STEP_CLEAR: clear_histories();
         STEP_LOOP_RESET, STEP_COLD: begin
