@@ -118,7 +118,9 @@ module erd_trk_tb;
     b.ki[mode][loop][g] = GAIN_W'(ki);
   endfunction
 
+  // The driver runs behind the generator, so new banks wait until it is idle
   task automatic banks(cfg_bank_t b0, cfg_bank_t b1);
+    env.drain();
     env.set_bank(0, b0);
     env.set_bank(1, b1);
   endtask
@@ -217,10 +219,13 @@ module erd_trk_tb;
   task automatic test_sco_corners();
     int fs[4] = '{1, 63, 8, 64};
     int ms[4] = '{30, 2, 32, 2};
+    int only = -1;
+    void'($value$plusargs("corner=%d", only));
     env.gen.shift_policy = SHIFTS_NONE;
     for (int c = 0; c < 4; c++) begin
       int length = fs[c] + 4 * ms[c];
       int batches = 1;
+      if (only >= 0 && c != only) continue;
       banks(base_bank(fs[c], ms[c], 0), base_bank(fs[c], ms[c], 0));
       new_scene(MODE_2K, GUARD_1_32);
       env.gen.scene.snr_db = 42;
@@ -422,6 +427,7 @@ module erd_trk_tb;
     env = new(tb_if, longint'(seed));
     if ($test$plusargs("alpha_add_shift")) env.model.alpha_add_shift = 1'b1;
     if ($test$plusargs("verbose")) env.board.verbose = 1'b1;
+    void'($value$plusargs("max_print=%d", env.board.max_print));
 
     tb_if.rst_n = 1'b0;
     tb_if.bank = '0;

@@ -1076,6 +1076,7 @@ package erd_trk_tb_pkg;
     real worst_delay;
     real prev_freq;
     int printed;
+    int max_print = 40;
     bit verbose;
 
     function new(mailbox#(trk_expect) expected, mailbox#(trk_obs) observed);
@@ -1087,7 +1088,7 @@ package erd_trk_tb_pkg;
       checks++;
       if (!ok) begin
         errors++;
-        if (printed < 40) $display("erd_trk_tb: FAIL %s", what);
+        if (printed < max_print) $display("erd_trk_tb: FAIL %s", what);
         printed++;
       end
     endfunction
