@@ -428,6 +428,8 @@ module erd_trk_tb;
     if ($test$plusargs("alpha_add_shift")) env.model.alpha_add_shift = 1'b1;
     if ($test$plusargs("verbose")) env.board.verbose = 1'b1;
     void'($value$plusargs("max_print=%d", env.board.max_print));
+    if ($value$plusargs("model_fault=%d", env.model.fault))
+      notes = {notes, $sformatf("; model fault %0d", env.model.fault)};
 
     tb_if.rst_n = 1'b0;
     tb_if.bank = '0;

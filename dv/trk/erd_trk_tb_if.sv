@@ -49,6 +49,9 @@ interface erd_trk_tb_if (
   logic signed [PHASE_W-1:0] freq_last;
   logic signed [RATIO_W-1:0] ratio_last;
   event                      step_done;
+  longint                    cycle;
+  longint                    last_input;
+  longint                    last_output;
 
   initial begin
     drifts = 0;
@@ -58,10 +61,18 @@ interface erd_trk_tb_if (
     ratio_max_abs = 0;
     freq_last = '0;
     ratio_last = '0;
+    cycle = 0;
+    last_input = 0;
+    last_output = 0;
   end
 
   always @(posedge clk) begin
+    cycle++;
     if (rst_n) begin
+      if (sp_valid || cpe_valid || delay_valid) last_input = cycle;
+      if (fit_valid || sco_valid || slip_req_valid || drift || freq_trk != freq_last ||
+          ratio_adj != ratio_last)
+        last_output = cycle;
       if (fit_valid) begin
         fit_a_q.push_back(int'(fit_a));
         fit_b_q.push_back(int'(fit_b));

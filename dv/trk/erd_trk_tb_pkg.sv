@@ -162,12 +162,16 @@ package erd_trk_tb_pkg;
     int freq;
     int ratio;
     trk_status_t status;
+    longint latency;
   endclass
 
   // Floating-point model of erd_trk as the specification states it
   class trk_model;
     cfg_bank_t bank[2];
     bit alpha_add_shift;
+    // Deliberate model faults, to show that the checks catch them (0 = none)
+    int fault;
+    real last_a_raw;
 
     real u_cfo;
     real e_cfo_prev;
@@ -278,7 +282,7 @@ package erd_trk_tb_pkg;
         end
         prev = theta;
         x = real'(s.carriers[is] - kc);
-        q = p - x * real'(delta) / real'(nfft);
+        q = (fault == 7) ? p + x * real'(delta) / real'(nfft) : p - x * real'(delta) / real'(nfft);
         n++;
         sx += x;
         sxx += x * x;
@@ -294,7 +298,8 @@ package erd_trk_tb_pkg;
         return;
       end
       b = (real'(n) * sxp - sx * sp) / (real'(n) * sxx - sx * sx);
-      a = wrap_turn((sp - b * sx) / real'(n));
+      last_a_raw = (sp - b * sx) / real'(n);
+      a = wrap_turn(last_a_raw);
       fits++;
     endfunction
 
@@ -330,7 +335,7 @@ package erd_trk_tb_pkg;
       end else begin
         ds_new = ds;
         if (shift != 0) ds_new -= real'(shift) * 256.0;
-        ds_new += (real'(d) - ds_new) / 8.0;
+        ds_new += (real'(d) - ds_new) / ((fault == 5) ? 4.0 : 8.0);
         dref_new = dref;
       end
     endfunction
@@ -393,6 +398,7 @@ package erd_trk_tb_pkg;
       cfg_bank_t cfg = bank[t.tag.bank];
       bit gear_used;
       real a4 = 0.0;
+      real a4_raw = 0.0;
       real b4 = 0.0;
       real e_turns;
       real e_word;
@@ -420,6 +426,7 @@ package erd_trk_tb_pkg;
       // D = 4 fit
       if (store.exists(s - 4)) begin
         fit_pair(t, store[s-4], net_shift(s - 4, s), a4, b4);
+        a4_raw = last_a_raw;
         x.fit_valid = 1'b1;
         x.fit_a = a4;
         x.fit_b = b4;
@@ -431,13 +438,13 @@ package erd_trk_tb_pkg;
         e_tol = 0.5;
       end else begin
         if (!x.fit_valid) flag("gear 1 without a D = 4 fit");
-        e_turns = a4 / 4.0;
+        e_turns = ((fault == 2) ? a4_raw : a4) / 4.0;
         e_tol = FIT_A_TOL / 4.0 * TWO_16 / real'(period);
       end
-      e_word = e_turns * TWO_32 / real'(period);
+      e_word = e_turns * TWO_32 / real'((fault == 6) ? nfft : period);
       kp = gain_q16(cfg.kp[t.tag.mode][LOOP_CFO][gear_used]);
       ki = gain_q16(cfg.ki[t.tag.mode][LOOP_CFO][gear_used]);
-      du = kp * e_word + ki * e_cfo_prev;
+      du = kp * e_word + ki * ((fault == 4) ? e_word : e_cfo_prev);
       x.cfo_step = du;
       u_cfo = clip(u_cfo + du, TWO_31 / real'(nfft));
       tol_cfo += WORD_STEP_TOL + kp * e_tol + ki * e_tol_prev;
@@ -447,7 +454,7 @@ package erd_trk_tb_pkg;
       // Gear entry after the configured run of locked symbols
       if (t.lock) begin
         lock_count++;
-        if (cfg.gear_symbols != 0 && lock_count >= int'(cfg.gear_symbols)) gear = 1'b1;
+        if (cfg.gear_symbols != 0 && lock_count >= int'(cfg.gear_symbols) + (fault == 3)) gear = 1'b1;
       end
 
       // SCO batch
@@ -490,7 +497,7 @@ package erd_trk_tb_pkg;
           end
           beta.push_back(num / den / (4.0 * real'(period)));
         end
-        est = hist_mode(beta, 2.0e-6, members);
+        est = hist_mode(beta, (fault == 8) ? 1.0 : 2.0e-6, members);
         lo  = hist_mode(beta, 2.0e-6 - SCO_HIST_MARGIN, members_lo);
         hi  = hist_mode(beta, 2.0e-6 + SCO_HIST_MARGIN, members_hi);
         if (members_lo != members || members_hi != members) begin
@@ -511,7 +518,8 @@ package erd_trk_tb_pkg;
             (cfg.kp[t.tag.mode][LOOP_SCO][0] != cfg.kp[t.tag.mode][LOOP_SCO][1] ||
              cfg.ki[t.tag.mode][LOOP_SCO][0] != cfg.ki[t.tag.mode][LOOP_SCO][1]))
           flag("gear changes at the last symbol of an SCO batch");
-        u_sco = clip(u_sco - (kps * e_sco + kis * e_sco_prev), RATIO_ADJ_MAX);
+        u_sco = clip(u_sco + ((fault == 1) ? 1.0 : -1.0) * (kps * e_sco + kis * e_sco_prev),
+                     RATIO_ADJ_MAX);
         tol_sco += WORD_STEP_TOL + kps * x.sco_tol + kis * s_tol_prev;
         e_sco_prev = e_sco;
         s_tol_prev = x.sco_tol;
@@ -537,8 +545,8 @@ package erd_trk_tb_pkg;
         if (abs_r(err) >= 1.0 && !slip_pending) begin
           int count;
           count = round_away(err);
-          if (count > int'(SLIP_MAX)) count = SLIP_MAX;
-          if (count < -int'(SLIP_MAX)) count = -int'(SLIP_MAX);
+          if (fault != 9 && count > int'(SLIP_MAX)) count = SLIP_MAX;
+          if (fault != 9 && count < -int'(SLIP_MAX)) count = -int'(SLIP_MAX);
           x.slip_valid = 1'b1;
           x.slip_count = count;
           slip_pending = 1'b1;
@@ -1043,6 +1051,7 @@ package erd_trk_tb_pkg;
         o.freq = int'(vif.freq_trk);
         o.ratio = int'(vif.ratio_adj);
         o.status = vif.status;
+        o.latency = vif.last_output - vif.last_input;
         vif.fit_a_q.delete();
         vif.fit_b_q.delete();
         vif.sco_q.delete();
@@ -1074,6 +1083,8 @@ package erd_trk_tb_pkg;
     real worst_freq;
     real worst_ratio;
     real worst_delay;
+    longint worst_latency;
+    int at_bound;
     real prev_freq;
     int printed;
     int max_print = 40;
@@ -1191,6 +1202,30 @@ package erd_trk_tb_pkg;
         check(real'(o.freq) == prev_freq, $sformatf("%s: o_freq_trk moved while frozen", at));
       prev_freq = real'(o.freq);
 
+      // Saturated words sit exactly on their bound
+      if (abs_r(x.freq) >= x.freq_bound) begin
+        at_bound++;
+        check(abs_r(real'(o.freq)) == x.freq_bound && (o.freq > 0) == (x.freq > 0), $sformatf(
+              "%s: o_freq_trk %0d, model saturated at %0.0f", at, o.freq, x.freq));
+      end
+      if (abs_r(x.ratio) >= RATIO_ADJ_MAX) begin
+        at_bound++;
+        check(abs_r(real'(o.ratio)) == RATIO_ADJ_MAX && (o.ratio > 0) == (x.ratio > 0), $sformatf(
+              "%s: o_ratio_adj %0d, model saturated at %0.0f", at, o.ratio, x.ratio));
+      end
+      if (x.sco_valid && abs_r(x.sco_est) >= SCO_EST_MAX && o.sco.size() == 1) begin
+        at_bound++;
+        check(abs_r(real'(o.sco[0])) == SCO_EST_MAX && (o.sco[0] > 0) == (x.sco_est > 0),
+              $sformatf("%s: o_sco_est %0d, model saturated at %0.0f", at, o.sco[0], x.sco_est));
+      end
+      if (x.check_delay && abs_r(x.delay) >= DELAY_MAX) begin
+        at_bound++;
+        check(abs_r(real'(o.status.delay)) == DELAY_MAX && (o.status.delay > 0) == (x.delay > 0),
+              $sformatf("%s: status delay %0d, model saturated at %0.0f", at, o.status.delay,
+                        x.delay));
+      end
+      if (x.step == STEP_SYMBOL && o.latency > worst_latency) worst_latency = o.latency;
+
       // Status
       check(o.status.gear == x.gear, $sformatf(
             "%s: gear %0d, model %0d", at, o.status.gear, x.gear));
@@ -1217,9 +1252,9 @@ package erd_trk_tb_pkg;
 
     function string summary();
       return $sformatf(
-          "%0d steps, %0d fits, %0d SCO batches, %0d slips, %0d drifts; worst |diff|: fit_a %0.1f, fit_b %0.0f, sco %0.1f, freq %0.1f, ratio %0.1f, delay %0.1f",
-          steps, fits_checked, sco_checked, slips_checked, drifts_checked, worst_a, worst_b,
-          worst_sco, worst_freq, worst_ratio, worst_delay);
+          "%0d steps, %0d fits, %0d SCO batches, %0d slips, %0d drifts, %0d saturated values; worst |diff|: fit_a %0.1f, fit_b %0.0f, sco %0.1f, freq %0.1f, ratio %0.1f, delay %0.1f; latency after the last input %0d clocks",
+          steps, fits_checked, sco_checked, slips_checked, drifts_checked, at_bound, worst_a,
+          worst_b, worst_sco, worst_freq, worst_ratio, worst_delay, worst_latency);
     endfunction
   endclass
 

@@ -45,3 +45,22 @@ $(foreach t,$(TRKV_TESTS),$(eval $(call TRKV_TEST_RULE,$(t))))
 .PHONY: trkv-test
 trkv-test: $(foreach t,$(TRKV_TESTS),$(BUILD)/results/$(t).result)
 	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(TRKV_TESTS)
+
+# Deliberate model faults against the design: every run must FAIL, which shows
+# that the checks of that test catch the fault. Not part of TESTS.
+# Entries: fault number, test, seed, SCO corner (-1 for all)
+TRKV_FAULTS := 1:trk_loops:14:-1 2:trk_wrap:12:-1 3:trk_loops:14:-1 4:trk_loops:14:-1 \
+	5:trk_drift:17:-1 6:trk_loops:14:-1 7:trk_wrap:12:-1 8:trk_sco_corners:13:1 9:trk_drift:17:-1
+
+.PHONY: trkv-faults
+trkv-faults: $(TRKV_OUT)/build.stamp
+	@mkdir -p $(TRKV_OUT)/faults
+	@for f in $(TRKV_FAULTS); do \
+	  n=$$(echo $$f | cut -d: -f1); t=$$(echo $$f | cut -d: -f2); \
+	  seed=$$(echo $$f | cut -d: -f3); corner=$$(echo $$f | cut -d: -f4); \
+	  $(TRKV_BIN) +test=$$t +seed=$$seed +corner=$$corner +model_fault=$$n +max_print=5 \
+	    +result=$(TRKV_OUT)/faults/$$n.result > $(TRKV_OUT)/faults/$$n.log 2>&1; \
+	  if [ "$$(head -n 1 $(TRKV_OUT)/faults/$$n.result 2>/dev/null)" = FAIL ]; then \
+	    echo "model fault $$n caught by $$t: $$(sed -n 2p $(TRKV_OUT)/faults/$$n.result)"; \
+	  else echo "model fault $$n NOT caught by $$t"; fi; \
+	done
