@@ -238,8 +238,9 @@ module erd_trk_tb;
       env.gen.start();
       env.gen.op(STEP_COLD, $sformatf("F/M %0d/%0d", fs[c], ms[c]));
       for (int n = 0; n < batches * length + 2; n++) begin
-        // Timing outliers on a few pair partners, which the histogram must reject
-        if (ms[c] == 2 && n % 29 == 11) env.gen.pending_jitter = 0.25;
+        // A delay step moves only the j = 2 pairs of the four references
+        // before it, which makes four outliers of one sign for the histogram
+        if (ms[c] == 2 && (n == 20 || n == 45)) env.gen.pending_delay_step = 0.3;
         env.gen.symbol($sformatf("F/M %0d/%0d", fs[c], ms[c]));
       end
     end
@@ -361,7 +362,7 @@ module erd_trk_tb;
     env.gen.scene.cfo_e4 = -3000;
     episode(4, "8K CFO -0.3 carrier");
     env.gen.scene.cfo_e4 = 3000;
-    repeat (5) env.gen.symbol("8K CFO +0.3 carrier");
+    repeat (6) env.gen.symbol("8K CFO +0.3 carrier");
 
     // SCO estimate at +-400 ppm and loop word at +-300 ppm
     env.gen.shift_policy = SHIFTS_HONOUR;
@@ -378,7 +379,10 @@ module erd_trk_tb;
     env.gen.shift_tag_only = 1'b1;
     repeat (2) env.gen.symbol("before the delay bound");
     env.gen.forced_shift.push_back(-127);
-    env.gen.symbol("stuff of 127");
+    env.gen.forced_shift.push_back(-127);
+    repeat (2) env.gen.symbol("stuffs of 127");
+    env.gen.op(STEP_CLEAR, "clear");
+    repeat (2) env.gen.symbol("before the delay bound");
     env.gen.forced_shift.push_back(127);
     env.gen.forced_shift.push_back(127);
     repeat (2) env.gen.symbol("slips of 127");
