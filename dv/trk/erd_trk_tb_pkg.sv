@@ -590,6 +590,25 @@ package erd_trk_tb_pkg;
     constraint c_jitter {jitter_e3 inside {[0 : 20]};}
     constraint c_shift {shift_pct inside {[0 : 15]};}
 
+    trk_rng rng;
+
+    // The solver's values cluster, so the numeric fields are drawn again,
+    // uniformly within the same ranges
+    function void post_randomize();
+      if (rng == null) return;
+      cfo_e4 = rng.range(-500, 500);
+      sco_e2 = rng.range(-10000, 10000);
+      foreach (tap_delay_e2[i]) begin
+        tap_delay_e2[i] = rng.range(50, 1600);
+        tap_gain_pct[i] = rng.range(10, 40);
+        tap_phase_e3[i] = rng.range(0, 999);
+        doppler_e5[i] = rng.range(-100, 100);
+      end
+      snr_db = rng.range(30, 45);
+      jitter_e3 = rng.range(0, 20);
+      shift_pct = rng.range(0, 15);
+    endfunction
+
     function string describe();
       return $sformatf(
           "%0dK GI 1/%0d, CFO %0.4f carriers, SCO %0.2f ppm, %0d taps, %0d dB, jitter %0.3f",
@@ -663,6 +682,7 @@ package erd_trk_tb_pkg;
       this.to_board = to_board;
       rng = new(seed);
       scene = new;
+      scene.rng = new(seed + 7);
       knobs = new;
       scene.srandom(int'(seed));
       knobs.srandom(int'(seed) + 17);
