@@ -67,8 +67,14 @@ module erd_trk_tb;
       $fdisplay(fd, "FAIL");
       if (why != "") $fdisplay(fd, "%s", why);
       else if (env.model.ambiguous > 0)
-        $fdisplay(fd, "%0d of %0d checks failed, %0d stimulus decisions too close to a threshold (%s)",
-                  errors - env.model.ambiguous, checks, env.model.ambiguous, env.model.ambiguous_note);
+        $fdisplay(
+            fd,
+            "%0d of %0d checks failed, %0d stimulus decisions too close to a threshold (%s)",
+            errors - env.model.ambiguous,
+            checks,
+            env.model.ambiguous,
+            env.model.ambiguous_note
+        );
       else $fdisplay(fd, "%0d of %0d checks failed", errors, checks);
       $fdisplay(fd, "%s%s", env.board.summary(), notes);
     end
@@ -113,7 +119,8 @@ module erd_trk_tb;
     return b;
   endfunction
 
-  function automatic void set_gain(ref cfg_bank_t b, input int mode, int loop, int g, int kp, int ki);
+  function automatic void set_gain(ref cfg_bank_t b, input int mode, int loop, int g, int kp,
+                                   int ki);
     b.kp[mode][loop][g] = GAIN_W'(kp);
     b.ki[mode][loop][g] = GAIN_W'(ki);
   endfunction
@@ -128,7 +135,7 @@ module erd_trk_tb;
   // New random scene; tests then pin what they need
   task automatic new_scene(mode_e mode, guard_e guard);
     if (!env.gen.scene.randomize()) $fatal(1, "erd_trk_tb: scene randomization failed");
-    env.gen.scene.mode = mode;
+    env.gen.scene.mode  = mode;
     env.gen.scene.guard = guard;
   endtask
 
@@ -172,7 +179,7 @@ module erd_trk_tb;
 
     // DR-03: pure delay change and a slip with no CFO, 2K GI 1/32 and 8K GI 1/8
     for (int e = 0; e < 2; e++) begin
-      mode_e mode = e == 0 ? MODE_2K : MODE_8K;
+      mode_e  mode = e == 0 ? MODE_2K : MODE_8K;
       guard_e guard = GUARD_1_32;
       quiet_scene(mode, guard);
       env.gen.scene.taps = 2;
@@ -180,8 +187,10 @@ module erd_trk_tb;
       env.gen.closed_cfo = 1'b0;
       env.gen.closed_sco = 1'b0;
       env.gen.abs_a_limit = two_hz_turns(mode, guard);
-      notes = {notes, $sformatf("; DR-03 %0dK limit %0.0f LSB", fft_n(mode) / 1024,
-                                env.gen.abs_a_limit * TWO_16)};
+      notes = {
+        notes,
+        $sformatf("; DR-03 %0dK limit %0.0f LSB", fft_n(mode) / 1024, env.gen.abs_a_limit * TWO_16)
+      };
       episode(e == 0 ? 8 : 5, "DR-03 before");
       env.gen.pending_delay_step = 0.6;
       repeat (5) env.gen.symbol("DR-03 after a 0.6-sample delay change");
@@ -190,8 +199,8 @@ module erd_trk_tb;
       env.gen.forced_shift.push_back(-2);
       repeat (5) env.gen.symbol("DR-03 after a stuff of 2");
       env.gen.abs_a_limit = 0.0;
-      env.gen.closed_cfo = 1'b1;
-      env.gen.closed_sco = 1'b1;
+      env.gen.closed_cfo  = 1'b1;
+      env.gen.closed_sco  = 1'b1;
     end
   endtask
 
@@ -315,8 +324,8 @@ module erd_trk_tb;
     quiet_scene(MODE_2K, GUARD_1_16);
     env.gen.scene.cfo_e4 = 80;
     env.gen.scene.sco_e2 = 3000;
-    env.gen.closed_cfo = 1'b0;
-    env.gen.closed_sco = 1'b0;
+    env.gen.closed_cfo   = 1'b0;
+    env.gen.closed_sco   = 1'b0;
     env.gen.shift_policy = SHIFTS_NONE;
     episode(14, "run up");
     env.gen.op(STEP_CLEAR, "clear keeps u");
@@ -348,8 +357,8 @@ module erd_trk_tb;
       set_gain(b, mode, LOOP_SCO, 0, 16'h8000, 16'h4000);
     end
     banks(b, b);
-    env.gen.closed_cfo = 1'b0;
-    env.gen.closed_sco = 1'b0;
+    env.gen.closed_cfo   = 1'b0;
+    env.gen.closed_sco   = 1'b0;
 
     // Frequency word at +-2^31/N in 2K and 8K
     env.gen.shift_policy = SHIFTS_NONE;
@@ -395,10 +404,10 @@ module erd_trk_tb;
 
     // Slip requests follow the drift, one in flight at a time
     env.gen.shift_policy = SHIFTS_HONOUR;
-    env.gen.closed_sco = 1'b0;
+    env.gen.closed_sco   = 1'b0;
     quiet_scene(MODE_2K, GUARD_1_32);
     env.gen.scene.sco_e2 = 20000;
-    env.gen.scene.taps = 2;
+    env.gen.scene.taps   = 2;
     episode(24, "SCO +200 ppm, slips honoured");
     env.gen.scene.sco_e2 = -20000;
     env.gen.op(STEP_CLEAR, "clear");

@@ -37,10 +37,10 @@ interface erd_trk_tb_if (
   logic                      step_end;
 
   // Pulses and word changes since the last step end, read by the monitor
-  int                        fit_a_q     [$];
-  int                        fit_b_q     [$];
-  int                        sco_q       [$];
-  int                        slip_q      [$];
+  int                        fit_a_q        [$];
+  int                        fit_b_q        [$];
+  int                        sco_q          [$];
+  int                        slip_q         [$];
   int                        drifts;
   int                        freq_changes;
   int                        ratio_changes;
@@ -48,7 +48,7 @@ interface erd_trk_tb_if (
   longint                    ratio_max_abs;
   logic signed [PHASE_W-1:0] freq_last;
   logic signed [RATIO_W-1:0] ratio_last;
-  event                      step_done;
+  logic                      step_done;
   longint                    cycle;
   longint                    last_input;
   longint                    last_output;
@@ -61,6 +61,7 @@ interface erd_trk_tb_if (
     ratio_max_abs = 0;
     freq_last = '0;
     ratio_last = '0;
+    step_done = 1'b0;
     cycle = 0;
     last_input = 0;
     last_output = 0;
@@ -82,13 +83,13 @@ interface erd_trk_tb_if (
       if (drift) drifts++;
       if (freq_trk != freq_last) freq_changes++;
       if (ratio_adj != ratio_last) ratio_changes++;
-      freq_last = freq_trk;
+      freq_last  = freq_trk;
       ratio_last = ratio_adj;
       if ((freq_trk < 0 ? -longint'(freq_trk) : longint'(freq_trk)) > freq_max_abs)
         freq_max_abs = freq_trk < 0 ? -longint'(freq_trk) : longint'(freq_trk);
       if ((ratio_adj < 0 ? -longint'(ratio_adj) : longint'(ratio_adj)) > ratio_max_abs)
         ratio_max_abs = ratio_adj < 0 ? -longint'(ratio_adj) : longint'(ratio_adj);
-      if (step_end) ->step_done;
+      if (step_end) step_done = !step_done;
     end
   end
 endinterface

@@ -210,8 +210,8 @@ package erd_trk_tb_pkg;
     endfunction
 
     function void reset_loops();
-      u_cfo = 0.0;
-      u_sco = 0.0;
+      u_cfo   = 0.0;
+      u_sco   = 0.0;
       tol_cfo = 0.0;
       tol_sco = 0.0;
     endfunction
@@ -249,10 +249,10 @@ package erd_trk_tb_pkg;
 
     // Least-squares fit of the unwrapped pilot phase of s against r
     function void fit_pair(trk_txn s, trk_txn r, int delta, output real a, output real b);
-      int ir = 0;
-      int n = 0;
-      int nfft = fft_n(s.tag.mode);
-      int kc = centre_carrier(s.tag.mode);
+      int  ir = 0;
+      int  n = 0;
+      int  nfft = fft_n(s.tag.mode);
+      int  kc = centre_carrier(s.tag.mode);
       real prev = 0.0;
       real p = 0.0;
       real sx = 0.0;
@@ -290,7 +290,8 @@ package erd_trk_tb_pkg;
         sxp += x * q;
       end
       if (margin < min_unwrap_margin) min_unwrap_margin = margin;
-      if (margin < UNWRAP_MARGIN) flag($sformatf("unwrap step within %0.3f turn of a half turn", margin));
+      if (margin < UNWRAP_MARGIN)
+        flag($sformatf("unwrap step within %0.3f turn of a half turn", margin));
       if (n < 2) begin
         a = 0.0;
         b = 0.0;
@@ -305,11 +306,11 @@ package erd_trk_tb_pkg;
 
     // Histogram mode of the per-reference estimates, threshold in ratio units
     function real hist_mode(real beta[$], real threshold, output int members);
-      int best = -1;
-      int best_count = 0;
+      int  best = -1;
+      int  best_count = 0;
       real best_sum = 0.0;
       for (int i = 0; i < beta.size(); i++) begin
-        int count = 0;
+        int  count = 0;
         real sum = 0.0;
         for (int m = 0; m < beta.size(); m++) begin
           if (abs_r(beta[m] - beta[i]) <= threshold) begin
@@ -330,7 +331,7 @@ package erd_trk_tb_pkg;
     // Smoothed delay after a candidate input, without changing the state
     function void delay_next(int d, int shift, output real ds_new, output real dref_new);
       if (!have_delay) begin
-        ds_new = real'(d);
+        ds_new   = real'(d);
         dref_new = real'(d);
       end else begin
         ds_new = ds;
@@ -410,7 +411,7 @@ package erd_trk_tb_pkg;
       int m = int'(cfg.trk_m);
 
       x.moved = 1'b1;
-      last_n = nfft;
+      last_n  = nfft;
 
       // Lock and gear in effect for this symbol
       if (!t.lock) begin
@@ -435,11 +436,11 @@ package erd_trk_tb_pkg;
       // CFO loop
       if (!gear_used) begin
         e_turns = real'(t.cpe) / TWO_16;
-        e_tol = 0.5;
+        e_tol   = 0.5;
       end else begin
         if (!x.fit_valid) flag("gear 1 without a D = 4 fit");
         e_turns = ((fault == 2) ? a4_raw : a4) / 4.0;
-        e_tol = FIT_A_TOL / 4.0 * TWO_16 / real'(period);
+        e_tol   = FIT_A_TOL / 4.0 * TWO_16 / real'(period);
       end
       e_word = e_turns * TWO_32 / real'((fault == 6) ? nfft : period);
       kp = gain_q16(cfg.kp[t.tag.mode][LOOP_CFO][gear_used]);
@@ -454,7 +455,8 @@ package erd_trk_tb_pkg;
       // Gear entry after the configured run of locked symbols
       if (t.lock) begin
         lock_count++;
-        if (cfg.gear_symbols != 0 && lock_count >= int'(cfg.gear_symbols) + (fault == 3)) gear = 1'b1;
+        if (cfg.gear_symbols != 0 && lock_count >= int'(cfg.gear_symbols) + (fault == 3))
+          gear = 1'b1;
       end
 
       // SCO batch
@@ -506,14 +508,14 @@ package erd_trk_tb_pkg;
         end
         hist_excluded += f - members;
         x.sco_valid = 1'b1;
-        x.sco_est = clip(est * TWO_30, SCO_EST_MAX);
-        x.sco_tol = SCO_TOL + SCO_REL * abs_r(x.sco_est);
+        x.sco_est   = clip(est * TWO_30, SCO_EST_MAX);
+        x.sco_tol   = SCO_TOL + SCO_REL * abs_r(x.sco_est);
         batches++;
 
         // SCO loop, with the gear of this symbol's CFO update
         e_sco = x.sco_est;
-        kps = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][gear_used]);
-        kis = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][gear_used]);
+        kps   = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][gear_used]);
+        kis   = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][gear_used]);
         if (gear != gear_used &&
             (cfg.kp[t.tag.mode][LOOP_SCO][0] != cfg.kp[t.tag.mode][LOOP_SCO][1] ||
              cfg.ki[t.tag.mode][LOOP_SCO][0] != cfg.ki[t.tag.mode][LOOP_SCO][1]))
@@ -533,9 +535,11 @@ package erd_trk_tb_pkg;
         real ds_new;
         real dref_new;
         real err;
-        int shift = int'(t.tag.shift);
+        int  shift = int'(t.tag.shift);
         if (have_delay && shift != 0) slip_pending = 1'b0;
-        if (have_delay && delay_margin(t.delay, shift, t.tag.guard, t.tag.mode) < DELAY_MARGIN / 2.0)
+        if (have_delay && delay_margin(
+                t.delay, shift, t.tag.guard, t.tag.mode
+            ) < DELAY_MARGIN / 2.0)
           flag("smoothed delay within 1/32 sample of a threshold");
         delay_next(t.delay, shift, ds_new, dref_new);
         ds = ds_new;
@@ -602,7 +606,7 @@ package erd_trk_tb_pkg;
         tap_delay_e2[i] = rng.range(50, 1600);
         tap_gain_pct[i] = rng.range(10, 40);
         tap_phase_e3[i] = rng.range(0, 999);
-        doppler_e5[i] = rng.range(-100, 100);
+        doppler_e5[i]   = rng.range(-100, 100);
       end
       snr_db = rng.range(30, 45);
       jitter_e3 = rng.range(0, 20);
@@ -612,8 +616,16 @@ package erd_trk_tb_pkg;
     function string describe();
       return $sformatf(
           "%0dK GI 1/%0d, CFO %0.4f carriers, SCO %0.2f ppm, %0d taps, %0d dB, jitter %0.3f",
-          fft_n(mode) / 1024, 32 >> int'(guard), real'(cfo_e4) * 1e-4, real'(sco_e2) * 0.01,
-          taps, snr_db, real'(jitter_e3) * 1e-3);
+          fft_n(
+              mode
+          ) / 1024,
+          32 >> int'(guard),
+          real'(cfo_e4) * 1e-4,
+          real'(sco_e2) * 0.01,
+          taps,
+          snr_db,
+          real'(jitter_e3) * 1e-3
+      );
     endfunction
   endclass
 
@@ -789,7 +801,8 @@ package erd_trk_tb_pkg;
       if (forced_shift.size() > 0) begin
         shift = forced_shift.pop_front();
       end else if (shift_policy == SHIFTS_RANDOM) begin
-        if (rng.range(0, 99) < scene.shift_pct) shift = rng.range(0, 1) ? rng.range(1, 2) : -rng.range(1, 2);
+        if (rng.range(0, 99) < scene.shift_pct)
+          shift = rng.range(0, 1) ? rng.range(1, 2) : -rng.range(1, 2);
       end else if (shift_policy == SHIFTS_HONOUR && slip_at_index.exists(index)) begin
         shift = slip_at_index[index];
         slip_at_index.delete(index);
@@ -842,7 +855,7 @@ package erd_trk_tb_pkg;
         cr = 0.0;
         ci = 0.0;
         for (int i = 0; i < 45; i++) begin
-          int k = i * (k_count - 1) / 44;
+          int  k = i * (k_count - 1) / 44;
           real ar;
           real ai;
           real br;
@@ -852,14 +865,17 @@ package erd_trk_tb_pkg;
           real ramp;
           channel(k, t_sym, nfft, kc, tap_phase, tap_delay, ar, ai);
           channel(k, prev_t_sym, nfft, kc, prev_tap_phase, prev_tap_delay, br, bi);
-          rr = ar * br + ai * bi;
-          ri = ai * br - ar * bi;
+          rr   = ar * br + ai * bi;
+          ri   = ai * br - ar * bi;
           ramp = -TWO_PI * real'(k - kc) * real'(shift) / real'(nfft);
           cr += rr * $cos(ramp) - ri * $sin(ramp);
           ci += rr * $sin(ramp) + ri * $cos(ramp);
         end
-        t.cpe = angle16(round_away(
-            wrap_turn($atan2(ci, cr) / TWO_PI + phi - prev_phi + cpe_noise * rng.normal()) * TWO_16));
+        t.cpe = angle16(
+            round_away(
+                wrap_turn(
+                    $atan2(ci, cr) / TWO_PI + phi - prev_phi + cpe_noise * rng.normal()) * TWO_16)
+        );
       end else begin
         t.cpe = rng.range(-300, 300);
       end
@@ -869,8 +885,9 @@ package erd_trk_tb_pkg;
       if (track_en && kind == KIND_DATA) begin
         int tries = 0;
         int base = t.delay;
-        while (model.have_delay && tries < 12 &&
-               model.delay_margin(t.delay, shift, scene.guard, scene.mode) < DELAY_MARGIN) begin
+        while (model.have_delay && tries < 12 && model.delay_margin(
+            t.delay, shift, scene.guard, scene.mode
+        ) < DELAY_MARGIN) begin
           tries++;
           t.delay = base + ((tries % 2) ? 1 : -1) * ((tries + 1) / 2) * 20;
         end
@@ -881,7 +898,7 @@ package erd_trk_tb_pkg;
       if (phi_of.exists(index - 8)) phi_of.delete(index - 8);
       if (abs_a_limit > 0.0 && phi_of.exists(index - 4)) begin
         t.abs_a_check = 1'b1;
-        t.abs_a_true = wrap_turn(phi - phi_of[index-4]);
+        t.abs_a_true  = wrap_turn(phi - phi_of[index-4]);
         t.abs_a_limit = abs_a_limit;
       end
 
@@ -898,7 +915,7 @@ package erd_trk_tb_pkg;
 
       // The synchronizer honours a slip request one or two windows later
       if (x.slip_valid && shift_policy == SHIFTS_HONOUR)
-        slip_at_index[index + rng.range(1, slip_latency_max)] = x.slip_count;
+        slip_at_index[index+rng.range(1, slip_latency_max)] = x.slip_count;
       index++;
     endtask
 
@@ -912,7 +929,7 @@ package erd_trk_tb_pkg;
       real sxp = 0.0;
       real n;
       real slope;
-      int q;
+      int  q;
       n = real'(t.carriers.size());
       for (int i = 0; i < t.carriers.size(); i++) begin
         real theta;
@@ -1133,19 +1150,34 @@ package erd_trk_tb_pkg;
 
     function void compare(trk_expect x, trk_obs o);
       string at;
-      real d;
+      real   d;
       at = where(x);
       steps++;
       if (x.abs_a_check && x.fit_valid)
         check(abs_r(wrap_turn(x.fit_a - x.abs_a_true)) <= x.abs_a_limit, $sformatf(
-              "testbench: model intercept %0.5f turn off the true phase change", wrap_turn(
-              x.fit_a - x.abs_a_true)));
+              "testbench: model intercept %0.5f turn off the true phase change",
+              wrap_turn(
+                  x.fit_a - x.abs_a_true
+              )
+              ));
       if (verbose)
         $display(
             "erd_trk_tb: %s: model fit %0d a %0.1f b %0.0f true a %0.1f, sco %0d %0.3f ppm, slip %0d %0d, drift %0d, freq %0.1f ratio %0.1f gear %0d delay %0.1f",
-            at, x.fit_valid, x.fit_a * TWO_16, x.fit_b * TWO_32, x.abs_a_true * TWO_16, x.sco_valid,
-            x.sco_est / TWO_30 * 1e6, x.slip_valid, x.slip_count, x.drift, x.freq, x.ratio, x.gear,
-            x.delay);
+            at,
+            x.fit_valid,
+            x.fit_a * TWO_16,
+            x.fit_b * TWO_32,
+            x.abs_a_true * TWO_16,
+            x.sco_valid,
+            x.sco_est / TWO_30 * 1e6,
+            x.slip_valid,
+            x.slip_count,
+            x.drift,
+            x.freq,
+            x.ratio,
+            x.gear,
+            x.delay
+        );
 
       // Per-symbol fit
       check(o.fit_a.size() == (x.fit_valid ? 1 : 0), $sformatf(
@@ -1155,20 +1187,31 @@ package erd_trk_tb_pkg;
         d = wrap_turn(real'(o.fit_a[0]) / TWO_16 - x.fit_a) * TWO_16;
         if (abs_r(d) > worst_a) worst_a = abs_r(d);
         check(abs_r(d) <= FIT_A_TOL, $sformatf(
-              "%s: o_fit_a %0d, model %0.1f (tolerance %0.0f)", at, o.fit_a[0], x.fit_a * TWO_16,
-              FIT_A_TOL));
+              "%s: o_fit_a %0d, model %0.1f (tolerance %0.0f)",
+              at,
+              o.fit_a[0],
+              x.fit_a * TWO_16,
+              FIT_A_TOL
+              ));
         tol_b = FIT_B_TOL + FIT_B_REL * abs_r(x.fit_b * TWO_32);
         d = real'(o.fit_b[0]) - x.fit_b * TWO_32;
         if (abs_r(d) > worst_b) worst_b = abs_r(d);
         check(abs_r(d) <= tol_b, $sformatf(
-              "%s: o_fit_b %0d, model %0.1f (tolerance %0.0f)", at, o.fit_b[0], x.fit_b * TWO_32,
-              tol_b));
+              "%s: o_fit_b %0d, model %0.1f (tolerance %0.0f)",
+              at,
+              o.fit_b[0],
+              x.fit_b * TWO_32,
+              tol_b
+              ));
         fits_checked++;
         if (x.abs_a_check) begin
           d = wrap_turn(real'(o.fit_a[0]) / TWO_16 - x.abs_a_true);
           check(abs_r(d) <= x.abs_a_limit, $sformatf(
-                "%s: intercept %0.5f turn off the true phase change, limit %0.5f", at, d,
-                x.abs_a_limit));
+                "%s: intercept %0.5f turn off the true phase change, limit %0.5f",
+                at,
+                d,
+                x.abs_a_limit
+                ));
         end
       end
 
@@ -1179,14 +1222,19 @@ package erd_trk_tb_pkg;
         d = real'(o.sco[0]) - x.sco_est;
         if (abs_r(d) > worst_sco) worst_sco = abs_r(d);
         check(abs_r(d) <= x.sco_tol, $sformatf(
-              "%s: o_sco_est %0d (%0.3f ppm), model %0.1f (%0.3f ppm), tolerance %0.0f", at,
-              o.sco[0], real'(o.sco[0]) / TWO_30 * 1e6, x.sco_est, x.sco_est / TWO_30 * 1e6,
-              x.sco_tol));
+              "%s: o_sco_est %0d (%0.3f ppm), model %0.1f (%0.3f ppm), tolerance %0.0f",
+              at,
+              o.sco[0],
+              real'(o.sco[0]) / TWO_30 * 1e6,
+              x.sco_est,
+              x.sco_est / TWO_30 * 1e6,
+              x.sco_tol
+              ));
         sco_checked++;
       end
       foreach (o.sco[i])
-        check(abs_r(real'(o.sco[i])) <= SCO_EST_MAX, $sformatf(
-              "%s: o_sco_est %0d past +-%0.0f", at, o.sco[i], SCO_EST_MAX));
+      check(abs_r(real'(o.sco[i])) <= SCO_EST_MAX, $sformatf(
+            "%s: o_sco_est %0d past +-%0.0f", at, o.sco[i], SCO_EST_MAX));
 
       // Window drift
       check(o.slip.size() == (x.slip_valid ? 1 : 0), $sformatf(
@@ -1208,8 +1256,8 @@ package erd_trk_tb_pkg;
       d = real'(o.ratio) - x.ratio;
       if (abs_r(d) > worst_ratio) worst_ratio = abs_r(d);
       check(abs_r(d) <= x.ratio_tol, $sformatf(
-            "%s: o_ratio_adj %0d, model %0.1f (tolerance %0.1f)", at, o.ratio, x.ratio,
-            x.ratio_tol));
+            "%s: o_ratio_adj %0d, model %0.1f (tolerance %0.1f)", at, o.ratio, x.ratio, x.ratio_tol
+            ));
       check(o.freq_changes <= 1, $sformatf(
             "%s: o_freq_trk changed %0d times in one step", at, o.freq_changes));
       check(o.ratio_changes <= 1, $sformatf(
@@ -1235,23 +1283,23 @@ package erd_trk_tb_pkg;
       end
       if (x.sco_valid && abs_r(x.sco_est) >= SCO_EST_MAX && o.sco.size() == 1) begin
         at_bound++;
-        check(abs_r(real'(o.sco[0])) == SCO_EST_MAX && (o.sco[0] > 0) == (x.sco_est > 0),
-              $sformatf("%s: o_sco_est %0d, model saturated at %0.0f", at, o.sco[0], x.sco_est));
+        check(abs_r(real'(o.sco[0])) == SCO_EST_MAX && (o.sco[0] > 0) == (x.sco_est > 0), $sformatf(
+              "%s: o_sco_est %0d, model saturated at %0.0f", at, o.sco[0], x.sco_est));
       end
       if (x.check_delay && abs_r(x.delay) >= DELAY_MAX) begin
         at_bound++;
         check(abs_r(real'(o.status.delay)) == DELAY_MAX && (o.status.delay > 0) == (x.delay > 0),
-              $sformatf("%s: status delay %0d, model saturated at %0.0f", at, o.status.delay,
-                        x.delay));
+              $sformatf(
+              "%s: status delay %0d, model saturated at %0.0f", at, o.status.delay, x.delay));
       end
       if (x.step == STEP_SYMBOL && o.latency > worst_latency) worst_latency = o.latency;
 
       // Status
-      check(o.status.gear == x.gear, $sformatf(
-            "%s: gear %0d, model %0d", at, o.status.gear, x.gear));
+      check(o.status.gear == x.gear, $sformatf("%s: gear %0d, model %0d", at, o.status.gear, x.gear
+            ));
       check(o.status.ratio_adj == o.ratio, $sformatf(
-            "%s: status ratio_adj %0d differs from o_ratio_adj %0d", at, o.status.ratio_adj,
-            o.ratio));
+            "%s: status ratio_adj %0d differs from o_ratio_adj %0d", at, o.status.ratio_adj, o.ratio
+            ));
       if (x.check_delay) begin
         d = real'(o.status.delay) - x.delay;
         if (abs_r(d) > worst_delay) worst_delay = abs_r(d);
@@ -1273,8 +1321,20 @@ package erd_trk_tb_pkg;
     function string summary();
       return $sformatf(
           "%0d steps, %0d fits, %0d SCO batches, %0d slips, %0d drifts, %0d saturated values; worst |diff|: fit_a %0.1f, fit_b %0.0f, sco %0.1f, freq %0.1f, ratio %0.1f, delay %0.1f; latency after the last input %0d clocks",
-          steps, fits_checked, sco_checked, slips_checked, drifts_checked, at_bound, worst_a,
-          worst_b, worst_sco, worst_freq, worst_ratio, worst_delay, worst_latency);
+          steps,
+          fits_checked,
+          sco_checked,
+          slips_checked,
+          drifts_checked,
+          at_bound,
+          worst_a,
+          worst_b,
+          worst_sco,
+          worst_freq,
+          worst_ratio,
+          worst_delay,
+          worst_latency
+      );
     endfunction
   endclass
 
@@ -1305,7 +1365,7 @@ package erd_trk_tb_pkg;
     // Register banks: the model reads the same banks as the design
     function void set_bank(int which, cfg_bank_t value);
       model.bank[which] = value;
-      vif.bank[which] = value;
+      vif.bank[which]   = value;
     endfunction
 
     task start();
