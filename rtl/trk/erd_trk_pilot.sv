@@ -1,35 +1,29 @@
-// Reference store and per-pilot phase sums of the tracking loops. Scattered
-// pilots of each data symbol are written to one of eight slot RAMs, and up to
-// two pairs (s, r) per symbol read the same pilot of r from its slot, so the
-// angle of Y(s,k) Y*(r,k) comes out of a CORDIC per lane at the pilot rate.
-// The angles are unwrapped along k, the ramp of the net tagged shift is
-// removed, and the sums of the fit leave as one job per symbol.
+// Reference store of the tracking loops. Scattered pilots of each data symbol
+// are written to one of eight slot RAMs, and up to two pairs (s, r) per
+// symbol read the pilot of r at the same position, so both pair lanes run at
+// the pilot rate. The batch position of the symbol decides its pairs, and the
+// sums of the fit leave as one job per symbol.
 module erd_trk_pilot
   import erd_pkg::*;
   import erd_trk_pkg::*;
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  cfg_bank_t   [      1:0] i_bank,
-    input  logic                    i_clear,
-    input  logic                    i_track_en,
-    input  logic                    i_sp_valid,
-    input  car_beat_t               i_sp,
-    input  sym_tag_t                i_sp_tag,
-    output logic                    o_busy,
-    output logic                    o_job_valid,
-    output trk_job_t                o_job
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  cfg_bank_t [1:0] i_bank,
+    input  logic            i_clear,
+    input  logic            i_track_en,
+    input  logic            i_sp_valid,
+    input  car_beat_t       i_sp,
+    input  sym_tag_t        i_sp_tag,
+    output logic            o_busy,
+    output logic            o_job_valid,
+    output trk_job_t        o_job
 );
 
   localparam int unsigned DEPTH = 576 * NMAX / 8192;
   localparam int unsigned AW = $clog2(DEPTH);
-  localparam int unsigned CORDIC_STAGES = 16;
-  localparam int unsigned CORDIC_LAT = CORDIC_STAGES + 1;
-  localparam int unsigned PROD_W = 2 * MANT_W;
-  localparam int unsigned VEC_W = PROD_W + 1;
-  localparam int unsigned RAMP_W = X_W + CUM_W;
 
   function automatic logic [BIN_W-1:0] centre(mode_e mode);
     case (mode)
@@ -67,12 +61,14 @@ module erd_trk_pilot
     end
   end
 
-
-  // Stage 1: the input pilot
+  // Stage 1: the input pilot, and whether its symbol follows the last one
   logic s1_valid_r;
   car_beat_t s1_sp_r;
   sym_tag_t s1_tag_r;
   logic [COUNT_PILOT_W-1:0] s1_ord_r;
+  logic s1_consecutive_r;
+  logic have_last_r;
+  logic [SYM_IDX_W-1:0] last_index_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -84,9 +80,10 @@ module erd_trk_pilot
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      s1_sp_r  <= i_sp;
+      s1_sp_r <= i_sp;
       s1_tag_r <= i_sp_tag;
       s1_ord_r <= ord;
+      s1_consecutive_r <= have_last_r && i_sp_tag.index == last_index_r + 1'b1;
     end
   end
 
@@ -96,8 +93,6 @@ module erd_trk_pilot
   logic batch_active_r;
   logic batch_end_r;
   logic batch_broken_r;
-  logic have_last_r;
-  logic [SYM_IDX_W-1:0] last_index_r;
   logic [BATCH_W-1:0] pos_r;
   logic [6:0] batch_f_r;
   logic [5:0] batch_m_r;
@@ -119,8 +114,7 @@ module erd_trk_pilot
 
   assign bank = i_bank[s1_tag_r.bank];
   assign s1_start = s1_valid_r && s1_sp_r.first;
-  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !have_last_r
-      || s1_tag_r.index != last_index_r + 1'b1;
+  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !s1_consecutive_r;
   assign pos = new_batch ? '0 : pos_r + 1'b1;
   assign f_now = new_batch ? bank.trk_f : batch_f_r;
   assign m_now = new_batch ? bank.trk_m : batch_m_r;
@@ -133,18 +127,18 @@ module erd_trk_pilot
   // references i and i + 4 of the symbol's pilot phase
   always_comb begin
     if (ring_mode) begin
-      cand_ref[0] = REF_W'(pos - BATCH_W'(4));
-      cand_lag[0] = LAG_W'(1);
+      cand_ref[0]   = REF_W'(pos - BATCH_W'(4));
+      cand_lag[0]   = LAG_W'(1);
       cand_valid[0] = pos >= BATCH_W'(4) && pos - BATCH_W'(4) < BATCH_W'(f_now);
-      cand_ref[1] = REF_W'(pos - BATCH_W'(8));
-      cand_lag[1] = LAG_W'(2);
+      cand_ref[1]   = REF_W'(pos - BATCH_W'(8));
+      cand_lag[1]   = LAG_W'(2);
       cand_valid[1] = pos >= BATCH_W'(8) && pos - BATCH_W'(8) < BATCH_W'(f_now);
     end else begin
-      cand_ref[0] = REF_W'(phase) + REF_W'(4);
-      cand_lag[0] = LAG_W'(quarter - 1'b1);
+      cand_ref[0]   = REF_W'(phase) + REF_W'(4);
+      cand_lag[0]   = LAG_W'(quarter - 1'b1);
       cand_valid[0] = quarter >= BATCH_W'(2) && 7'(phase) + 7'd4 < f_now && quarter - 1'b1 <= BATCH_W'(m_now);
-      cand_ref[1] = REF_W'(phase);
-      cand_lag[1] = LAG_W'(quarter);
+      cand_ref[1]   = REF_W'(phase);
+      cand_lag[1]   = LAG_W'(quarter);
       cand_valid[1] = quarter >= BATCH_W'(1) && 7'(phase) < f_now && quarter <= BATCH_W'(m_now);
     end
   end
@@ -270,12 +264,12 @@ module erd_trk_pilot
 
   always_comb begin
     fit_target = sym_tag_r.index - SYM_IDX_W'(4);
-    fit_found = 1'b0;
-    fit_slot = '0;
+    fit_found  = 1'b0;
+    fit_slot   = '0;
     for (int s = 0; s < SLOTS; s++) begin
       if (slot_valid_r[s] && slot_index_r[s] == fit_target && slot_mode_r[s] == sym_tag_r.mode) begin
         fit_found = 1'b1;
-        fit_slot = SLOT_W'(s);
+        fit_slot  = SLOT_W'(s);
       end
     end
     for (int l = 0; l < LANES; l++) begin
@@ -285,7 +279,7 @@ module erd_trk_pilot
       for (int s = 0; s < SLOTS; s++) begin
         if (slot_valid_r[s] && slot_index_r[s] == target[l] && slot_mode_r[s] == sym_tag_r.mode) begin
           target_found[l] = 1'b1;
-          target_slot[l] = SLOT_W'(s);
+          target_slot[l]  = SLOT_W'(s);
         end
       end
     end
@@ -302,10 +296,10 @@ module erd_trk_pilot
   always_comb begin
     sco_missing = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      lane_sco[l] = sym_cand_valid_r[l] && target_found[l];
-      lane_fit[l] = lane_sco[l] && sym_cand_lag_r[l] == LAG_W'(1);
+      lane_sco[l]  = sym_cand_valid_r[l] && target_found[l];
+      lane_fit[l]  = lane_sco[l] && sym_cand_lag_r[l] == LAG_W'(1);
       lane_slot[l] = target_slot[l];
-      sco_missing = sco_missing || (sym_cand_valid_r[l] && !target_found[l]);
+      sco_missing  = sco_missing || (sym_cand_valid_r[l] && !target_found[l]);
     end
     if (!lane_fit[0] && !lane_fit[1] && fit_found) begin
       if (!lane_sco[0]) begin
@@ -328,6 +322,7 @@ module erd_trk_pilot
   logic [LANES-1:0] lane_sco_r;
   logic [LANES-1:0][SLOT_W-1:0] lane_slot_r;
   logic [LANES-1:0][COUNT_PILOT_W-1:0] lane_ref_count_r;
+  logic [LANES-1:0][CUM_W-1:0] lane_ref_cum_r;
   logic signed [CUM_W-1:0] lane_shift_r[LANES];
 
   always_ff @(posedge i_clk) begin
@@ -338,21 +333,26 @@ module erd_trk_pilot
       lane_slot_r <= lane_slot;
       for (int l = 0; l < LANES; l++) begin
         lane_ref_count_r[l] <= slot_count_r[lane_slot[l]];
-        lane_shift_r[l] <= sym_cum_r - slot_cum_r[lane_slot[l]];
+        lane_ref_cum_r[l]   <= slot_cum_r[lane_slot[l]];
       end
     end
   end
 
-  // Store contents: a slot becomes valid once its last pilot is written
+  // Store contents: a slot becomes valid once its last pilot is written. A
+  // symbol that does not follow the last one empties the store, because the
+  // shifts of the symbols missed in between are unknown.
   logic s4_valid_r;
   car_beat_t s4_sp_r;
   logic [COUNT_PILOT_W-1:0] s4_ord_r;
+  logic signed [X_W-1:0] s4_x_r;
   logic s4_write;
 
   assign s4_write = s4_valid_r && sym_store_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      slot_valid_r <= '0;
+    end else if (s1_start && !s1_consecutive_r) begin
       slot_valid_r <= '0;
     end else begin
       if (s2_start && sym_store_r) begin
@@ -402,6 +402,15 @@ module erd_trk_pilot
     end
   end
 
+  // Net tagged shift between r and s
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r && s3_sp_r.first) begin
+      for (int l = 0; l < LANES; l++) begin
+        lane_shift_r[l] <= sym_cum_r - lane_ref_cum_r[l];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
       s3_sp_r  <= s2_sp_r;
@@ -410,6 +419,7 @@ module erd_trk_pilot
     if (s3_valid_r) begin
       s4_sp_r  <= s3_sp_r;
       s4_ord_r <= s3_ord_r;
+      s4_x_r   <= $signed({1'b0, s3_sp_r.carrier}) - $signed({1'b0, centre(sym_tag_r.mode)});
     end
   end
 
@@ -437,249 +447,71 @@ module erd_trk_pilot
     );
   end
 
-  // Stage 5: the four products of Y(s) Y*(r) per lane
+  // Pairs
+  logic [LANES-1:0] lane_done;
+  logic [LANES-1:0] lane_busy;
+  logic signed [SP_W-1:0] lane_sum_p[LANES];
+  logic signed [SXP_W-1:0] lane_sum_xp[LANES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_pair
+    erd_trk_pair u_pair (
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_clear (i_clear),
+        .i_valid (s4_valid_r && lane_active_r[l]),
+        .i_first (s4_sp_r.first),
+        .i_last  (s4_sp_r.last),
+        .i_x     (s4_x_r),
+        .i_mode  (sym_tag_r.mode),
+        .i_shift (lane_shift_r[l]),
+        .i_new   (s4_sp_r.value),
+        .i_ref   (ram_rdata[lane_slot_r[l]]),
+        .o_done  (lane_done[l]),
+        .o_sum_p (lane_sum_p[l]),
+        .o_sum_xp(lane_sum_xp[l]),
+        .o_busy  (lane_busy[l])
+    );
+  end
+
+  // Sums over the pilots of the symbol
   logic s5_valid_r;
-  car_beat_t s5_sp_r;
-  logic signed [PROD_W-1:0] prod_rr_r[LANES];
-  logic signed [PROD_W-1:0] prod_ii_r[LANES];
-  logic signed [PROD_W-1:0] prod_ir_r[LANES];
-  logic signed [PROD_W-1:0] prod_ri_r[LANES];
+  logic s5_first_r;
+  logic s5_last_r;
+  logic signed [X_W-1:0] s5_x_r;
+  logic [2*X_W-1:0] s5_xx_r;
+  logic sums_end_r;
+  logic [COUNT_PILOT_W-1:0] sum_count_r;
+  logic signed [S1_W-1:0] sum_x_r;
+  logic [S2_W-1:0] sum_xx_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       s5_valid_r <= 1'b0;
+      sums_end_r <= 1'b0;
     end else begin
       s5_valid_r <= s4_valid_r;
+      sums_end_r <= s5_valid_r && s5_last_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      s5_sp_r <= s4_sp_r;
-      for (int l = 0; l < LANES; l++) begin
-        cplx_t stored;
-        stored = ram_rdata[lane_slot_r[l]];
-        prod_rr_r[l] <= s4_sp_r.value.re * stored.re;
-        prod_ii_r[l] <= s4_sp_r.value.im * stored.im;
-        prod_ir_r[l] <= s4_sp_r.value.im * stored.re;
-        prod_ri_r[l] <= s4_sp_r.value.re * stored.im;
-      end
+      s5_first_r <= s4_sp_r.first;
+      s5_last_r <= s4_sp_r.last;
+      s5_x_r <= s4_x_r;
+      s5_xx_r <= (2 * X_W)'(s4_x_r * s4_x_r);
     end
-  end
-
-  // Stage 6: CORDIC input, x = k - kc alongside
-  logic s6_valid_r;
-  logic s6_first_r;
-  logic s6_last_r;
-  logic signed [X_W-1:0] s6_x_r;
-  logic signed [VEC_W-1:0] vec_re_r[LANES];
-  logic signed [VEC_W-1:0] vec_im_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      s6_valid_r <= 1'b0;
-    end else begin
-      s6_valid_r <= s5_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     if (s5_valid_r) begin
-      s6_first_r <= s5_sp_r.first;
-      s6_last_r  <= s5_sp_r.last;
-      s6_x_r     <= $signed({1'b0, s5_sp_r.carrier}) - $signed({1'b0, centre(sym_tag_r.mode)});
-      for (int l = 0; l < LANES; l++) begin
-        vec_re_r[l] <= VEC_W'(prod_rr_r[l]) + VEC_W'(prod_ii_r[l]);
-        vec_im_r[l] <= VEC_W'(prod_ir_r[l]) - VEC_W'(prod_ri_r[l]);
-      end
+      sum_count_r <= s5_first_r ? COUNT_PILOT_W'(1) : sum_count_r + 1'b1;
+      sum_x_r <= s5_first_r ? S1_W'(s5_x_r) : sum_x_r + S1_W'(s5_x_r);
+      sum_xx_r <= s5_first_r ? S2_W'(s5_xx_r) : sum_xx_r + S2_W'(s5_xx_r);
     end
   end
 
-  // Angle per lane, side data delayed to match
-  logic [LANES-1:0] cordic_valid;
-  logic signed [ANGLE_W-1:0] cordic_angle[LANES];
+  // The job leaves when the pairs are done, or at once without a pair
+  logic job_ready;
 
-  for (genvar l = 0; l < LANES; l++) begin : g_lane_cordic
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [VEC_W+1:0] magnitude;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    erd_cordic_vec #(
-        .IN_W   (VEC_W),
-        .ANGLE_W(ANGLE_W),
-        .STAGES (CORDIC_STAGES)
-    ) u_cordic (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(s6_valid_r),
-        .i_re   (vec_re_r[l]),
-        .i_im   (vec_im_r[l]),
-        .o_valid(cordic_valid[l]),
-        .o_angle(cordic_angle[l]),
-        .o_mag  (magnitude)
-    );
-  end
-
-  logic [CORDIC_LAT-1:0] side_valid_r;
-  logic [CORDIC_LAT-1:0] side_first_r;
-  logic [CORDIC_LAT-1:0] side_last_r;
-  logic [CORDIC_LAT-1:0][X_W-1:0] side_x_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      side_valid_r <= '0;
-    end else begin
-      side_valid_r <= {side_valid_r[CORDIC_LAT-2:0], s6_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    side_first_r <= {side_first_r[CORDIC_LAT-2:0], s6_first_r};
-    side_last_r  <= {side_last_r[CORDIC_LAT-2:0], s6_last_r};
-    side_x_r     <= {side_x_r[CORDIC_LAT-2:0], s6_x_r};
-  end
-
-  // Unwrap: each step between neighbouring pilots is taken into +/- pi
-  logic u1_valid_r;
-  logic u1_first_r;
-  logic u1_last_r;
-  logic signed [X_W-1:0] u1_x_r;
-  logic signed [ANGLE_W-1:0] angle_prev_r[LANES];
-  logic signed [P_W-1:0] unwrapped_r[LANES];
-  logic signed [RAMP_W-1:0] ramp_r[LANES];
-  logic side_out_valid;
-  logic side_out_first;
-
-  assign side_out_valid = side_valid_r[CORDIC_LAT-1];
-  assign side_out_first = side_first_r[CORDIC_LAT-1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u1_valid_r <= 1'b0;
-    end else begin
-      u1_valid_r <= side_out_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (side_out_valid) begin
-      u1_first_r <= side_out_first;
-      u1_last_r  <= side_last_r[CORDIC_LAT-1];
-      u1_x_r     <= side_x_r[CORDIC_LAT-1];
-      for (int l = 0; l < LANES; l++) begin
-        logic signed [ANGLE_W-1:0] step;
-        step = cordic_angle[l] - angle_prev_r[l];
-        angle_prev_r[l] <= cordic_angle[l];
-        if (side_out_first) begin
-          unwrapped_r[l] <= P_W'(cordic_angle[l]);
-        end else begin
-          unwrapped_r[l] <= unwrapped_r[l] + P_W'(step);
-        end
-        ramp_r[l] <= $signed(side_x_r[CORDIC_LAT-1]) * lane_shift_r[l];
-      end
-    end
-  end
-
-  // Remove the ramp 2 pi (k - kc) shift / N, full turn = 2**16
-  logic u2_valid_r;
-  logic u2_first_r;
-  logic u2_last_r;
-  logic signed [X_W-1:0] u2_x_r;
-  logic signed [P_W-1:0] phase_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u2_valid_r <= 1'b0;
-    end else begin
-      u2_valid_r <= u1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (u1_valid_r) begin
-      u2_first_r <= u1_first_r;
-      u2_last_r  <= u1_last_r;
-      u2_x_r     <= u1_x_r;
-      for (int l = 0; l < LANES; l++) begin
-        phase_r[l] <= unwrapped_r[l] - (P_W'(ramp_r[l]) <<< (5 - int'(sym_tag_r.mode)));
-      end
-    end
-  end
-
-  // Products x p in two halves, and x squared
-  logic u3_valid_r;
-  logic u3_first_r;
-  logic u3_last_r;
-  logic signed [X_W-1:0] u3_x_r;
-  logic [2*X_W-1:0] u3_xx_r;
-  logic signed [P_W-1:0] u3_phase_r[LANES];
-  logic signed [X_W+16:0] xp_low_r[LANES];
-  logic signed [X_W+15:0] xp_high_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u3_valid_r <= 1'b0;
-    end else begin
-      u3_valid_r <= u2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (u2_valid_r) begin
-      u3_first_r <= u2_first_r;
-      u3_last_r  <= u2_last_r;
-      u3_x_r     <= u2_x_r;
-      u3_xx_r    <= (2 * X_W)'(u2_x_r * u2_x_r);
-      u3_phase_r <= phase_r;
-      for (int l = 0; l < LANES; l++) begin
-        xp_low_r[l]  <= u2_x_r * $signed({1'b0, phase_r[l][15:0]});
-        xp_high_r[l] <= u2_x_r * $signed(phase_r[l][P_W-1:16]);
-      end
-    end
-  end
-
-  // Sums of the symbol
-  logic u4_valid_r;
-  logic u4_last_r;
-  logic [COUNT_PILOT_W-1:0] sum_count_r;
-  logic signed [S1_W-1:0] sum_x_r;
-  logic [S2_W-1:0] sum_xx_r;
-  logic signed [SP_W-1:0] sum_p_r[LANES];
-  logic signed [SXP_W-17:0] sum_xp_low_r[LANES];
-  logic signed [SXP_W-17:0] sum_xp_high_r[LANES];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      u4_valid_r <= 1'b0;
-    end else begin
-      u4_valid_r <= u3_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (u3_valid_r) begin
-      u4_last_r <= u3_last_r;
-      if (u3_first_r) begin
-        sum_count_r <= COUNT_PILOT_W'(1);
-        sum_x_r <= S1_W'(u3_x_r);
-        sum_xx_r <= S2_W'(u3_xx_r);
-        for (int l = 0; l < LANES; l++) begin
-          sum_p_r[l] <= SP_W'(u3_phase_r[l]);
-          sum_xp_low_r[l] <= (SXP_W - 16)'(xp_low_r[l]);
-          sum_xp_high_r[l] <= (SXP_W - 16)'(xp_high_r[l]);
-        end
-      end else begin
-        sum_count_r <= sum_count_r + 1'b1;
-        sum_x_r <= sum_x_r + S1_W'(u3_x_r);
-        sum_xx_r <= sum_xx_r + S2_W'(u3_xx_r);
-        for (int l = 0; l < LANES; l++) begin
-          sum_p_r[l] <= sum_p_r[l] + SP_W'(u3_phase_r[l]);
-          sum_xp_low_r[l] <= sum_xp_low_r[l] + (SXP_W - 16)'(xp_low_r[l]);
-          sum_xp_high_r[l] <= sum_xp_high_r[l] + (SXP_W - 16)'(xp_high_r[l]);
-        end
-      end
-    end
-  end
+  assign job_ready = (sums_end_r && lane_active_r == '0) || lane_done != '0;
 
   // Job of the symbol
 
@@ -697,12 +529,12 @@ module erd_trk_pilot
     if (!i_rst_n || i_clear) begin
       o_job_valid <= 1'b0;
     end else begin
-      o_job_valid <= u4_valid_r && u4_last_r;
+      o_job_valid <= job_ready;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (u4_valid_r && u4_last_r) begin
+    if (job_ready) begin
       o_job.tag <= sym_tag_r;
       o_job.count <= sum_count_r;
       o_job.sum_x <= sum_x_r;
@@ -717,18 +549,18 @@ module erd_trk_pilot
         o_job.lanes[l].sco <= lane_sco_r[l];
         o_job.lanes[l].ref_index <= sym_cand_ref_r[l];
         o_job.lanes[l].lag <= sym_cand_lag_r[l];
-        o_job.lanes[l].sum_p <= sum_p_r[l];
-        o_job.lanes[l].sum_xp <= (SXP_W'(sum_xp_high_r[l]) <<< 16) + SXP_W'(sum_xp_low_r[l]);
+        o_job.lanes[l].sum_p <= lane_sum_p[l];
+        o_job.lanes[l].sum_xp <= lane_sum_xp[l];
       end
     end
   end
 
   // Only the fields of the pilot and the bank that the store uses
   logic unused_bits;
-  assign unused_bits = ^{bank, s5_sp_r, cordic_valid};
+  assign unused_bits = ^{bank, s4_sp_r.carrier, s4_sp_r.exponent};
 
-  assign o_busy = open_r || s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r || s6_valid_r
-      || side_valid_r != '0 || u1_valid_r || u2_valid_r || u3_valid_r || u4_valid_r || o_job_valid;
+  assign o_busy = open_r || s1_valid_r || s2_valid_r || s3_valid_r || s4_valid_r || s5_valid_r || sums_end_r
+      || lane_busy != '0 || o_job_valid;
 
 `ifndef SYNTHESIS
   a_pilots_ascending :
@@ -737,28 +569,12 @@ module erd_trk_pilot
   else $error("erd_trk_pilot: pilots not in ascending carrier order");
 
   a_store_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> 32'(ord) < DEPTH)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && open_r && i_track_en && !i_clear
+      && !i_sp.first |-> 32'(ord_r) < DEPTH - 1)
   else $error("erd_trk_pilot: more pilots than the store holds");
 
-  for (genvar l = 0; l < LANES; l++) begin : g_shift_range
-    a_shift_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_valid_r && lane_active_r[l] |->
-        lane_shift_r[l] >= -CUM_W'(1024) && lane_shift_r[l] <= CUM_W'(1024))
-    else $error("erd_trk_pilot: net shift of lane %0d out of range", l);
-  end
-
-  // The unwrapped phase stays within 256 turns
-  for (genvar l = 0; l < LANES; l++) begin : g_phase_range
-    a_phase_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) u3_valid_r && lane_active_r[l] |->
-        u3_phase_r[l] >= -(P_W'(1) <<< 24) && u3_phase_r[l] <= (P_W'(1) <<< 24))
-    else $error("erd_trk_pilot: unwrapped phase of lane %0d out of range", l);
-  end
-
   a_one_symbol_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && i_sp.first |-> !s1_valid_r && !s2_valid_r
-      && !s3_valid_r && !s4_valid_r && !s5_valid_r && !s6_valid_r && side_valid_r == '0 && !u1_valid_r && !u2_valid_r
-      && !u3_valid_r && !u4_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && i_sp.first |-> !o_busy)
   else $error("erd_trk_pilot: a symbol started while the previous one is in the pipeline");
 
   a_lanes_distinct :

@@ -122,6 +122,23 @@ module tb_erd_trk_track;
   int slip_last;
   int drift_count = 0;
 
+  // Clocks from the last pilot of a symbol to its fit and to the SCO estimate
+  int unsigned last_pilot_cycle = 0;
+  int unsigned fit_latency = 0;
+  int unsigned sco_latency = 0;
+
+  always @(posedge clk) begin
+    if (sp_valid && sp.last) begin
+      last_pilot_cycle = cycles;
+    end
+    if (fit_valid && cycles - last_pilot_cycle > fit_latency) begin
+      fit_latency = cycles - last_pilot_cycle;
+    end
+    if (sco_valid && cycles - last_pilot_cycle > sco_latency) begin
+      sco_latency = cycles - last_pilot_cycle;
+    end
+  end
+
   always @(posedge clk) begin
     if (fit_valid) begin
       fit_count++;
@@ -162,8 +179,8 @@ module tb_erd_trk_track;
   endfunction
 
   // One symbol of pilots, back to back, then its CPE
-  task automatic send_symbol(int index, mode_e mode, guard_e guard, int shift, real delay_samples,
-                             real phase_turns, real cpe_turns);
+  task automatic send_symbol(int index, mode_e mode, guard_e guard, int shift, real delay_samples, real phase_turns,
+                             real cpe_turns);
     int n;
     int k_first;
     int count;
@@ -180,10 +197,10 @@ module tb_erd_trk_track;
     tag.shift = SHIFT_W'(shift);
     store_shift[index] = shift;
     for (p = 0; p < count; p++) begin
-      int k;
+      int  k;
       real ph;
-      int re;
-      int im;
+      int  re;
+      int  im;
       k = k_first + 12 * p;
       ph = chan[k] + phase_turns - real'(k - kc_of(mode)) * delay_samples / real'(n);
       re = $rtoi($floor(AMPLITUDE * $cos(TWO_PI * ph) + 0.5));
@@ -223,8 +240,8 @@ module tb_erd_trk_track;
     real unwrapped;
     real previous;
     real net_shift;
-    int n;
-    int k_first;
+    int  n;
+    int  k_first;
     n = int'(fft_n(mode));
     k_first = 3 * (s % 4);
     net_shift = 0.0;
@@ -270,8 +287,8 @@ module tb_erd_trk_track;
   real cfo_e_prev = 0.0;
   real sco_u = 0.0;
   real sco_e_prev = 0.0;
-  int locked = 0;
-  int gear = 0;
+  int  locked = 0;
+  int  gear = 0;
 
   function automatic real gain(logic [GAIN_W-1:0] value);
     return real'(value) / 65536.0;
@@ -326,17 +343,16 @@ module tb_erd_trk_track;
   real worst_b;
   real worst_sco_ppm;
 
-  int f_of_run;
-  int m_of_run;
+  int  f_of_run;
+  int  m_of_run;
 
-  task automatic run(string name, mode_e mode, guard_e guard, int symbols, real beta_ppm, real theta,
-                     int outlier, real outlier_delay, int slip_at, int slip, int gear_symbols,
-                     int expect_batches, int settle);
-    int n;
-    int period;
-    int window;
-    int fits_before;
-    int sco_before;
+  task automatic run(string name, mode_e mode, guard_e guard, int symbols, real beta_ppm, real theta, int outlier,
+                     real outlier_delay, int slip_at, int slip, int gear_symbols, int expect_batches, int settle);
+    int  n;
+    int  period;
+    int  window;
+    int  fits_before;
+    int  sco_before;
     real cfo_tol;
     n = int'(fft_n(mode));
     period = n + int'(guard_len(mode, guard));
@@ -344,7 +360,7 @@ module tb_erd_trk_track;
     sco_before = sco_count;
     for (int l = 0; l < symbols; l++) begin
       real alpha;
-      int shift;
+      int  shift;
       real design_err_angle;
       shift = (l == slip_at) ? slip : 0;
       window += shift;
@@ -359,16 +375,15 @@ module tb_erd_trk_track;
         real da;
         real db;
         model_fit(l, l - 4, mode);
-        check(fit_count == fits_before + 1, $sformatf("%s symbol %0d: %0d fits", name, l,
-                                                      fit_count - fits_before));
+        check(fit_count == fits_before + 1, $sformatf("%s symbol %0d: %0d fits", name, l, fit_count - fits_before));
         da = wrap_turn(real'(fit_last_a) / TWO_16 - model_a) * TWO_16;
         db = real'(fit_last_b) - model_b * TWO_32;
         if (abs_real(da) > worst_a) worst_a = abs_real(da);
         if (abs_real(db) > worst_b) worst_b = abs_real(db);
-        check(abs_real(da) <= 3.0, $sformatf("%s symbol %0d: a %0d, model %0.2f", name, l, fit_last_a,
-                                         model_a * TWO_16));
-        check(abs_real(db) <= 64.0, $sformatf("%s symbol %0d: b %0d, model %0.1f", name, l, fit_last_b,
-                                          model_b * TWO_32));
+        check(abs_real(da) <= 3.0, $sformatf("%s symbol %0d: a %0d, model %0.2f", name, l, fit_last_a, model_a * TWO_16
+              ));
+        check(abs_real(db) <= 64.0, $sformatf("%s symbol %0d: b %0d, model %0.1f", name, l, fit_last_b, model_b * TWO_32
+              ));
         if (l - 4 < slip_at && l >= slip_at) begin
           check(abs_real(wrap_turn(real'(fit_last_a) / TWO_16 - 4.0 * theta)) * TWO_16 <= 4.0, $sformatf(
                 "%s symbol %0d: intercept %0d across the slip is not 4 theta", name, l, fit_last_a));
@@ -385,8 +400,8 @@ module tb_erd_trk_track;
       end
       model_cfo(design_err_angle, mode, guard, gear_symbols);
       cfo_tol = 3.0 + 0.05 * real'(l);
-      check(abs_real(real'(freq_trk) - cfo_u) <= cfo_tol, $sformatf("%s symbol %0d: freq_trk %0d, model %0.1f", name,
-                                                           l, freq_trk, cfo_u));
+      check(abs_real(real'(freq_trk) - cfo_u) <= cfo_tol, $sformatf(
+            "%s symbol %0d: freq_trk %0d, model %0.1f", name, l, freq_trk, cfo_u));
       check(int'(status.gear) == gear, $sformatf("%s symbol %0d: gear %0d, model %0d", name, l, status.gear, gear));
 
       // SCO estimate and loop
@@ -394,16 +409,50 @@ module tb_erd_trk_track;
         real est_ppm;
         est_ppm = real'(sco_last) / TWO_30 * 1.0e6;
         if (abs_real(est_ppm - beta_ppm) > worst_sco_ppm) worst_sco_ppm = abs_real(est_ppm - beta_ppm);
-        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf("%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f",
-                                                           name, l, est_ppm, beta_ppm));
+        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf(
+              "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
         model_sco(real'(sco_last), mode);
-        check(abs_real(real'(ratio_adj) - sco_u) <= 2.0, $sformatf("%s symbol %0d: ratio_adj %0d, model %0.1f",
-                                                                name, l, ratio_adj, sco_u));
+        check(abs_real(real'(ratio_adj) - sco_u) <= 2.0, $sformatf(
+              "%s symbol %0d: ratio_adj %0d, model %0.1f", name, l, ratio_adj, sco_u));
         sco_before = sco_count;
       end
     end
-    check(sco_count >= expect_batches, $sformatf("%s: %0d SCO estimates, %0d expected", name, sco_count,
-                                                 expect_batches));
+    check(sco_count >= expect_batches, $sformatf("%s: %0d SCO estimates, %0d expected", name, sco_count, expect_batches
+          ));
+  endtask
+
+  // Clear in the middle of a symbol's pilots: u stays, e(n-1) and the store
+  // are cleared, so the next fit comes with the fourth complete symbol
+  task automatic clear_test();
+    int fits_before;
+    cold_start();
+    set_bank(1, 4, 0);
+    for (int l = 0; l < 12; l++) begin
+      fits_before = fit_count;
+      if (l == 6) begin
+        fork
+          send_symbol(l, MODE_2K, GUARD_1_32, 0, 1.0, 0.01 * real'(l), 0.01);
+          begin
+            repeat (60) @(posedge clk);
+            clear <= 1'b1;
+            @(posedge clk);
+            clear <= 1'b0;
+          end
+        join
+        cfo_e_prev = 0.0;
+      end else begin
+        send_symbol(l, MODE_2K, GUARD_1_32, 0, 1.0, 0.01 * real'(l), 0.01);
+      end
+      repeat (3000) @(posedge clk);
+      model_cfo(real'($rtoi($floor(0.01 * TWO_16 + 0.5))) / TWO_16, MODE_2K, GUARD_1_32, 0);
+      check(abs_real(real'(freq_trk) - cfo_u) <= 3.0, $sformatf(
+            "clear test symbol %0d: freq_trk %0d, model %0.1f", l, freq_trk, cfo_u));
+      if ((l >= 4 && l < 6) || l >= 11) begin
+        check(fit_count == fits_before + 1, $sformatf("clear test symbol %0d: no fit", l));
+      end else begin
+        check(fit_count == fits_before, $sformatf("clear test symbol %0d: fit without four stored symbols", l));
+      end
+    end
   endtask
 
   // Window drift against a model of the smoothing
@@ -427,9 +476,9 @@ module tb_erd_trk_track;
   task automatic drift_test();
     real smooth;
     real reference;
-    int slips_before;
-    int pending;
-    int index;
+    int  slips_before;
+    int  pending;
+    int  index;
     cold_start();
     index = 0;
     send_delay(index++, MODE_2K, GUARD_1_32, 0, 5.0);
@@ -517,22 +566,43 @@ module tb_erd_trk_track;
     set_bank(8, 4, 0);
     run("2K F8 M4 outlier", MODE_2K, GUARD_1_8, 25, -150.0, -0.02, 11, 0.3, -1, 0, 0, 1, 3000);
 
+    // 2K, F = 4, M = 3: four references and a ring of four, so each symbol
+    // overwrites the slot of s - 4 while its fit reads it
+    cold_start();
+    set_bank(4, 3, 0);
+    run("2K F4 M3", MODE_2K, GUARD_1_16, 18, 250.0, -0.004, -1, 0.0, -1, 0, 0, 1, 3000);
+
     // 2K, F = 16, M = 2: the store holds the last eight symbols
     cold_start();
     set_bank(16, 2, 0);
     run("2K F16 M2", MODE_2K, GUARD_1_4, 25, 37.5, 0.003, -1, 0.0, -1, 0, 0, 1, 3000);
+
+    // 4K, F = 2, M = 2 with a stuff of one sample
+    cold_start();
+    set_bank(2, 2, 0);
+    run("4K F2 M2", MODE_4K, GUARD_1_8, 12, -80.0, 0.03, -1, 0.0, 6, -1, 0, 1, 4000);
 
     // 8K GI 1/4 in gear 1 with a 2-sample slip: the intercept must wrap
     cold_start();
     set_bank(1, 2, 3);
     run("8K slip", MODE_8K, GUARD_1_4, 14, 20.0, 0.002, -1, 0.0, 9, 2, 3, 1, 5000);
 
+    // Clear during a symbol
+    clear_test();
+
     // Window drift
     drift_test();
 
-    summary = $sformatf("; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm", worst_a, worst_b,
-                        worst_sco_ppm);
-    $display("erd_trk:%s", summary);
+    summary = $sformatf(
+        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; latency fit %0d, SCO %0d clocks",
+        worst_a,
+        worst_b,
+        worst_sco_ppm,
+        fit_latency,
+        sco_latency
+    );
+    $display("erd_trk: worst fit error a %0.2f LSB, b %0.1f LSB, SCO %0.4f ppm, latency fit %0d, SCO %0d clocks",
+             worst_a, worst_b, worst_sco_ppm, fit_latency, sco_latency);
     finish();
   end
 
