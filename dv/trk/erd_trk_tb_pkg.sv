@@ -239,6 +239,15 @@ package erd_trk_tb_pkg;
       $display("erd_trk_tb: stimulus too close to a decision threshold: %s", what);
     endfunction
 
+    // A pair needs the shift of every symbol between, so every one must have been seen
+    function bit pair_ok(int older, int newer);
+      if (!store.exists(older)) return 1'b0;
+      for (int i = older + 1; i < newer; i++) begin
+        if (!shift_of.exists(i)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
     function int net_shift(int older, int newer);
       int total = 0;
       for (int i = older + 1; i <= newer; i++) begin
@@ -425,7 +434,7 @@ package erd_trk_tb_pkg;
       if (store.exists(s - 200)) store.delete(s - 200);
 
       // D = 4 fit
-      if (store.exists(s - 4)) begin
+      if (pair_ok(s - 4, s)) begin
         fit_pair(t, store[s-4], net_shift(s - 4, s), a4, b4);
         a4_raw = last_a_raw;
         x.fit_valid = 1'b1;
@@ -465,7 +474,7 @@ package erd_trk_tb_pkg;
         if (i >= 0 && i < f) begin
           real a;
           real b;
-          if (store.exists(s - 4 * j)) begin
+          if (pair_ok(s - 4 * j, s)) begin
             fit_pair(t, store[s-4*j], net_shift(s - 4 * j, s), a, b);
             alpha[i][j] = -b * real'(nfft);
             if (alpha_add_shift) alpha[i][j] += real'(net_shift(s - 4 * j, s));
