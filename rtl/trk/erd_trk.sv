@@ -1,8 +1,9 @@
 // Tracking loops. The CFO loop takes one error per data symbol, the common
 // phase error in gear 0 and a quarter of the intercept of the D = 4 pilot
-// fit in gear 1, and the SCO loop takes the estimate of every batch of the
-// F/M estimator. Both are (KP + KI z^-1) / (1 - z^-1) filters with gains of
-// the symbol's bank, and the smoothed channel delay asks for window slips.
+// fit in gear 1. The SCO loop takes the drift of the D = 4 fit in gear 0 and
+// the estimate of every batch of the F/M estimator in gear 1. Both are
+// (KP + KI z^-1) / (1 - z^-1) filters with gains of the symbol's bank, and
+// the smoothed channel delay asks for window slips.
 module erd_trk
   import erd_pkg::*;
   import erd_trk_pkg::*;
@@ -130,10 +131,13 @@ module erd_trk
     end
   end
 
+  logic signed [ALPHA_W-1:0] fit_alpha_r;
+
   always_ff @(posedge i_clk) begin
     if (pair_valid && pair_ready && pair.fit) begin
       o_fit_a <= pair.a;
       o_fit_b <= pair.b;
+      fit_alpha_r <= pair.alpha;
     end
   end
 
@@ -213,8 +217,11 @@ module erd_trk
   cfg_bank_t cpe_bank;
   logic use_fit;
 
-  assign cpe_bank = i_bank[cpe_tag_r.bank];
-  assign use_fit  = gear_r && fit_have_r && fit_index_r == cpe_tag_r.index;
+  logic fit_match;
+
+  assign cpe_bank  = i_bank[cpe_tag_r.bank];
+  assign fit_match = fit_have_r && fit_index_r == cpe_tag_r.index;
+  assign use_fit   = gear_r && fit_match;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_loop_reset || !i_lock) begin
@@ -289,6 +296,72 @@ module erd_trk
     end
   end
 
+  // SCO error of the symbol in gear 0: e = alpha * 2**9 / (4 (N + Ng)) in
+  // Q2.30, formed as the delay in 2**-(12 - mode) samples, saturated to 16
+  // bits, times the guard scale over 2**11
+  localparam int unsigned DRIFT_W = 16;
+  localparam int unsigned SCO_PROD_W = DRIFT_W + SCALE_W + 1;
+  localparam int unsigned SCO_SHIFT = 11;
+  localparam logic signed [ALPHA_W-1:0] DRIFT_MAX = ALPHA_W'(2 ** (DRIFT_W - 1) - 1);
+  // Data symbols after an SCO update before a fit may drive the next one
+  localparam logic [2:0] SCO_HOLD = 3'd5;
+
+  logic [2:0] since_update_r;
+  logic sco_take;
+  logic signed [ALPHA_W-1:0] drift_shifted;
+  logic signed [DRIFT_W-1:0] drift_sat;
+
+  assign sco_take = cfo_fire && !gear_r && fit_match && since_update_r >= SCO_HOLD;
+  assign drift_shifted = fit_alpha_r >>> (9 + int'(cpe_tag_r.mode));
+
+  always_comb begin
+    if (drift_shifted > DRIFT_MAX) begin
+      drift_sat = DRIFT_MAX[DRIFT_W-1:0];
+    end else if (drift_shifted < -DRIFT_MAX) begin
+      drift_sat = -DRIFT_MAX[DRIFT_W-1:0];
+    end else begin
+      drift_sat = drift_shifted[DRIFT_W-1:0];
+    end
+  end
+
+  logic s1_valid_r;
+  logic signed [DRIFT_W-1:0] drift_r;
+  logic [GAIN_W-1:0] sco_sym_kp_r;
+  logic [GAIN_W-1:0] sco_sym_ki_r;
+  logic s2_valid_r;
+  logic signed [SCO_PROD_W-1:0] sco_prod_r;
+  logic signed [SCO_PROD_W-1:0] sco_prod_round;
+  logic s3_valid_r;
+  logic signed [ERR_W-1:0] sco_sym_err_r;
+
+  assign sco_prod_round = sco_prod_r + (SCO_PROD_W'(1) <<< (SCO_SHIFT - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      s1_valid_r <= 1'b0;
+      s2_valid_r <= 1'b0;
+      s3_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= sco_take;
+      s2_valid_r <= s1_valid_r;
+      s3_valid_r <= s2_valid_r && i_track_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sco_take) begin
+      drift_r <= drift_sat;
+      sco_sym_kp_r <= cpe_bank.kp[cpe_tag_r.mode][LOOP_SCO][1'b0];
+      sco_sym_ki_r <= cpe_bank.ki[cpe_tag_r.mode][LOOP_SCO][1'b0];
+    end
+    if (s1_valid_r) begin
+      sco_prod_r <= SCO_PROD_W'(drift_r) * $signed({1'b0, scale_r});
+    end
+    if (s2_valid_r) begin
+      sco_sym_err_r <= ERR_W'(sco_prod_round >>> SCO_SHIFT);
+    end
+  end
+
   logic cfo_busy;
 
   erd_trk_loop #(
@@ -310,13 +383,57 @@ module erd_trk
       .o_busy  (cfo_busy)
   );
 
-  // SCO loop, once per batch, with the gains of the batch's last symbol
+  // SCO loop requests: the symbol's drift in gear 0, the batch estimate in
+  // gear 1 with the gains of the batch's last symbol. A request waits while
+  // the loop is busy, and a symbol request wins over a batch in the same clock.
   logic sco_loop_busy;
   cfg_bank_t sco_bank;
+  logic sco_batch;
+  logic sco_req_r;
+  logic signed [ERR_W-1:0] sco_req_err_r;
+  logic [GAIN_W-1:0] sco_req_kp_r;
+  logic [GAIN_W-1:0] sco_req_ki_r;
   logic sco_update;
 
   assign sco_bank   = i_bank[last_tag_r.bank];
-  assign sco_update = o_sco_valid && i_track_en && !clear;
+  assign sco_batch  = o_sco_valid && gear_r && i_track_en && !clear;
+  assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      sco_req_r <= 1'b0;
+    end else if (s3_valid_r || sco_batch) begin
+      sco_req_r <= 1'b1;
+    end else if (sco_update) begin
+      sco_req_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      sco_req_err_r <= sco_sym_err_r;
+      sco_req_kp_r  <= sco_sym_kp_r;
+      sco_req_ki_r  <= sco_sym_ki_r;
+    end else if (sco_batch) begin
+      sco_req_err_r <= ERR_W'(o_sco_est);
+      sco_req_kp_r  <= sco_bank.kp[last_tag_r.mode][LOOP_SCO][1'b1];
+      sco_req_ki_r  <= sco_bank.ki[last_tag_r.mode][LOOP_SCO][1'b1];
+    end
+  end
+
+  // A fit sees the old ratio for up to four symbols after an update, and the
+  // symbol after the update is already being captured, so the reference of
+  // the next fit used must come at least two symbols after the update. A
+  // reset or a restored context clears the store, so its first fit is free.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_loop_reset || i_ctx_load) begin
+      since_update_r <= SCO_HOLD;
+    end else if (sco_update) begin
+      since_update_r <= '0;
+    end else if (cfo_fire && since_update_r != SCO_HOLD) begin
+      since_update_r <= since_update_r + 1'b1;
+    end
+  end
 
   erd_trk_loop #(
       .ERR_W(ERR_W)
@@ -328,9 +445,9 @@ module erd_trk
       .i_load  (i_ctx_load),
       .i_load_u(i_ctx_ratio),
       .i_valid (sco_update),
-      .i_err   (ERR_W'(o_sco_est)),
-      .i_kp    (sco_bank.kp[last_tag_r.mode][LOOP_SCO][gear_r]),
-      .i_ki    (sco_bank.ki[last_tag_r.mode][LOOP_SCO][gear_r]),
+      .i_err   (sco_req_err_r),
+      .i_kp    (sco_req_kp_r),
+      .i_ki    (sco_req_ki_r),
       .i_negate(1'b1),
       .i_limit (RATIO_LIMIT),
       .o_u     (o_ratio_adj),

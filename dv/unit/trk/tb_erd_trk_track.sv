@@ -289,6 +289,12 @@ module tb_erd_trk_track;
   real sco_e_prev = 0.0;
   int  locked = 0;
   int  gear = 0;
+  // Symbols since the last SCO update, held at 5: in gear 0 a fit drives the
+  // SCO loop only when its reference came two or more symbols after the update
+  localparam int SCO_HOLD = 5;
+  int  sco_since = SCO_HOLD;
+  int  sco_symbol_updates = 0;
+  real worst_ratio = 0.0;
 
   function automatic real gain(logic [GAIN_W-1:0] value);
     return real'(value) / 65536.0;
@@ -305,9 +311,10 @@ module tb_erd_trk_track;
     end
   endtask
 
-  task automatic model_sco(real e, mode_e mode);
-    sco_u -= gain(bank[0].kp[mode][LOOP_SCO][gear]) * e + gain(bank[0].ki[mode][LOOP_SCO][gear]) * sco_e_prev;
+  task automatic model_sco(real e, mode_e mode, int sco_gear);
+    sco_u -= gain(bank[0].kp[mode][LOOP_SCO][sco_gear]) * e + gain(bank[0].ki[mode][LOOP_SCO][sco_gear]) * sco_e_prev;
     sco_e_prev = e;
+    sco_since  = 0;
   endtask
 
   task automatic cold_start();
@@ -324,6 +331,7 @@ module tb_erd_trk_track;
     sco_e_prev = 0.0;
     locked = 0;
     gear = 0;
+    sco_since = SCO_HOLD;
     store_re.delete();
     store_im.delete();
     store_shift.delete();
@@ -354,14 +362,17 @@ module tb_erd_trk_track;
     int  fits_before;
     int  sco_before;
     real cfo_tol;
+    real sco_tol;
+    sco_tol = 2.0;
     n = int'(fft_n(mode));
     period = n + int'(guard_len(mode, guard));
     window = 0;
     sco_before = sco_count;
     for (int l = 0; l < symbols; l++) begin
-      real alpha;
-      int  shift;
-      real design_err_angle;
+      real  alpha;
+      int   shift;
+      real  design_err_angle;
+      logic fit_made;
       shift = (l == slip_at) ? slip : 0;
       window += shift;
       alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l) + (l == outlier ? outlier_delay : 0.0);
@@ -371,7 +382,8 @@ module tb_erd_trk_track;
 
       // Fit of the D = 4 pair, made whenever s - 4 is in the store: with
       // M > 2 the F references are pinned and the rest is a ring
-      if (l >= 4 && (m_of_run == 2 || f_of_run <= 4 || l - 4 < f_of_run)) begin
+      fit_made = l >= 4 && (m_of_run == 2 || f_of_run <= 4 || l - 4 < f_of_run);
+      if (fit_made) begin
         real da;
         real db;
         model_fit(l, l - 4, mode);
@@ -390,6 +402,19 @@ module tb_erd_trk_track;
         end
       end else begin
         check(fit_count == fits_before, $sformatf("%s symbol %0d: fit without a stored s - 4", name, l));
+      end
+
+      // SCO loop in gear 0: e = alpha / (4 (N + Ng)) of the design's D = 4
+      // fit. The design shortens the delay to 2**-(12 - mode) samples first,
+      // which costs up to scale / 2**11 (33) LSB of e per update.
+      if (gear == 0 && fit_made && sco_since >= SCO_HOLD) begin
+        real alpha_fit;
+        alpha_fit = -real'(fit_last_b) / TWO_32 * real'(n);
+        model_sco(alpha_fit / (4.0 * real'(period)) * TWO_30, mode, 0);
+        sco_symbol_updates++;
+        sco_tol += 33.0 * (gain(bank[0].kp[mode][LOOP_SCO][0]) + gain(bank[0].ki[mode][LOOP_SCO][0]));
+      end else if (sco_since < SCO_HOLD) begin
+        sco_since++;
       end
 
       // CFO loop: gear 1 takes a quarter of the design's intercept
@@ -411,11 +436,15 @@ module tb_erd_trk_track;
         if (abs_real(est_ppm - beta_ppm) > worst_sco_ppm) worst_sco_ppm = abs_real(est_ppm - beta_ppm);
         check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf(
               "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
-        model_sco(real'(sco_last), mode);
-        check(abs_real(real'(ratio_adj) - sco_u) <= 2.0, $sformatf(
-              "%s symbol %0d: ratio_adj %0d, model %0.1f", name, l, ratio_adj, sco_u));
+        // Gear 1 only: in gear 0 the batch estimate leaves the loop alone
+        if (gear == 1) begin
+          model_sco(real'(sco_last), mode, 1);
+        end
         sco_before = sco_count;
       end
+      if (abs_real(real'(ratio_adj) - sco_u) > worst_ratio) worst_ratio = abs_real(real'(ratio_adj) - sco_u);
+      check(abs_real(real'(ratio_adj) - sco_u) <= sco_tol, $sformatf(
+            "%s symbol %0d: ratio_adj %0d, model %0.1f", name, l, ratio_adj, sco_u));
     end
     check(sco_count >= expect_batches, $sformatf("%s: %0d SCO estimates, %0d expected", name, sco_count, expect_batches
           ));
@@ -594,10 +623,12 @@ module tb_erd_trk_track;
     drift_test();
 
     summary = $sformatf(
-        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; latency fit %0d, SCO %0d clocks",
+        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d gear-0 SCO updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks",
         worst_a,
         worst_b,
         worst_sco_ppm,
+        sco_symbol_updates,
+        worst_ratio,
         fit_latency,
         sco_latency
     );
