@@ -950,6 +950,7 @@ package erd_tb_pkg;
     int checked;
     int unmatched;
     bit signal_absent;
+    longint unsigned unmatched_allowed_until;
     int last_index;
     int last_epoch;
     bit have_last;
@@ -1053,7 +1054,7 @@ package erd_tb_pkg;
       end
       if (expected.tx == null) begin
         unmatched++;
-        if (!signal_absent)
+        if (!signal_absent && cycle >= unmatched_allowed_until)
           tb_error($sformatf(
                    "symbol %0d (mode %0d guard %0d gap %0d) matches no transmitted symbol",
                    symbol.index,

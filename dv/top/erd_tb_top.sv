@@ -856,7 +856,10 @@ module erd_tb_top
     expect_that(reached, "tracking never reached");
     if (!reached) return;
 
-    // Settle, then read the loop word once per symbol period
+    // Settle, then read the loop word once per symbol period. Until the first SCO update the
+    // drift turns the band-edge pilots by more than a radian per symbol, so output symbols of
+    // that time may match no transmitted symbol.
+    scoreboard.unmatched_allowed_until = cycle + longint'(settle + 4) * symbol_cycles();
     cycles(settle * symbol_cycles());
     for (int i = 0; i < window && driver.running; i++) begin
       real residual;
@@ -919,6 +922,7 @@ module erd_tb_top
     wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
     expect_that(reached, "tracking never reached");
     if (!reached) return;
+    scoreboard.unmatched_allowed_until = cycle + longint'(settle + 4) * symbol_cycles();
     settle_1x = real'(stimulus.timeline(driver.sent)) / 2.0 +
         real'(settle) * real'(period_1x(int'(stimulus.param["mode"]), int'(stimulus.param["guard"])));
     while (driver.running) @(posedge clk);
@@ -928,40 +932,41 @@ module erd_tb_top
     // Settled MER
     scoreboard.mer_from(settle_1x, mer, genie_mer, count);
     figures.push_back($sformatf(
-                      "MER %.2f dB, genie %.2f dB over %0d symbols after %0d symbols of tracking",
+                      "MER %.2f dB, genie %.2f dB over %0d symbols after %0d symbols of tracking, %0d symbols before matched nothing",
                       mer,
                       genie_mer,
                       count,
-                      settle
+                      settle,
+                      scoreboard.unmatched
                       ));
     expect_that(count >= min_symbols, $sformatf(
                 "%0d settled symbols, at least %0d expected", count, min_symbols));
     expect_that(count > 0 && mer >= genie_mer - margin, $sformatf(
                 "settled MER %.2f dB, genie %.2f dB", mer, genie_mer));
 
-    // Around each slip: the shortfall against the genie of the three symbols against that of
-    // the symbols 4 to 8 away, and against the genie itself once settled
+    // Around each slip: the shortfall against the genie of the three symbols against the worse
+    // of the symbols four earlier and four later, whose estimates do not reach across the slip,
+    // and against the genie itself once settled
     read_count(8, slips);
     foreach (slip_lines[n]) begin
       real time_1x = real'(stimulus.timeline(slip_lines[n])) / 2.0;
       int position = stimulus.symbol_at(time_1x);
-      real nearby_sum = 0;
+      int earlier;
+      int later;
       int nearby_count = 0;
-      real nearby;
+      real nearby = 0;
       real worst = -100.0;
       int centre;
       if (position < 0) continue;
       centre = stimulus.symbols[position].index;
-      for (int d = -8; d <= 8; d++) begin
-        int r;
-        if (d > -4 && d < 4) continue;
-        r = scoreboard.result_of(centre + d);
-        if (r >= 0) begin
-          nearby_sum += scoreboard.results[r].genie_mer - scoreboard.results[r].mer;
-          nearby_count++;
-        end
+      earlier = scoreboard.result_of(centre - 4);
+      later = scoreboard.result_of(centre + 4);
+      if (earlier >= 0 && later >= 0) begin
+        nearby_count = 2;
+        nearby = scoreboard.results[earlier].genie_mer - scoreboard.results[earlier].mer;
+        if (scoreboard.results[later].genie_mer - scoreboard.results[later].mer > nearby)
+          nearby = scoreboard.results[later].genie_mer - scoreboard.results[later].mer;
       end
-      nearby = nearby_count > 0 ? nearby_sum / nearby_count : 0.0;
       for (int d = -1; d <= 1; d++) begin
         int r = scoreboard.result_of(centre + d);
         if (r < 0) continue;
@@ -975,10 +980,10 @@ module erd_tb_top
       end
       if (worst < -99.0 || nearby_count == 0) continue;
       checked_slips++;
-      tb_note($sformatf("slip at sent symbol %0d: worst of three %.2f dB below the genie, neighbours %.2f dB",
+      tb_note($sformatf("slip at sent symbol %0d: worst of three %.2f dB below the genie, symbols 4 away %.2f dB",
                         centre, worst, nearby));
       expect_that(worst <= nearby + margin, $sformatf(
-                  "slip at sent symbol %0d: %.2f dB below the genie, neighbours %.2f dB",
+                  "slip at sent symbol %0d: %.2f dB below the genie, symbols 4 away %.2f dB",
                   centre,
                   worst,
                   nearby
