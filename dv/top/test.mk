@@ -54,7 +54,11 @@ $(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
   $(eval $(call gen_variant,sco_2k_$(profile)_$(ppm),sco_2k_$(profile),--set sco_ppm=$(call sco_ppm,$(ppm))))))
 $(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_RUN) +MAX_KCYCLES=6000))
 $(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_RUN) +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_RUN) +MAX_KCYCLES=7500))
+$(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_RUN) +MAX_KCYCLES=7500))
+
+# With Doppler the channel's own mean delay moves by samples between symbols four apart, so
+# the Jakes cases use the long fading batch F = 63, M = 2 (71 symbols) with KP = 1/2, KI = 1/16
+SCO_FADING_RUN := +TEST=sco +TRK_F=63 +TRK_M=2 +SCO_KP=32768 +SCO_KI=4096 +SETTLE_SYMBOLS=284 +WINDOW_SYMBOLS=142
 
 # Output backpressure, stall and drop
 $(eval $(call top_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
@@ -142,9 +146,10 @@ $(eval $(call accept_test,top_track_8k,full,track_8k_100hz,+TEST=track +TRACK_SY
 $(eval $(call accept_test,top_track_8k_g4_200ppm,full,track_8k_g4_200ppm,+TEST=track +TRACK_SYMBOLS=25 +EXPECT_SLIPS=1 +MAX_KCYCLES=9000))
 
 # SCO sweep: 10, 50 and 200 ppm of both signs, AWGN, quasi-static and Jakes
-$(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
+$(foreach profile,awgn static,$(foreach ppm,$(SCO_PPM_NAMES),\
   $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_RUN) +MAX_KCYCLES=7500))))
-$(eval $(call accept_test,acc_sco_8k_jakes_p200,full,sco_8k_jakes_p200,$(SCO_RUN) +SETTLE_SYMBOLS=48 +WINDOW_SYMBOLS=16 +MAX_KCYCLES=15000))
+$(foreach ppm,$(SCO_PPM_NAMES),\
+  $(eval $(call accept_test,acc_sco_2k_jakes_$(ppm),2k,sco_2k_jakes_$(ppm),$(SCO_FADING_RUN) +MAX_KCYCLES=21000)))
 
 # MER at 200 ppm in 8K, both signs
 $(foreach ppm,p200 m200,$(eval $(call gen_variant,mer_8k_$(ppm),mer_8k_200ppm,--set sco_ppm=$(call sco_ppm,$(ppm)))))
