@@ -950,6 +950,8 @@ package erd_tb_pkg;
     int checked;
     int unmatched;
     bit signal_absent;
+    // Until this cycle a symbol may match nothing and its CSI may miss the model, for a test
+    // that measures a loop only after it settles
     longint unsigned unmatched_allowed_until;
     int last_index;
     int last_epoch;
@@ -1112,8 +1114,9 @@ package erd_tb_pkg;
           if (ratio < csi_ratio_low) csi_ratio_low = ratio;
           if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         end
-        if (csi_model - csi_design > 2.0 + 0.1 * csi_design ||
-            csi_design - csi_model > 2.0 + 0.1 * csi_design) begin
+        if ((csi_model - csi_design > 2.0 + 0.1 * csi_design ||
+             csi_design - csi_model > 2.0 + 0.1 * csi_design) &&
+            cycle >= unmatched_allowed_until) begin
           csi_failures++;
           tb_error($sformatf(
                    "symbol %0d: CSI average %.2f, model %.2f", symbol.index, csi_design, csi_model));
