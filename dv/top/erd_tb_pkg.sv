@@ -359,7 +359,8 @@ package erd_tb_pkg;
 
     // CTRL: ENABLE, SLEEP and PWR_OFF
     task automatic control(bit enable_bit, bit sleep_bit, bit power_off);
-      apb.write_ok(REG_CTRL, 32'(int'(enable_bit) | (int'(sleep_bit) << 1) | (int'(power_off) << 2)));
+      apb.write_ok(REG_CTRL,
+                   32'(int'(enable_bit) | (int'(sleep_bit) << 1) | (int'(power_off) << 2)));
     endtask
 
     task automatic set_csi_gain(int gain);
@@ -511,8 +512,12 @@ package erd_tb_pkg;
               changes[g]++;
               if (g > 0 && vif.pwr_ack[g-1] != vif.pwr_req[g]) begin
                 order_errors++;
-                tb_error($sformatf("power group %0d requests state %0d before group %0d acknowledges it",
-                                   g, vif.pwr_req[g], g - 1));
+                tb_error($sformatf(
+                         "power group %0d requests state %0d before group %0d acknowledges it",
+                         g,
+                         vif.pwr_req[g],
+                         g - 1
+                         ));
               end
             end
           end
@@ -524,7 +529,7 @@ package erd_tb_pkg;
 
     function automatic bit all_acknowledge(pwr_state_e state);
       for (int g = 0; g < PWR_GROUPS; g++)
-        if (vif.pwr_req[g] != state || vif.pwr_ack[g] != state) return 0;
+      if (vif.pwr_req[g] != state || vif.pwr_ack[g] != state) return 0;
       return 1;
     endfunction
 
@@ -1119,7 +1124,8 @@ package erd_tb_pkg;
             cycle >= unmatched_allowed_until) begin
           csi_failures++;
           tb_error($sformatf(
-                   "symbol %0d: CSI average %.2f, model %.2f", symbol.index, csi_design, csi_model));
+                   "symbol %0d: CSI average %.2f, model %.2f", symbol.index, csi_design, csi_model
+                   ));
         end
         begin
           erd_result result = new();

@@ -296,37 +296,42 @@ module erd_tb_top
     if (scoreboard.checked > 0) begin
       real mer;
       real genie_mer;
-      int count;
+      int  count;
       scoreboard.mer_from(real'(measure_from) / 2.0, mer, genie_mer, count);
       if (measure_from > 0) begin
         int settled = -1;
         foreach (scoreboard.results[i])
-          if (scoreboard.results[i].mer < scoreboard.results[i].genie_mer - margin) settled = -1;
-          else if (settled < 0) settled = i;
+        if (scoreboard.results[i].mer < scoreboard.results[i].genie_mer - margin) settled = -1;
+        else if (settled < 0) settled = i;
         figures.push_back($sformatf(
                           "MER %.2f dB, genie %.2f dB over %0d symbols sent from input sample %0d",
-                          mer, genie_mer, count, measure_from));
+                          mer,
+                          genie_mer,
+                          count,
+                          measure_from
+                          ));
         if (settled >= 0)
           figures.push_back($sformatf(
                             "every symbol within %.1f dB of the genie from sent symbol %0d (input sample %0d) on",
                             margin,
                             scoreboard.results[settled].tx_index,
                             int'(2.0 * stimulus.symbols[stimulus.find(
-                                scoreboard.results[settled].tx_index)].boundary)
+                            scoreboard.results[settled].tx_index
+                            )].boundary)
                             ));
         else figures.push_back("the last symbol is still more than the margin below the genie");
         foreach (scoreboard.results[i])
-          tb_note($sformatf("settling: sent symbol %0d MER %.2f dB genie %.2f dB",
-                            scoreboard.results[i].tx_index, scoreboard.results[i].mer,
-                            scoreboard.results[i].genie_mer));
+        tb_note($sformatf(
+                "settling: sent symbol %0d MER %.2f dB genie %.2f dB",
+                scoreboard.results[i].tx_index,
+                scoreboard.results[i].mer,
+                scoreboard.results[i].genie_mer
+                ));
       end
       expect_that(count > 0, "no symbol in the measurement window");
-      expect_that(mer >= genie_mer - margin, $sformatf(
-                  "MER %.2f dB is more than %.1f dB below the genie (%.2f dB)",
-                  mer,
-                  margin,
-                  genie_mer
-                  ));
+      expect_that(
+          mer >= genie_mer - margin, $sformatf(
+          "MER %.2f dB is more than %.1f dB below the genie (%.2f dB)", mer, margin, genie_mer));
       expect_that(
           scoreboard.csi_ratio_low >= 0.5 && scoreboard.csi_ratio_high <= 2.0, $sformatf(
           "CSI %.2f..%.2f times the model", scoreboard.csi_ratio_low, scoreboard.csi_ratio_high));
@@ -371,12 +376,13 @@ module erd_tb_top
     end
     if (plusarg_int("WARM_FIGURE", 0)) begin
       int first = first_result_after(driver.resume_cycle);
-      expect_that(first >= 0 && scoreboard.results[first].gap, "no symbol with GAP after the dropout");
+      expect_that(first >= 0 && scoreboard.results[first].gap,
+                  "no symbol with GAP after the dropout");
       if (first >= 0) begin
         real figure = warm_start_figure(driver.resume_line, scoreboard.results[first]);
-        figures.push_back($sformatf(
-                          "warm start %.2f symbol periods from input resuming to the first data window",
-                          figure));
+        figures.push_back(
+            $sformatf(
+            "warm start %.2f symbol periods from input resuming to the first data window", figure));
         expect_that(figure <= plusarg_real("WARM_LIMIT", 4.0), $sformatf(
                     "warm start after the dropout took %.2f symbol periods", figure));
         check_first_after(first, 4, margin, "after the dropout");
@@ -822,14 +828,14 @@ module erd_tb_top
   // The first symbols after a break each within the margin of the genie
   function automatic void check_first_after(int first, int count, real margin, string what);
     for (int i = first; i >= 0 && i < first + count && i < scoreboard.results.size(); i++)
-      expect_that(scoreboard.results[i].mer >= scoreboard.results[i].genie_mer - margin, $sformatf(
-                  "%s: symbol %0d (sent %0d) MER %.2f dB, genie %.2f dB",
-                  what,
-                  scoreboard.results[i].index,
-                  scoreboard.results[i].tx_index,
-                  scoreboard.results[i].mer,
-                  scoreboard.results[i].genie_mer
-                  ));
+    expect_that(scoreboard.results[i].mer >= scoreboard.results[i].genie_mer - margin, $sformatf(
+                "%s: symbol %0d (sent %0d) MER %.2f dB, genie %.2f dB",
+                what,
+                scoreboard.results[i].index,
+                scoreboard.results[i].tx_index,
+                scoreboard.results[i].mer,
+                scoreboard.results[i].genie_mer
+                ));
   endfunction
 
   // Sampling-clock tracking: SCO_EST against the true ratio adjustment over a window
@@ -891,7 +897,9 @@ module erd_tb_top
     figures.push_back($sformatf(
                       "%0d slips, DELAY_EST %.2f samples, %s",
                       slips,
-                      real'($signed(data[15:0])) / 256.0,
+                      real'($signed(
+                          data[15:0]
+                      )) / 256.0,
                       scoreboard.mer_summary()
                       ));
     expect_that(rms <= limit, $sformatf("SCO residual %.3f ppm RMS, limit %.1f", rms, limit));
@@ -900,16 +908,16 @@ module erd_tb_top
 
   // MER at a large SCO once the loop has settled, and on the three symbols around each slip
   task automatic test_sco_mer();
-    int settle = plusarg_int("SETTLE_SYMBOLS", 80);
-    int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
+    int  settle = plusarg_int("SETTLE_SYMBOLS", 80);
+    int  min_symbols = plusarg_int("MIN_SYMBOLS", 8);
     real margin = plusarg_real("MER_MARGIN", 1.0);
     real settle_1x;
     real mer;
     real genie_mer;
-    int count;
-    int slips;
-    int checked_slips = 0;
-    bit reached;
+    int  count;
+    int  slips;
+    int  checked_slips = 0;
+    bit  reached;
 
     firmware.configure(stimulus);
     configure_tracking();
@@ -923,8 +931,8 @@ module erd_tb_top
     expect_that(reached, "tracking never reached");
     if (!reached) return;
     scoreboard.unmatched_allowed_until = cycle + longint'(settle + 4) * symbol_cycles();
-    settle_1x = real'(stimulus.timeline(driver.sent)) / 2.0 +
-        real'(settle) * real'(period_1x(int'(stimulus.param["mode"]), int'(stimulus.param["guard"])));
+    settle_1x = real'(stimulus.timeline(driver.sent)) / 2.0 + real'(settle) *
+        real'(period_1x(int'(stimulus.param["mode"]), int'(stimulus.param["guard"])));
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
     pollers_stop = 1;
@@ -950,17 +958,17 @@ module erd_tb_top
     read_count(8, slips);
     foreach (slip_lines[n]) begin
       real time_1x = real'(stimulus.timeline(slip_lines[n])) / 2.0;
-      int position = stimulus.symbol_at(time_1x);
-      int earlier;
-      int later;
-      int nearby_count = 0;
+      int  position = stimulus.symbol_at(time_1x);
+      int  earlier;
+      int  later;
+      int  nearby_count = 0;
       real nearby = 0;
       real worst = -100.0;
-      int centre;
+      int  centre;
       if (position < 0) continue;
-      centre = stimulus.symbols[position].index;
+      centre  = stimulus.symbols[position].index;
       earlier = scoreboard.result_of(centre - 4);
-      later = scoreboard.result_of(centre + 4);
+      later   = scoreboard.result_of(centre + 4);
       if (earlier >= 0 && later >= 0) begin
         nearby_count = 2;
         nearby = scoreboard.results[earlier].genie_mer - scoreboard.results[earlier].mer;
@@ -974,14 +982,21 @@ module erd_tb_top
           worst = scoreboard.results[r].genie_mer - scoreboard.results[r].mer;
         if (stimulus.symbols[position].boundary >= settle_1x)
           expect_that(scoreboard.results[r].mer >= scoreboard.results[r].genie_mer - margin,
-                      $sformatf("symbol %0d next to a settled slip: MER %.2f dB, genie %.2f dB",
-                                centre + d, scoreboard.results[r].mer,
-                                scoreboard.results[r].genie_mer));
+                      $sformatf(
+                      "symbol %0d next to a settled slip: MER %.2f dB, genie %.2f dB",
+                      centre + d,
+                      scoreboard.results[r].mer,
+                      scoreboard.results[r].genie_mer
+                      ));
       end
       if (worst < -99.0 || nearby_count == 0) continue;
       checked_slips++;
-      tb_note($sformatf("slip at sent symbol %0d: worst of three %.2f dB below the genie, symbols 4 away %.2f dB",
-                        centre, worst, nearby));
+      tb_note($sformatf(
+              "slip at sent symbol %0d: worst of three %.2f dB below the genie, symbols 4 away %.2f dB",
+              centre,
+              worst,
+              nearby
+              ));
       expect_that(worst <= nearby + margin, $sformatf(
                   "slip at sent symbol %0d: %.2f dB below the genie, symbols 4 away %.2f dB",
                   centre,
@@ -1044,7 +1059,7 @@ module erd_tb_top
       int received = monitor.received.size() + scoreboard.checked;
       while (monitor.received.size() + scoreboard.checked == received) @(posedge clk);
       monitor.stall_from = cycle;
-      monitor.stall_to = cycle + 3 * (longint'(1) << 17) + 2 * symbol_cycles();
+      monitor.stall_to   = cycle + 3 * (longint'(1) << 17) + 2 * symbol_cycles();
     end
     checked_at_sleep = scoreboard.checked;
     offset_before = model.index_offset;
@@ -1068,8 +1083,8 @@ module erd_tb_top
                 tb_if.pwr_ack,
                 sleep_state
                 ));
-    cycles(symbol_cycles() + 2 * int'(carriers(mode_e'(int'(stimulus.param["mode"])))) *
-           monitor.ready_every);
+    cycles(symbol_cycles() + 2 * int'(carriers(mode_e'(int'(stimulus.param["mode"]))
+           )) * monitor.ready_every);
     drained = scoreboard.checked - checked_at_sleep;
     read_count(2, drops);
     figures.push_back($sformatf(
@@ -1079,10 +1094,12 @@ module erd_tb_top
                       drops
                       ));
     if (stall_drain) begin
-      expect_that(drops == 3, $sformatf("%0d drained symbols dropped by the stalled sink, 3 expected", drops));
+      expect_that(drops == 3, $sformatf(
+                  "%0d drained symbols dropped by the stalled sink, 3 expected", drops));
       expect_that(first_drop_cycle >= sleep_cycle + (longint'(1) << 17), $sformatf(
                   "first drop %0d cycles after the sleep request, before the drain timeout",
-                  first_drop_cycle - sleep_cycle));
+                  first_drop_cycle - sleep_cycle
+                  ));
     end else begin
       expect_that(drained >= 3, $sformatf("%0d symbols drained, the 3 held expected", drained));
       expect_that(drops == 0 && scoreboard.drop_flags == 0, $sformatf(
@@ -1098,7 +1115,7 @@ module erd_tb_top
     if (gap_line >= 0) begin
       while (!(driver.in_gap && driver.resume_cycle < cycle + symbol_cycles()) &&
              driver.sent <= gap_line && driver.running)
-        @(posedge clk);
+      @(posedge clk);
     end else begin
       cycles(plusarg_int("SLEEP_SYMBOLS", 4) * symbol_cycles());
     end
@@ -1124,7 +1141,8 @@ module erd_tb_top
     if (first < 0) return;
     expect_that(scoreboard.results[first].gap, "first symbol after wake without GAP");
     if (stall_drain)
-      expect_that(scoreboard.results[first].drop, "first symbol after the stalled drain without DROP");
+      expect_that(scoreboard.results[first].drop,
+                  "first symbol after the stalled drain without DROP");
     read_count(11, value);
     expect_that(value == expect_warm_fail, $sformatf(
                 "WARM_FAIL count %0d, expected %0d", value, expect_warm_fail));
@@ -1147,7 +1165,8 @@ module erd_tb_top
       expect_that(value >= 2, $sformatf("LOCK_ACQUIRED count %0d, a second lock expected", value));
       figures.push_back($sformatf(
                         "%0d entries into warm verify seen, WARM_FAIL raised, cold start locked again",
-                        verify_entries));
+                        verify_entries
+                        ));
     end
     check_first_after(first, 4, margin, "after wake");
     read_count(9, value);
@@ -1220,7 +1239,8 @@ module erd_tb_top
     // Retention, on, then three rounds of off and on
     foreach (power.changes[g])
       expect_that(power.changes[g] == 8, $sformatf(
-                  "power group %0d changed its request %0d times, 8 expected", g, power.changes[g]));
+                  "power group %0d changed its request %0d times, 8 expected", g, power.changes[g]
+                  ));
     figures.push_back($sformatf(
                       "%0d request changes per group, %0d order errors, PWR_TIMEOUT %0d",
                       power.changes[0],
@@ -1237,7 +1257,8 @@ module erd_tb_top
     real margin = plusarg_real("MER_MARGIN", 1.0);
     logic [31:0] data;
     firmware.configure(stimulus);
-    firmware.set_mode(NMAX > 2048 ? (mode + 1) % 3 : mode, (guard + 2) % 4, int'(stimulus.param["bw"]), 1);
+    firmware.set_mode(NMAX > 2048 ? (mode + 1) % 3 : mode, (guard + 2) % 4,
+                      int'(stimulus.param["bw"]), 1);
     firmware.commit();
     firmware.enable();
     start_stream();
@@ -1257,9 +1278,10 @@ module erd_tb_top
                 "DETECT 0x%02h for mode %0d guard %0d", data[5:0], mode, guard));
     expect_that(scoreboard.checked >= want, $sformatf("%0d symbols out", scoreboard.checked));
     if (scoreboard.results.size() > 0) begin
-      expect_that(scoreboard.results[0].mode == mode && scoreboard.results[0].guard == guard,
-                  $sformatf("first header mode %0d guard %0d", scoreboard.results[0].mode,
-                            scoreboard.results[0].guard));
+      expect_that(
+          scoreboard.results[0].mode == mode && scoreboard.results[0].guard == guard, $sformatf(
+          "first header mode %0d guard %0d", scoreboard.results[0].mode, scoreboard.results[0].guard
+          ));
       expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
                   "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
     end
@@ -1269,10 +1291,10 @@ module erd_tb_top
   // Transmitter mode change in automatic mode: no firmware action
   task automatic test_auto_change();
     real margin = plusarg_real("MER_MARGIN", 1.0);
-    int final_mode;
-    int final_guard;
-    int after = 0;
-    int value;
+    int  final_mode;
+    int  final_guard;
+    int  after = 0;
+    int  value;
     real signal = 0;
     real error = 0;
     real genie = 0;
@@ -1284,7 +1306,7 @@ module erd_tb_top
     start_stream();
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
-    final_mode = stimulus.symbols[stimulus.symbols.size()-1].mode;
+    final_mode  = stimulus.symbols[stimulus.symbols.size()-1].mode;
     final_guard = stimulus.symbols[stimulus.symbols.size()-1].guard;
     foreach (scoreboard.results[i]) begin
       int position = stimulus.find(scoreboard.results[i].tx_index);
@@ -1303,8 +1325,12 @@ module erd_tb_top
                       value,
                       scoreboard.gap_flags,
                       after,
-                      error > 0 ? db(signal / error) : 0.0,
-                      genie > 0 ? db(signal / genie) : 0.0
+                      error > 0 ? db(
+                          signal / error
+                      ) : 0.0,
+                      genie > 0 ? db(
+                          signal / genie
+                      ) : 0.0
                       ));
     expect_that(value >= 1, "MODE_CHANGE not counted");
     expect_that(scoreboard.gap_flags >= 2, $sformatf("%0d gap flags", scoreboard.gap_flags));
@@ -1312,8 +1338,9 @@ module erd_tb_top
     expect_that(scoreboard.wrong_mode == 0, $sformatf(
                 "%0d symbols output under the wrong mode", scoreboard.wrong_mode));
     if (after > 0)
-      expect_that(db(signal / error) >= db(signal / genie) - margin, $sformatf(
-                  "MER %.2f dB in the new mode, genie %.2f dB", db(signal / error), db(signal / genie)));
+      expect_that(
+          db(signal / error) >= db(signal / genie) - margin, $sformatf(
+          "MER %.2f dB in the new mode, genie %.2f dB", db(signal / error), db(signal / genie)));
     figures.push_back(scoreboard.mer_summary());
   endtask
 
