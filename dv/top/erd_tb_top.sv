@@ -1262,8 +1262,11 @@ module erd_tb_top
     firmware.commit();
     firmware.enable();
     start_stream();
-    wait_symbols(want, max_cycles);
+    while (scoreboard.checked < want && driver.running) @(posedge clk);
+    if (scoreboard.checked < want) wait_symbols(want, 4 * symbol_cycles());
     driver.stop();
+    read_register(REG_STATUS, data);
+    figures.push_back($sformatf("STATUS 0x%08h at the end", data));
     read_register(REG_DETECT, data);
     figures.push_back($sformatf(
                       "DETECT 0x%02h (mode %0d guard %0d detected %0d), sent mode %0d guard %0d",
