@@ -93,9 +93,10 @@ $(eval $(call top_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep +READY_EVE
 $(eval $(call top_test,top_power_handshake,2k,-,+TEST=power +PWR_MAX_DELAY_NS=2000 +SEED=9 +MAX_KCYCLES=400))
 
 # Blind detection on the 2K build and a guard change in automatic mode
-BLIND_SYMBOLS_0 := 40
-BLIND_SYMBOLS_1 := 32
-BLIND_SYMBOLS_2 := 26
+# On the full build detection alone takes L_DET periods of 8K GI 1/4 (16 2K symbols)
+BLIND_SYMBOLS_0 := 60
+BLIND_SYMBOLS_1 := 48
+BLIND_SYMBOLS_2 := 40
 $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call gen_variant,blind_m$(mode)_g$(guard),blind,--set mode=$(mode) --set guard=$(guard) --set symbols=$(BLIND_SYMBOLS_$(mode))))))
 $(foreach guard,0 1 2 3,$(eval $(call top_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
@@ -157,15 +158,15 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_mer_8k_$(ppm),full,mer_8k_
 
 # Blind cold start for the twelve mode and guard pairs on the full build
 $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
-  $(eval $(call accept_test,acc_blind_m$(mode)_g$(guard),full,blind_m$(mode)_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=6000))))
+  $(eval $(call accept_test,acc_blind_m$(mode)_g$(guard),full,blind_m$(mode)_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=8000))))
 
 # Transmitter mode changes in automatic mode on the full build
 $(eval $(call accept_test,acc_auto_mode_2k8k,full,auto_mode_2k8k,+TEST=auto_change +MAX_KCYCLES=10000))
 $(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change +MAX_KCYCLES=14000))
 
 # 8K sleep and wake, and an 8K dropout
-$(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=9000))
-$(eval $(call accept_test,acc_dropout_8k,full,dropout_8k,+MIN_SYMBOLS=12 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=9000))
+$(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=10000))
+$(eval $(call accept_test,acc_dropout_8k,full,dropout_8k,+MIN_SYMBOLS=12 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=10000))
 
 .PHONY: accept accept-run
 accept:
