@@ -20,6 +20,10 @@ module erd_trk_tb;
       .i_loop_reset    (tb_if.loop_reset),
       .i_track_en      (tb_if.track_en),
       .i_lock          (tb_if.lock),
+      .i_ctx_load      (1'b0),
+      .i_ctx_freq      ('0),
+      .i_ctx_ratio     ('0),
+      .i_ctx_gear      (1'b0),
       .i_sp_valid      (tb_if.sp_valid),
       .i_sp            (tb_if.sp),
       .i_sp_tag        (tb_if.sp_tag),
@@ -231,6 +235,9 @@ module erd_trk_tb;
     int only = -1;
     void'($value$plusargs("corner=%d", only));
     env.gen.shift_policy = SHIFTS_NONE;
+
+    // Open loop, so the gear-0 SCO updates do not bend the drift within a batch
+    env.gen.closed_sco = 1'b0;
     for (int c = 0; c < 4; c++) begin
       int length = fs[c] + 4 * ms[c];
       int batches = 1;
@@ -253,6 +260,7 @@ module erd_trk_tb;
         env.gen.symbol($sformatf("F/M %0d/%0d", fs[c], ms[c]));
       end
     end
+    env.gen.closed_sco = 1'b1;
     notes = $sformatf("; %0d references rejected by the histogram", env.model.hist_excluded);
   endtask
 
@@ -314,6 +322,19 @@ module erd_trk_tb;
     env.gen.scene.sco_e2 = 2500;
     episode(8, "8K, gear after 5");
     env.gen.bank_toggle_pct = 0;
+
+    // F = 6, M = 3: only batch symbols 4 .. 9 have a D = 4 fit, so gear 1
+    // runs the CFO loop on the CPE of the others
+    b0.trk_f = 7'd6;
+    b0.trk_m = 6'd3;
+    b0.gear_symbols = 5;
+    b1 = b0;
+    banks(b0, b1);
+    quiet_scene(MODE_2K, GUARD_1_4);
+    env.gen.scene.cfo_e4 = -60;
+    env.gen.scene.sco_e2 = -3500;
+    env.gen.scene.taps = 2;
+    episode(40, "F/M 6/3, gear after 5");
     env.gen.closed_cfo = 1'b1;
     env.gen.closed_sco = 1'b1;
   endtask
@@ -479,6 +500,16 @@ module erd_trk_tb;
       default: finish({"unknown test ", test_name});
     endcase
     env.drain();
+    notes = {
+      notes,
+      $sformatf(
+          "; SCO loop: %0d per-symbol updates, %0d batch updates, %0d batches dropped at the gear change; %0d gear-1 CFO updates on the CPE",
+          env.model.sco_symbol_updates,
+          env.model.sco_batch_updates,
+          env.model.sco_batches_dropped,
+          env.model.cfo_cpe_in_gear1
+      )
+    };
     finish();
   end
 

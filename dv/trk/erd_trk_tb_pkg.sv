@@ -23,6 +23,7 @@ package erd_trk_tb_pkg;
   localparam real WORD_STEP_TOL = 1.0;  // per loop update, plus the propagated error terms
   localparam real WORD_BASE_TOL = 4.0;
   localparam real DELAY_TOL = 12.0;  // 1/256 sample
+  localparam real DRIFT_WORD_TOL = 2.0;  // per-symbol SCO error, LSB of the 16-bit drift word
 
   // Decision margins the stimulus keeps away from every threshold
   localparam real DELAY_MARGIN = 16.0;  // 1/256 sample
@@ -179,6 +180,8 @@ package erd_trk_tb_pkg;
     real u_sco;
     real e_sco_prev;
     real s_tol_prev;
+    bit sco_taken;
+    int sco_taken_at;
     real tol_cfo;
     real tol_sco;
     bit gear;
@@ -203,6 +206,10 @@ package erd_trk_tb_pkg;
     int fits;
     int batches;
     int hist_excluded;
+    int sco_symbol_updates;
+    int sco_batch_updates;
+    int sco_batches_dropped;
+    int cfo_cpe_in_gear1;
 
     function new();
       reset_loops();
@@ -229,6 +236,8 @@ package erd_trk_tb_pkg;
       e_tol_prev = 0.0;
       e_sco_prev = 0.0;
       s_tol_prev = 0.0;
+      sco_taken = 1'b0;
+      sco_taken_at = 0;
       gear = 1'b0;
       lock_count = 0;
     endfunction
@@ -407,6 +416,7 @@ package erd_trk_tb_pkg;
       int period = nfft + guard_len(t.tag.mode, t.tag.guard);
       cfg_bank_t cfg = bank[t.tag.bank];
       bit gear_used;
+      bit sco_symbol;
       real a4 = 0.0;
       real a4_raw = 0.0;
       real b4 = 0.0;
@@ -433,8 +443,10 @@ package erd_trk_tb_pkg;
       shift_of[s] = int'(t.tag.shift);
       if (store.exists(s - 200)) store.delete(s - 200);
 
-      // D = 4 fit
-      if (pair_ok(s - 4, s)) begin
+      // D = 4 fit. With F = 5..8 and M > 2 the store holds only the F
+      // references of the batch, so only batch symbols 4 .. F + 3 have one.
+      if (pair_ok(s - 4, s) &&
+          (fault == 12 || !(f >= 5 && f <= 8 && m > 2) || (batch_n >= 4 && batch_n <= f + 3))) begin
         fit_pair(t, store[s-4], net_shift(s - 4, s), a4, b4);
         a4_raw = last_a_raw;
         x.fit_valid = 1'b1;
@@ -443,11 +455,11 @@ package erd_trk_tb_pkg;
       end
 
       // CFO loop
-      if (!gear_used) begin
+      if (!gear_used || !x.fit_valid) begin
+        if (gear_used) cfo_cpe_in_gear1++;
         e_turns = real'(t.cpe) / TWO_16;
         e_tol   = 0.5;
       end else begin
-        if (!x.fit_valid) flag("gear 1 without a D = 4 fit");
         e_turns = ((fault == 2) ? a4_raw : a4) / 4.0;
         e_tol   = FIT_A_TOL / 4.0 * TWO_16 / real'(period);
       end
@@ -460,6 +472,40 @@ package erd_trk_tb_pkg;
       tol_cfo += WORD_STEP_TOL + kp * e_tol + ki * e_tol_prev;
       e_cfo_prev = e_word;
       e_tol_prev = e_tol;
+
+      // SCO loop in gear 0: drift of the D = 4 fit, once its reference
+      // comes two or more symbols after the symbol of the last update
+      sco_symbol = 1'b0;
+      if (!gear_used && x.fit_valid &&
+          (!sco_taken || fault == 11 || s - 4 >= sco_taken_at + 2)) begin
+        real drift;
+        real word;
+        real scale;
+        real e_sym;
+        real e_sym_tol;
+        real kps;
+        real kis;
+        drift = -b4 * real'(nfft);
+        word = $floor(drift * $pow(2.0, real'(12 - int'(t.tag.mode))));
+        if (word > 32767.0) word = 32767.0;
+        if (word < -32768.0) word = -32768.0;
+        scale = 32.0 / (1.0 + $pow(2.0, -real'(5 - int'(t.tag.guard))));
+        e_sym = word * scale;
+        e_sym_tol = (DRIFT_WORD_TOL + (FIT_B_TOL + FIT_B_REL * abs_r(b4 * TWO_32)) / TWO_32 *
+                     real'(nfft) * $pow(2.0, real'(12 - int'(t.tag.mode)))) * scale;
+        kps = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][0]);
+        kis = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][0]);
+        if (fault != 10) begin
+          u_sco = clip(u_sco - (kps * e_sym + kis * e_sco_prev), RATIO_ADJ_MAX);
+          tol_sco += WORD_STEP_TOL + kps * e_sym_tol + kis * s_tol_prev;
+          e_sco_prev = e_sym;
+          s_tol_prev = e_sym_tol;
+          sco_taken = 1'b1;
+          sco_taken_at = s;
+        end
+        sco_symbol = 1'b1;
+        sco_symbol_updates++;
+      end
 
       // Gear entry after the configured run of locked symbols
       if (t.lock) begin
@@ -521,19 +567,25 @@ package erd_trk_tb_pkg;
         x.sco_tol   = SCO_TOL + SCO_REL * abs_r(x.sco_est);
         batches++;
 
-        // SCO loop, with the gear of this symbol's CFO update
+        // SCO loop in gear 1: the batch estimate, when the gear is 1 as it
+        // comes out. A per-symbol error of the same symbol wins.
         e_sco = x.sco_est;
-        kps   = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][gear_used]);
-        kis   = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][gear_used]);
-        if (gear != gear_used &&
-            (cfg.kp[t.tag.mode][LOOP_SCO][0] != cfg.kp[t.tag.mode][LOOP_SCO][1] ||
-             cfg.ki[t.tag.mode][LOOP_SCO][0] != cfg.ki[t.tag.mode][LOOP_SCO][1]))
-          flag("gear changes at the last symbol of an SCO batch");
-        u_sco = clip(u_sco + ((fault == 1) ? 1.0 : -1.0) * (kps * e_sco + kis * e_sco_prev),
-                     RATIO_ADJ_MAX);
-        tol_sco += WORD_STEP_TOL + kps * x.sco_tol + kis * s_tol_prev;
-        e_sco_prev = e_sco;
-        s_tol_prev = x.sco_tol;
+        kps   = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][1]);
+        kis   = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][1]);
+        if (!gear_used && gear && !sco_symbol)
+          flag("gear changes at the last symbol of an SCO batch with no per-symbol error");
+        if (gear_used) begin
+          u_sco = clip(u_sco + ((fault == 1) ? 1.0 : -1.0) * (kps * e_sco + kis * e_sco_prev),
+                       RATIO_ADJ_MAX);
+          tol_sco += WORD_STEP_TOL + kps * x.sco_tol + kis * s_tol_prev;
+          e_sco_prev = e_sco;
+          s_tol_prev = x.sco_tol;
+          sco_taken = 1'b1;
+          sco_taken_at = s;
+          sco_batch_updates++;
+        end else if (gear) begin
+          sco_batches_dropped++;
+        end
         batch_n = 0;
       end else begin
         batch_n++;
