@@ -393,7 +393,15 @@ package erd_trk_tb_pkg;
         lock_count = 0;
       end
       case (t.step)
-        STEP_CLEAR: clear_histories();
+        STEP_CLEAR: begin
+          // A clear leaves the ratio alone, so a fit whose reference came
+          // less than two symbols after the last SCO update is still stale
+          bit taken = sco_taken;
+          int taken_at = sco_taken_at;
+          clear_histories();
+          sco_taken = taken;
+          sco_taken_at = taken_at;
+        end
         STEP_LOOP_RESET, STEP_COLD: begin
           clear_histories();
           reset_loops();
