@@ -41,7 +41,13 @@ Data path
 twice the elementary rate, decimates 2:1 with a half-band filter and
 derotates at the 1x rate. Derotating after the interpolator, as the
 synchronization thesis does, makes a frequency error of ε carriers a plain
-phase step of ε/N turns per 1x sample.
+phase step of ε/N turns per 1x sample. The derotator is a 32-bit phase
+accumulator, a 16-bit sine and cosine generator and a complex multiply. The
+generator reads a 256-entry quarter-wave table (``erd_sincos_rom``, written
+by ``rtl/common/gen_sincos_rom.py``) and corrects it to first order with the
+leftover angle, which keeps the error under 1.2 LSB. A frequency change only
+changes the phase step, so a loop update or a gear shift never steps the
+phase.
 
 ``erd_acq`` counts 1x samples and owns symbol timing. It contains the
 cyclic-prefix correlator ``erd_cpc``. For every symbol it marks the N
@@ -75,7 +81,8 @@ Acquisition and tracking
 ------------------------
 
 Cold acquisition follows the three-step frequency order of the SCO
-estimation paper (section VI):
+estimation paper (section VI). With ``MODE.AUTO`` set it is preceded by
+blind detection of the mode and guard (see `Blind detection`_).
 
 1. Coarse timing. ``erd_cpc`` computes the maximum-likelihood metric
    |γ(m)| − ρ·Φ(m) of the synchronization thesis (section 2.1, equations
@@ -96,17 +103,152 @@ estimation paper (section VI):
    scattered-pilot phase.
 6. Fractional CFO again, now with the integer part removed.
 
-Tracking then sends every symbol through both passes. The CFO loop in
-``erd_trk`` has the loop filter of the synchronization thesis,
-(KP + KI·z⁻¹)/(1 − z⁻¹), so Δu(n) = KP·e(n) + KI·e(n−1) and only u
-accumulates. A change of gains then leaves u untouched. The error e(n) is
-the common phase error of the symbol, converted to a frequency word by a
-constant per mode and guard.
+Tracking then sends every symbol through both passes, and ``erd_trk``
+runs two loops with the loop filter of the synchronization thesis,
+(KP + KI·z⁻¹)/(1 − z⁻¹). So Δu(n) = KP·e(n) + KI·e(n−1) and only u
+accumulates, which means a change of gains or gear leaves u untouched. The
+plan's incremental form integrated only through KI and needed about 130
+symbols in 2K to reach 2 Hz. Each loop word u carries 16 fraction bits. The
+CFO word is held within ±2^(20−mode), half a carrier, and the SCO word
+within ±322,123 (300 ppm in Q2.30).
+
+The tracking unit keeps the scattered pilots of the last eight data symbols
+in eight slots of ``erd_ram_1r1w``, 576 words each in the full build. A
+pilot of symbol r is read one clock before the same slot address is written
+with symbol s, so pilots are taken at one per clock during pass 1. For each
+pair (s, r) four symbols apart the pilot positions coincide. Two pair units
+share a vectoring CORDIC for the angle of Y(s,k)·Y*(r,k), unwrap it along k
+(each step taken into ±π), remove the ramp 2π(k − kc)·Δ/N of the net tagged
+shift Δ between the symbols, and add up Σp and Σx·p with x = k − kc.
+``erd_trk_fit`` forms the denominator n·Σx² − (Σx)² and inverts it by
+the shared sequential Newton–Raphson reciprocal ``erd_recip`` (4 steps), so
+no divide is needed. The fit gives the intercept a, rounded and wrapped into
+±π, and the slope b in turns per carrier times 2^32. The wrap matters
+because after a 2-sample shift in 8K the unwrapped intercept is a full turn
+off, which would read as a 223 Hz error. Fitting against k itself would put
+3.8 Hz per ppm of residual SCO into the intercept.
+
+The slope gives the drift of the pair, α̂ = −b·N/2π samples (the shift ramp
+is already out of b, so the known shifts are not added again). The SCO
+estimator of the SCO estimation paper (section III) takes batches of
+F + 4·M data symbols. With F ≤ 4, or M = 2, the store also holds symbol s − 4
+for the gear-1 fit. With F = 5 to 8 and M > 2 the references fill the store,
+and a symbol whose s − 4 is not a reference has no fit, so gear 1 uses its
+CPE instead. For each reference i the estimator forms
+β̂_i = 768·(2·Σ j·α − (M + 1)·Σ α) / (M·(M² − 1)·(N + Ng)) in Q2.30, the
+least-squares slope over j = 1 to M. The estimate β̂ is the mode of the F
+values: every β̂_i counts the values within 2 ppm of it, the largest count
+wins (the lowest i on a tie), and β̂ is the rounded mean of its members,
+saturated at ±400 ppm. A gap in the index, an abandoned symbol or a missing
+reference drops the batch, and the next data symbol starts a new one.
+
+The CFO loop takes one error per data symbol, the CPE in gear 0 and a
+quarter of the intercept a in gear 1, scaled to a frequency word by
+2^16/(N + Ng). The SCO loop drives the interpolator ratio through
+``SCO_EST`` with Δu = −(KP·e(n) + KI·e(n−1)). In gear 1 its error is the
+batch estimate β̂, once per batch. In gear 0 it takes one error per data
+symbol from the four-symbol fit, e = α̂/(4·(N + Ng)), like the CFO loop takes
+the CPE. We added the gear-0 error because with the default F = 1 and M = 30
+a batch is 121 symbols, and until the loop has pulled in, 200 ppm of drift
+(half a sample per symbol in 2K at guard 1/4) turns the pilots that the time
+interpolation combines by several radians at the band edges. A fit is used
+only if its reference symbol comes two or more data symbols after the symbol
+of the last SCO update, because pilots reach the unit about one symbol after
+capture and the next fits still see the old ratio. Updating on every symbol
+with KP = 3/4 would be unstable. With KP = 3/4 the residual goes from
+200 ppm to about 50, 12 and 3 ppm, one update every 6 symbols.
+
+Gear 1 starts after the update of the ``TRK.GEAR``-th consecutive locked
+symbol, and every clear, loop reset or loss of lock returns to gear 0.
+
+Window drift management smooths the channel delay that ``erd_che`` measures
+for every data symbol, d_s += (d − d_s)/8 with 16 fraction bits, after
+subtracting the shift of every symbol that carries one. When the smoothed
+delay has moved by one sample or more from its first value after a clear
+and no slip is pending, it asks the synchronizer for a slip of
+floor(E + 0.5) samples, clipped to ±4. Past Ng/2 it reports drift past the
+guard. The channel estimator measures the delay from the phase step between
+neighbouring scattered pilots of the symbol, Y(m)·Y*(m−1), weighted by
+m(M − m) so that the sum equals the least-squares numerator. The
+denominator depends only on the pilot count, which the mode and pilot phase
+fix, so it comes from a small constant table.
 
 We use the continual-pilot correlation for the integer step rather than the
 thesis's pilot energy. With a boost of 4/3 a wrong offset still collects at
 least 9/16 of the right offset's energy, so a ratio test of 16/9 on energy
 could never pass. On the correlation a wrong offset adds incoherently.
+
+Breaks in the symbol sequence
+-----------------------------
+
+The synchronizer keeps a symbol timer in clocks. While tracking it measures
+the clocks of 8 symbol periods between real boundaries in a 24-bit count,
+and starts the measurement again after a slip or a re-alignment. When the
+input stops (sleep, a dropout, later a parked scan) the timer coasts: a rate
+accumulator adds 8·period every clock against the measured 8-period clock
+count, so the predicted sample position, the boundaries and the symbol index
+go on as if the samples were still arriving. Coasting ends with the first
+real 1x sample after the input resumes, and the samples that were missed are
+caught up then. A gap before the first measurement starts cold acquisition
+instead.
+
+A warm verify then checks the prediction. It starts 64 samples after the
+first real 1x sample, to let the resampler's filters settle, and arms a
+fractional CFO estimate over one period. Once a period plus 64 samples has
+arrived, the argmax of one period of metrics must lie within ±Ng/2 of the
+predicted boundary. On a pass the count is re-aligned to the peak, the CFO
+step is taken at the next boundary, and the first data window is captured
+with ``GAP``. Its lock test is the pilot-phase check. A verify that gives no
+answer in 6 periods fails, a dropout during a verify does not count as a
+failure, and a second failure raises ``WARM_FAIL`` and starts cold
+acquisition. The first data window comes 2 to about 3.2 periods plus 7Ng/8
+after input resumes, so at most about 3.7 periods with a guard of 1/4, within
+the 4 symbols that the requirements allow.
+
+A dropout is 1024 clocks without a front-end sample while the symbol timing
+is valid. The window being captured is abandoned and the delay is flushed,
+because draining would still leave the abandoned symbol's slot empty. Sleep
+waits two boundaries so the last captured window clears the FFT, then asks
+``erd_sbm`` to drain. Once the drain is done the estimator histories are
+cleared, tracking stops and the SRAM groups go down. A wake is honoured
+only after the block is asleep.
+
+A slip request from the tracking loops is clipped to ±4 samples, ignored at
+zero, and issued at the next tracking boundary once the resampler is idle.
+It stays in flight until the resampler has dropped or repeated its samples,
+and the next window's tag carries the shift.
+
+Blind detection
+---------------
+
+In automatic mode the correlator runs every (N, guard) pair of the build at
+once. One sample lag line of NMAX words serves the three FFT sizes, and for
+each size a product lag line of N/4 words holds the products that leave the
+four guard windows, read N/32, N/16, N/8 and N/4 back. So each size drives
+its four hypotheses from one line, as the recursive sums (2.13) and (2.14)
+of the synchronization thesis allow. One shared 8 × 8 multiplier set forms
+the products of the three sizes in turn, which needs at least 8 clocks
+between 1x samples.
+
+Each hypothesis keeps a peak tracker in flops over ``L_DET`` periods of its
+own length. The metric magnitude is the shift-and-add estimate
+max(L, 7/8·L + S/2), within −3 % and +0.8 % of the true value. A round
+lasts ``L_DET`` periods of the longest mode of the build (L_DET × 10,240
+samples in the full build, L_DET × 2,560 in the 2K build). At the end of a
+round a hypothesis qualifies when its peak position stayed within Ng/8 of
+its mean and |γ| > (ρ/2)·Φ at the peak. We first asked for a positive
+metric, but with the default ρ of 230/256 the right hypothesis often has a
+slightly negative one at 10 dB. Among the qualifying hypotheses the largest
+peak metric normalized by Φ wins, compared by cross-multiplication, and a
+tie goes to the smaller FFT and the shorter guard. A round in which nothing
+qualifies gives no result.
+
+The first result comes about L_DET + 1 periods of the longest mode after the
+start, because the longest lag line must fill first. The synchronizer then
+restarts the coarse, fine and frequency steps in the detected mode. While
+tracking, every round's winner goes to the synchronizer as the monitor. A
+round that spans a transmitter mode change can name a third pair, and the
+``MON_PERIODS`` count absorbs it.
 
 Timing drift and the sub-band correlation
 -----------------------------------------
@@ -169,14 +311,20 @@ full build:
      - sample lag line
      - 8192 × 16
    * - cpc
-     - product lag line
-     - 2048 × 48
+     - product lag lines, one per FFT size
+     - (512 + 1024 + 2048) × 48
    * - cpc
      - fine-timing accumulator
-     - 8193 × 24
+     - 8192 × 32
    * - fft
      - 3 buffers × 4 banks
      - 12 × 2048 × 32
+   * - fft
+     - deferred 2K window
+     - 512 × 47
+   * - trk
+     - scattered-pilot store, 8 slots
+     - 8 × 576 × 32
    * - che
      - pilot grid, two values
      - 2 × 2304 × 32
@@ -219,33 +367,39 @@ Where the design departs from the plan
 * The 8K continual-pilot list holds at most 256 entries (``CP_COUNT.N8K``),
   the size of the previous-pilot store in ``erd_plt``. The map region from
   entry 192 has room for 320.
-* ``erd_cpc`` has one product lag line of NMAX/4 words addressed modulo N/4,
-  not one per FFT size, and its fine-timing accumulator is NMAX × 32. Blind
-  detection will need the three lag lines.
+* The fine-timing accumulator of ``erd_cpc`` is NMAX × 32, not × 24,
+  because it sums up to 15 periods of 28-bit metrics.
+* The pilot store of ``erd_trk`` uses one-read one-write RAMs, about 1.36
+  times the area of single-port RAMs, so the pilot of the reference can be
+  read while the new symbol's pilot is written.
+* After a change from 8K to 2K the 8K transform (14,432 clocks) still runs
+  when the second 2K window starts, and the first 2K transform holds two of
+  the three buffers. ``erd_fft`` then takes the new window into a 512-word
+  FIFO until a buffer frees. It fills to about 396 words. Behind a 4K or 8K
+  transform an overrun still drops the window.
 * The FFT window starts Ng/8 samples (at least 8) before the end of the
   guard interval, so it stays clear of the next symbol under timing error
   and delay spread. The channel estimate absorbs the phase ramp this causes.
 * The FFT is decimation in time. Samples are stored digit-reversed at
   capture and the result lands in natural bin order.
 
-Rules for parts not built yet
------------------------------
+Rules from the second review
+----------------------------
 
-These rules came out of the second review of the plan. The parts they govern
-are not built yet, so they are written here for the designers who build them
-and for the test plan.
+These rules came out of the second review of the plan.
 
 * Scan restore. Restoring a parked context raises a retune request for the
-  parked channel and keeps the parked symbol timer running. Warm verify
+  parked channel and keeps the parked symbol timer running. Nothing of the
+  scanned channel is output once the restore is asked for. Warm verify
   starts, and its failures count, only after the tuner acknowledges.
   Otherwise the tuner is still on the scanned channel, two verifications
   fail, and the fallback to cold acquisition locks to the wrong channel.
 * Drain passes. Sleep, a scan park and a restart commit drain the three held
   symbols. Each drain pass starts only when ``erd_out`` has room for the
-  whole symbol, with a timeout for a stalled sink, and power-down or the first
-  capture of the new epoch waits until the drain ends. Without that, an 8K
-  sink at one beat per 8 clocks loses all three drained symbols, because they
-  arrive about 7,000 clocks apart.
+  whole symbol, with a timeout of 2^17 clocks for a stalled sink, and
+  power-down waits until the drain ends. Without that, an 8K sink at one
+  beat per 8 clocks loses all three drained symbols, because they arrive
+  about 7,000 clocks apart. The restart commit still flushes instead of
+  draining (see the known issues in the README).
 * Gear-1 intercept. The least-squares intercept is wrapped into ±π before it
-  is divided by four. After a 2-sample shift in 8K the unwrapped intercept is
-  a full turn off, which would read as a 223 Hz error.
+  is divided by four.

@@ -292,7 +292,10 @@ Register map
      - immediate
      - 0
      - [0] ``ENABLE``. 1 runs the receiver. 0 stops it, flushes every
-       symbol in flight and returns the synchronizer to idle
+       symbol in flight and returns the synchronizer to idle.
+       [1] ``SLEEP``. 1 puts the block to sleep, 0 wakes it
+       (see `Sleep and wake`_). [2] ``PWR_OFF``. The SRAM groups go off
+       in sleep instead of to retention
    * - 0x008
      - ``COMMIT``
      - write-only
@@ -304,7 +307,8 @@ Register map
      - 
      - [0] ``LOCK``, [1] ``TIMING_VALID``, [2] ``COMMIT_PENDING``,
        [3] ``BANK`` (active bank), [4] ``MAP_BANK`` (active map bank),
-       [5] ``MAP_BUSY``, [6] ``PWR_READY``, [11:8] ``ACQ_STATE``,
+       [5] ``MAP_BUSY``, [6] ``PWR_READY``, [7] ``ASLEEP``,
+       [11:8] ``ACQ_STATE``,
        [23:16] ``EPOCH``
    * - 0x010
      - ``IRQ_STATUS``
@@ -313,7 +317,8 @@ Register map
      - One sticky bit per event: [0] ``LOCK_ACQUIRED``, [1] ``LOCK_LOST``,
        [2] ``OUT_DROP``, [3] ``DROPOUT``, [4] ``DRIFT``,
        [5] ``MODE_CHANGE``, [6] ``RESTART``, [7] ``INT_FAIL``, [8] ``SLIP``,
-       [9] ``PWR_TIMEOUT``, [10] ``RETUNE_TIMEOUT``, [11] ``COMMIT_DONE``
+       [9] ``PWR_TIMEOUT``, [10] ``RETUNE_TIMEOUT``, [11] ``WARM_FAIL``,
+       [12] ``COMMIT_DONE``
    * - 0x014
      - ``IRQ_MASK``
      - immediate
@@ -325,7 +330,9 @@ Register map
      - shadow, restart
      - 0
      - [1:0] ``MODE`` (3 refused), [3:2] ``GUARD``, [5:4] ``BW``
-       (0 = 8 MHz, 1 = 7 MHz, 2 = 6 MHz, 3 refused)
+       (0 = 8 MHz, 1 = 7 MHz, 2 = 6 MHz, 3 refused), [6] ``AUTO``. With
+       ``AUTO`` set, mode and guard are detected blind and ``MODE`` and
+       ``GUARD`` are not used (see `Blind detection`_)
    * - 0x01C
      - ``PILOT``
      - shadow, restart
@@ -359,8 +366,10 @@ Register map
    * - 0x030
      - ``ACQ``
      - shadow
-     - 0x0000_0804
-     - [3:0] ``N_LOSS`` (0 refused), [11:4] ``LOCK_FRAC``, unsigned Q0.8
+     - 0x0000_4804
+     - [3:0] ``N_LOSS`` (0 refused), [11:4] ``LOCK_FRAC``, unsigned Q0.8,
+       [15:12] ``MON_PERIODS``, monitor rounds another mode must win before
+       a mode change is taken (0 refused)
    * - 0x034
      - ``DC``
      - shadow
@@ -382,9 +391,10 @@ Register map
    * - 0x040
      - ``TRK``
      - shadow, restart
-     - 0x0000_1E01
+     - 0x0010_1E01
      - [6:0] ``F``, [13:8] ``M``. Refused unless 1 ≤ F ≤ 64, 2 ≤ M ≤ 32
-       and (F ≤ 8 or M = 2)
+       and (F ≤ 8 or M = 2). [23:16] ``GEAR``, locked data symbols before
+       the loops shift to gear 1, where 0 keeps gear 0
    * - 0x050, 0x054, 0x058
      - ``RATIO_8M``, ``RATIO_7M``, ``RATIO_6M``
      - shadow, restart
@@ -407,7 +417,7 @@ Register map
      - read-only, write clears
      - 0
      - [15:0] saturating count of event i, in the bit order of
-       ``IRQ_STATUS``, i = 0 to 10. A write of any value clears the counter
+       ``IRQ_STATUS``, i = 0 to 11. A write of any value clears the counter
        and is not an error
    * - 0x0F0
      - ``CFO_EST``
@@ -425,6 +435,31 @@ Register map
      - read-only
      - 0
      - [6:0] integer CFO estimate in carriers, signed
+   * - 0x100
+     - ``SCO_EST``
+     - read-only
+     - 0
+     - Sampling-clock loop word, signed Q2.30, added to the nominal ratio
+       W0 of the interpolator
+   * - 0x104
+     - ``DELAY_EST``
+     - read-only
+     - 0
+     - [15:0] smoothed channel delay in the FFT window, signed, in units of
+       1/256 of a 1x sample
+   * - 0x108
+     - ``DETECT``
+     - read-only
+     - 0
+     - [1:0] mode in use, [3:2] guard in use, [4] ``GEAR``, [5]
+       ``DETECTED`` (mode and guard come from blind detection)
+   * - 0x110
+     - ``SCAN``
+     - write pulses, read status
+     - 0
+     - Write: [0] ``PARK``, [1] ``RESTORE``, [4] ``SLOT``. Read: [0]
+       ``BUSY``, [2:1] valid bit per slot, [4] slot of the last park. See
+       `Background scan`_ for the refused writes
    * - 0x400 + 4·(24·set + 8·phase + tap)
      - ``FIR``
      - direct
@@ -495,6 +530,173 @@ At the band edges a position outside 0 to K − 1 takes the value of the
 nearest position inside. Set 0 resets to linear interpolation (phase 0: tap
 3 = 0x4000; phase 1: tap 3 = 0x2AAB, tap 4 = 0x1555; phase 2: tap 3 =
 0x1555, tap 4 = 0x2AAB) and every other coefficient resets to zero.
+
+Tracking
+--------
+
+Once acquisition ends, two loops follow the transmitter. Both use the loop
+filter Δu(n) = KP·e(n) + KI·e(n−1), in which only u accumulates, so a gain
+commit or a gear shift never steps the derotator phase, its frequency word
+or the interpolator ratio. Gains come from the ``GAIN`` registers of the
+bank named in each symbol's tag, per mode, loop and gear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Loop
+     - Error
+     - Output and bound
+   * - CFO, every data symbol
+     - Gear 0: common phase error against the previous symbol. Gear 1: the
+       least-squares intercept of the pilot phase against the symbol four
+       earlier, wrapped into ±π and divided by four
+     - Added to the derotator frequency word, saturated at ±2^31/N
+       (half a carrier)
+   * - SCO
+     - Gear 0, every data symbol: the delay drift over four symbols from
+       the pilot phase slope, divided by 4·(N + Ng). Gear 1, once per batch
+       of F + 4·M data symbols: the histogram mode of the F slope estimates
+       β̂ of the SCO estimation paper (section III), each the least-squares
+       slope of the delay over M symbol pairs four apart
+     - ``SCO_EST``, added to W0 with the opposite sign of the measured
+       drift, saturated at ±300 ppm (±322,123)
+
+Both loops start in gear 0. They shift to gear 1 after ``TRK.GEAR``
+consecutive locked data symbols, and return to gear 0 when lock is lost and
+at every break of the symbol sequence (restart, sleep, dropout, drift past
+the guard, mode change). A cold start clears both loop words. A warm start
+keeps them, so the block wakes with the frequency and ratio it slept with.
+
+The window follows the channel. The channel estimator measures the delay of
+every data symbol from the phase slope of its scattered pilots, and the
+tracking unit smooths it with a factor of 1/8 per symbol (``DELAY_EST``).
+When the smoothed delay has moved by one 1x sample or more from its value at
+the start of tracking, the synchronizer slips (drops) or stuffs (repeats) up
+to 4 samples at the next symbol boundary, counts ``SLIP``, and the next
+symbol's window starts that much later or earlier. A window shift changes no
+output and raises no flag. When the delay moves by more than half the guard
+interval, ``DRIFT`` is raised, the symbols in flight are flushed and timing
+is found again by a warm verify (see `Recovery`_).
+
+Blind detection
+---------------
+
+With ``MODE.AUTO`` set, every cold acquisition starts by detecting the
+mode and guard. The correlator runs every (N, guard) pair of the build at
+once for ``L_DET`` symbol periods of the longest mode, and the pair with the
+largest normalized metric peak and a stable peak position wins. The full
+build detects all twelve pairs, the 2K-maximum build the four 2K pairs.
+``DETECT`` shows the pair in use, and headers carry it.
+
+While tracking, the correlator keeps running as a monitor. When another pair
+wins ``ACQ.MON_PERIODS`` consecutive detection rounds, ``MODE_CHANGE`` is
+raised, the symbols in flight are flushed and cold acquisition runs again.
+The next header carries ``GAP`` and the new mode. With ``AUTO`` clear the
+monitor is off and mode and guard come from ``MODE``.
+
+Sleep and wake
+--------------
+
+Time slicing is driven by ``CTRL.SLEEP``. Setting it while the block tracks
+stops window capture at the next boundary. The three held symbols are then
+drained through pass 2 with the pilots already held, and each drained symbol
+starts only when the output buffer has room for all of it, so a slow sink
+loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
+symbol go, and the output buffer drops it with ``DROP`` on the next header.
+After the drain the SRAM groups go to retention, or off with
+``CTRL.PWR_OFF``, one at a time in the order 0 to 4. ``STATUS.ASLEEP`` is
+set when all five have acknowledged. Input is ignored while asleep, and the
+loop words, the timing and the symbol timer stay in flops.
+
+Clearing ``SLEEP`` powers the groups up in the order 0 to 4 and starts a
+warm start. The synchronizer predicts the symbol boundary from the clocks
+per symbol that it measured while tracking, verifies that the correlation
+peak lies within ±Ng/2 of the prediction, estimates the fractional CFO again
+in the same symbol and checks the pilot phase. The first data window of the
+new burst starts at most 4 symbol periods after input resumes, and its
+header carries ``GAP``. Its index counts every transmitter symbol of the
+gap, by the symbol timer. Two failed verifications raise ``WARM_FAIL`` and
+start cold acquisition. Setting ``SLEEP`` while the block is not tracking
+puts it to sleep at once, and the wake is then a cold start.
+
+A power acknowledge that takes longer than 4096 clocks raises
+``PWR_TIMEOUT`` once and the block keeps waiting, asleep or waking.
+
+Background scan
+---------------
+
+Firmware can park the live channel, let the branch acquire another one and
+come back. Writing ``SCAN.PARK`` with a slot number drains the held symbols
+as for sleep, then saves the acquisition frequency word, both loop words,
+the gear, the mode and guard, the timing, the measured clocks per symbol,
+the predicted position and the symbol index into the slot. The slot's own
+symbol timer keeps running, so it goes on predicting the parked channel's
+boundaries. The branch then asks the tuner to retune (see
+`Tuner handshake`_) and, once the acknowledge rises, acquires the new
+channel cold, with the mode of ``MODE`` or detected blind with ``AUTO``. Its
+offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
+``INT_EST``, ``SCO_EST`` and ``DETECT``. ``STATUS.ACQ_STATE`` reads 11
+(scan) while a slot is parked or being restored.
+
+Writing ``SCAN.RESTORE`` stops the branch at once (symbols in flight are
+flushed, no window is captured), so nothing of the scanned channel is ever
+output as the restored service. The branch asks the tuner back, and only
+after the acknowledge rises does it load the slot, 2 clocks after the
+synchronized acknowledge and 4 clocks after the pin, and start a warm verify
+at the slot timer's predicted boundary. Verify failures count only from
+then. The first header after the restore carries ``GAP``, and its index
+counts every transmitter symbol of the gap. Two failed verifications start
+cold acquisition in the parked mode and guard.
+
+A write of ``SCAN`` gets ``PSLVERR`` if it sets both ``PARK`` and
+``RESTORE``, if it parks while the branch is not tracking with a measured
+symbol rate, is disabled, or has a sleep or restart request open, and if it
+restores while a park or restore is busy or from an empty slot. Other
+branches of the chip have their own handshakes and are not affected.
+
+Recovery
+--------
+
+Every break of the symbol sequence is detected, counted and recovered
+without firmware.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Event
+     - Detected by
+     - Action
+   * - ``LOCK_LOST``
+     - ``N_LOSS`` consecutive lock failures
+     - Flush, cold acquisition with the mode kept (or detected again with
+       ``AUTO``), ``GAP``
+   * - ``MODE_CHANGE``
+     - The monitor, with ``AUTO``
+     - Flush, cold acquisition with detection, ``GAP``
+   * - ``DRIFT``
+     - Smoothed delay beyond ±Ng/2
+     - Flush, warm verify, ``GAP``
+   * - ``DROPOUT``
+     - No input sample for 1024 clocks while symbol timing is valid
+     - The symbol being captured is abandoned, flush, warm verify when
+       input resumes, ``GAP``. In acquisition, cold acquisition again
+   * - ``WARM_FAIL``
+     - Two failed warm verifications
+     - Cold acquisition, ``GAP``
+   * - ``RESTART``
+     - Restart commit
+     - Flush, cold acquisition under the new bank, ``GAP``
+   * - ``OUT_DROP``
+     - Output buffer admission
+     - The symbol is dropped whole, ``DROP`` on the next header
+   * - ``PWR_TIMEOUT``
+     - Power acknowledge later than 4096 clocks
+     - Keep waiting
+   * - ``RETUNE_TIMEOUT``
+     - Tuner acknowledge later than 2^18 clocks
+     - Stay parked
 
 Commit
 ------
@@ -599,15 +801,25 @@ changes a request only when the acknowledge equals it, and it accesses a
 group only while both read on. After reset every request is off. The block
 then requests on for the groups one at a time in the order 0 to 4, each
 after the previous one has acknowledged. Input is accepted once all five
-acknowledge on (``STATUS.PWR_READY``). An acknowledge that takes longer than
-4096 clocks raises ``PWR_TIMEOUT`` once, and the block keeps waiting.
+acknowledge on (``STATUS.PWR_READY``). In sleep the groups go to
+retention (1), or off (0) with ``CTRL.PWR_OFF``, in the same order 0 to 4,
+each once the group before it reads the new state, and a wake brings them
+back on in that order. The contents of a group that was off are lost, and
+the block rebuilds them after the wake. A new sleep or wake request starts
+the walk again from group 0. An acknowledge that takes longer than 4096
+clocks, counted from the last change of any request or acknowledge, raises
+``PWR_TIMEOUT`` once, and the block keeps waiting.
 
 Tuner handshake
 ---------------
 
 ``o_retune_req`` asks the tuner to retune for a background scan, and
-``i_retune_ack`` answers it. Scan contexts are not built yet, so
-``o_retune_req`` stays low and ``i_retune_ack`` is ignored.
+``i_retune_ack`` answers it with a four-phase handshake: the request rises,
+the acknowledge rises, the request falls, the acknowledge falls. The
+acknowledge is synchronized inside. The request rises only while the
+acknowledge reads low and falls only after it reads high. Each edge of the
+acknowledge must come within 2^18 clocks of the request's edge, or
+``RETUNE_TIMEOUT`` is raised and the branch stays parked.
 
 Reset
 -----
@@ -625,14 +837,3 @@ and sees the reset values, and an input sample is ignored because power is
 not up yet. Every symbol that was in flight when reset came is lost, and
 after power-up the block starts cold, without a header for any earlier
 symbol.
-
-Not built yet
--------------
-
-The following are specified by the architecture but are not in this
-release, so the ports and registers above show them only as reserved
-behaviour: blind mode and guard detection and the tracking monitor, the
-sampling-clock loop (``o_ratio`` stays at the nominal W0), gear 1 and window
-drift management, sleep and wake, scan contexts and the tuner handshake,
-recovery from input dropouts and drift past the guard, and the ``DROPOUT``,
-``DRIFT``, ``MODE_CHANGE``, ``SLIP`` and ``RETUNE_TIMEOUT`` events.
