@@ -362,13 +362,29 @@ module erd_fft
     end
   end
 
+  // Releases after a flush. A consumer that registers its release in the
+  // flush clock presents it one clock later, when the flush has already
+  // freed every buffer, so we drop it rather than free a new capture.
+  logic                    flush_r;
+  logic [FFT_RD_PORTS-1:0] release_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= i_flush;
+    end
+  end
+
+  assign release_take = flush_r ? '0 : i_release;
+
   // Buffer states
   always_comb begin
     for (int buffer = 0; buffer < FFT_BUFS; buffer++) begin
       state_nxt[buffer] = state_r[buffer];
     end
     for (int port = 0; port < FFT_RD_PORTS; port++) begin
-      if (i_release[port]) begin
+      if (release_take[port]) begin
         state_nxt[i_release_buf[port]] = BUF_FREE;
       end
     end
@@ -740,7 +756,7 @@ module erd_fft
 
     a_release_result :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_release[port] |-> state_r[i_release_buf[port]] == BUF_RESULT)
+        release_take[port] |-> state_r[i_release_buf[port]] == BUF_RESULT)
     else
       $error("erd_fft: port %0d releases buffer %0d without a result", port, i_release_buf[port]);
   end
