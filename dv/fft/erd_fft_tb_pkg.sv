@@ -122,6 +122,7 @@ package erd_fft_tb_pkg;
     int cut_delay;
     int cut_length = 1;
     bit cut_armed;
+    bit release_after_flush;
     fate_e expected_fate = FATE_RELEASED;
 
     // Observed
@@ -459,6 +460,8 @@ package erd_fft_tb_pkg;
     read_job parked;
     bit quiet;
     bit quick;
+    int late_buffers[$];
+    longint late_cycle = -1;
 
     function new(virtual erd_fft_if vif, fft_monitor monitor);
       this.vif = vif;
@@ -574,6 +577,17 @@ package erd_fft_tb_pkg;
           if (job.position == job.addresses.size()) void'(jobs[p].pop_front());
         end
 
+        // Releases of dropped results, one per port, as a consumer that
+        // registered them in the flush clock presents them
+        if (late_cycle == now_cycle + 1) begin
+          foreach (late_buffers[i]) begin
+            if (i >= FFT_RD_PORTS) break;
+            release_en[i]  = 1'b1;
+            release_buf[i] = FFT_BUF_W'(late_buffers[i]);
+          end
+          late_buffers.delete();
+        end
+
         for (int i = 0; i < pending.size(); i++) begin
           int p = $urandom_range(FFT_RD_PORTS - 1);
           if (pending[i].release_cycle > now_cycle + 1) continue;
@@ -617,6 +631,9 @@ package erd_fft_tb_pkg;
     hold_t expected_hold[$];
     bit last_overrun;
     bit last_reset;
+    longint flush_cycle = -1;
+    int dropped_buffers[$];
+    int late_releases;
     int discards;
     int abandons;
     int ambiguous_count;
@@ -678,7 +695,10 @@ package erd_fft_tb_pkg;
       if (capture != null) end_window(capture, capture.accepted ? FATE_CUT : FATE_DISCARDED);
       foreach (waiting[i]) end_window(waiting[i], FATE_CUT);
       if (computing != null) end_window(computing, FATE_CUT);
-      foreach (results[i]) end_window(results[i], FATE_DROPPED);
+      foreach (results[i]) begin
+        end_window(results[i], FATE_DROPPED);
+        dropped_buffers.push_back(results[i].buffer);
+      end
       capture = null;
       waiting.delete();
       computing = null;
@@ -715,7 +735,11 @@ package erd_fft_tb_pkg;
         if (s.release_en[p] === 1'b1) observe_release(int'(s.release_buf[p]), s.cycle);
       end
 
-      if (s.flush === 1'b1) cut_all();
+      if (s.flush === 1'b1) begin
+        if (flush_cycle != s.cycle - 1) dropped_buffers.delete();
+        cut_all();
+        flush_cycle = s.cycle;
+      end
 
       if (s.in_first === 1'b1) observe_first(s);
       if (s.in_valid === 1'b1) observe_sample(s);
@@ -784,7 +808,19 @@ package erd_fft_tb_pkg;
       reader.on_done(w);
     endfunction
 
+    // In the clock after a flush a release may name a result the flush
+    // dropped, and it must leave every buffer as the flush left it
     function void observe_release(int buffer, longint cycle);
+      if (cycle == flush_cycle + 1) begin
+        foreach (dropped_buffers[i]) begin
+          if (dropped_buffers[i] == buffer) begin
+            trace($sformatf("late release of dropped buffer %0d", buffer));
+            dropped_buffers.delete(i);
+            late_releases++;
+            return;
+          end
+        end
+      end
       foreach (results[i]) begin
         if (results[i].buffer == buffer) begin
           results[i].release_cycle = cycle;
@@ -1101,6 +1137,7 @@ package erd_fft_tb_pkg;
         "overrun": setup_overrun();
         "mode_change_hold": setup_mode_change_hold();
         "flush": setup_cuts(CUT_FLUSH);
+        "flush_release": setup_flush_release();
         "reset": setup_cuts(CUT_RESET);
         default: error($sformatf("unknown scenario %s", scenario));
       endcase
@@ -1180,6 +1217,27 @@ package erd_fft_tb_pkg;
       windows[7].min_cuts = 3;
     endfunction
 
+    // Windows 0 and 1 back to back, so the result of 1 lands in the buffer
+    // that the next capture takes first. Both results are held and dropped
+    // by a flush, released in the clock after it on both ports, and window 2
+    // starts in that same clock.
+    function void setup_flush_release();
+      if (windows.size() < 5) begin
+        error("flush release scenario needs five windows");
+        return;
+      end
+      windows[0].hold_result = 1;
+      windows[0].expected_fate = FATE_DROPPED;
+      windows[1].hold_result = 1;
+      windows[1].cut = CUT_FLUSH;
+      windows[1].cut_after_read = 1;
+      windows[1].cut_delay = 50;
+      windows[1].cut_length = 1;
+      windows[1].release_after_flush = 1;
+      windows[1].expected_fate = FATE_DROPPED;
+      for (int i = 2; i < windows.size(); i++) windows[i].min_cuts = 1;
+    endfunction
+
     function bit finished();
       foreach (windows[i]) if (windows[i].fate == FATE_OPEN) return 0;
       return driver.idle() && cut_cycle < 0;
@@ -1217,6 +1275,10 @@ package erd_fft_tb_pkg;
           else rst_n = 1'b0;
         end
         if (cycle == cut_cycle + cut_window.cut_length) begin
+          if (cut_window.release_after_flush) begin
+            reader.late_buffers = model.dropped_buffers;
+            reader.late_cycle = cycle;
+          end
           monitor.clear();
           driver.resume(cycle);
           reader.quiet = 0;
@@ -1302,6 +1364,12 @@ package erd_fft_tb_pkg;
         foreach (windows[i]) if (windows[i].deferred) held_back++;
         $display("SUMMARY %0d 2K windows waited for a buffer", held_back);
         if (held_back < 2) error($sformatf("only %0d windows waited for a buffer", held_back));
+      end
+      if (scenario == "flush_release") begin
+        $display("SUMMARY %0d releases in the clock after a flush", model.late_releases);
+        if (model.late_releases != 2) begin
+          error($sformatf("%0d late releases, expected 2", model.late_releases));
+        end
       end
       if (scenario == "overrun" && (model.discards != 2 || model.abandons != 1)) begin
         error($sformatf(

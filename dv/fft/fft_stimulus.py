@@ -94,6 +94,8 @@ def plan(test, rng):
         return [(2, "ofdm", 500)] + [(0, "ofdm", 501 + i) for i in range(6)]
     if name == "fft_overrun":
         return [(1, "ofdm", 300 + i) for i in range(8)]
+    if name == "fft_flush_release":
+        return [(0, "ofdm", 600 + i) for i in range(5)]
     if name in ("fft_flush", "fft_reset"):
         modes = [2, 2, 2, 0, 1, 1, 0, 2, 0]
         return [(mode, "ofdm", 400 + i) for i, mode in enumerate(modes)]

@@ -12,7 +12,7 @@ FFT_TESTS_full := fft_sqnr_2k fft_sqnr_4k fft_sqnr_8k \
 	fft_sqnr_tone_2k fft_sqnr_tone_4k fft_sqnr_tone_8k \
 	fft_sqnr_offtone_2k fft_sqnr_offtone_4k fft_sqnr_offtone_8k \
 	fft_stream_2k fft_stream_4k fft_stream_8k \
-	fft_mixed fft_overrun fft_flush fft_reset fft_mode_change_hold
+	fft_mixed fft_overrun fft_flush fft_flush_release fft_reset fft_mode_change_hold
 FFT_TESTS_2k := fft_sqnr_2k_n2k fft_sqnr_tone_2k_n2k fft_sqnr_offtone_2k_n2k fft_stream_2k_n2k
 
 TESTS += $(FFT_TESTS_full) $(FFT_TESTS_2k)
