@@ -1277,7 +1277,7 @@ package erd_fft_tb_pkg;
         if (cycle == cut_cycle + cut_window.cut_length) begin
           if (cut_window.release_after_flush) begin
             reader.late_buffers = model.dropped_buffers;
-            reader.late_cycle = cycle;
+            reader.late_cycle   = cycle;
           end
           monitor.clear();
           driver.resume(cycle);
