@@ -63,13 +63,14 @@ module erd_che
   logic        [GRID_AW-1:0]                 rd_addr;
   cplx_t       [        1:0]                 rd_data;
   logic                                      pilots_busy;
+  logic                                      grid_clear;
 
   erd_che_grid #(
       .NMAX(NMAX)
   ) u_grid (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_clear        (i_clear),
+      .i_clear        (grid_clear),
       .i_sp_valid     (i_sp_valid),
       .i_sp           (i_sp),
       .i_sp_tag       (i_sp_tag),
@@ -106,6 +107,8 @@ module erd_che
   logic                            fir_busy;
   logic signed [        EXP_W-1:0] exponent_max;
   logic        [              2:0] est_slot;
+  logic                            request_end;
+  logic                            clear_pending_r;
 
   assign est_slot = i_est_tag.index[2:0];
 
@@ -149,7 +152,7 @@ module erd_che
           end
         end
         REQ_RUN: begin
-          if (!time_start_r && !fir_start_r && !time_busy && !fir_busy) begin
+          if (request_end) begin
             state_r <= REQ_IDLE;
           end
         end
@@ -180,6 +183,22 @@ module erd_che
           centre_r        <= BIN_W'(3408);
         end
       endcase
+    end
+  end
+
+  // Clear of the grid. A flush can come while pass 2 still sends the symbol
+  // being estimated, so we hold the clear until the request has read the
+  // table for the last time.
+  assign request_end = state_r == REQ_RUN && !time_start_r && !fir_start_r && !time_busy && !fir_busy;
+  assign grid_clear = (i_clear || clear_pending_r) && (state_r == REQ_IDLE || request_end);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_pending_r <= 1'b0;
+    end else if (grid_clear) begin
+      clear_pending_r <= 1'b0;
+    end else if (i_clear) begin
+      clear_pending_r <= 1'b1;
     end
   end
 
@@ -319,8 +338,16 @@ module erd_che
 
   a_no_pilots_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r != REQ_IDLE |-> !i_sp_valid && !i_cpe_valid && !i_clear)
-  else $error("erd_che: pilots, phase or clear during an estimate");
+      state_r != REQ_IDLE |-> !i_sp_valid && !i_cpe_valid)
+  else $error("erd_che: pilots or phase during an estimate");
+
+  a_clear_pending_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear_pending_r |-> state_r != REQ_IDLE)
+  else $error("erd_che: grid clear held past the end of the estimate");
+
+  a_grid_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grid_clear |-> !time_busy)
+  else $error("erd_che: grid cleared while the time interpolator reads it");
 `endif
 
 endmodule

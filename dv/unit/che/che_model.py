@@ -65,6 +65,9 @@ def generate(path, coef_path, seed, mode, scenario):
     def request(index):
         lines.append(f"R {index} {int(rng.integers(0, 2))} {mode}")
 
+    def request_clear(index, delay):
+        lines.append(f"Q {index} {int(rng.integers(0, 2))} {mode} {delay}")
+
     def run(first, count, drain):
         for n in range(count):
             index = first + n
@@ -102,6 +105,14 @@ def generate(path, coef_path, seed, mode, scenario):
         pilots(20, -120, 3)
         pilots(21, -120, 3)
         request(21)
+    # Clears during a request: the estimate still uses the pilots from before
+    # the clear, and a lone symbol after it must not see them
+    for first, delay in ((600, 1), (620, 2), (640, 700)):
+        lines.append("C")
+        run(first, 5, 0)
+        request_clear(first + 2, delay)
+        pilots(first + 7, 0, 3)
+        request(first + 7)
     # Static channel with slips and stuffs on the symbols on either side of
     # each requested one, whose estimate must also match the true channel
     lines.append("C")
@@ -290,8 +301,8 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
             delays += 1
         elif cmd[0] == "E":
             model.cpe(int(cmd[1]))
-        elif cmd[0] == "R":
-            index, bank, mode = (int(v) for v in cmd[1:])
+        elif cmd[0] in ("R", "Q"):
+            index, bank, mode = (int(v) for v in cmd[1:4])
             coefs = sets[FIR_SET_OF_BANK[bank]]
             # A position carries at most half an LSB of rounding per rail and
             # a few hundredths of truncation, so below one LSB in complex
@@ -331,6 +342,9 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
                 truth_worst = max(truth_worst, nmse)
                 if nmse > SLIP_NMSE_DB:
                     errors.append(f"request {index}: {nmse:.1f} dB from the true channel")
+            # The clear during the request takes effect after it
+            if cmd[0] == "Q":
+                model.clear()
     if cursor != len(out_lines):
         errors.append(f"{len(out_lines) - cursor} unexpected beats")
     if truth_checked != len(truth):

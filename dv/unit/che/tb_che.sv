@@ -215,6 +215,25 @@ module tb_che #(
           @(posedge clk iff (h_valid && h_ready && h.last));
           idle(3);
         end
+        // Request with a clear the given number of clocks after its start,
+        // as a flush during pass 2 gives
+        "Q": begin
+          count = $fscanf(file, "%d %d %d %d", index, request_bank, mode, value);
+          est_start = 1'b1;
+          est_tag = '0;
+          est_tag.index = 20'(index);
+          est_tag.bank = request_bank != 0;
+          est_tag.mode = mode_e'(mode);
+          idle(1);
+          est_start = 1'b0;
+          est_tag   = '0;
+          idle(value - 1);
+          clear = 1'b1;
+          idle(1);
+          clear = 1'b0;
+          @(posedge clk iff (h_valid && h_ready && h.last));
+          idle(3);
+        end
         default: $fatal(1, "tb_che: unknown command %s", command);
       endcase
     end
