@@ -239,7 +239,8 @@ module erd_sbm
   // Pass start and end
   assign slot_full = slot_valid_r[slot_head_r];
   // A symbol offered during a flush or a drain, or while the RAMs are not
-  // powered, is dropped and its FFT buffer handed straight back.
+  // powered, is dropped. Its FFT buffer is handed straight back, except in a
+  // flush, which frees every FFT buffer itself.
   assign pass_start = i_pass1_done && !pass_active_r && !i_flush && pwr_ready && !drain_r;
   assign pass_discard = i_pass1_done && !pass_active_r && (i_flush || !pwr_ready || drain_r);
   assign rd_count_start = slot_full ? carrier_count(slot_tag_r[slot_head_r].mode) : '0;
@@ -277,7 +278,8 @@ module erd_sbm
           pass_draining_r <= 1'b0;
         end
         if (i_flush) begin
-          pass_writing_r <= 1'b0;
+          pass_writing_r  <= 1'b0;
+          pass_released_r <= 1'b1;
         end
         if (release_now) begin
           pass_released_r <= 1'b1;
@@ -424,14 +426,17 @@ module erd_sbm
       .o_count(fetch_queue_count)
   );
 
-  // Buffer release, once per pass, early on a flush
+  // Buffer release, once per pass. The release goes out a clock later, when
+  // a flush in this clock has already freed the buffer, so none is sent then.
   always_comb begin
     release_now = 1'b0;
     release_buf = pass_buf_r;
-    if (pass_discard) begin
+    if (i_flush) begin
+      release_now = 1'b0;
+    end else if (pass_discard) begin
       release_now = 1'b1;
       release_buf = i_pass1_buf;
-    end else if (pass_active_r && !pass_released_r && (fetch_complete || i_flush)) begin
+    end else if (pass_active_r && !pass_released_r && fetch_complete) begin
       release_now = 1'b1;
     end
   end
@@ -677,6 +682,10 @@ module erd_sbm
   a_fft_data_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_arrive |-> i_fft_rd_valid)
   else $error("erd_sbm: FFT read data missing at the expected latency");
+
+  a_no_release_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !o_fft_release)
+  else $error("erd_sbm: FFT buffer released after a flush freed it");
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

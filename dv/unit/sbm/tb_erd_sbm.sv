@@ -323,6 +323,11 @@ module tb_erd_sbm;
         end
       end
 
+      // A flush frees every FFT buffer
+      if (flush) begin
+        buffer_owned = '0;
+      end
+
       // Estimate start, once per streamed symbol and ahead of its first beat
       if (est_start && drain_pending && est_starts_pending < stream_q.size()) begin
         longint unsigned waited;
