@@ -1297,6 +1297,7 @@ module erd_tb_top
     int  final_mode;
     int  final_guard;
     int  after = 0;
+    int  lost;
     int  value;
     real signal = 0;
     real error = 0;
@@ -1322,10 +1323,14 @@ module erd_tb_top
         genie += scoreboard.results[i].genie_error;
       end
     end
+    // Either the monitor or the lock test may see the change first, and both
+    // re-acquire with detection in automatic mode
     read_count(5, value);
+    read_count(1, lost);
     figures.push_back($sformatf(
-                      "MODE_CHANGE %0d, %0d gap flags, %0d symbols after the change, MER %.2f dB, genie %.2f dB",
+                      "MODE_CHANGE %0d, LOCK_LOST %0d, %0d gap flags, %0d symbols after the change, MER %.2f dB, genie %.2f dB",
                       value,
+                      lost,
                       scoreboard.gap_flags,
                       after,
                       error > 0 ? db(
@@ -1335,7 +1340,7 @@ module erd_tb_top
                           signal / genie
                       ) : 0.0
                       ));
-    expect_that(value >= 1, "MODE_CHANGE not counted");
+    expect_that(value + lost >= 1, "neither MODE_CHANGE nor LOCK_LOST counted");
     expect_that(scoreboard.gap_flags >= 2, $sformatf("%0d gap flags", scoreboard.gap_flags));
     expect_that(after >= 4, $sformatf("%0d symbols out in the new mode", after));
     expect_that(scoreboard.wrong_mode == 0, $sformatf(
