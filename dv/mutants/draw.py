@@ -20,7 +20,7 @@ UNIT_TEST = {
     "acq": "acq_2k_g16_breaks",
     "fft": "fft_mixed",
     "plt": "plt_pass1",
-    "trk": "trk_cfo_loop",
+    "trk": "trk_track",
     "che": "che_unit_2k",
     "eqz": "eqz_unit",
     "sbm": "sbm_unit",
