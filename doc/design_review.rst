@@ -5,9 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second review of the plan followed. Each
 row gives the failing case that the review showed, its severity, the fix now
 in the design or the specification, and the test or run that covers it.
-Tests are make targets of ``make test`` unless the row says otherwise. A row
-marked *not yet run* covers a feature that is not built yet, and its test
-is listed in ``verification.rst``.
+Tests are make targets of ``make test`` unless the row says otherwise.
 
 First review
 ------------
@@ -34,27 +32,27 @@ First review
        every 5,000 inputs is lost and that SCO sign is never corrected
      - serious
      - η has an integer bit and one input slot can produce two outputs
-     - ``rsmp_count_plus``, ``rsmp_count_minus``. SCO tracking at both signs not yet run (SCO loop not built)
+     - ``rsmp_count_plus``, ``rsmp_count_minus``, ``top_sco_2k_awgn_p200``, ``top_sco_2k_awgn_m200``
    * - DR-03
      - LS fit against k puts the slope into the intercept, 3.8 Hz per ppm of
        residual SCO and 112 Hz for one slip in 8K
      - serious
      - Fit against k − kc, known shift ramps removed before the fit
-     - not yet run (SCO estimator not built)
+     - ``trk_fit`` (pure delay change and a slip with no CFO, in 2K and 8K), ``top_track_2k``
    * - DR-04
      - After a slip the channel estimate mixes pilots of two window frames,
        up to ±2.6 rad at the 2K band edges
      - serious
      - Every contributing pilot is rotated into the data symbol's window by
        the net tagged shift, in either direction
-     - ``che_unit_2k``, ``che_unit_8k`` (shifts in both directions). ``top_slip_200ppm_*`` fails until drift management is built
+     - ``che_unit_2k``, ``che_unit_8k`` (slips and stuffs on both sides of a data symbol, against the true channel), ``top_slip_200ppm_slow``. ``top_slip_200ppm_fast`` fails one slip during the SCO pull-in (known issue)
    * - DR-05
      - The first symbols after a start or clear interpolate with grid values
        that were never written
      - serious
      - A valid bit per stored value, and the latest value alone until two
        exist
-     - ``che_unit_2k`` (first symbols after a clear), ``top_first_symbols_2k``
+     - ``che_unit_2k`` (first symbols after a clear), ``top_first_symbols_2k``, ``top_sleep_off_2k``, ``top_wake_drift_2k``
    * - DR-06
      - The CPE of symbol s is needed by the estimator before it exists
      - minor
@@ -78,13 +76,13 @@ First review
      - The CPE ignores window shifts, and a 2-sample slip in 8K reads near π
      - serious
      - Previous continual pilots rotated by the tag's shift ramp
-     - ``plt_pass1`` (8K slips of ±2 samples)
+     - ``plt_pass1`` (8K slips of ±2 samples). The 8K guard 1/4 cold start at 200 ppm and 10 dB (``top_track_8k_g4_200ppm``, accept) fails in the integer search before any slip (known issue)
    * - DR-10
      - A sequence break strands or misorders held symbols
      - serious
      - Every break flushes the delay, releases bank holds and clears history.
        Slots go by arrival order
-     - ``sbm_unit`` (flush cases), ``acq_2k_g16_breaks``, ``top_reset_traffic``. ``top_dropout`` fails until dropout recovery is built
+     - ``sbm_unit`` (flush and drain cases), ``acq_2k_g16_breaks``, ``acq_2k_g8_warm``, ``top_reset_traffic``, ``top_dropout``, ``top_dropout_acq``, ``top_sleep_ret_2k``, ``top_wake_drift_2k``, ``acq_2k_scan_restore``
    * - DR-11
      - The scattered-pilot phase is never acquired, so three starts in four
        use data carriers as pilots
@@ -103,7 +101,7 @@ First review
        symbols in 2K to reach 2 Hz
      - serious
      - Loop filter (KP + KI·z⁻¹)/(1 − z⁻¹)
-     - ``trk_cfo_loop``, ``top_track_2k``
+     - ``trk_cfo_loop``, ``trk_loops``, ``top_track_2k``, ``top_track_4k``, ``top_track_8k`` (accept)
    * - DR-14
      - Pass 2 and the output buffer need two accesses per clock on
        single-port RAMs
@@ -144,9 +142,9 @@ Second review
        acquisition locks to that channel
      - serious
      - Restore raises a retune request for the parked channel, keeps the
-       parked symbol timer running, and starts warm verify only after the
-       acknowledge (specified, scan not built)
-     - not yet run (scan contexts not built)
+       parked symbol timer running, stops all output when the restore is
+       asked for, and starts warm verify only after the acknowledge
+     - ``acq_2k_scan_restore`` (acknowledge three periods late), ``erd_acq_ctx`` and ``sim_acq_ctx`` (``make formal``). No top-level scan test yet
    * - SR-3
      - 8K drain at sleep with a sink at one beat in 8 clocks: the three
        drained symbols arrive 7,000 clocks apart and all three are dropped
@@ -154,8 +152,8 @@ Second review
      - serious
      - Each drain pass starts only when the output buffer has room for the
        whole symbol, with a timeout for a stalled sink, and power-down waits
-       for the drain (specified, drain not built)
-     - not yet run (drain passes not built)
+       for the drain
+     - ``sbm_unit_8k`` (one word per 8 clocks, no drop), ``top_drain_slow_8k``, ``top_drain_stall_2k``
    * - SR-4
      - A commit requested before any symbol timing exists waits for a
        boundary that never comes, for instance a block set for 8 MHz on a
@@ -168,8 +166,7 @@ Second review
        intercept a full turn off, a false 223 Hz error in gear 1
      - serious
      - The intercept is wrapped into ±π before it is divided by four
-       (specified, gear 1 not built)
-     - not yet run (gear 1 not built)
+     - ``trk_wrap`` (8K guard 1/4, gear 1, 2-sample shift), ``trk_track``
    * - SR-6
      - Shadow writes during a pending commit are copied at the boundary, so
        the new epoch runs with half of one update and half of the next
