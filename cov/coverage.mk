@@ -21,7 +21,11 @@ COV_NO_SIM := gen_genie_awgn gen_genie_impaired
 # for a success rate, and would take most of the run. We leave them out by
 # default, and COV_SKIP= brings them back. Each of their blocks of ten trials
 # keeps the data of its last trial only, because the trials share one plusarg.
-COV_SKIP ?= top_acq_4k_guard% big_acq_4k_guard%
+#
+# The four-branch bench runs the 2K top four times over, which adds no line of
+# its own, and its simulator built with coverage took over half an hour, so it
+# is built and run without coverage.
+COV_SKIP ?= top_acq_4k_guard% big_acq_4k_guard% multi_mrc_2k
 COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
 COV_DATA_MAP := --map 'top_acq_4k_guard(\d+)=top/acq/g\1_*.dat' \
 	--map 'big_acq_4k_guard(\d+)=big/acq/top/acq/g\1_*.dat'

@@ -6,8 +6,10 @@ floating-point model written from the specification. A NumPy transmitter and cha
 (``dv/gen/erd_gen.py``) writes a front-end stream and its ground truth into a case folder under
 ``build/gen/``. The SystemVerilog testbench (``dv/top/``) programs the block over APB, streams the
 samples in, collects the output symbols and compares every symbol with what was transmitted.
-The FFT has its own testbench in ``dv/fft/`` and the other blocks have unit testbenches under
-``dv/unit/``. They are not described here.
+The FFT and the tracking unit have their own testbenches in ``dv/fft/`` and ``dv/trk/``, each
+with a README, and the other blocks have unit testbenches under ``dv/unit/``. ``dv/multi/``
+runs four 2K branches on one transmission through four independent Rayleigh channels and
+combines their outputs by CSI (``multi_mrc_2k``). Those benches are not described here.
 
 Stimulus
 --------
@@ -122,11 +124,12 @@ assertions and the cover groups in ``dv/top/erd_tb_top.sv``. One simulator is bu
      - Programs the shadow registers, loads the map and the interpolator set, commits and
        enables. It records the configuration of every epoch it commits.
    * - ``erd_power_model``
-     - Follows each power request with an acknowledge after a random delay of up to 60 ns,
-       off the clock edge, and checks that the groups come up in order.
+     - Follows each power request with an acknowledge after a random delay (60 ns by default,
+       longer with a plusarg), off the clock edge, and checks the order of the groups in
+       power-up, sleep and wake.
    * - ``erd_input_driver``
-     - One sample every 8 clocks, or 8 plus a random extra, with pauses for dropouts. The
-       driver starts only after PWR_READY.
+     - One sample every 8 clocks, or 8 plus a random extra, with pauses for dropouts and burst
+       gaps. The driver starts only after PWR_READY.
    * - ``erd_out_monitor``
      - Applies backpressure (a ready percentage and an optional stall window) and assembles
        header and carrier beats into symbols.
@@ -166,8 +169,10 @@ Checks
      - MER of the design against the transmitted data carriers (output divided by 512) is at
        most 1 dB below the genie MER with pilot-based estimation over the same symbols.
    * - CSI
-     - Per symbol, the sum of the design's CSI over carriers where the model gives 4 to 250 is
-       within a factor of 2 of the model, CSI_GAIN times |8 N H|^2 / 2**36.
+     - Per symbol, the mean CSI of the design is within 2 + 10 % of the mean the model computes
+       from its own channel estimate with the rounded formula of the interface specification,
+       and the sum over carriers where the model gives 4 to 250 is within a factor of 2 of
+       CSI_GAIN times |8 N H|^2 / 2**36 of the true channel.
    * - Drops
      - No drop flag without a stall. After a stall, OUT_DROP counts exactly the indices missing
        before drop-flagged headers.
@@ -180,9 +185,11 @@ Checks
      - PREADY in every access phase, PSLVERR never X.
    * - Power
      - A request changes only when its acknowledge equals it, state 3 is never requested, and
-       groups leave OFF in order.
+       groups go up and down in the order 0 to 4.
+   * - Automatic mode
+     - With ``MODE.AUTO`` the header's mode and guard equal those of the transmitted symbol.
    * - Tuner
-     - ``o_retune_req`` stays 0.
+     - ``o_retune_req`` stays 0, because no top-level test parks a context yet.
    * - Watchdog
      - Every test has a cycle limit (MAX_KCYCLES) and fails when it expires.
 
@@ -297,15 +304,69 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        each epoch carry that epoch's guard, the output ends in the new epoch.
      - Mode change mid-stream, DR-07
      - Passes
-   * - ``top_dropout``
-     - Input dropout of 1.5 symbol periods in the middle of a window.
-     - DR-10, DR-11
-     - Fails and listed (dropout recovery not built)
+   * - ``top_track_4k``
+     - As ``top_track_2k`` on the full build in 4K with KP, KI = 1/8, 1/16, residual after 50
+       symbols.
+     - Frequency tracking target
+     - See results
+   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``
+     - 2K GI 1/4 at +200 and -200 ppm, 25 dB, AWGN and a quasi-static channel with the 5.2 us
+       profile. F = 8, M = 2, SCO gains 3/4 and 1/16. The residual is the RMS of SCO_EST against
+       the true ratio, read once per symbol over 32 symbols after 80 symbols of tracking, and
+       must be 2 ppm or less.
+     - SCO tracking target, DR-02
+     - See results
    * - ``top_slip_200ppm_slow``, ``_fast``
-     - 2K GI 1/4 at -200 and +200 ppm for 120 symbols, so the window slips several times. MER
-       over every output symbol.
-     - MER target at 200 ppm, slip during drift, DR-02, DR-04
-     - Fails and listed (drift management and SCO loop not built)
+     - 2K GI 1/4 at -200 and +200 ppm. MER within 1 dB of the genie (given the true SCO) over
+       the symbols after 80 of tracking, and around each slip the worst of three symbols no
+       more than 1 dB further below the genie than the symbols 4 to 8 away.
+     - MER target at 200 ppm, slip during drift, DR-04
+     - See results
+   * - ``top_dropout``
+     - Input dropout of 1.5 symbol periods in the middle of a window. At least 24 symbols out,
+       DROPOUT counted, warm-start figure of 4 symbol periods or less.
+     - DR-10, DR-11
+     - See results
+   * - ``top_dropout_acq``
+     - A dropout during cold acquisition, then acquisition to output.
+     - DR-10
+     - See results
+   * - ``top_dc_offset``
+     - A front-end DC offset of 5 % of full scale on both rails. MER from input sample 163,840,
+       five time constants of the default DC pole.
+     - DC removal
+     - See results
+   * - ``top_sleep_ret_2k``, ``top_sleep_off_2k``
+     - Sleep in tracking with retention, and with power-off, a burst gap with no input, and a
+       wake. Drain, power order, ASLEEP, warm-start figure of 4 symbol periods or less, index
+       through the gap, GAP flag, MER after the wake.
+     - Time slicing, DR-05, DR-10
+     - See results
+   * - ``top_wake_drift_2k``
+     - As ``top_sleep_ret_2k`` with the receiver clock 768 samples (3 Ng) off during the gap.
+       Both verifications fail, WARM_FAIL is counted, cold acquisition locks again.
+     - A wake with drift beyond the guard
+     - See results
+   * - ``top_drain_stall_2k``, ``top_drain_slow_8k``
+     - Sleep with the sink stalled (timeout, then drops and the DROP flag), and an 8K sleep with
+       a sink that takes one beat per 8 clocks (no drop).
+     - SR-3
+     - See results
+   * - ``top_power_handshake``
+     - Power-up with acknowledges up to 2 us late, handshake rules.
+     - Power handshake
+     - See results
+   * - ``top_blind_2k_g0`` ... ``g3``
+     - Cold start with ``MODE.AUTO`` on the 2K build at each guard. DETECT, header mode and
+       guard, MER.
+     - Blind detection
+     - See results
+   * - ``top_auto_guard_2k``, ``top_auto_guard_early_2k``
+     - In automatic mode the transmitter switches from GI 1/32 to GI 1/8, after the first output
+       and early. MODE_CHANGE or LOCK_LOST counted, GAP, output in the new guard, no symbol
+       output under the wrong guard.
+     - A mode change mid-stream, without firmware
+     - See results
    * - ``top_acq_4k_guard0`` ... ``guard2``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the full build. A trial succeeds when TIMING_EST is less than one sample from the
@@ -318,68 +379,59 @@ Acceptance targets
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 45 55
 
    * - Target
-     - Test
-     - Status
-   * - Timing acquisition 90% or more, 4K, 10 dB, GI 1/8, 1/16, 1/32
-     - ``top_acq_4k_guard*``
-     - Met, 94, 97 and 97 of 100 at GI 1/32, 1/16 and 1/8
-   * - Frequency residual 2 Hz or less after 100 symbols, 2K
-     - ``top_track_2k``
-     - Met, 0.88 Hz
-   * - Frequency residual after 50 and 25 symbols in 4K and 8K
-     - none yet
-     - Not yet run, there is no 4K or 8K tracking test
+     - Tests
+   * - Timing acquisition 90 % or more, 4K, 10 dB, GI 1/8, 1/16, 1/32
+     - ``top_acq_4k_guard0`` to ``guard2``
+   * - Frequency residual 2 Hz or less after 100, 50 and 25 symbols in 2K, 4K and 8K
+     - ``top_track_2k``, ``top_track_4k``, ``top_track_8k`` (accept)
    * - SCO residual 2 ppm RMS, 10 to 200 ppm, quasi-static and fmTU 0.015
-     - none yet (case ``fading_8k_200ppm`` is written)
-     - Not yet run, SCO loop not built
+     - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``, and the sweep
+       ``acc_sco_2k_*`` over 10, 50 and 200 ppm of both signs in AWGN, quasi-static and Jakes
+       channels (accept; the Jakes cases use F = 63, M = 2, because the channel's own mean delay
+       moves between symbols four apart)
    * - MER within 1 dB of the genie at 25 dB with 200 ppm SCO
-     - ``top_slip_200ppm_*``
-     - Fails and listed, SCO loop not built. Without SCO the design is 0.12 dB below the
-       genie (``top_cold_2k``)
+     - ``top_slip_200ppm_slow``, ``_fast`` (2K), ``acc_mer_8k_p200``, ``_m200`` (accept)
    * - Warm restart back in tracking within 4 symbols
-     - none yet
-     - Not yet run, sleep and wake not built
+     - ``top_sleep_ret_2k``, ``top_sleep_off_2k``, ``top_dropout``, ``acc_sleep_ret_8k``,
+       ``acc_dropout_8k`` (accept)
+
+The warm-start figure is the number of symbol periods from the first input sample after the
+gap to the start of the first data window of the new burst, taken Ng/8 (at least 8) samples
+before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST`` against the
+true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. Before the SCO
+loop has pulled in, the first output symbols after a cold start at 200 ppm match no
+transmitted symbol, so the 200 ppm tests measure after 80 symbols and tolerate unmatched
+symbols before that point.
 
 Corner cases
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 45 55
 
    * - Case
-     - Test
-     - Status
+     - Tests
    * - Fractional CFO near half a carrier (2.45 carriers)
      - ``top_cold_2k``, ``big_cold_8k`` (-2.45 carriers)
-     - Passes
    * - A slip during 200 ppm drift
-     - ``top_slip_200ppm_slow``, ``_fast``
-     - Fails and listed (drift management not built)
+     - ``top_slip_200ppm_slow``, ``_fast``, ``che_unit_2k``, ``che_unit_8k``
    * - A commit on the boundary cycle
-     - ``top_commit_sweep`` (random placement only)
-     - Passes, boundary cycle hit only by chance
+     - ``top_commit_sweep`` (random placement only), ``cfg_unit`` and ``acq_2k_g32_restart``
+       (directed)
    * - A mode change mid-stream
-     - ``top_mode_change``
-     - Passes
+     - ``top_mode_change`` (by firmware), ``top_auto_guard_2k``, ``top_auto_guard_early_2k``
+       (automatic)
    * - A stall longer than the output buffer
-     - ``top_stall_drop``
-     - Passes
+     - ``top_stall_drop``, ``top_drain_stall_2k``
    * - A wake with drift beyond the guard
-     - none
-     - Not yet run, there is no sleep control at the ports
+     - ``top_wake_drift_2k``
 
 The boundary cycle cannot be seen at the ports, so ``top_commit_sweep`` places its commits at
-random and only hits the boundary cycle by chance. A directed hit needs the boundary's timing
-relative to the input samples, which the interface does not define yet. Sleep, wake, scan,
-loss of lock and drift past the guard have no register or port that starts them, so their DR
-checks (DR-05 after wake, DR-09, DR-10 for sleep and park) and SR-2 (scan restore) and SR-3
-(drain at sleep) wait for that interface. SR-1 (8K continual pilots at 117 to 200 ppm) is
-covered by ``plt_pass1`` alone, because ``big_cold_8k`` runs without SCO. SR-5 (gear-1
-intercept wrap) has no test until gear 1 is built.
+random and only hits the boundary cycle by chance.
 
 A gain-only commit waits until the idle bank is free, which in tracking is about four symbol
 periods after the previous commit. ``top_commit_sweep`` therefore requests no commit in the last
@@ -417,115 +469,6 @@ The cover groups in ``erd_tb_top.sv`` are built with ``--coverage-user`` and eac
 Results
 -------
 
-The figures below are from one run of the whole list on the 2K build unless a test says
-otherwise. MER is over the output symbols of the test, with the genie and the design seeing
-the same symbols and the genie's pilot history starting where the design's does.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 12 60
-
-   * - Test
-     - Result
-     - Figures
-   * - ``gen_genie_awgn``
-     - PASS
-     - Genie 23.29 dB (prediction 23.29 dB), true channel 25.06 dB (25.00 dB)
-   * - ``gen_genie_impaired``
-     - PASS
-     - Genie 11.18 dB (noise-only prediction 12.34 dB), true channel 13.98 dB (14.04 dB)
-   * - ``top_regs``, ``_full``
-     - PASS
-     - Register map checked with 0 failures, TIMING_EST included
-   * - ``top_cold_2k``, ``_full``
-     - PASS
-     - MER 23.53 dB, genie 23.65 dB, true channel 24.99 dB, 14 symbols, worst symbol 0.26 dB
-       below the genie, CSI 0.98 to 0.99 of the model. CFO_EST 2.450 carriers, INT_EST 2. Both
-       builds give the same figures
-   * - ``big_cold_4k``
-     - PASS
-     - Full build. MER 23.65 dB, genie 23.65 dB, true channel 24.98 dB, 15 symbols, worst
-       symbol 0.13 dB below the genie, CSI 1.00 of the model. CFO_EST 1.300 carriers, INT_EST 1
-   * - ``big_cold_8k``
-     - PASS
-     - Full build. MER 23.62 dB, genie 23.63 dB, true channel 25.03 dB, 15 symbols, worst
-       symbol 0.09 dB below the genie, CSI 1.00 of the model. CFO_EST -2.450 carriers,
-       INT_EST -2
-   * - ``top_first_symbols_2k``
-     - PASS
-     - Same stream as ``top_cold_2k``, MER 23.53 dB against 23.65 dB, worst symbol 0.26 dB below
-       the genie
-   * - ``top_spacing_random``
-     - PASS
-     - MER 23.54 dB, genie 23.66 dB, 15 symbols, worst symbol 0.25 dB below the genie
-   * - ``top_int_offset_*``
-     - 5 of 5
-     - MER 0.02 to 0.39 dB below the genie over 6 symbols (-1: 23.53 against 23.55, 0: 23.23
-       against 23.62), worst symbol 1.00 dB below (offset 0). CFO_EST and INT_EST exact at
-       every offset
-   * - ``top_sp_phase_*``
-     - 4 of 4
-     - MER 23.50 to 23.56 dB against a genie of 23.48 to 23.52 dB over 7 symbols, worst symbol
-       0.22 dB below the genie (phase 1)
-   * - ``top_track_2k``
-     - PASS
-     - Residual 0.88 Hz after 100 symbols (CFO_EST 99.12 Hz), MER 8.48 dB, genie 8.51 dB over
-       96 symbols
-   * - ``top_backpressure``
-     - PASS
-     - MER 28.52 dB, genie 28.70 dB at 30 dB, 38 symbols, worst symbol 0.54 dB below the genie
-   * - ``top_stall_drop``
-     - PASS
-     - 3 symbols dropped, 1 drop flag. MER 28.52 dB, genie 28.70 dB over 35 symbols
-   * - ``top_reset_traffic``
-     - PASS
-     - 2 symbols before the reset. After the second cold start MER 28.41 dB, genie 28.54 dB
-       over 11 symbols
-   * - ``top_commit_sweep``
-     - PASS
-     - 8 gain-only commits (epoch 9), CSI 0.97 to 0.99 of each epoch's model, MER 28.52 dB
-   * - ``top_commit_pending``
-     - PASS
-     - 4 refused shadow writes (epoch 5), MER 28.33 dB, genie 28.67 dB (not checked)
-   * - ``top_commit_no_timing``
-     - PASS
-     - 12 commits taken at once (epoch 13), no output symbols from noise
-   * - ``top_mode_change``
-     - PASS
-     - Epochs 1 to 2, 12 symbols, 2 gap flags, MER 23.24 dB
-   * - ``top_dropout``
-     - KNOWN-FAIL
-     - MER -7.79 dB, genie 23.68 dB over 33 symbols. The design follows the genie up to the
-       dropout and then falls to about -9 dB. Two symbols after it match no transmitted symbol,
-       and CSI drops to 0.36 of the model
-   * - ``top_slip_200ppm_*``
-     - KNOWN-FAIL
-     - 94 (slow) and 95 (fast) checker errors. Output symbols match no transmitted symbol from
-       index 19 on
-   * - ``top_acq_4k_guard0`` ... ``guard2``
-     - PASS
-     - Full build. 94, 97 and 97 of 100 trials at GI 1/32, 1/16 and 1/8. Every failed trial
-       read TIMING_EST one sample late
-
-Every top-level MER test now passes. In 2K the design is at most 0.39 dB below the genie at
-25 dB (``top_int_offset_0``) and 0.13 to 0.34 dB below it at 30 dB. The earlier shortfall of
-1.1 to 3.1 dB, which grew with SNR, came from the DC-removal high-pass and went away when the
-default DC_SHIFT was raised to 15 (see the DC removal section of the architecture document).
-The comparison of the windowed-sinc set with the linear set 0 on the design has not been
-repeated since that change, because no test runs the linear set.
-
-The unit tests all pass except four known failures. ``fft_sqnr_offtone_4k`` and
-``fft_sqnr_offtone_8k`` miss the 60 dB off-bin-tone SQNR limit on their first window (59.32 dB
-in 4K and 55.47 dB in 8K), while ``fft_sqnr_offtone_2k`` passes with a worst case of
-60.44 dB. ``plt_modes`` fails 1 of 5015 checks and ``plt_margins`` reports a 2K noise p99 of
-0.372. In the same run
-``make formal`` passed every proof and every Verilator run in ``formal/README.rst``, including
-``sim_cfg_reset`` (1294 commits). The context-restore proof was not run because the scan
-contexts are not built.
-
-The top-level tests other than the acquisition trials take about 31 minutes of CPU.
-``top_slip_200ppm_*`` take about 3 minutes each, ``big_cold_8k`` 2.5 minutes, ``top_track_2k``
-2.2 minutes, ``big_cold_4k`` 1.6 minutes and the 2K cold-start tests 40 to 70 seconds each. The
-trials do not log their CPU time. In the latest run the whole ``make test`` at one job per core
-took about 22 minutes from the first simulator build to the last result, and the 300 trials
-ran for about 15 minutes of that.
+The figures of the last run of the whole list, and of the acceptance runs, are in the
+README's table of measured results, each with the test that measured it. Tests that fail are
+listed in ``dv/known_failures.txt`` and in the README's known issues with their reasons.

@@ -5,10 +5,11 @@ MULTI_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/multi/erd_multi_
 MULTI_TB_FLAGS := --timescale 1ps/1ps --top-module erd_multi_top
 MULTI_RUN := dv/multi/run_multi.sh
 
-# The 2K build only. A failed build leaves "failed" in the stamp, so the tests report FAIL.
+# The 2K build only, without coverage. A failed build leaves "failed" in the stamp, so the
+# tests report FAIL.
 $(BUILD)/multi/sim/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(MULTI_TB_SOURCES)
 	@mkdir -p $(@D)
-	@if $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(MULTI_TB_FLAGS) -GNMAX=$(NMAX_2k) -f $(TOP_F) \
+	@if $(VERILATOR) $(VL_SIM_FLAGS) $(MULTI_TB_FLAGS) -GNMAX=$(NMAX_2k) -f $(TOP_F) \
 	    $(MULTI_TB_SOURCES) -Mdir $(@D)/obj -o erd_multi > $(@D)/build.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
@@ -21,7 +22,7 @@ $(BUILD)/multi/gen/%/stamp: $(GEN_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_mult
 define multi_test
 TESTS += $(1)
 $(BUILD)/results/$(1).result: $(BUILD)/multi/sim/stamp $(BUILD)/multi/gen/$(2)/stamp $(MULTI_RUN)
-	@$(MULTI_RUN) $(BUILD) $(2) $(1) '$(VL_RUN_FLAGS) $$(VL_COV_RUN)' $(3)
+	@$(MULTI_RUN) $(BUILD) $(2) $(1) '$(VL_RUN_FLAGS)' $(3)
 endef
 
 # Maximum-ratio combining of four Rayleigh branches
