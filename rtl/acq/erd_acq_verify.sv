@@ -214,7 +214,7 @@ module erd_acq_verify
   else $error("erd_acq_verify: frequency estimate armed while one is running");
 
   a_start_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) !(i_start && i_abort))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_start && i_abort))
   else $error("erd_acq_verify: start and abort together");
 
   a_offset_range :
