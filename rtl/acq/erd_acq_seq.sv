@@ -896,6 +896,10 @@ module erd_acq_seq
   assign o_ev_warm_fail = ev_warm_fail_r;
 
 `ifndef SYNTHESIS
+  a_verify_start_in_verify :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_verify_start |-> state_r == ACQ_VERIFY)
+  else $error("erd_acq_seq: warm verify started outside the verify state");
+
   a_fsm_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r inside {[ACQ_IDLE : ACQ_SCAN]}
