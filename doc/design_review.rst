@@ -174,3 +174,48 @@ Second review
      - Shadow and map writes are refused with PSLVERR while a commit is
        pending, shown in ``STATUS.COMMIT_PENDING``
      - ``top_commit_pending``, ``cfg_unit``
+
+Changes made during design
+--------------------------
+
+Three changes to the architecture came out of design and testing, after
+both reviews. They were not put through a review of their own. Each row
+gives the case that showed the need, the change and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-1
+     - With the default batch (F = 1, M = 30) the first SCO update comes
+       121 symbols after tracking starts, and 200 ppm of drift turns the
+       pilots that the time interpolation combines by several radians at
+       the band edges meanwhile
+     - serious
+     - In gear 0 the SCO loop takes one error per data symbol from the
+       four-symbol fit, used only if its reference symbol comes two or
+       more data symbols after the last update
+     - ``trk_track``, ``top_sco_2k_awgn_p200``, ``top_sco_2k_awgn_m200``,
+       ``top_sco_2k_static_m200``, ``top_slip_200ppm_slow``
+   * - DC-2
+     - After an 8K-to-2K change the last 8K transform still runs when the
+       second 2K window starts, the first 2K transform holds the other two
+       buffers, and a result held longer than about 2,000 clocks dropped the
+       window
+     - serious
+     - ``erd_fft`` takes the new 2K window into a 512-word FIFO until a
+       buffer frees
+     - ``fft_mode_change_hold``, ``fft_overrun``
+   * - DC-3
+     - A flush from a loss of lock or a mode change one clock after pass 2
+       requested a channel estimate cleared the grid under the running
+       request
+     - minor
+     - The grid clear is held until the running request ends
+     - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
+       into a request), ``top_auto_guard_2k``
