@@ -84,8 +84,10 @@ module erd_tb_top
   ))
   else tb_error("X on a control output");
 
+  bit retune_expected;
+
   a_no_retune :
-  assert property (@(posedge clk) disable iff (!rst_n) !tb_if.retune_req)
+  assert property (@(posedge clk) disable iff (!rst_n || retune_expected) !tb_if.retune_req)
   else tb_error("o_retune_req raised");
 
   a_pready :
@@ -1592,6 +1594,8 @@ module erd_tb_top
     figures.push_back($sformatf("register map checked, %0d failures", failures.size()));
   endtask
 
+`include "dv/top/erd_tb_scan.svh"
+
   // Main sequence
   initial begin
     tb_if.rst_n = 1'b0;
@@ -1648,6 +1652,9 @@ module erd_tb_top
       "power": test_power();
       "blind": test_blind();
       "auto_change": test_auto_change();
+      "scan": test_scan();
+      "scan_timeout": test_scan_timeout();
+      "scan_refuse": test_scan_refuse();
       default: finish_test({"unknown test ", test_name});
     endcase
     finish_test("");

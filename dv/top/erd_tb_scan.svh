@@ -1,0 +1,504 @@
+  // Background scan tests with a tuner model, included in erd_tb_top
+
+  localparam logic [31:0] SCAN_PARK = 32'h01;
+  localparam logic [31:0] SCAN_RESTORE = 32'h02;
+  localparam int unsigned SCAN_SLOT_LSB = 4;
+  localparam int unsigned EVENT_WARM_FAIL = 11;
+  localparam int unsigned EVENT_RETUNE_TIMEOUT = 10;
+
+  // Tuner model state
+  erd_case scan_case;
+  erd_ref_model scan_model;
+  erd_scoreboard live_board;
+  erd_scoreboard scan_board;
+  bit tuned_away;
+  bit feed_running;
+  int unsigned live_line;
+  int unsigned scan_line;
+  int unsigned resume_line;
+  int park_ack_cycles;
+  int restore_ack_cycles;
+  int ack_fall_cycles;
+  int retune_requests;
+  int unsigned headers_at_request;
+  longint unsigned request_cycle;
+  longint unsigned ack_cycle;
+  longint unsigned switch_cycle;
+
+  // Handshake rules as the tuner sees them. The acknowledge reaches the block through a
+  // two-flop synchronizer, so it must have been stable for three samples before the request
+  // may move.
+  a_retune_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tb_if.retune_req
+  ) |-> !tb_if.retune_ack && !$past(
+      tb_if.retune_ack
+  ) && !$past(
+      tb_if.retune_ack, 2
+  ))
+  else tb_error("o_retune_req rose while the acknowledge could still read high");
+
+  a_retune_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      tb_if.retune_req
+  ) |-> tb_if.retune_ack && $past(
+      tb_if.retune_ack
+  ) && $past(
+      tb_if.retune_ack, 2
+  ))
+  else tb_error("o_retune_req fell before the acknowledge could read high");
+
+  a_tuner_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_if.retune_ack != $past(
+      tb_if.retune_ack
+  ) |-> tb_if.retune_ack == tb_if.retune_req)
+  else tb_error("tuner model moved its acknowledge against the request");
+
+  // Tuner: odd requests tune away to the scanned channel, even ones tune back. The channel
+  // changes with the rising acknowledge. A negative delay never acknowledges.
+  task automatic tuner_run();
+    forever begin
+      @(posedge clk);
+      if (tb_if.retune_req === 1'b1 && tb_if.retune_ack === 1'b0) begin
+        int delay;
+        retune_requests++;
+        request_cycle = cycle;
+        headers_at_request = monitor.headers;
+        tb_note($sformatf("retune request %0d", retune_requests));
+        delay = retune_requests % 2 == 1 ? park_ack_cycles : restore_ack_cycles;
+        if (delay < 0) begin
+          while (tb_if.rst_n === 1'b1) @(posedge clk);
+          continue;
+        end
+        cycles(delay);
+        #(urange(100, 2 * HALF_PERIOD_PS - 100));
+        tuned_away = retune_requests % 2 == 1;
+        switch_cycle = cycle;
+        tb_if.retune_ack = 1'b1;
+        ack_cycle = cycle;
+        tb_note($sformatf("retune acknowledged, tuned to the %s channel",
+                          tuned_away ? "scanned" : "live"));
+      end else if (tb_if.retune_req === 1'b0 && tb_if.retune_ack === 1'b1) begin
+        cycles(ack_fall_cycles);
+        #(urange(100, 2 * HALF_PERIOD_PS - 100));
+        tb_if.retune_ack = 1'b0;
+      end
+    end
+  endtask
+
+  // Front end: one sample slot every 8 clocks. The live transmitter advances in every slot,
+  // also while the scanned channel is delivered. The first slot after a channel change is
+  // left empty, so that the first sample of a channel never meets the acknowledge in the
+  // synchronizer and the count of accepted samples starts at line 0 of the new channel.
+  task automatic tuner_feed();
+    bit away = 0;
+    feed_running = 1;
+    while (live_line < stimulus.samples.size() && feed_running) begin
+      logic [2*IN_W-1:0] sample;
+      bit send = 1;
+      if (tuned_away != away) begin
+        away = tuned_away;
+        send = 0;
+        if (!away) resume_line = live_line + 1;
+      end
+      if (away) begin
+        if (scan_line >= scan_case.samples.size()) break;
+        sample = send ? scan_case.samples[scan_line][2*IN_W-1:0] : '0;
+        if (send) scan_line++;
+      end else begin
+        sample = stimulus.samples[live_line][2*IN_W-1:0];
+      end
+      live_line++;
+      tb_if.s_tvalid <= send;
+      tb_if.s_tdata  <= sample;
+      @(posedge clk);
+      tb_if.s_tvalid <= 1'b0;
+      tb_if.s_tdata  <= 24'($urandom);
+      cycles(7);
+    end
+    feed_running = 0;
+  endtask
+
+  // The symbol whose header is out when the switch is made still belongs to the old board
+  task automatic switch_board(erd_scoreboard board);
+    erd_symbol open_symbol = monitor.current;
+    if (open_symbol != null) while (monitor.current == open_symbol) @(posedge clk);
+    while (monitor.received.size() > 0) @(posedge clk);
+    scoreboard = board;
+  endtask
+
+  task automatic scan_write(logic [31:0] value, output bit error);
+    apb.write(REG_SCAN, value, error);
+  endtask
+
+  task automatic scan_setup(bit start_feed);
+    string path;
+    retune_expected = 1;
+    park_ack_cycles = plusarg_int("PARK_ACK_CYCLES", 2000);
+    restore_ack_cycles = plusarg_int("RESTORE_ACK_CYCLES", 2000);
+    ack_fall_cycles = plusarg_int("ACK_FALL_CYCLES", 300);
+    live_board = scoreboard;
+    if ($value$plusargs("SCAN_CASE=%s", path)) begin
+      scan_case = new(path);
+      if (!scan_case.load()) finish_test({"cannot load scanned case ", path});
+      scan_model = new(scan_case, firmware);
+      scan_board = new(scan_model);
+    end
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    fork
+      tuner_run();
+    join_none
+    if (!start_feed) return;
+    firmware.enable();
+    fork
+      tuner_feed();
+    join_none
+  endtask
+
+  // Tracking with a measured symbol rate: the timer needs 8 tracked periods
+  task automatic scan_wait_tracking(int outputs);
+    bit reached;
+    logic [31:0] status;
+    wait_state(ACQ_TRACK, ACQ_LOCKED, 60 * symbol_cycles(), reached);
+    expect_that(reached, "live channel never tracked");
+    while (live_board.checked < outputs && feed_running) @(posedge clk);
+    firmware.read_status(status);
+    expect_that(status[0] && live_board.checked >= outputs, $sformatf(
+                "before the park: LOCK %0d, %0d live symbols out", status[0], live_board.checked));
+  endtask
+
+  task automatic wait_request(int number, longint unsigned timeout_cycles, string what);
+    longint unsigned start = cycle;
+    while (retune_requests < number && cycle - start < timeout_cycles) @(posedge clk);
+    expect_that(retune_requests >= number, {"no retune request after ", what});
+  endtask
+
+  // Offsets read back against a channel's truth
+  function automatic real carriers_of(logic [31:0] word, erd_case channel);
+    return real'($signed(word)) / (2.0 ** 32) * channel.param["fft_size"];
+  endfunction
+
+  function automatic real timing_error(erd_case channel, real estimate, real upto_1x);
+    real period = channel.param["fft_size"] + channel.param["guard_length"];
+    real best = 1e9;
+    foreach (channel.symbols[s]) begin
+      real error;
+      if (channel.symbols[s].boundary > upto_1x) continue;
+      error = estimate - (channel.symbols[s].boundary + 11.0);
+      error = error - period * $floor(error / period + 0.5);
+      if ((error < 0 ? -error : error) < (best < 0 ? -best : best)) best = error;
+    end
+    return best;
+  endfunction
+
+  // The integer step finds round(cfo) once the fractional part, within half a carrier, is out
+  function automatic int integer_offset(erd_case channel);
+    return $rtoi($floor(channel.param["cfo_carriers"] + 0.5));
+  endfunction
+
+  task automatic check_offsets(erd_case channel, string name, bit full);
+    logic [31:0] data;
+    real cfo;
+    real sco_truth = (1.0 / (1.0 + channel.param["sco_ppm"] * 1e-6) - 1.0) * 1e6;
+    real sco;
+    real timing;
+    int offset;
+
+    read_register(REG_CFO_EST, data);
+    cfo = carriers_of(data, channel);
+    read_register(REG_INT_EST, data);
+    offset = int'($signed(data[INT_OFS_W-1:0]));
+    expect_that(offset == integer_offset(channel), $sformatf(
+                "%s: INT_EST %0d, channel offset %.2f carriers", name, offset,
+                channel.param["cfo_carriers"]));
+    expect_that(cfo - channel.param["cfo_carriers"] < 0.05 &&
+                channel.param["cfo_carriers"] - cfo < 0.05, $sformatf(
+                "%s: CFO_EST %.3f carriers, true %.3f", name, cfo, channel.param["cfo_carriers"]));
+    figures.push_back($sformatf("%s: CFO_EST %.3f carriers (true %.3f), INT_EST %0d", name, cfo,
+                                channel.param["cfo_carriers"], offset));
+    if (!full) return;
+
+    read_register(REG_TIMING_EST, data);
+    timing = timing_error(channel, real'(data[13:0]), real'(scan_line) / 2.0);
+    expect_that(timing < 1.5 && timing > -1.5, $sformatf(
+                "%s: TIMING_EST %0d, %.2f samples from the nearest true boundary", name, data[13:0],
+                timing));
+    read_register(REG_SCO_EST, data);
+    sco = real'($signed(data)) / (2.0 ** 30) * 1e6;
+    expect_that(sco - sco_truth < 4.0 && sco_truth - sco < 4.0, $sformatf(
+                "%s: SCO_EST %.2f ppm, true %.2f ppm", name, sco, sco_truth));
+    figures.push_back($sformatf("%s: TIMING_EST %0d (error %.2f samples), SCO_EST %.2f ppm (true %.2f)",
+                                name, data[13:0], timing, sco, sco_truth));
+    read_register(REG_DETECT, data);
+    expect_that(int'(data[1:0]) == int'(channel.param["mode"]) &&
+                int'(data[3:2]) == int'(channel.param["guard"]) && !data[5], $sformatf(
+                "%s: DETECT 0x%02h, channel mode %0d guard %0d", name, data[5:0],
+                int'(channel.param["mode"]), int'(channel.param["guard"])));
+  endtask
+
+  // Park the live channel, acquire the scanned one, restore. With a late acknowledge the
+  // tuner stays on the scanned channel for several symbol periods after the restore.
+  task automatic test_scan();
+    int scan_symbols = plusarg_int("SCAN_SYMBOLS", 10);
+    int after_symbols = plusarg_int("AFTER_SYMBOLS", 6);
+    bit late = plusarg_int("LATE_ACK", 0);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    int offset_before;
+    int headers_at_park;
+    int headers_at_restore;
+    int drained;
+    int live_before;
+    int unmatched_before;
+    int first;
+    int value;
+    longint unsigned park_cycle;
+    longint unsigned restore_cycle;
+    logic [31:0] data;
+    logic [31:0] status;
+    bit error;
+
+    scan_setup(1);
+    if (scan_case == null) return;
+    scan_wait_tracking(6);
+    check_offsets(stimulus, "live before the park", 0);
+
+    // Park: the held symbols drain, then the request rises
+    offset_before = model.index_offset;
+    headers_at_park = monitor.headers;
+    park_cycle = cycle;
+    scan_write(SCAN_PARK, error);
+    expect_that(!error, "PARK in tracking refused");
+    wait_request(1, 8 * symbol_cycles(), "the park");
+    if (retune_requests < 1) return;
+    drained = headers_at_request - headers_at_park;
+    figures.push_back($sformatf("%0d held symbols out in the %0d cycles from PARK to the request",
+                                drained, request_cycle - park_cycle));
+    expect_that(drained >= 3, $sformatf("%0d symbols drained before the retune request", drained));
+    firmware.read_status(status);
+    expect_that(status[11:8] == ACQ_SCAN, $sformatf("ACQ_STATE %0d while parked", status[11:8]));
+    switch_board(scan_board);
+    live_before = live_board.checked;
+
+    // Scanned channel, cold
+    while (retune_requests == 1 && !tb_if.retune_ack) @(posedge clk);
+    apb.read_ok(REG_SCAN, data);
+    expect_that(data[1] && !data[2] && data[4] == 0, $sformatf(
+                "SCAN reads 0x%02h after parking into slot 0", data[4:0]));
+    while (scan_board.checked < scan_symbols && feed_running &&
+           cycle - ack_cycle < 40 * symbol_cycles())
+    @(posedge clk);
+    expect_that(scan_board.checked >= scan_symbols, $sformatf(
+                "%0d symbols of the scanned channel out, %0d expected", scan_board.checked,
+                scan_symbols));
+    expect_that(live_board.checked == live_before, "a live symbol was output during the scan");
+    check_offsets(scan_case, "scanned", 1);
+    expect_that(scan_board.results.size() > 0 && scan_board.results[0].gap,
+                "first symbol of the scanned channel without GAP");
+    if (scan_board.checked > 0)
+      expect_that(scan_board.mer_db() >= scan_board.genie_mer_db() - margin, $sformatf(
+                  "scanned channel MER %.2f dB, genie %.2f dB", scan_board.mer_db(),
+                  scan_board.genie_mer_db()));
+    figures.push_back($sformatf("scanned channel: %0d symbols, MER %.2f dB, genie %.2f dB",
+                                scan_board.checked, scan_board.mer_db(),
+                                scan_board.genie_mer_db()));
+
+    // Restore: nothing more of the scanned channel, the live one found at its predicted place
+    restore_cycle = cycle;
+    scan_write(SCAN_RESTORE, error);
+    expect_that(!error, "RESTORE of slot 0 refused");
+    headers_at_restore = monitor.headers;
+    switch_board(live_board);
+    unmatched_before = live_board.unmatched;
+    wait_request(2, 4 * symbol_cycles(), "the restore");
+    while (retune_requests == 2 && !tb_if.retune_ack && cycle - restore_cycle < 400_000) begin
+      cycles(symbol_cycles() / 8);
+      read_count(EVENT_WARM_FAIL, value);
+      expect_that(value == 0, $sformatf(
+                  "WARM_FAIL count %0d before the tuner acknowledged the restore", value));
+    end
+    figures.push_back($sformatf("restore acknowledged %0d cycles after the write",
+                                ack_cycle - restore_cycle));
+    expect_that(monitor.headers == headers_at_restore, $sformatf(
+                "%0d headers between RESTORE and the tuner acknowledge",
+                monitor.headers - headers_at_restore));
+    while (live_board.checked < live_before + after_symbols && feed_running &&
+           cycle - ack_cycle < 24 * symbol_cycles())
+    @(posedge clk);
+    feed_running = 0;
+    cycles(64);
+
+    // Output after the restore
+    expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
+                "%0d live symbols after the restore, %0d expected",
+                live_board.checked - live_before, after_symbols));
+    expect_that(live_board.unmatched == unmatched_before, $sformatf(
+                "%0d symbols after RESTORE match no live symbol",
+                live_board.unmatched - unmatched_before));
+    first = -1;
+    foreach (live_board.results[i])
+      if (first < 0 && live_board.results[i].first_cycle > restore_cycle) first = i;
+    expect_that(first >= 0, "no live symbol after the restore");
+    read_count(EVENT_WARM_FAIL, value);
+    figures.push_back($sformatf("WARM_FAIL count %0d after the restore", value));
+    if (!late) expect_that(value == 0, $sformatf("WARM_FAIL count %0d after the restore", value));
+    if (first >= 0) begin
+      erd_result result = live_board.results[first];
+      expect_that(result.gap, "first symbol after the restore without GAP");
+      if (value == 0) begin
+        expect_that(model.index_offset == offset_before, $sformatf(
+                    "index offset %0d after the restore, %0d before: the gap was not counted",
+                    model.index_offset, offset_before));
+        figures.push_back($sformatf(
+                          "first symbol after the restore: index %0d, sent %0d, GAP, %.2f symbol periods after input resumed",
+                          result.index, result.tx_index, warm_start_figure(resume_line, result)));
+      end
+      check_first_after(first, 4, margin, "after the restore");
+    end
+    expect_that(live_board.mer_db() >= live_board.genie_mer_db() - margin, $sformatf(
+                "live MER %.2f dB, genie %.2f dB", live_board.mer_db(), live_board.genie_mer_db()));
+    figures.push_back($sformatf("live channel: %s", live_board.mer_summary()));
+
+    // Restored offsets (INT_EST from the slot) and the handshake at rest
+    check_offsets(stimulus, "live after the restore", 0);
+    read_count(EVENT_RETUNE_TIMEOUT, value);
+    expect_that(value == 0, $sformatf("RETUNE_TIMEOUT count %0d", value));
+    firmware.read_status(status);
+    apb.read_ok(REG_SCAN, data);
+    expect_that(status[11:8] != ACQ_SCAN && !data[0], $sformatf(
+                "ACQ_STATE %0d, SCAN 0x%02h after the restore", status[11:8], data[4:0]));
+    expect_that(retune_requests == 2 && !tb_if.retune_req, $sformatf(
+                "%0d retune requests, request %0d at the end", retune_requests, tb_if.retune_req));
+  endtask
+
+  // A retune acknowledge that never comes
+  task automatic test_scan_timeout();
+    int value;
+    logic [31:0] data;
+    logic [31:0] status;
+    bit error;
+
+    scan_setup(1);
+    scan_wait_tracking(6);
+    apb.write_ok(REG_IRQ_MASK, 32'h1 << EVENT_RETUNE_TIMEOUT);
+    apb.write_ok(REG_IRQ_STATUS, 32'h1FFF);
+    cycles(4);
+    expect_that(tb_if.irq === 1'b0, "o_irq high before the park");
+    scan_write(SCAN_PARK, error);
+    expect_that(!error, "PARK in tracking refused");
+    wait_request(1, 8 * symbol_cycles(), "the park");
+    if (retune_requests < 1) return;
+
+    // Not before 2^18 clocks, then once
+    while (cycle < request_cycle + RETUNE_TIMEOUT_CLKS - 2048) @(posedge clk);
+    read_count(EVENT_RETUNE_TIMEOUT, value);
+    read_register(REG_IRQ_STATUS, data);
+    expect_that(value == 0 && !data[EVENT_RETUNE_TIMEOUT] && tb_if.irq === 1'b0, $sformatf(
+                "RETUNE_TIMEOUT %0d, IRQ_STATUS 0x%04h 2048 cycles before the timeout", value,
+                data));
+    while (cycle < request_cycle + RETUNE_TIMEOUT_CLKS + 2048) @(posedge clk);
+    read_count(EVENT_RETUNE_TIMEOUT, value);
+    read_register(REG_IRQ_STATUS, data);
+    firmware.read_status(status);
+    expect_that(value == 1, $sformatf("RETUNE_TIMEOUT count %0d after the timeout", value));
+    expect_that(data[EVENT_RETUNE_TIMEOUT], $sformatf("IRQ_STATUS 0x%04h after the timeout", data));
+    expect_that(tb_if.irq === 1'b1, "o_irq low after the timeout");
+    expect_that(status[11:8] == ACQ_SCAN && tb_if.retune_req === 1'b1, $sformatf(
+                "not parked after the timeout: ACQ_STATE %0d, request %0d", status[11:8],
+                tb_if.retune_req));
+    figures.push_back($sformatf(
+                      "RETUNE_TIMEOUT %0d, IRQ_STATUS 0x%04h, ACQ_STATE %0d, %0d headers since the request",
+                      value, data, status[11:8], monitor.headers - headers_at_request));
+    expect_that(monitor.headers == headers_at_request, "output while parked without an acknowledge");
+
+    // Interrupt clears with the bit
+    apb.write_ok(REG_IRQ_STATUS, 32'h1 << EVENT_RETUNE_TIMEOUT);
+    cycles(4);
+    expect_that(tb_if.irq === 1'b0, "o_irq still high after RETUNE_TIMEOUT was cleared");
+    feed_running = 0;
+  endtask
+
+  task automatic expect_scan_refused(logic [31:0] value, string what);
+    bit error;
+    int requests = retune_requests;
+    scan_write(value, error);
+    expect_that(error, $sformatf("%s: SCAN write of 0x%02h accepted", what, value));
+    cycles(256);
+    expect_that(retune_requests == requests, $sformatf(
+                "%s: a retune request followed the refused write", what));
+  endtask
+
+  // Refused SCAN writes: PSLVERR, no request, slot state kept
+  task automatic test_scan_refuse();
+    logic [31:0] data;
+    logic [31:0] status;
+    longint unsigned start;
+    bit reached;
+    bit error;
+
+    // Disabled, then enabled without input
+    scan_setup(0);
+    expect_scan_refused(SCAN_PARK, "PARK while disabled");
+    firmware.enable();
+    cycles(2000);
+    expect_scan_refused(SCAN_PARK, "PARK with no input");
+    expect_scan_refused(SCAN_RESTORE, "RESTORE from an empty slot");
+    fork
+      tuner_feed();
+    join_none
+
+    // Tracking, but no symbol rate measured yet
+    wait_state(ACQ_TRACK, ACQ_LOCKED, 60 * symbol_cycles(), reached);
+    expect_that(reached, "live channel never tracked");
+    expect_scan_refused(SCAN_PARK, "PARK before the symbol rate is measured");
+    while (live_board.checked < 6 && feed_running) @(posedge clk);
+    expect_scan_refused(SCAN_PARK | SCAN_RESTORE, "PARK with RESTORE");
+    expect_scan_refused(SCAN_RESTORE, "RESTORE from empty slot 0");
+    expect_scan_refused(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), "RESTORE from empty slot 1");
+    apb.read_ok(REG_SCAN, data);
+    expect_that(data[2:1] == 0, $sformatf("SCAN 0x%02h after refused writes", data[4:0]));
+
+    // Park into slot 1, a restore while the park is busy
+    scan_write(SCAN_PARK | (32'h1 << SCAN_SLOT_LSB), error);
+    expect_that(!error, "PARK into slot 1 in tracking refused");
+    scan_write(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), error);
+    expect_that(error, "RESTORE of the slot being parked accepted");
+    wait_request(1, 8 * symbol_cycles(), "the park");
+    while (!tb_if.retune_ack) @(posedge clk);
+    cycles(64);
+    apb.read_ok(REG_SCAN, data);
+    expect_that(data[2] && !data[1] && data[4], $sformatf(
+                "SCAN reads 0x%02h after parking into slot 1", data[4:0]));
+    expect_scan_refused(SCAN_RESTORE, "RESTORE from empty slot 0 while slot 1 is parked");
+    expect_scan_refused(SCAN_PARK, "PARK during the cold start of the scanned channel");
+
+    // Sleep while the scanned channel is being acquired: going to sleep, asleep, waking
+    firmware.control(1, 1, 0);
+    expect_scan_refused(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), "RESTORE while going to sleep");
+    start = cycle;
+    do firmware.read_status(status); while (!status[7] && cycle - start < 100_000);
+    expect_that(status[7], "not asleep after the sleep request");
+    expect_scan_refused(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), "RESTORE while asleep");
+    firmware.control(1, 0, 0);
+    expect_scan_refused(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), "RESTORE while waking");
+    start = cycle;
+    do firmware.read_status(status); while (!status[6] && cycle - start < 100_000);
+    expect_that(status[6] && !status[7], $sformatf("STATUS 0x%08h after the wake", status));
+    cycles(256);
+    apb.read_ok(REG_SCAN, data);
+    expect_that(data[2], $sformatf("SCAN reads 0x%02h after sleep, slot 1 lost", data[4:0]));
+
+    // The restore is taken once awake
+    switch_board(live_board);
+    scan_write(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), error);
+    expect_that(!error, "RESTORE of slot 1 refused once awake");
+    wait_request(2, 4 * symbol_cycles(), "the restore");
+    start = cycle;
+    while (live_board.checked < 7 && feed_running && cycle - start < 20 * symbol_cycles())
+    @(posedge clk);
+    expect_that(live_board.checked >= 7, "no live symbol after the restore");
+    figures.push_back($sformatf("refusals checked, %0d failures, %0d live symbols, %s",
+                                failures.size(), live_board.checked, live_board.mer_summary()));
+    feed_running = 0;
+  endtask
