@@ -1655,6 +1655,7 @@ module erd_tb_top
       "scan": test_scan();
       "scan_timeout": test_scan_timeout();
       "scan_refuse": test_scan_refuse();
+      "scan_park_early": test_scan_park_early();
       default: finish_test({"unknown test ", test_name});
     endcase
     finish_test("");

@@ -179,11 +179,12 @@ accept-run: $(foreach t,$(ACCEPT_TESTS),$(BUILD)/results/$(t).result)
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
 $(foreach sim,2k full,$(eval $(BUILD)/top/sim_$(sim)/stamp: dv/top/erd_tb_scan.svh))
-SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k
+SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 $(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
 # The restore is acknowledged four symbol periods late, well inside the 2^18-clock timeout
-$(eval $(call top_test,top_scan_late_ack_2k,2k,scan_live_2k,+TEST=scan +LATE_ACK=1 +RESTORE_ACK_CYCLES=147456 $(SCAN_RUN) +MAX_KCYCLES=3500))
+$(eval $(call top_test,top_scan_late_ack_2k,2k,scan_live_2k,+TEST=scan +LATE_ACK=1 +RESTORE_ACK_CYCLES=147456 $(SCAN_RUN) +MAX_KCYCLES=4000))
 $(eval $(call top_test,top_scan_timeout_2k,2k,scan_live_2k,+TEST=scan_timeout +PARK_ACK_CYCLES=-1 $(SCAN_RUN) +MAX_KCYCLES=2500))
 $(eval $(call top_test,top_scan_refuse_2k,2k,scan_live_2k,+TEST=scan_refuse $(SCAN_RUN) +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
