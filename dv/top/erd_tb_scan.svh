@@ -78,8 +78,8 @@
         tb_if.retune_ack = 1'b1;
         ack_cycle = cycle;
         retune_acks++;
-        tb_note($sformatf("retune acknowledged, tuned to the %s channel",
-                          tuned_away ? "scanned" : "live"));
+        tb_note($sformatf(
+                "retune acknowledged, tuned to the %s channel", tuned_away ? "scanned" : "live"));
       end else if (tb_if.retune_req === 1'b0 && tb_if.retune_ack === 1'b1) begin
         cycles(ack_fall_cycles);
         #(urange(100, 2 * HALF_PERIOD_PS - 100));
@@ -147,6 +147,9 @@
       scan_board = new(scan_model);
     end
     firmware.configure(stimulus);
+    if (plusarg_int("AUTO", 0))
+      firmware.set_mode(int'(stimulus.param["mode"]), int'(stimulus.param["guard"]),
+                        int'(stimulus.param["bw"]), 1);
     configure_tracking();
     firmware.commit();
     fork
@@ -212,32 +215,53 @@
     cfo = carriers_of(data, channel);
     read_register(REG_INT_EST, data);
     offset = int'($signed(data[INT_OFS_W-1:0]));
-    expect_that(offset == integer_offset(channel), $sformatf(
-                "%s: INT_EST %0d, channel offset %.2f carriers", name, offset,
-                channel.param["cfo_carriers"]));
-    expect_that(cfo - channel.param["cfo_carriers"] < 0.05 &&
-                channel.param["cfo_carriers"] - cfo < 0.05, $sformatf(
-                "%s: CFO_EST %.3f carriers, true %.3f", name, cfo, channel.param["cfo_carriers"]));
-    figures.push_back($sformatf("%s: CFO_EST %.3f carriers (true %.3f), INT_EST %0d", name, cfo,
-                                channel.param["cfo_carriers"], offset));
+    expect_that(
+        offset == integer_offset(channel), $sformatf(
+        "%s: INT_EST %0d, channel offset %.2f carriers", name, offset, channel.param["cfo_carriers"]
+        ));
+    expect_that(
+        cfo - channel.param["cfo_carriers"] < 0.05 && channel.param["cfo_carriers"] - cfo < 0.05,
+        $sformatf("%s: CFO_EST %.3f carriers, true %.3f", name, cfo, channel.param["cfo_carriers"]
+        ));
+    figures.push_back($sformatf(
+                      "%s: CFO_EST %.3f carriers (true %.3f), INT_EST %0d",
+                      name,
+                      cfo,
+                      channel.param["cfo_carriers"],
+                      offset
+                      ));
     if (!full) return;
 
     read_register(REG_TIMING_EST, data);
     timing = timing_error(channel, real'(data[13:0]), real'(scan_line) / 2.0);
-    expect_that(timing < 1.5 && timing > -1.5, $sformatf(
-                "%s: TIMING_EST %0d, %.2f samples from the nearest true boundary", name, data[13:0],
-                timing));
+    expect_that(
+        timing < 1.5 && timing > -1.5, $sformatf(
+        "%s: TIMING_EST %0d, %.2f samples from the nearest true boundary", name, data[13:0], timing
+        ));
     read_register(REG_SCO_EST, data);
     sco = real'($signed(data)) / (2.0 ** 30) * 1e6;
     expect_that(sco - sco_truth < 4.0 && sco_truth - sco < 4.0, $sformatf(
                 "%s: SCO_EST %.2f ppm, true %.2f ppm", name, sco, sco_truth));
-    figures.push_back($sformatf("%s: TIMING_EST %0d (error %.2f samples), SCO_EST %.2f ppm (true %.2f)",
-                                name, data[13:0], timing, sco, sco_truth));
+    figures.push_back($sformatf(
+                      "%s: TIMING_EST %0d (error %.2f samples), SCO_EST %.2f ppm (true %.2f)",
+                      name,
+                      data[13:0],
+                      timing,
+                      sco,
+                      sco_truth
+                      ));
     read_register(REG_DETECT, data);
-    expect_that(int'(data[1:0]) == int'(channel.param["mode"]) &&
-                int'(data[3:2]) == int'(channel.param["guard"]) && !data[5], $sformatf(
-                "%s: DETECT 0x%02h, channel mode %0d guard %0d", name, data[5:0],
-                int'(channel.param["mode"]), int'(channel.param["guard"])));
+    expect_that(
+        int'(data[1:0]) == int'(channel.param["mode"]) &&
+                int'(data[3:2]) == int'(channel.param["guard"]) &&
+                data[5] == firmware.shadow.auto_mode,
+        $sformatf(
+        "%s: DETECT 0x%02h, channel mode %0d guard %0d",
+        name,
+        data[5:0],
+        int'(channel.param["mode"]),
+        int'(channel.param["guard"])
+        ));
   endtask
 
   // Park the live channel, acquire the scanned one, restore. With a late acknowledge the
@@ -253,6 +277,7 @@
     int drained;
     int live_before;
     int unmatched_before;
+    int locks_before;
     int first;
     int value;
     longint unsigned park_cycle;
@@ -267,6 +292,7 @@
     check_offsets(stimulus, "live before the park", 0);
 
     // Park: the held symbols drain, then the request rises
+    read_count(0, locks_before);
     offset_before = model.index_offset;
     headers_at_park = monitor.headers;
     park_cycle = cycle;
@@ -275,8 +301,11 @@
     wait_request(1, 8 * symbol_cycles(), "the park");
     if (retune_requests < 1) return;
     drained = headers_at_request - headers_at_park;
-    figures.push_back($sformatf("%0d held symbols out in the %0d cycles from PARK to the request",
-                                drained, request_cycle - park_cycle));
+    figures.push_back($sformatf(
+                      "%0d held symbols out in the %0d cycles from PARK to the request",
+                      drained,
+                      request_cycle - park_cycle
+                      ));
     expect_that(drained >= 3, $sformatf("%0d symbols drained before the retune request", drained));
     firmware.read_status(status);
     expect_that(status[11:8] == ACQ_SCAN, $sformatf("ACQ_STATE %0d while parked", status[11:8]));
@@ -290,26 +319,37 @@
                 "SCAN reads 0x%02h after parking into slot 0", data[4:0]));
     while (scan_board.checked < scan_symbols && feed_running &&
            cycle - ack_cycle < 40 * symbol_cycles())
-    @(posedge clk);
-    expect_that(scan_board.checked >= scan_symbols, $sformatf(
-                "%0d symbols of the scanned channel out, %0d expected", scan_board.checked,
-                scan_symbols));
+      @(posedge clk);
+    expect_that(
+        scan_board.checked >= scan_symbols, $sformatf(
+        "%0d symbols of the scanned channel out, %0d expected", scan_board.checked, scan_symbols));
     expect_that(live_board.checked == live_before, "a live symbol was output during the scan");
     check_offsets(scan_case, "scanned", 1);
+    read_count(0, value);
+    expect_that(value > locks_before, $sformatf(
+                "LOCK_ACQUIRED count %0d after the scanned channel, %0d before the park",
+                value,
+                locks_before
+                ));
     expect_that(scan_board.results.size() > 0 && scan_board.results[0].gap,
                 "first symbol of the scanned channel without GAP");
 
     // The scanned channel starts cold at 12 ppm, and the MER target at a sampling-clock
     // offset holds only once the loop has settled, so its MER is reported and not checked
-    figures.push_back($sformatf("scanned channel: %0d symbols, MER %.2f dB, genie %.2f dB",
-                                scan_board.checked, scan_board.mer_db(),
-                                scan_board.genie_mer_db()));
+    figures.push_back($sformatf(
+                      "scanned channel: %0d symbols, MER %.2f dB, genie %.2f dB",
+                      scan_board.checked,
+                      scan_board.mer_db(),
+                      scan_board.genie_mer_db()
+                      ));
 
     // Restore: nothing more of the scanned channel, the live one found at its predicted place
     restore_cycle = cycle;
     scan_write(SCAN_RESTORE, error);
     expect_that(!error, "RESTORE of slot 0 refused");
     headers_at_restore = monitor.headers;
+    scan_write(SCAN_RESTORE, error);
+    expect_that(error, "RESTORE while the restore is busy accepted");
     switch_board(live_board);
     unmatched_before = live_board.unmatched;
     wait_request(2, 4 * symbol_cycles(), "the restore");
@@ -319,24 +359,27 @@
       expect_that(value == 0, $sformatf(
                   "WARM_FAIL count %0d before the tuner acknowledged the restore", value));
     end
-    figures.push_back($sformatf("restore acknowledged %0d cycles after the write",
-                                ack_cycle - restore_cycle));
+    figures.push_back(
+        $sformatf("restore acknowledged %0d cycles after the write", ack_cycle - restore_cycle));
     expect_that(monitor.headers == headers_at_restore, $sformatf(
                 "%0d headers between RESTORE and the tuner acknowledge",
-                monitor.headers - headers_at_restore));
+                monitor.headers - headers_at_restore
+                ));
     while (live_board.checked < live_before + after_symbols && feed_running &&
            cycle - ack_cycle < 24 * symbol_cycles())
-    @(posedge clk);
+      @(posedge clk);
     feed_running = 0;
     cycles(64);
 
     // Output after the restore
     expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
                 "%0d live symbols after the restore, %0d expected",
-                live_board.checked - live_before, after_symbols));
-    expect_that(live_board.unmatched == unmatched_before, $sformatf(
-                "%0d symbols after RESTORE match no live symbol",
-                live_board.unmatched - unmatched_before));
+                live_board.checked - live_before,
+                after_symbols
+                ));
+    expect_that(
+        live_board.unmatched == unmatched_before, $sformatf(
+        "%0d symbols after RESTORE match no live symbol", live_board.unmatched - unmatched_before));
     first = -1;
     foreach (live_board.results[i])
       if (first < 0 && live_board.results[i].first_cycle > restore_cycle) first = i;
@@ -350,10 +393,17 @@
       if (value == 0) begin
         expect_that(model.index_offset == offset_before, $sformatf(
                     "index offset %0d after the restore, %0d before: the gap was not counted",
-                    model.index_offset, offset_before));
+                    model.index_offset,
+                    offset_before
+                    ));
         figures.push_back($sformatf(
                           "first symbol after the restore: index %0d, sent %0d, GAP, %.2f symbol periods after input resumed",
-                          result.index, result.tx_index, warm_start_figure(resume_line, result)));
+                          result.index,
+                          result.tx_index,
+                          warm_start_figure(
+                              resume_line, result
+                          )
+                          ));
       end
       check_first_after(first, 4, margin, "after the restore");
     end
@@ -396,8 +446,8 @@
     read_count(EVENT_RETUNE_TIMEOUT, value);
     read_register(REG_IRQ_STATUS, data);
     expect_that(value == 0 && !data[EVENT_RETUNE_TIMEOUT] && tb_if.irq === 1'b0, $sformatf(
-                "RETUNE_TIMEOUT %0d, IRQ_STATUS 0x%04h 2048 cycles before the timeout", value,
-                data));
+                "RETUNE_TIMEOUT %0d, IRQ_STATUS 0x%04h 2048 cycles before the timeout", value, data
+                ));
     while (cycle < request_cycle + RETUNE_TIMEOUT_CLKS + 2048) @(posedge clk);
     read_count(EVENT_RETUNE_TIMEOUT, value);
     read_register(REG_IRQ_STATUS, data);
@@ -405,13 +455,19 @@
     expect_that(value == 1, $sformatf("RETUNE_TIMEOUT count %0d after the timeout", value));
     expect_that(data[EVENT_RETUNE_TIMEOUT], $sformatf("IRQ_STATUS 0x%04h after the timeout", data));
     expect_that(tb_if.irq === 1'b1, "o_irq low after the timeout");
-    expect_that(status[11:8] == ACQ_SCAN && tb_if.retune_req === 1'b1, $sformatf(
-                "not parked after the timeout: ACQ_STATE %0d, request %0d", status[11:8],
-                tb_if.retune_req));
+    expect_that(
+        status[11:8] == ACQ_SCAN && tb_if.retune_req === 1'b1, $sformatf(
+        "not parked after the timeout: ACQ_STATE %0d, request %0d", status[11:8], tb_if.retune_req
+        ));
     figures.push_back($sformatf(
                       "RETUNE_TIMEOUT %0d, IRQ_STATUS 0x%04h, ACQ_STATE %0d, %0d headers since the request",
-                      value, data, status[11:8], monitor.headers - headers_at_request));
-    expect_that(monitor.headers == headers_at_request, "output while parked without an acknowledge");
+                      value,
+                      data,
+                      status[11:8],
+                      monitor.headers - headers_at_request
+                      ));
+    expect_that(monitor.headers == headers_at_request,
+                "output while parked without an acknowledge");
 
     // Interrupt clears with the bit
     apb.write_ok(REG_IRQ_STATUS, 32'h1 << EVENT_RETUNE_TIMEOUT);
@@ -425,7 +481,7 @@
     int requests = retune_requests;
     scan_write(value, error);
     expect_that(error, $sformatf("%s: SCAN write of 0x%02h accepted", what, value));
-    cycles(256);
+    cycles(1024);
     expect_that(retune_requests == requests, $sformatf(
                 "%s: a retune request followed the refused write", what));
   endtask
@@ -487,19 +543,25 @@
     apb.read_ok(REG_SCAN, data);
     expect_that(data[2], $sformatf("SCAN reads 0x%02h after sleep, slot 1 lost", data[4:0]));
 
-    // The restore is taken once awake
+    // The restore is taken once awake, unless a refused write started one already
     switch_board(live_board);
     live_before = live_board.checked;
-    scan_write(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), error);
-    expect_that(!error, "RESTORE of slot 1 refused once awake");
+    if (retune_requests == 1) begin
+      scan_write(SCAN_RESTORE | (32'h1 << SCAN_SLOT_LSB), error);
+      expect_that(!error, "RESTORE of slot 1 refused once awake");
+    end
     wait_request(2, 4 * symbol_cycles(), "the restore");
     start = cycle;
     while (live_board.checked == live_before && feed_running &&
            cycle - start < 20 * symbol_cycles())
-    @(posedge clk);
+      @(posedge clk);
     expect_that(live_board.checked > live_before, "no live symbol after the restore");
-    figures.push_back($sformatf("refusals checked, %0d failures, %0d live symbols, %s",
-                                failures.size(), live_board.checked, live_board.mer_summary()));
+    figures.push_back($sformatf(
+                      "refusals checked, %0d failures, %0d live symbols, %s",
+                      failures.size(),
+                      live_board.checked,
+                      live_board.mer_summary()
+                      ));
     feed_running = 0;
   endtask
 

@@ -1594,7 +1594,7 @@ module erd_tb_top
     figures.push_back($sformatf("register map checked, %0d failures", failures.size()));
   endtask
 
-`include "dv/top/erd_tb_scan.svh"
+  `include "dv/top/erd_tb_scan.svh"
 
   // Main sequence
   initial begin
