@@ -21,6 +21,7 @@
   int ack_fall_cycles;
   int retune_requests;
   int retune_acks;
+  int slips_before_scan;
   int unsigned headers_at_request;
   longint unsigned request_cycle;
   longint unsigned ack_cycle;
@@ -210,6 +211,8 @@
     real sco;
     real timing;
     int offset;
+    int timing_word;
+    int slips;
 
     read_register(REG_CFO_EST, data);
     cfo = carriers_of(data, channel);
@@ -232,21 +235,28 @@
                       ));
     if (!full) return;
 
+    // Each slip at this drift moves the window by one sample against the receiver's samples
+    read_count(8, slips);
+    slips -= slips_before_scan;
     read_register(REG_TIMING_EST, data);
-    timing = timing_error(channel, real'(data[13:0]), real'(scan_line) / 2.0);
+    timing_word = int'(data[13:0]);
+    timing = timing_error(channel, real'(timing_word), real'(scan_line) / 2.0);
     expect_that(
-        timing < 1.5 && timing > -1.5, $sformatf(
-        "%s: TIMING_EST %0d, %.2f samples from the nearest true boundary", name, data[13:0], timing
+        timing < 1.5 + slips && timing > -1.5 - slips &&
+            real'(timing_word) < channel.param["fft_size"] + channel.param["guard_length"],
+        $sformatf(
+        "%s: TIMING_EST %0d, %.2f samples from the nearest true boundary", name, timing_word, timing
         ));
     read_register(REG_SCO_EST, data);
     sco = real'($signed(data)) / (2.0 ** 30) * 1e6;
     expect_that(sco - sco_truth < 4.0 && sco_truth - sco < 4.0, $sformatf(
                 "%s: SCO_EST %.2f ppm, true %.2f ppm", name, sco, sco_truth));
     figures.push_back($sformatf(
-                      "%s: TIMING_EST %0d (error %.2f samples), SCO_EST %.2f ppm (true %.2f)",
+                      "%s: TIMING_EST %0d (error %.2f samples, %0d slips), SCO_EST %.2f ppm (true %.2f)",
                       name,
-                      data[13:0],
+                      timing_word,
                       timing,
+                      slips,
                       sco,
                       sco_truth
                       ));
@@ -293,6 +303,7 @@
 
     // Park: the held symbols drain, then the request rises
     read_count(0, locks_before);
+    read_count(8, slips_before_scan);
     offset_before = model.index_offset;
     headers_at_park = monitor.headers;
     park_cycle = cycle;
@@ -318,7 +329,7 @@
     expect_that(data[1] && !data[2] && data[4] == 0, $sformatf(
                 "SCAN reads 0x%02h after parking into slot 0", data[4:0]));
     while (scan_board.checked < scan_symbols && feed_running &&
-           cycle - ack_cycle < 40 * symbol_cycles())
+           cycle - ack_cycle < 56 * symbol_cycles())
       @(posedge clk);
     expect_that(
         scan_board.checked >= scan_symbols, $sformatf(

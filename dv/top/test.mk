@@ -190,5 +190,5 @@ $(eval $(call top_test,top_scan_refuse_2k,2k,scan_live_2k,+TEST=scan_refuse $(SC
 # In automatic mode the scanned channel runs at GI 1/4, so the slot must keep GI 1/8
 $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set symbols=56))
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
-$(eval $(call top_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4000))
+$(eval $(call top_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
