@@ -4,6 +4,8 @@
 // continual pilots to the common-phase-error unit. Phase-test windows use the
 // same walk to measure boosted-pilot energy, and an integer-search window
 // runs a loop over the continual-pilot list that reads both buffers at once.
+// A flush drops the pending results and the job in progress in one clock,
+// because the FFT frees every buffer in the same clock.
 module erd_plt
   import erd_pkg::*;
 #(
@@ -11,6 +13,7 @@ module erd_plt
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
+    input  logic                                          i_flush,
     input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
     // Carrier-map RAM
@@ -89,7 +92,7 @@ module erd_plt
   logic pend_pop;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       pend_valid_r <= '0;
       pend_wr_r <= 1'b0;
       pend_rd_r <= 1'b0;
@@ -171,6 +174,7 @@ module erd_plt
   ) u_walk (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
       .i_load        (state_r == ST_LOAD),
       .i_walk        (state_r == ST_WALK),
       .i_walk_end    (state_r == ST_WALK_END),
@@ -213,7 +217,8 @@ module erd_plt
 
   assign o_sp_tag = job_tag_r;
 
-  // Shared vectoring CORDIC
+  // Shared vectoring CORDIC. Answers to requests made before a flush are
+  // dropped here, so the units can start clean at once.
   logic cpe_cordic_valid;
   logic signed [ACC_W-1:0] cpe_cordic_re;
   logic signed [ACC_W-1:0] cpe_cordic_im;
@@ -223,6 +228,23 @@ module erd_plt
   logic cordic_valid;
   logic signed [ANGLE_W-1:0] cordic_angle;
   logic [MAG_W-1:0] cordic_mag;
+  logic cordic_ask;
+  logic cordic_answer;
+  logic [CORDIC_STAGES:0] cordic_live_r;
+  logic history_clear;
+
+  assign cordic_ask = cpe_cordic_valid || int_cordic_valid;
+  assign history_clear = i_clear || i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cordic_live_r <= '0;
+    end else begin
+      cordic_live_r <= {cordic_live_r[CORDIC_STAGES-1:0], cordic_ask};
+    end
+  end
+
+  assign cordic_answer = cordic_valid && cordic_live_r[CORDIC_STAGES];
 
   erd_cordic_vec #(
       .IN_W   (ACC_W),
@@ -231,7 +253,7 @@ module erd_plt
   ) u_cordic (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(cpe_cordic_valid || int_cordic_valid),
+      .i_valid(cordic_ask),
       .i_re   (int_cordic_valid ? int_cordic_re : cpe_cordic_re),
       .i_im   (int_cordic_valid ? int_cordic_im : cpe_cordic_im),
       .o_valid(cordic_valid),
@@ -249,7 +271,8 @@ module erd_plt
   ) u_cpe (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_clear       (i_clear),
+      .i_flush       (i_flush),
+      .i_clear       (history_clear),
       .i_start       (state_r == ST_LOAD && kind_data),
       .i_tag         (job_tag_r),
       .i_valid       (ret_valid && ret_cp),
@@ -262,7 +285,7 @@ module erd_plt
       .o_cordic_valid(cpe_cordic_valid),
       .o_cordic_re   (cpe_cordic_re),
       .o_cordic_im   (cpe_cordic_im),
-      .i_cordic_valid(cordic_valid && kind_data),
+      .i_cordic_valid(cordic_answer && kind_data),
       .i_cordic_angle(cordic_angle),
       .i_cordic_mag  (cordic_mag),
       .o_cpe_valid   (o_cpe_valid),
@@ -287,6 +310,7 @@ module erd_plt
   ) u_int (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
       .i_start       (state_r == ST_LOAD && state_nxt == ST_SEARCH),
       .i_valid       (ret_valid && kind == KIND_INT_B),
       .i_b           (ret_raw),
@@ -297,7 +321,7 @@ module erd_plt
       .o_cordic_valid(int_cordic_valid),
       .o_cordic_re   (int_cordic_re),
       .o_cordic_im   (int_cordic_im),
-      .i_cordic_valid(cordic_valid && kind == KIND_INT_B),
+      .i_cordic_valid(cordic_answer && kind == KIND_INT_B),
       .i_cordic_mag  (cordic_mag),
       .o_done        (int_done),
       .o_ok          (int_ok),
@@ -316,7 +340,8 @@ module erd_plt
   ) u_phase (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
+      .i_flush     (i_flush),
+      .i_clear     (history_clear),
       .i_start     (state_r == ST_LOAD && kind_phase),
       .i_second    (kind == KIND_PHASE_B),
       .i_exponent  (job_tag_r.exponent),
@@ -383,7 +408,7 @@ module erd_plt
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       state_r <= ST_IDLE;
       unit_done_r <= 1'b0;
     end else begin
@@ -402,7 +427,7 @@ module erd_plt
   assign a_release_idle = state_r == ST_IDLE && a_held_r && a_drop_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       a_held_r <= 1'b0;
       a_drop_r <= 1'b0;
     end else begin
@@ -474,8 +499,25 @@ module erd_plt
 
 
 `ifndef SYNTHESIS
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_flush
+  ) |-> !o_fft_release && !o_pass1_done && !o_sp_valid && !o_cpe_valid && !o_lock_valid &&
+      !o_int_done && !o_phase_done)
+  else $error("erd_plt: release or result in the clock after a flush");
+
+  a_flush_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_flush
+  ) |-> state_r == ST_IDLE && pend_valid_r == '0 && !a_held_r && o_fft_rd_en == '0)
+  else $error("erd_plt: job, pending result or read left over after a flush");
+
+  a_cordic_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_live_r[CORDIC_STAGES] |-> cordic_valid)
+  else $error("erd_plt: CORDIC answer missing at the expected latency");
+
   a_pending_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_done |-> !pend_valid_r[pend_wr_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_fft_done |-> !pend_valid_r[pend_wr_r])
   else $error("erd_plt: FFT result arrived with no pending slot free");
 
   a_one_result :

@@ -16,6 +16,7 @@ module erd_plt_band
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_flush,
     // Sub-band sums, steady from the start until done
     input  logic                        i_start,
     input  logic        [   BAND_W-1:0] i_band_last,
@@ -113,7 +114,7 @@ module erd_plt_band
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       state_r <= ST_IDLE;
       band_r  <= '0;
     end else begin
@@ -174,7 +175,7 @@ module erd_plt_band
   assign read_en = state_r == ST_LINK || state_r == ST_TURN;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       n1_valid_r <= 1'b0;
     end else begin
       n1_valid_r <= read_en;
@@ -220,7 +221,7 @@ module erd_plt_band
   assign link_valid = n1_valid_r && !n1_turn_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       l1_valid_r <= 1'b0;
     end else begin
       l1_valid_r <= link_valid && !n1_first_r;
@@ -245,7 +246,7 @@ module erd_plt_band
   logic signed [PROD_W:0] term_im_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       l2_valid_r <= 1'b0;
     end else begin
       l2_valid_r <= l1_valid_r;
@@ -265,7 +266,7 @@ module erd_plt_band
   logic link_done_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       link_done_r <= 1'b0;
     end else begin
       link_done_r <= l2_valid_r && l2_last_r;
@@ -291,7 +292,7 @@ module erd_plt_band
   assign total_send = state_r == ST_TOTAL && turned_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       rot_count_r <= '0;
       turned_r <= 1'b0;
     end else if (i_start) begin
@@ -317,7 +318,7 @@ module erd_plt_band
 
   // CORDIC requests: the sums, then the slope link, then the turned total
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       o_cordic_valid <= 1'b0;
     end else begin
       o_cordic_valid <= state_r == ST_MAG || link_done_r || total_send;
@@ -348,7 +349,7 @@ module erd_plt_band
   assign link_zero = link_re_r == '0 && link_im_r == '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       ret_count_r <= '0;
     end else if (i_start) begin
       ret_count_r <= '0;
@@ -376,7 +377,7 @@ module erd_plt_band
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       o_valid <= 1'b0;
     end else begin
       o_valid <= cpe_ret;

@@ -15,6 +15,7 @@ module erd_plt_cpe
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     input  logic                      i_clear,
     // Symbol start
     input  logic                      i_start,
@@ -91,7 +92,7 @@ module erd_plt_cpe
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       busy_r <= 1'b0;
       linked_r <= 1'b0;
       cleared_r <= 1'b0;
@@ -140,7 +141,7 @@ module erd_plt_cpe
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       c1_valid_r <= 1'b0;
       c1_end_r   <= 1'b0;
     end else begin
@@ -167,7 +168,7 @@ module erd_plt_cpe
   logic [BAND_W-1:0] c2_band_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       c2_valid_r <= 1'b0;
       c2_end_r   <= 1'b0;
     end else begin
@@ -197,6 +198,11 @@ module erd_plt_cpe
   logic signed [MANT_W-1:0] finish_rot_re;
   logic signed [MANT_W-1:0] finish_rot_im;
   logic [ANGLE_W-1:0] finish_rot_angle;
+  logic rot_ask;
+  logic rot_answer;
+  logic [ROT_LAT-1:0] rot_live_r;
+
+  assign rot_ask = c2_valid_r || finish_rot_valid;
 
   erd_cordic_rot #(
       .IN_W        (MANT_W),
@@ -210,7 +216,7 @@ module erd_plt_cpe
   ) u_rot (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(c2_valid_r || finish_rot_valid),
+      .i_valid(rot_ask),
       .i_re   (finish_busy ? finish_rot_re : c2_old_r.re),
       .i_im   (finish_busy ? finish_rot_im : c2_old_r.im),
       .i_angle(finish_busy ? finish_rot_angle : c2_theta_r),
@@ -219,13 +225,25 @@ module erd_plt_cpe
       .o_im   (rot_im)
   );
 
+  // Rotations asked before a flush still come out of the rotator, so only
+  // answers to a request made since the flush are taken.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rot_live_r <= '0;
+    end else begin
+      rot_live_r <= {rot_live_r[ROT_LAT-2:0], rot_ask};
+    end
+  end
+
+  assign rot_answer = rot_valid && rot_live_r[ROT_LAT-1];
+
   // The new pilot, its sub-band and the end marker wait for the rotation
   cplx_t new_dly_r[ROT_LAT];
   logic [BAND_W-1:0] band_dly_r[ROT_LAT];
   logic [ROT_LAT-1:0] end_dly_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       end_dly_r <= '0;
     end else begin
       end_dly_r <= {end_dly_r[ROT_LAT-2:0], c2_end_r};
@@ -254,17 +272,17 @@ module erd_plt_cpe
   assign new_cur = new_dly_r[ROT_LAT-1];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       p1_valid_r <= 1'b0;
       p1_end_r   <= 1'b0;
     end else begin
-      p1_valid_r <= rot_valid && !finish_busy;
+      p1_valid_r <= rot_answer && !finish_busy;
       p1_end_r   <= end_dly_r[ROT_LAT-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rot_valid) begin
+    if (rot_answer) begin
       p1_band_r <= band_dly_r[ROT_LAT-1];
       prod_rr_r <= PROD_W'(new_cur.re) * PROD_W'(rot_re);
       prod_ii_r <= PROD_W'(new_cur.im) * PROD_W'(rot_im);
@@ -281,7 +299,7 @@ module erd_plt_cpe
   logic [BAND_W-1:0] p2_band_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       p2_valid_r <= 1'b0;
       p2_end_r   <= 1'b0;
     end else begin
@@ -308,7 +326,7 @@ module erd_plt_cpe
   logic [SQ_W+1:0] energy_term_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       e1_valid_r <= 1'b0;
       e2_valid_r <= 1'b0;
     end else begin
@@ -358,7 +376,7 @@ module erd_plt_cpe
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       acc_end_r <= 1'b0;
     end else begin
       acc_end_r <= p2_end_r;
@@ -403,6 +421,7 @@ module erd_plt_cpe
   ) u_band (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
       .i_start       (report),
       .i_band_last   (i_band_last),
       .i_sum_re      (band_re_r),
@@ -417,7 +436,7 @@ module erd_plt_cpe
       .o_rot_re      (finish_rot_re),
       .o_rot_im      (finish_rot_im),
       .o_rot_angle   (finish_rot_angle),
-      .i_rot_valid   (rot_valid && finish_busy),
+      .i_rot_valid   (rot_answer && finish_busy),
       .i_rot_re      (rot_re),
       .i_rot_im      (rot_im),
       .o_busy        (finish_busy),
@@ -438,7 +457,7 @@ module erd_plt_cpe
   assign mag_scaled = (LOCK_W + 1)'(finish_mag >> lock_shift_r);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       m1_valid_r <= 1'b0;
       m2_valid_r <= 1'b0;
     end else begin
@@ -459,7 +478,7 @@ module erd_plt_cpe
 
   // A clear during the finish drops the result with the history
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       o_cpe_valid  <= 1'b0;
       o_lock_valid <= 1'b0;
     end else begin
@@ -483,7 +502,7 @@ module erd_plt_cpe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_valid_r <= 1'b0;
-    end else if (i_clear) begin
+    end else if (i_clear || i_flush) begin
       prev_valid_r <= 1'b0;
     end else if (o_done) begin
       prev_valid_r <= !cleared_r;
@@ -517,8 +536,12 @@ module erd_plt_cpe
   else $error("erd_plt_cpe: pilot outside a symbol");
 
   a_cordic_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cordic_valid |-> ##[1:40] i_cordic_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_cordic_valid |-> ##[1:40] i_cordic_valid)
   else $error("erd_plt_cpe: no CORDIC answer");
+
+  a_rotator_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rot_live_r[ROT_LAT-1] |-> rot_valid)
+  else $error("erd_plt_cpe: rotator answer missing at the expected latency");
 
   a_rotator_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(c2_valid_r && finish_rot_valid))

@@ -14,6 +14,7 @@ module erd_plt_int
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_flush,
     input  logic                        i_start,
     // Bin pairs of one offset, first and last marked
     input  logic                        i_valid,
@@ -51,7 +52,7 @@ module erd_plt_int
   logic signed [PROD_W-1:0] prod_ri_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       i1_valid_r <= 1'b0;
     end else begin
       i1_valid_r <= i_valid;
@@ -79,7 +80,7 @@ module erd_plt_int
   logic signed [PROD_W:0] term_im_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       i2_valid_r <= 1'b0;
     end else begin
       i2_valid_r <= i1_valid_r;
@@ -122,7 +123,7 @@ module erd_plt_int
   logic ask_last_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       close_r <= 1'b0;
       o_cordic_valid <= 1'b0;
       ask_last_r <= 1'b0;
@@ -146,7 +147,7 @@ module erd_plt_int
   logic answer_last;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       ask_dly_r  <= '0;
       last_dly_r <= '0;
     end else begin
@@ -175,7 +176,7 @@ module erd_plt_int
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       cand_valid_r <= 1'b0;
     end else begin
       cand_valid_r <= i_cordic_valid && answer_last && busy_r;
@@ -198,7 +199,7 @@ module erd_plt_int
   assign last_cand = cand_r == OFS_LAST;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       busy_r <= 1'b0;
     end else if (i_start) begin
       busy_r <= 1'b1;
@@ -231,7 +232,7 @@ module erd_plt_int
   logic [TEST_W-1:0] nine_best_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       f1_valid_r <= 1'b0;
       f2_valid_r <= 1'b0;
     end else begin
@@ -254,7 +255,7 @@ module erd_plt_int
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       o_done <= 1'b0;
     end else begin
       o_done <= f2_valid_r;

@@ -10,6 +10,7 @@ module erd_plt_phase
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_flush,
     input  logic                    i_clear,
     // Window start
     input  logic                    i_start,
@@ -52,7 +53,7 @@ module erd_plt_phase
   logic [SQ_W:0] power_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       q1_valid_r <= 1'b0;
       q2_valid_r <= 1'b0;
       q1_end_r   <= 1'b0;
@@ -100,7 +101,7 @@ module erd_plt_phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
-    end else if (i_clear) begin
+    end else if (i_clear || i_flush) begin
       a_valid_r <= 1'b0;
     end else if (q3_end_r) begin
       a_valid_r <= !second_r;
@@ -141,7 +142,7 @@ module erd_plt_phase
   logic [ACC_W-1:0] eb_r[4];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       f1_valid_r <= 1'b0;
     end else begin
       f1_valid_r <= q3_end_r && second_r;
@@ -167,7 +168,7 @@ module erd_plt_phase
   logic [1:0] arg_hi_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       f2_valid_r <= 1'b0;
       f3_valid_r <= 1'b0;
     end else begin
@@ -194,7 +195,7 @@ module erd_plt_phase
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       o_phase_done <= 1'b0;
     end else begin
       o_phase_done <= f3_valid_r;

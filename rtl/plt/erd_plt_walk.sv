@@ -15,6 +15,7 @@ module erd_plt_walk
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
+    input  logic                                        i_flush,
     // Sequencer state and job
     input  logic                                        i_load,
     input  logic                                        i_walk,
@@ -70,6 +71,7 @@ module erd_plt_walk
   // What travels with a bin read
   typedef struct packed {
     logic               valid;
+    logic               flushed;
     logic               last_bin;
     logic               sp;
     logic               cp;
@@ -313,7 +315,7 @@ module erd_plt_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       s1_valid_r <= 1'b0;
     end else begin
       s1_valid_r <= search_issue;
@@ -363,7 +365,7 @@ module erd_plt_walk
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       req_en_r   <= '0;
       req_meta_r <= '0;
     end else begin
@@ -385,7 +387,8 @@ module erd_plt_walk
   assign o_fft_rd_buf = {i_other_buf, req_buf_r};
   assign o_fft_rd_bin = {req_bin_r, req_bin_r};
 
-  // Metadata waits out the FFT read latency
+  // Metadata waits out the FFT read latency. Reads already issued at a flush
+  // still return, so their metadata stays in step and is only marked flushed.
   meta_t meta_dly_r[FFT_RD_LAT];
   meta_t ret_meta;
 
@@ -396,8 +399,10 @@ module erd_plt_walk
       end
     end else begin
       meta_dly_r[0] <= req_meta_r;
+      meta_dly_r[0].flushed <= req_meta_r.flushed || i_flush;
       for (int s = 1; s < int'(FFT_RD_LAT); s++) begin
         meta_dly_r[s] <= meta_dly_r[s-1];
+        meta_dly_r[s].flushed <= meta_dly_r[s-1].flushed || i_flush;
       end
     end
   end
@@ -418,7 +423,7 @@ module erd_plt_walk
   cplx_t r1_other_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush || ret_meta.flushed) begin
       r1_meta_r <= '0;
     end else begin
       r1_meta_r <= ret_meta;
@@ -450,7 +455,7 @@ module erd_plt_walk
   assign r1_data_end = r1_meta_r.last_bin && kind_data;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_flush) begin
       sp_have_r  <= 1'b0;
       sp_first_r <= 1'b0;
       sp_end_r   <= 1'b0;
@@ -512,7 +517,7 @@ module erd_plt_walk
 
   // Pass 1 reads only the pilot fields of the bank, and the sign is spent before r1
   logic unused_bits;
-  assign unused_bits = ^{i_bank, r1_meta_r.negate};
+  assign unused_bits = ^{i_bank, r1_meta_r.negate, r1_meta_r.flushed};
 
 `ifndef SYNTHESIS
   a_mode_fits :
@@ -552,7 +557,8 @@ module erd_plt_walk
   else $error("erd_plt: FFT port 1 used outside the integer search");
 
   a_port1_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_meta.valid && kind == KIND_INT_B |-> i_fft_rd_valid[1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_meta.valid && !ret_meta.flushed && kind == KIND_INT_B |-> i_fft_rd_valid[1])
   else $error("erd_plt: FFT port 1 answer missing");
 
   logic [BIN_W-1:0] sp_last_carrier_r;

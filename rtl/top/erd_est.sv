@@ -5,6 +5,8 @@ module erd_est
 ) (
     input  logic                                          i_clk,
     input  logic                                          i_rst_n,
+    // Tied low until the top connects the synchronizer flush
+    input  logic                                          i_flush = 1'b0,
     input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
     input  logic                                          i_loop_reset,
@@ -87,6 +89,7 @@ module erd_est
   ) u_plt (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
       .i_bank           (i_bank),
       .i_clear          (i_clear),
       .o_map_rd_en      (o_map_rd_en),

@@ -149,12 +149,24 @@ class Writer:
         self.script.append("clear")
         self.prev = None
 
+    def flush(self, delay, clear=False):
+        """Flush delay clocks after the last symbol was handed over, optionally with a clear.
+
+        The testbench drops what is still expected of the symbols in flight, and the
+        flush clears the history, so the next symbol has no CPE."""
+        self.script.append(f"flush {delay} {int(clear)}")
+        self.prev = None
+
     # Data symbols: scattered-pilot stream, CPE and lock metric
     def data_block(self, mode, first_index, shifts, exponents, phases, bank=0, map_bank=0, level=4000.0 * 16,
-                   drift=0.0, noise=0.02, signal=True):
+                   drift=0.0, noise=0.02, signal=True, waits=None, flush_at=None):
         """Symbols with tagged window shifts and an untagged timing drift of drift samples per symbol.
 
-        Without signal the symbols hold noise alone, and their lock metric must stay under half the energy."""
+        Without signal the symbols hold noise alone, and their lock metric must stay under half the energy.
+        waits gives per symbol whether the testbench waits for the unit to go idle first, and flush_at
+        maps a step to the (delay, clear) of a flush after that symbol."""
+        waits = [1] * len(shifts) if waits is None else waits
+        flush_at = {} if flush_at is None else flush_at
         h = self.channel(mode)
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
@@ -172,7 +184,7 @@ class Writer:
             ramp = np.exp(2j * np.pi * (k - kc) * window / n)
             y = h * x * ramp * np.exp(2j * np.pi * phase) if signal else np.zeros(len(k))
             mant = self.quantize(self.spectrum(mode, y, noise=noise), level, exponent)
-            buf = self.emit("data", mode, index, shift, exponent, mant, bank, map_bank)
+            buf = self.emit("data", mode, index, shift, exponent, mant, bank, map_bank, wait=waits[step])
             carrier_vals = mant[(k - kc) % n]
 
             # Scattered pilots, de-modulated by the reference sign
@@ -180,14 +192,16 @@ class Writer:
                 value = carrier_vals[kk] * sign[kk]
                 re = min(int(value.real), 32767)
                 im = min(int(value.imag), 32767)
-                self.sp.append(f"{kk} {re} {im} {int(pos == 0)} {int(pos == len(sp) - 1)} {exponent}")
+                self.sp.append(f"{kk} {re} {im} {int(pos == 0)} {int(pos == len(sp) - 1)} {exponent} {index}")
 
             # Continual pilots against the previous symbol
             cur = carrier_vals[cps] * sign[cps]
             if self.prev is not None and self.prev["index"] + 1 == index:
-                self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase, signal))
+                self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase, signal) + f" {index}")
             self.prev = {"index": index, "pilots": cur, "exp": exponent, "phase": phase, "signal": signal}
             self.pass1.append(f"{buf} {index}")
+            if step in flush_at:
+                self.flush(*flush_at[step])
 
     def expect_cpe(self, mode, cps, cur, exponent, shift, phase, signal):
         prev = self.prev
@@ -214,12 +228,13 @@ class Writer:
         return f"{angle:.3f} {corr / 2 ** lock_shift:.1f} {energy >> lock_shift} {truth:.3f} {both}"
 
     # Integer search pairs
-    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0, drift=0.0, must=False):
+    def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0, drift=0.0, must=False, flush=None):
         """Window A and B with the pattern at each offset, one common phase step apart.
 
         Window B is also drift samples later than A, which turns its bins by a ramp
         across the band. With a drift, or with must set, the first offset is the true
-        one and must be found with the reliability test passed."""
+        one and must be found with the reliability test passed. A flush ("a" or "b", delay)
+        after either window leaves the pair without a result."""
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
         total_a = noise * (self.rng.normal(size=n) + 1j * self.rng.normal(size=n))
@@ -235,9 +250,14 @@ class Writer:
             total_b += amp * self.spectrum(mode, h * xb * step, offset, 0.0) * ramp
         mant_a = self.quantize(total_a, 6000.0, 0)
         mant_b = self.quantize(total_b, 6000.0 * 2, 1)
-        buf_a = self.emit("int_a", mode, index, 0, 0, mant_a, wait=1)
+        self.emit("int_a", mode, index, 0, 0, mant_a, wait=1)
+        if flush is not None and flush[0] == "a":
+            self.flush(flush[1])
+            return
         self.emit("int_b", mode, index + 1, 0, 1, mant_b, wait=0)
-        del buf_a
+        if flush is not None:
+            self.flush(flush[1])
+            return
 
         cand = np.arange(-32, 33)
         w = np.zeros(len(cand))
@@ -255,7 +275,7 @@ class Writer:
         self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f} {truth}")
 
     # Pilot-phase pairs
-    def phase_pair(self, mode, phase, exp_a, exp_b):
+    def phase_pair(self, mode, phase, exp_a, exp_b, flush=None):
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
         kc = centre(mode)
@@ -266,7 +286,13 @@ class Writer:
             x = self.transmit(mode, np.union1d(sp, cps), 0)
             mants.append(self.quantize(self.spectrum(mode, h * x), 4000.0 * 16, exponent))
         self.emit("phase_a", mode, 0, 0, exp_a, mants[0], wait=1)
+        if flush is not None and flush[0] == "a":
+            self.flush(flush[1])
+            return
         self.emit("phase_b", mode, 1, 0, exp_b, mants[1], wait=0)
+        if flush is not None:
+            self.flush(flush[1])
+            return
 
         k = np.arange(ACTIVE[mode])
         energy = []
@@ -464,11 +490,51 @@ def modes_cases(gen):
         gen.data_block(mode, 90, [0] * count, [4] * count, [0.0] * count, noise=0.5, signal=False)
 
 
+def flush_cases(gen):
+    """Flushes at several points of each kind of job, each followed by symbols checked as usual."""
+    # 2K data: in the load, early, mid and late in the walk, and in the CPE finish
+    for first, delay in ((200, 4), (210, 40), (220, 900), (230, 1712), (240, 1735), (250, 1790)):
+        gen.clear()
+        gen.data_block(0, first, [0, 0], [4, 4], [0.1, 0.2], flush_at={1: (delay, False)})
+        gen.data_block(0, first + 2, [0, 1, 0], [4, 5, 4], [0.25, 0.3, 0.35])
+
+    # Two data symbols in flight, the second still pending, flushed together with a clear
+    gen.clear()
+    gen.data_block(0, 300, [0, 0], [4, 4], [0.0, 0.1], waits=[1, 0], flush_at={1: (40, True)})
+    gen.data_block(0, 302, [0, 0], [4, 4], [0.2, 0.3])
+
+    # 8K data in the walk
+    gen.clear()
+    gen.data_block(2, 400, [0, 0], [5, 5], [0.1, 0.2], flush_at={1: (3000, False)})
+    gen.data_block(2, 402, [0, 2], [5, 5], [0.3, 0.4])
+
+    # Integer search: window A held, mid-search, and with the last CORDIC answers in flight
+    gen.clear()
+    gen.int_pair(0, [7], [1.0], flush=("a", 20))
+    gen.int_pair(0, [-5], [1.0])
+    gen.int_pair(0, [12], [1.0], flush=("b", 1500))
+    gen.int_pair(0, [-21], [1.0])
+    gen.int_pair(0, [3], [1.0], flush=("b", 2950))
+    gen.int_pair(0, [30], [1.0])
+    gen.int_pair(2, [-9], [1.0], flush=("b", 8000))
+    gen.int_pair(2, [14], [1.0])
+
+    # Pilot-phase test: window A kept, and in the walk of window B
+    gen.phase_pair(0, 1, 4, 4, flush=("a", 20))
+    gen.phase_pair(0, 2, 4, 5)
+    gen.phase_pair(0, 3, 4, 4, flush=("b", 800))
+    gen.phase_pair(0, 0, 5, 4)
+
+    # Data after the searches, with a history again
+    gen.clear()
+    gen.data_block(0, 500, [0, 0, 0], [4, 4, 4], [0.4, 0.45, 0.5])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out")
     parser.add_argument("--seed", type=int, default=20261220)
-    parser.add_argument("--set", choices=("pass1", "modes"), default="pass1")
+    parser.add_argument("--set", choices=("pass1", "modes", "flush"), default="pass1")
     parser.add_argument("--margins", metavar="RESULT", help="measure the sub-band margins instead")
     parser.add_argument("--map", default="dv/tests/cases/carrier_map.json")
     args = parser.parse_args()
@@ -481,9 +547,12 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     cp_lists = carrier_map(rng)
-    if args.set == "modes":
-        gen = Writer(out, np.random.default_rng(args.seed + 1), cp_lists)
-        modes_cases(gen)
+    if args.set in ("modes", "flush"):
+        gen = Writer(out, np.random.default_rng(args.seed + (1 if args.set == "modes" else 2)), cp_lists)
+        if args.set == "modes":
+            modes_cases(gen)
+        else:
+            flush_cases(gen)
         gen.write(cp_lists)
         return
     gen = Writer(out, rng, cp_lists)

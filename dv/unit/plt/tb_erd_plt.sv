@@ -18,6 +18,7 @@ module tb_erd_plt;
   logic rst_n = 1'b0;
   cfg_bank_t [1:0] bank;
   logic clear = 1'b0;
+  logic flush = 1'b0;
 
   logic map_rd_en;
   logic map_rd_bank;
@@ -59,6 +60,7 @@ module tb_erd_plt;
   ) u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
+      .i_flush          (flush),
       .i_bank           (bank),
       .i_clear          (clear),
       .o_map_rd_en      (map_rd_en),
@@ -107,6 +109,7 @@ module tb_erd_plt;
   real worst_corr = 0.0;
   real worst_truth = 0.0;
   real worst_noise = 0.0;
+  string flush_points = "";
 
   task automatic finish(string reason);
     int fd;
@@ -118,6 +121,9 @@ module tb_erd_plt;
           "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d phase, %0d pass-1",
           checks, counts["sp"], counts["cpe"], worst_cpe, worst_truth, worst_corr, worst_noise,
           counts["int"], counts["phase"], counts["pass1"]);
+      if (counts["flush"] > 0) begin
+        $fdisplay(fd, "%0d flushes, unit state at each:%s", counts["flush"], flush_points);
+      end
     end else begin
       $fdisplay(fd, "FAIL");
       $fdisplay(fd, "%0d of %0d checks failed %s", errors, checks, reason);
@@ -219,6 +225,7 @@ module tb_erd_plt;
   // Completion of each symbol: pass 1 for data, release or result otherwise
   int outstanding = 0;
   sym_kind_e buf_kind[FFT_BUFS];
+  bit data_in_flight[int];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -249,6 +256,7 @@ module tb_erd_plt;
                 ));
         end
         check(pass1_tag.kind == KIND_DATA, "pass-1 done for a symbol that is not data");
+        data_in_flight.delete(int'(pass1_tag.index));
         owned[pass1_buf] <= 1'b0;
         outstanding <= outstanding - 1;
       end
@@ -388,7 +396,80 @@ module tb_erd_plt;
     end
   end
 
+  // Nothing may leave the unit in the clock after a flush
+  logic flush_r = 1'b0;
+
+  always @(posedge clk) begin
+    flush_r <= flush && rst_n;
+    if (flush_r) begin
+      check(
+          !release_valid && !pass1_done && !sp_valid && !cpe_valid && !lock_valid && !int_done
+              && !phase_done,
+          "release or result in the clock after a flush");
+    end
+  end
+
   // Stimulus
+  int unsigned done_cycle = 0;
+
+  function automatic int last_field(string line);
+    int start = 0;
+    int value;
+    for (int i = 0; i < line.len(); i++) begin
+      if (line[i] == " ") begin
+        start = i + 1;
+      end
+    end
+    void'($sscanf(line.substr(start, line.len() - 1), "%d", value));
+    return value;
+  endfunction
+
+  // Expectations of flushed data symbols end with their index
+  task automatic drop_flushed(ref string lines[$]);
+    string kept[$];
+    foreach (lines[i]) begin
+      if (!data_in_flight.exists(last_field(lines[i]))) begin
+        kept.push_back(lines[i]);
+      end
+    end
+    lines = kept;
+  endtask
+
+  task automatic flush_unit(int delay, int with_clear);
+    bit busy;
+    string point;
+    if (cycles > done_cycle + delay) begin
+      check(1'b0, $sformatf("flush point %0d passed before it was reached", delay));
+    end
+    while (cycles < done_cycle + delay) @(posedge clk);
+    flush <= 1'b1;
+    clear <= with_clear[0];
+    @(posedge clk);
+    busy = u_dut.state_r != 0 || u_dut.pend_valid_r != '0 || u_dut.a_held_r || u_dut.u_phase.a_valid_r;
+    check(busy, $sformatf("flush %0d clocks after the last symbol found the unit idle", delay));
+    counts["flush"]++;
+    point = u_dut.state_r.name();
+    if (u_dut.u_cpe.u_band.state_r != 0) begin
+      point = {point, "+finish"};
+    end
+    if (u_dut.cordic_live_r != '0) begin
+      point = {point, "+cordic"};
+    end
+    flush_points = {flush_points, " ", point};
+    flush <= 1'b0;
+    clear <= 1'b0;
+    @(negedge clk);
+    drop_flushed(exp_sp);
+    drop_flushed(exp_cpe);
+    drop_flushed(exp_pass1);
+    data_in_flight.delete();
+    for (int b = 0; b < int'(FFT_BUFS); b++) begin
+      owned[b] = 1'b0;
+    end
+    outstanding = 0;
+    search_open = 1'b0;
+  endtask
+
   task automatic wait_idle();
     int unsigned waited = 0;
     while (outstanding != 0) begin
@@ -445,6 +526,10 @@ module tb_erd_plt;
     fft_done_tag <= tag;
     @(posedge clk);
     fft_done <= 1'b0;
+    done_cycle = cycles;
+    if (tag.kind == KIND_DATA) begin
+      data_in_flight[index] = 1'b1;
+    end
     // Counted once the design has taken the result, which is when its hold appears
     if (tag.kind != KIND_INT_A) begin
       outstanding <= outstanding + 1;
@@ -478,6 +563,7 @@ module tb_erd_plt;
     counts["int"] = 0;
     counts["phase"] = 0;
     counts["pass1"] = 0;
+    counts["flush"] = 0;
     for (int b = 0; b < int'(FFT_BUFS); b++) begin
       owned[b] = 1'b0;
     end
@@ -506,6 +592,10 @@ module tb_erd_plt;
         clear <= 1'b1;
         @(posedge clk);
         clear <= 1'b0;
+      end else if (script[i].substr(0, 4) == "flush") begin
+        int delay, with_clear;
+        void'($sscanf(script[i], "flush %d %d", delay, with_clear));
+        flush_unit(delay, with_clear);
       end else begin
         issue(script[i]);
       end

@@ -51,3 +51,18 @@ $(BUILD)/results/plt_margins.result: $(PLT_DIR)/plt_model.py dv/tests/cases/carr
 	@$(PYTHON) $(PLT_DIR)/plt_model.py --margins $@ > $(BUILD)/results/plt_margins.log 2>&1 || true
 	@test -s $@ || printf 'FAIL\nno verdict (model failed)\n' > $@
 	@head -n 1 $@ | sed 's/^/plt_margins: /'
+
+# Flushes at several points of every kind of job, and the symbols after them against the model
+TESTS += plt_flush
+
+$(BUILD)/results/plt_flush.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.py
+	@mkdir -p $(BUILD)/results $(PLT_OUT)/flush
+	@rm -f $@
+	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --set flush --out $(PLT_OUT)/flush && \
+	  test -x $(PLT_BIN) && \
+	  $(PLT_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +dir=$(PLT_OUT)/flush +result=$@ ; } \
+		> $(BUILD)/results/plt_flush.log 2>&1 || true
+	@test -s $@ || printf 'FAIL\nno verdict (build, stimulus or simulation failed)\n' > $@
+	@if grep -q '%Error' $(BUILD)/results/plt_flush.log; then \
+	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
+	@head -n 1 $@ | sed 's/^/plt_flush: /'
