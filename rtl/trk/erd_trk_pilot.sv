@@ -209,6 +209,7 @@ module erd_trk_pilot
   logic [LANES-1:0] sym_cand_valid_r;
   logic [LANES-1:0][REF_W-1:0] sym_cand_ref_r;
   logic [LANES-1:0][LAG_W-1:0] sym_cand_lag_r;
+  logic sym_any_fit_r;
 
   always_ff @(posedge i_clk) begin
     if (s1_start) begin
@@ -223,6 +224,7 @@ module erd_trk_pilot
       sym_cand_valid_r <= cand_valid;
       sym_cand_ref_r <= cand_ref;
       sym_cand_lag_r <= cand_lag;
+      sym_any_fit_r <= ring_mode || f_now <= 7'd4;
     end
   end
 
@@ -286,7 +288,9 @@ module erd_trk_pilot
   end
 
   // Lane roles: the pairs of the batch first, and the D = 4 fit rides on a
-  // pair of lag 1 or takes a free lane
+  // pair of lag 1 or takes a free lane. With F = 5 to 8 and M > 2 the fit
+  // must ride on a batch pair, because a free lane would pair the first
+  // symbols of a batch with the last ones of the previous batch.
   logic [LANES-1:0] lane_active;
   logic [LANES-1:0] lane_fit;
   logic [LANES-1:0] lane_sco;
@@ -301,7 +305,7 @@ module erd_trk_pilot
       lane_slot[l] = target_slot[l];
       sco_missing  = sco_missing || (sym_cand_valid_r[l] && !target_found[l]);
     end
-    if (!lane_fit[0] && !lane_fit[1] && fit_found) begin
+    if (!lane_fit[0] && !lane_fit[1] && fit_found && sym_any_fit_r) begin
       if (!lane_sco[0]) begin
         lane_fit[0]  = 1'b1;
         lane_slot[0] = fit_slot;
@@ -563,6 +567,11 @@ module erd_trk_pilot
       || lane_busy != '0 || o_job_valid;
 
 `ifndef SYNTHESIS
+  a_fit_in_batch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_start && !sym_any_fit_r |->
+      (lane_fit & ~lane_sco) == '0)
+  else $error("erd_trk_pilot: D = 4 fit outside the batch pairs");
+
   a_pilots_ascending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && !s1_sp_r.first |->
       s1_sp_r.carrier > s2_sp_r.carrier)
