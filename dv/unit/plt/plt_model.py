@@ -492,7 +492,7 @@ def modes_cases(gen):
 
 def flush_cases(gen):
     """Flushes at several points of each kind of job, each followed by symbols checked as usual."""
-    # 2K data: in the load, early, mid and late in the walk, and in the CPE finish
+    # 2K data: early, mid and late in the walk, and in the CPE finish
     for first, delay in ((200, 4), (210, 40), (220, 900), (230, 1712), (240, 1735), (250, 1790)):
         gen.clear()
         gen.data_block(0, first, [0, 0], [4, 4], [0.1, 0.2], flush_at={1: (delay, False)})
@@ -519,10 +519,11 @@ def flush_cases(gen):
     gen.int_pair(2, [-9], [1.0], flush=("b", 8000))
     gen.int_pair(2, [14], [1.0])
 
-    # Pilot-phase test: window A kept, and in the walk of window B
+    # Pilot-phase test: in the walk of window A, with window A kept, and in the walk of window B
     gen.phase_pair(0, 1, 4, 4, flush=("a", 20))
     gen.phase_pair(0, 2, 4, 5)
-    gen.phase_pair(0, 3, 4, 4, flush=("b", 800))
+    gen.phase_pair(0, 0, 5, 5, flush=("a", 1800))
+    gen.phase_pair(0, 3, 4, 4, flush=("b", 2500))
     gen.phase_pair(0, 0, 5, 4)
 
     # Data after the searches, with a history again
