@@ -350,6 +350,7 @@ module erd_top
   ) u_est (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_flush          (flush),
       .i_bank           (bank),
       .i_clear          (est_clear),
       .i_loop_reset     (loop_reset),
