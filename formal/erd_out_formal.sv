@@ -3,6 +3,7 @@ module erd_out_formal
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 2048,
+    parameter bit TAGGED = 1'b0,
     localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input  logic                      i_clk,
@@ -39,7 +40,8 @@ module erd_out_formal
   );
 
   erd_out_props #(
-      .NMAX(NMAX)
+      .NMAX  (NMAX),
+      .TAGGED(TAGGED)
   ) u_props (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),

@@ -6,6 +6,7 @@ module erd_out_props
 #(
     parameter int unsigned QUEUE_DEPTH = 8,
     parameter int unsigned NMAX = 2048,
+    parameter bit TAGGED = 1'b0,
     localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input logic                      i_clk,
@@ -25,10 +26,15 @@ module erd_out_props
 
   localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int unsigned BEAT_W = BIN_W + 1;
+  localparam int unsigned TAG_W = 2 * OUT_W;
 
   typedef struct packed {
     logic [SYM_IDX_W-1:0] index;
     mode_e                mode;
+    guard_e               guard;
+    logic [EPOCH_W-1:0]   epoch;
+    logic                 gap;
+    logic                 drop;
     logic                 bank;
     logic                 map_bank;
   } entry_t;
@@ -72,13 +78,21 @@ module erd_out_props
     end
   end
 
+  logic [SYM_IDX_W-1:0] in_index;
   logic in_beat_ok;
+  logic in_tag_ok;
+
+  assign in_index = in_first ? i_tag.index : in_index_r;
 
   assign in_beat_ok = !i_valid || (i_beat.first == in_first &&
       i_beat.last == (in_count_r + 1'b1 == carrier_count(
       in_mode
   )) && BEAT_W'(i_beat.carrier) == in_count_r &&
       (!in_first || (i_tag.mode != 2'd3 && (!in_index_valid_r || i_tag.index > in_index_r))));
+
+  // In a tagged build every carrier carries the index of its own symbol in
+  // its I and Q fields, so that a carrier of another symbol shows at the output.
+  assign in_tag_ok = !TAGGED || !i_valid || {i_beat.im, i_beat.re} == TAG_W'(in_index);
 
   // Admission, seen on the drop event two clocks after the first beat
   logic [1:0] first_pipe_r;
@@ -94,11 +108,37 @@ module erd_out_props
     entry_pipe_r <= {
       entry_pipe_r[0],
       entry_t
-'{index: i_tag.index, mode: i_tag.mode, bank: i_tag.bank, map_bank: i_tag.map_bank}
+'{
+          index: i_tag.index,
+          mode: i_tag.mode,
+          guard: i_tag.guard,
+          epoch: i_tag.epoch,
+          gap: i_tag.gap,
+          drop: i_tag.drop,
+          bank: i_tag.bank,
+          map_bank: i_tag.map_bank
+      }
     };
   end
 
   assign push = first_pipe_r[1] && !i_ev_drop;
+
+  // Drops since the last admitted symbol, flagged in the next header
+  logic   drop_seen_r;
+  entry_t push_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_seen_r <= 1'b0;
+    end else if (first_pipe_r[1]) begin
+      drop_seen_r <= i_ev_drop;
+    end
+  end
+
+  always_comb begin
+    push_entry      = entry_pipe_r[1];
+    push_entry.drop = entry_pipe_r[1].drop || drop_seen_r;
+  end
 
   // Admitted symbols in order
   entry_t queue_r[QUEUE_DEPTH];
@@ -133,7 +173,7 @@ module erd_out_props
 
   always_ff @(posedge i_clk) begin
     if (push) begin
-      queue_r[queue_wr_r] <= entry_pipe_r[1];
+      queue_r[queue_wr_r] <= push_entry;
     end
   end
 
@@ -146,19 +186,24 @@ module erd_out_props
   hold_t out_hold_r;
   logic [SYM_IDX_W-1:0] header_index;
   mode_e header_mode;
+  logic header_fields_ok;
   logic header_ok;
   logic carrier_ok;
 
   assign header_index = i_tdata[HDR_INDEX_LSB+:SYM_IDX_W];
   assign header_mode = mode_e'(i_tdata[HDR_MODE_LSB+:2]);
 
-  assign header_ok = !out_in_symbol_r && !i_tlast && queue_count_r != '0 &&
-      header_index == head.index && header_mode == head.mode &&
+  assign header_fields_ok = header_index == head.index && header_mode == head.mode &&
+      i_tdata[HDR_GUARD_LSB+:2] == head.guard && i_tdata[HDR_EPOCH_LSB+:EPOCH_W] == head.epoch &&
+      i_tdata[HDR_GAP_BIT] == head.gap && i_tdata[HDR_DROP_BIT] == head.drop;
+
+  assign header_ok = !out_in_symbol_r && !i_tlast && queue_count_r != '0 && header_fields_ok &&
       (!out_index_valid_r || header_index > out_index_r);
 
   assign carrier_ok = out_in_symbol_r &&
       BEAT_W'(i_tdata[CAR_INDEX_LSB+:BIN_W]) == out_count_r &&
-      i_tlast == (out_count_r + 1'b1 == out_expected_r);
+      i_tlast == (out_count_r + 1'b1 == out_expected_r) &&
+      (!TAGGED || i_tdata[CAR_I_LSB+:TAG_W] == TAG_W'(out_index_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -240,13 +285,19 @@ module erd_out_props
   end
 
   u_input_framing :
-  assume property (@(posedge i_clk) !i_rst_n || in_beat_ok);
+  assume property (@(posedge i_clk) !i_rst_n || (in_beat_ok && in_tag_ok));
 
   // Payload bits play no part in the order, so they are held at zero to
-  // keep the bounded run small
-  u_payload_zero :
-  assume property (@(posedge i_clk)
-      {i_beat.re, i_beat.im, i_beat.csi, i_tag.epoch, i_tag.gap, i_tag.drop} == '0);
+  // keep the bounded run small. The small build carries the symbol index
+  // in I and Q and leaves the header fields free.
+  if (TAGGED) begin : g_tagged
+    u_csi_zero :
+    assume property (@(posedge i_clk) i_beat.csi == '0);
+  end else begin : g_untagged
+    u_payload_zero :
+    assume property (@(posedge i_clk)
+        {i_beat.re, i_beat.im, i_beat.csi, i_tag.epoch, i_tag.gap, i_tag.drop} == '0);
+  end
 
   a_stream_stable :
   assert property (@(posedge i_clk)
@@ -276,9 +327,42 @@ module erd_out_props
 
   c_carriers_out :
   cover property (@(posedge i_clk) i_rst_n && carrier_pop && out_count_r == 4);
+
+  // Reach of the small build: whole symbols, a drop, and a whole symbol
+  // flagged with the drop. The last needs no drop flag on any input tag,
+  // so that only a drop of the buffer can set it.
+  logic [1:0] symbols_out_r;
+  logic out_drop_r;
+  logic tag_drop_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      symbols_out_r   <= '0;
+      tag_drop_seen_r <= 1'b0;
+    end else begin
+      if (carrier_pop && i_tlast && symbols_out_r != 2'd3) begin
+        symbols_out_r <= symbols_out_r + 1'b1;
+      end
+      if (in_first && i_tag.drop) begin
+        tag_drop_seen_r <= 1'b1;
+      end
+    end
+    if (header_pop) begin
+      out_drop_r <= i_tdata[HDR_DROP_BIT];
+    end
+  end
+
+  c_two_symbols_out :
+  cover property (@(posedge i_clk) i_rst_n && carrier_pop && i_tlast && symbols_out_r == 2'd1);
+
+  c_drop :
+  cover property (@(posedge i_clk) i_rst_n && first_pipe_r[1] && i_ev_drop);
+
+  c_whole_after_drop :
+  cover property (@(posedge i_clk) i_rst_n && carrier_pop && i_tlast && out_drop_r && !tag_drop_seen_r);
 `else
   u_input_framing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_beat_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_beat_ok && in_tag_ok)
   else $error("erd_out_props: input beat breaks the symbol framing");
 
   a_stream_stable :

@@ -30,7 +30,7 @@ $(FORMAL_DIR)/results/$(1).result: formal/$(2).sby $(4) formal/formal.mk
 	if [ $$$$rc -eq 0 ]; then \
 	  printf 'PASS\n%s (depth %s)\n' "$$$$(grep -E 'successful proof|returned' \
 	    $(FORMAL_DIR)/results/$(1).log | tail -1 | sed 's/.*summary: //')" \
-	    "$$$$(awk '/^depth/ {print $$$$2}' formal/$(2).sby | grep . || echo unbounded)" > $$@; \
+	    "$$$$(awk '/^($(3):[ ]*)?depth/ {print $$$$NF}' formal/$(2).sby | grep . || echo unbounded)" > $$@; \
 	else \
 	  printf 'FAIL\nsby exit %s: %s\n' "$$$$rc" "$$$$(grep -m1 -E 'failed assertion|ERROR|DONE' \
 	    $(FORMAL_DIR)/results/$(1).log | sed 's/.*summary: //')" > $$@; \
@@ -43,11 +43,12 @@ $(eval $(call formal_proof,erd_out_stream,erd_out_stream,,$(FORMAL_OUT_SRC)))
 $(eval $(call formal_proof,erd_out_order_bmc,erd_out_order,bmc,$(FORMAL_OUT_SRC)))
 $(eval $(call formal_proof,erd_out_order_cover,erd_out_order,cover,$(FORMAL_OUT_SRC)))
 
-# One Verilator run: $(1) result name, $(2) testbench, $(3) sources, $(4) run options
+# One Verilator run: $(1) result name, $(2) testbench, $(3) sources, $(4) run options,
+# $(5) build options
 define formal_sim
 $(FORMAL_DIR)/results/$(1).result: formal/$(2).sv $(3) formal/formal.mk
 	@mkdir -p $$(@D) $(FORMAL_DIR)/$(1)
-	@( $(VERILATOR) $(VL_SIM_FLAGS) --top-module $(2) -Mdir $(FORMAL_DIR)/$(1)/obj -o $(2) \
+	@( $(VERILATOR) $(VL_SIM_FLAGS) $(5) --top-module $(2) -Mdir $(FORMAL_DIR)/$(1)/obj -o $(2) \
 		$(3) formal/$(2).sv && \
 	  timeout 600 $(FORMAL_DIR)/$(1)/obj/$(2) $(VL_RUN_FLAGS) $(4) ) \
 		> $(FORMAL_DIR)/results/$(1).log 2>&1; \
@@ -72,3 +73,30 @@ FORMAL_CHECKS += erd_acq_ctx sim_acq_ctx
 $(eval $(call formal_proof,erd_acq_ctx,erd_acq_ctx,,$(FORMAL_CTX_SRC)))
 $(eval $(call formal_sim,sim_acq_ctx,tb_erd_acq_ctx_formal,$(FORMAL_CTX_SRC),))
 formal: $(FORMAL_DIR)/results/erd_acq_ctx.result $(FORMAL_DIR)/results/sim_acq_ctx.result
+
+# Whole symbols through erd_out in a small build. The package differs from
+# rtl/common/erd_pkg.sv in the three carrier counts only, and the rule fails
+# if it cannot find them.
+FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/erd_pkg.sv
+export ERD_SMALL_PKG := $(abspath $(FORMAL_SMALL_PKG))
+
+$(FORMAL_SMALL_PKG): rtl/common/erd_pkg.sv formal/formal.mk
+	@mkdir -p $(@D)
+	@sed -e 's/MODE_2K: return 1705;/MODE_2K: return 7;/' \
+		-e 's/MODE_4K: return 3409;/MODE_4K: return 11;/' \
+		-e 's/default: return 6817;/default: return 15;/' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c '^>')" -eq 3 || \
+		{ echo "$<: carrier counts not found for the small build"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
+
+FORMAL_WHOLE_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
+	formal/erd_out_props.sv formal/erd_out_small_formal.sv
+FORMAL_WHOLE_SIM_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
+	formal/erd_out_props.sv formal/erd_out_formal.sv
+FORMAL_CHECKS += erd_out_whole erd_out_whole_cover sim_out_small
+
+$(eval $(call formal_proof,erd_out_whole,erd_out_whole,prove,$(FORMAL_WHOLE_SRC)))
+$(eval $(call formal_proof,erd_out_whole_cover,erd_out_whole,cover,$(FORMAL_WHOLE_SRC)))
+$(eval $(call formal_sim,sim_out_small,tb_erd_out_formal,$(FORMAL_WHOLE_SIM_SRC),+resets,-GNMAX=16 -GTAGGED=1))
+formal: $(FORMAL_DIR)/results/erd_out_whole.result $(FORMAL_DIR)/results/erd_out_whole_cover.result \
+	$(FORMAL_DIR)/results/sim_out_small.result

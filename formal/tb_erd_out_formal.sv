@@ -1,8 +1,11 @@
 // Symbol traffic with gaps, stalls and drops for the erd_out order properties
-module tb_erd_out_formal;
+module tb_erd_out_formal
   import erd_pkg::*;
+#(
+    parameter int unsigned NMAX = 2048,
+    parameter bit TAGGED = 1'b0
+);
 
-  localparam int unsigned NMAX = 2048;
   localparam int unsigned CYCLES = 150_000;
   localparam int unsigned RESET_EVERY = 9_973;
 
@@ -23,7 +26,8 @@ module tb_erd_out_formal;
   always #5 clk = ~clk;
 
   erd_out_formal #(
-      .NMAX(NMAX)
+      .NMAX  (NMAX),
+      .TAGGED(TAGGED)
   ) u_wrap (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
@@ -52,6 +56,7 @@ module tb_erd_out_formal;
   logic [SYM_IDX_W-1:0] index;
   mode_e mode;
   logic [1:0] banks;
+  logic [11:0] header_bits;
   int unsigned stall;
   int unsigned symbols_in;
   int unsigned symbols_out;
@@ -60,11 +65,16 @@ module tb_erd_out_formal;
   int unsigned out_index;
   int unsigned out_count;
 
-  function automatic logic [CSI_W+2*OUT_W-1:0] payload();
+  // A tagged build carries the symbol index in I and Q and no CSI
+  function automatic logic [CSI_W+2*OUT_W-1:0] payload(logic [SYM_IDX_W-1:0] index);
+    if (TAGGED) begin
+      return (CSI_W + 2 * OUT_W)'(index);
+    end
     return (CSI_W + 2 * OUT_W)'({$urandom, $urandom});
   endfunction
 
-  // Input side: whole symbols with random gaps, mostly 2K
+  // Input side: whole symbols with random gaps, mostly 2K. The small build
+  // also sends 8K symbols, which fit only an empty buffer.
   always @(posedge clk) begin
     cycle <= cycle + 1;
     rst_n <= cycle > 3 && !(mid_resets && cycle % RESET_EVERY < 2);
@@ -77,23 +87,36 @@ module tb_erd_out_formal;
       int unsigned beat_length;
       logic [SYM_IDX_W-1:0] beat_index;
       logic [1:0] beat_banks;
+      logic [11:0] beat_header;
+      int unsigned pick;
       beat_mode   = mode;
       beat_length = length;
       beat_index  = index;
       beat_banks  = banks;
+      beat_header = header_bits;
       if (count == 0) begin
-        beat_mode   = ($urandom_range(0, 9) == 0) ? MODE_4K : MODE_2K;
+        pick = $urandom_range(0, 9);
+        case (pick)
+          0: beat_mode = MODE_4K;
+          1: beat_mode = TAGGED ? MODE_8K : MODE_2K;
+          default: beat_mode = MODE_2K;
+        endcase
         beat_length = carriers(beat_mode);
         beat_index  = index + SYM_IDX_W'($urandom_range(1, 3));
         beat_banks  = 2'($urandom);
-        banks  <= beat_banks;
-        mode   <= beat_mode;
+        beat_header = 12'($urandom) & {1'b0, {11{1'b1}}};
+        if ($urandom_range(0, 19) == 0) begin
+          beat_header[11] = 1'b1;
+        end
+        banks <= beat_banks;
+        header_bits <= beat_header;
+        mode <= beat_mode;
         length <= beat_length;
-        index  <= beat_index;
+        index <= beat_index;
         sent[int'(beat_index)] = new[beat_length];
         symbols_in <= symbols_in + 1;
       end
-      word = payload();
+      word = payload(beat_index);
       sent[int'(beat_index)][count] = word;
       in_valid <= 1'b1;
       in_beat <= '{
@@ -105,6 +128,10 @@ module tb_erd_out_formal;
           last: count + 1 == beat_length
       };
       in_tag <= '0;
+      in_tag.guard <= guard_e'(beat_header[1:0]);
+      in_tag.epoch <= beat_header[9:2];
+      in_tag.gap <= beat_header[10];
+      in_tag.drop <= beat_header[11];
       in_tag.index <= beat_index;
       in_tag.mode <= beat_mode;
       in_tag.bank <= beat_banks[0];
@@ -157,6 +184,7 @@ module tb_erd_out_formal;
     index = '0;
     mode = MODE_2K;
     banks = '0;
+    header_bits = '0;
     stall = 0;
     symbols_in = 0;
     symbols_out = 0;
