@@ -1,5 +1,6 @@
 # Bounded run. Depth 16 reaches the fifth carrier of the first symbol, not the
-# end of a symbol, because a 2K symbol needs 1706 input clocks.
+# end of a symbol, because a 2K symbol needs 1706 input clocks. The covers of a
+# whole symbol and a drop belong to the small build in erd_out_whole.sby.
 
 [tasks]
 bmc
@@ -16,6 +17,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
 prep -top erd_out_formal
+chformal -remove -cover */*c_symbol_out */*c_drop
 
 [files]
 rtl/common/erd_pkg.sv

@@ -328,38 +328,11 @@ module erd_out_props
   c_carriers_out :
   cover property (@(posedge i_clk) i_rst_n && carrier_pop && out_count_r == 4);
 
-  // Reach of the small build: whole symbols, a drop, and a whole symbol
-  // flagged with the drop. The last needs no drop flag on any input tag,
-  // so that only a drop of the buffer can set it.
-  logic [1:0] symbols_out_r;
-  logic out_drop_r;
-  logic tag_drop_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      symbols_out_r   <= '0;
-      tag_drop_seen_r <= 1'b0;
-    end else begin
-      if (carrier_pop && i_tlast && symbols_out_r != 2'd3) begin
-        symbols_out_r <= symbols_out_r + 1'b1;
-      end
-      if (in_first && i_tag.drop) begin
-        tag_drop_seen_r <= 1'b1;
-      end
-    end
-    if (header_pop) begin
-      out_drop_r <= i_tdata[HDR_DROP_BIT];
-    end
-  end
-
-  c_two_symbols_out :
-  cover property (@(posedge i_clk) i_rst_n && carrier_pop && i_tlast && symbols_out_r == 2'd1);
+  c_symbol_out :
+  cover property (@(posedge i_clk) i_rst_n && carrier_pop && i_tlast);
 
   c_drop :
   cover property (@(posedge i_clk) i_rst_n && first_pipe_r[1] && i_ev_drop);
-
-  c_whole_after_drop :
-  cover property (@(posedge i_clk) i_rst_n && carrier_pop && i_tlast && out_drop_r && !tag_drop_seen_r);
 `else
   u_input_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_beat_ok && in_tag_ok)

@@ -60,10 +60,11 @@ module erd_out_small_formal
 `ifdef FORMAL
   localparam int unsigned DEPTH = NMAX;
   localparam int unsigned AW = $clog2(DEPTH);
-  localparam int unsigned USED_W = AW + 1;
   localparam int unsigned PREFETCH_DEPTH = 4;
+  localparam int unsigned PREFETCH_AW = $clog2(PREFETCH_DEPTH);
   localparam int unsigned SYMBOLS = DEPTH / (carriers(MODE_2K) + 1) + 2;
   localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_AW = $clog2(QUEUE_DEPTH);
   localparam int unsigned BEAT_W = BIN_W + 1;
   localparam int unsigned TAG_W = 2 * OUT_W;
   localparam int unsigned WORDS = PREFETCH_DEPTH + 1 + DEPTH;
@@ -85,7 +86,7 @@ module erd_out_small_formal
 
   always_comb begin
     for (int slot = 0; slot < PREFETCH_DEPTH; slot++) begin
-      words[slot] = u_dut.prefetch_r[2'(u_dut.prefetch_rd_r+slot)];
+      words[slot] = u_dut.prefetch_r[PREFETCH_AW'(u_dut.prefetch_rd_r+slot)];
       word_valid[slot] = slot < 32'(u_dut.prefetch_count_r);
     end
     words[PREFETCH_DEPTH] = u_dut.bank_rdata[u_dut.rd_bank_r];
@@ -117,7 +118,7 @@ module erd_out_small_formal
 
   always_comb begin
     for (int count = 0; count < QUEUE_DEPTH; count++) begin
-      entries[count] = u_props.queue_r[3'(u_props.queue_rd_r+count)];
+      entries[count] = u_props.queue_r[QUEUE_AW'(u_props.queue_rd_r+count)];
     end
     entries[QUEUE_DEPTH] = u_props.push_entry;
     entry_count = 32'(u_props.queue_count_r) + 32'(u_props.push);
@@ -246,7 +247,7 @@ module erd_out_small_formal
   logic drop_ok;
 
   assign buffer_ok = 32'(u_dut.prefetch_count_r) + 32'(u_dut.rd_inflight_r) <= PREFETCH_DEPTH &&
-      u_dut.prefetch_wr_r - u_dut.prefetch_rd_r == 2'(u_dut.prefetch_count_r) &&
+      u_dut.prefetch_wr_r - u_dut.prefetch_rd_r == PREFETCH_AW'(u_dut.prefetch_count_r) &&
       32'(u_dut.used_r) <= DEPTH && u_dut.avail_r <= u_dut.used_r &&
       32'(u_dut.free_r) + 32'(u_dut.used_r) == DEPTH &&
       u_dut.wr_ptr_r - u_dut.rd_ptr_r == AW'(u_dut.avail_r);
@@ -255,7 +256,7 @@ module erd_out_small_formal
       (32'(u_dut.symbol_wr_r) == 32'(u_dut.symbol_rd_r) + 32'(u_dut.symbol_count_r) ||
        32'(u_dut.symbol_wr_r) + SYMBOLS == 32'(u_dut.symbol_rd_r) + 32'(u_dut.symbol_count_r)) &&
       32'(u_props.queue_count_r) < QUEUE_DEPTH &&
-      u_props.queue_wr_r - u_props.queue_rd_r == 3'(u_props.queue_count_r);
+      u_props.queue_wr_r - u_props.queue_rd_r == QUEUE_AW'(u_props.queue_count_r);
 
   // Stream framing and the beat held under backpressure
   assign stream_ok = (!u_props.out_in_symbol_r || (u_props.out_index_valid_r &&

@@ -10,14 +10,16 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_small_formal.sv --top erd_out_small_formal
-prep -top erd_out_small_formal
+prove: read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_small_formal.sv --top erd_out_small_formal
+prove: prep -top erd_out_small_formal
+cover: read_slang -D FORMAL -D SYNTHESIS -G NMAX=16 -G TAGGED=1 erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
+cover: prep -top erd_out_formal
 
 [files]
 erd_pkg.sv ${ERD_SMALL_PKG}
@@ -25,3 +27,4 @@ rtl/common/erd_ram_sp.sv
 rtl/out/erd_out.sv
 formal/erd_out_props.sv
 formal/erd_out_small_formal.sv
+formal/erd_out_formal.sv

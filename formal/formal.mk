@@ -4,8 +4,10 @@ SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT := 1200
 
-FORMAL_PROOFS := erd_cfg erd_sbm_pwr erd_out_stream erd_out_order_bmc erd_out_order_cover
-FORMAL_SIMS := sim_cfg sim_cfg_reset sim_sbm_pwr sim_out sim_out_reset
+# The longest proof comes first, so that -j2 runs it beside the rest
+FORMAL_PROOFS := erd_out_whole erd_cfg erd_sbm_pwr erd_out_stream erd_out_order_bmc \
+	erd_out_order_cover erd_out_whole_cover
+FORMAL_SIMS := sim_cfg sim_cfg_reset sim_sbm_pwr sim_out sim_out_reset sim_out_small
 FORMAL_CHECKS := $(FORMAL_PROOFS) $(FORMAL_SIMS)
 
 FORMAL_CFG_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/cfg/erd_cfg_coef.sv \
@@ -13,6 +15,16 @@ FORMAL_CFG_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/cfg/erd_c
 FORMAL_PWR_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/sbm/erd_sbm_pwr.sv \
 	formal/erd_sbm_pwr_props.sv formal/erd_sbm_pwr_formal.sv
 FORMAL_OUT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
+	formal/erd_out_props.sv formal/erd_out_formal.sv
+
+# Small build of erd_out. Its package differs from rtl/common/erd_pkg.sv only in
+# the carrier counts (7, 11 and 15 for 2K, 4K and 8K), and the rule fails if it
+# cannot find them.
+FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/erd_pkg.sv
+export ERD_SMALL_PKG := $(abspath $(FORMAL_SMALL_PKG))
+FORMAL_WHOLE_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
+	formal/erd_out_props.sv formal/erd_out_small_formal.sv formal/erd_out_formal.sv
+FORMAL_WHOLE_SIM_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
 	formal/erd_out_props.sv formal/erd_out_formal.sv
 
 .PHONY: formal
@@ -42,6 +54,17 @@ $(eval $(call formal_proof,erd_sbm_pwr,erd_sbm_pwr,,$(FORMAL_PWR_SRC)))
 $(eval $(call formal_proof,erd_out_stream,erd_out_stream,,$(FORMAL_OUT_SRC)))
 $(eval $(call formal_proof,erd_out_order_bmc,erd_out_order,bmc,$(FORMAL_OUT_SRC)))
 $(eval $(call formal_proof,erd_out_order_cover,erd_out_order,cover,$(FORMAL_OUT_SRC)))
+$(eval $(call formal_proof,erd_out_whole,erd_out_whole,prove,$(FORMAL_WHOLE_SRC)))
+$(eval $(call formal_proof,erd_out_whole_cover,erd_out_whole,cover,$(FORMAL_WHOLE_SRC)))
+
+$(FORMAL_SMALL_PKG): rtl/common/erd_pkg.sv formal/formal.mk
+	@mkdir -p $(@D)
+	@sed -e 's/MODE_2K: return 1705;/MODE_2K: return 7;/' \
+		-e 's/MODE_4K: return 3409;/MODE_4K: return 11;/' \
+		-e 's/default: return 6817;/default: return 15;/' $< > $@.tmp
+	@test "$$(diff $< $@.tmp | grep -c '^>')" -eq 3 || \
+		{ echo "$<: carrier counts not found for the small build"; rm -f $@.tmp; exit 1; }
+	@mv $@.tmp $@
 
 # One Verilator run: $(1) result name, $(2) testbench, $(3) sources, $(4) run options,
 # $(5) build options
@@ -64,6 +87,8 @@ $(eval $(call formal_sim,sim_cfg_reset,tb_erd_cfg_formal,$(FORMAL_CFG_SRC),+rese
 $(eval $(call formal_sim,sim_sbm_pwr,tb_erd_sbm_pwr_formal,$(FORMAL_PWR_SRC),))
 $(eval $(call formal_sim,sim_out,tb_erd_out_formal,$(FORMAL_OUT_SRC),))
 $(eval $(call formal_sim,sim_out_reset,tb_erd_out_formal,$(FORMAL_OUT_SRC),+resets))
+$(eval $(call formal_sim,sim_out_small,tb_erd_out_formal,$(FORMAL_WHOLE_SIM_SRC),+resets,\
+	-GNMAX=16 -GTAGGED=1))
 
 # Scan contexts: bounded restore and the tuner handshake
 FORMAL_CTX_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/acq/erd_acq_scan.sv \
@@ -74,29 +99,3 @@ $(eval $(call formal_proof,erd_acq_ctx,erd_acq_ctx,,$(FORMAL_CTX_SRC)))
 $(eval $(call formal_sim,sim_acq_ctx,tb_erd_acq_ctx_formal,$(FORMAL_CTX_SRC),))
 formal: $(FORMAL_DIR)/results/erd_acq_ctx.result $(FORMAL_DIR)/results/sim_acq_ctx.result
 
-# Whole symbols through erd_out in a small build. The package differs from
-# rtl/common/erd_pkg.sv in the three carrier counts only, and the rule fails
-# if it cannot find them.
-FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/erd_pkg.sv
-export ERD_SMALL_PKG := $(abspath $(FORMAL_SMALL_PKG))
-
-$(FORMAL_SMALL_PKG): rtl/common/erd_pkg.sv formal/formal.mk
-	@mkdir -p $(@D)
-	@sed -e 's/MODE_2K: return 1705;/MODE_2K: return 7;/' \
-		-e 's/MODE_4K: return 3409;/MODE_4K: return 11;/' \
-		-e 's/default: return 6817;/default: return 15;/' $< > $@.tmp
-	@test "$$(diff $< $@.tmp | grep -c '^>')" -eq 3 || \
-		{ echo "$<: carrier counts not found for the small build"; rm -f $@.tmp; exit 1; }
-	@mv $@.tmp $@
-
-FORMAL_WHOLE_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
-	formal/erd_out_props.sv formal/erd_out_small_formal.sv
-FORMAL_WHOLE_SIM_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
-	formal/erd_out_props.sv formal/erd_out_formal.sv
-FORMAL_CHECKS += erd_out_whole erd_out_whole_cover sim_out_small
-
-$(eval $(call formal_proof,erd_out_whole,erd_out_whole,prove,$(FORMAL_WHOLE_SRC)))
-$(eval $(call formal_proof,erd_out_whole_cover,erd_out_whole,cover,$(FORMAL_WHOLE_SRC)))
-$(eval $(call formal_sim,sim_out_small,tb_erd_out_formal,$(FORMAL_WHOLE_SIM_SRC),+resets,-GNMAX=16 -GTAGGED=1))
-formal: $(FORMAL_DIR)/results/erd_out_whole.result $(FORMAL_DIR)/results/erd_out_whole_cover.result \
-	$(FORMAL_DIR)/results/sim_out_small.result
