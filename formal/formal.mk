@@ -18,24 +18,36 @@ FORMAL_OUT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/out/erd_out
 	formal/erd_out_props.sv formal/erd_out_formal.sv
 
 # Small build of erd_out. Its package differs from rtl/common/erd_pkg.sv only in
-# the carrier counts (7, 11 and 15 for 2K, 4K and 8K), and the rule fails if it
-# cannot find them.
+# the carrier counts (7, 11 and 15 for 2K, 4K and 8K), and the check fails if it
+# cannot find them. Every check of the build writes the package in its own
+# recipe, because a separate target for it held the long proof back under -j2.
 FORMAL_SMALL_PKG := $(FORMAL_DIR)/small/erd_pkg.sv
 export ERD_SMALL_PKG := $(abspath $(FORMAL_SMALL_PKG))
-FORMAL_WHOLE_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
+FORMAL_WHOLE_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
 	formal/erd_out_props.sv formal/erd_out_small_formal.sv formal/erd_out_formal.sv
 FORMAL_WHOLE_SIM_SRC := $(FORMAL_SMALL_PKG) rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \
 	formal/erd_out_props.sv formal/erd_out_formal.sv
+
+# Writes the small package, $(1) naming the temporary file
+small_pkg = mkdir -p $(dir $(FORMAL_SMALL_PKG)) && \
+	sed -e 's/MODE_2K: return 1705;/MODE_2K: return 7;/' \
+	-e 's/MODE_4K: return 3409;/MODE_4K: return 11;/' \
+	-e 's/default: return 6817;/default: return 15;/' \
+	rtl/common/erd_pkg.sv > $(FORMAL_SMALL_PKG).$(1) && \
+	test "$$$$(diff rtl/common/erd_pkg.sv $(FORMAL_SMALL_PKG).$(1) | grep -c '^>')" -eq 3 && \
+	mv $(FORMAL_SMALL_PKG).$(1) $(FORMAL_SMALL_PKG) || \
+	{ echo 'rtl/common/erd_pkg.sv: carrier counts of the small build not found'; exit 1; }
 
 .PHONY: formal
 
 formal: $(foreach c,$(FORMAL_CHECKS),$(FORMAL_DIR)/results/$(c).result)
 	@dv/summarize.sh $(FORMAL_DIR)/results /dev/null $(FORMAL_CHECKS)
 
-# One proof: $(1) result name, $(2) sby file, $(3) task, $(4) sources
+# One proof: $(1) result name, $(2) sby file, $(3) task, $(4) sources, $(5) setup command
 define formal_proof
 $(FORMAL_DIR)/results/$(1).result: formal/$(2).sby $(4) formal/formal.mk
 	@mkdir -p $$(@D)
+	@$(5)
 	@TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$(1) formal/$(2).sby $(3) \
 		> $(FORMAL_DIR)/results/$(1).log 2>&1; \
 	rc=$$$$?; \
@@ -54,23 +66,18 @@ $(eval $(call formal_proof,erd_sbm_pwr,erd_sbm_pwr,,$(FORMAL_PWR_SRC)))
 $(eval $(call formal_proof,erd_out_stream,erd_out_stream,,$(FORMAL_OUT_SRC)))
 $(eval $(call formal_proof,erd_out_order_bmc,erd_out_order,bmc,$(FORMAL_OUT_SRC)))
 $(eval $(call formal_proof,erd_out_order_cover,erd_out_order,cover,$(FORMAL_OUT_SRC)))
-$(eval $(call formal_proof,erd_out_whole,erd_out_whole,prove,$(FORMAL_WHOLE_SRC)))
-$(eval $(call formal_proof,erd_out_whole_cover,erd_out_whole,cover,$(FORMAL_WHOLE_SRC)))
-
-$(FORMAL_SMALL_PKG): rtl/common/erd_pkg.sv formal/formal.mk
-	@mkdir -p $(@D)
-	@sed -e 's/MODE_2K: return 1705;/MODE_2K: return 7;/' \
-		-e 's/MODE_4K: return 3409;/MODE_4K: return 11;/' \
-		-e 's/default: return 6817;/default: return 15;/' $< > $@.tmp
-	@test "$$(diff $< $@.tmp | grep -c '^>')" -eq 3 || \
-		{ echo "$<: carrier counts not found for the small build"; rm -f $@.tmp; exit 1; }
-	@mv $@.tmp $@
+$(eval $(call formal_proof,erd_out_whole,erd_out_whole,prove,$(FORMAL_WHOLE_SRC),\
+	$(call small_pkg,prove)))
+$(eval $(call formal_proof,erd_out_whole_cover,erd_out_whole,cover,$(FORMAL_WHOLE_SRC),\
+	$(call small_pkg,cover)))
 
 # One Verilator run: $(1) result name, $(2) testbench, $(3) sources, $(4) run options,
-# $(5) build options
+# $(5) build options, $(6) setup command
 define formal_sim
-$(FORMAL_DIR)/results/$(1).result: formal/$(2).sv $(3) formal/formal.mk
+$(FORMAL_DIR)/results/$(1).result: formal/$(2).sv \
+		$(patsubst $(FORMAL_SMALL_PKG),rtl/common/erd_pkg.sv,$(3)) formal/formal.mk
 	@mkdir -p $$(@D) $(FORMAL_DIR)/$(1)
+	@$(6)
 	@( $(VERILATOR) $(VL_SIM_FLAGS) $(5) --top-module $(2) -Mdir $(FORMAL_DIR)/$(1)/obj -o $(2) \
 		$(3) formal/$(2).sv && \
 	  timeout 600 $(FORMAL_DIR)/$(1)/obj/$(2) $(VL_RUN_FLAGS) $(4) ) \
@@ -88,7 +95,7 @@ $(eval $(call formal_sim,sim_sbm_pwr,tb_erd_sbm_pwr_formal,$(FORMAL_PWR_SRC),))
 $(eval $(call formal_sim,sim_out,tb_erd_out_formal,$(FORMAL_OUT_SRC),))
 $(eval $(call formal_sim,sim_out_reset,tb_erd_out_formal,$(FORMAL_OUT_SRC),+resets))
 $(eval $(call formal_sim,sim_out_small,tb_erd_out_formal,$(FORMAL_WHOLE_SIM_SRC),+resets,\
-	-GNMAX=16 -GTAGGED=1))
+	-GNMAX=16 -GTAGGED=1,$(call small_pkg,sim)))
 
 # Scan contexts: bounded restore and the tuner handshake
 FORMAL_CTX_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/acq/erd_acq_scan.sv \

@@ -66,9 +66,9 @@ module tb_erd_out_formal
   int unsigned out_count;
 
   // A tagged build carries the symbol index in I and Q and no CSI
-  function automatic logic [CSI_W+2*OUT_W-1:0] payload(logic [SYM_IDX_W-1:0] index);
+  function automatic logic [CSI_W+2*OUT_W-1:0] payload(logic [SYM_IDX_W-1:0] symbol);
     if (TAGGED) begin
-      return (CSI_W + 2 * OUT_W)'(index);
+      return (CSI_W + 2 * OUT_W)'(symbol);
     end
     return (CSI_W + 2 * OUT_W)'({$urandom, $urandom});
   endfunction
