@@ -7,6 +7,7 @@
 // Scan contexts park the branch's state while it acquires another channel.
 module erd_acq
   import erd_pkg::*;
+  import erd_acq_pkg::*;
 #(
     parameter int unsigned NMAX = 8192
 ) (
@@ -80,55 +81,18 @@ module erd_acq
     output logic                        o_ctx_gear,
     // Status
     output acq_status_t                 o_status,
-    output logic                        o_ev_lock_acquired,
-    output logic                        o_ev_lock_lost,
-    output logic                        o_ev_int_fail,
-    output logic                        o_ev_slip,
-    output logic                        o_ev_drift,
-    output logic                        o_ev_dropout,
-    output logic                        o_ev_mode_change,
-    output logic                        o_ev_warm_fail,
-    output logic                        o_ev_retune_timeout
+    output event_t                      o_events
 );
 
   localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4);
-  localparam int unsigned LOCK_W = 40;
   localparam int unsigned METRIC_W = 17 + $clog2(NMAX / 4);
 
-  // The window starts Ng/8 into the guard interval (at least 8 samples in
-  // every mode). This margin keeps it clear of the next symbol under timing
-  // error and delay spread, and the channel estimator absorbs the linear
-  // phase that the early start puts on the carriers.
-  localparam int unsigned BACKOFF_SHIFT = 3;
+  // Fields of the current bank, of which the synchronizer reads a few
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_bank_t current;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The largest mode that the build holds
-  function automatic mode_e fit_mode(mode_e mode);
-    if (fft_n(mode) <= NMAX) begin
-      return mode;
-    end
-    return (NMAX >= 4096) ? MODE_4K : MODE_2K;
-  endfunction
-
-  // Fields of the current bank
-  mode_e current_mode;
-  guard_e current_guard;
-  logic [7:0] current_rho;
-  logic [3:0] current_l_fine;
-  logic [3:0] current_l_det;
-  logic [3:0] current_n_loss;
-  logic [7:0] current_lock_frac;
-  logic [3:0] current_mon_periods;
-  logic current_auto_mode;
-
-  assign current_mode = i_bank[i_sel.bank].mode;
-  assign current_guard = i_bank[i_sel.bank].guard;
-  assign current_rho = i_bank[i_sel.bank].rho;
-  assign current_l_fine = i_bank[i_sel.bank].l_fine;
-  assign current_l_det = i_bank[i_sel.bank].l_det;
-  assign current_n_loss = i_bank[i_sel.bank].n_loss;
-  assign current_lock_frac = i_bank[i_sel.bank].lock_frac;
-  assign current_mon_periods = i_bank[i_sel.bank].mon_periods;
-  assign current_auto_mode = i_bank[i_sel.bank].auto_mode;
+  assign current = i_bank[i_sel.bank];
 
   // Sequencer outputs
   acq_state_e state;
@@ -179,10 +143,6 @@ module erd_acq
 
   // Correlator outputs
   logic cpc_coarse_valid;
-  // The coarse position serves only the correlator's own fine search
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [POS_W-1:0] cpc_coarse_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic cpc_fine_valid;
   logic [POS_W-1:0] cpc_fine_pos;
   logic cpc_cfo_valid;
@@ -193,9 +153,9 @@ module erd_acq
   logic cpc_detect_valid;
   mode_e cpc_detect_mode;
   guard_e cpc_detect_guard;
-  logic cpc_mon_valid;
-  mode_e cpc_mon_mode;
-  guard_e cpc_mon_guard;
+  logic cpc_theta_valid;
+  logic round_valid;
+  logic round_differs;
 
   // Scan context outputs
   logic scan_restored;
@@ -210,15 +170,15 @@ module erd_acq
   // A cold start after a failed restore stays in the parked mode
   always_ff @(posedge i_clk) begin
     if (launch) begin
-      mode_r   <= scan_restored ? load_mode : fit_mode(current_mode);
-      guard_r  <= scan_restored ? load_guard : current_guard;
-      rho_r    <= current_rho;
-      l_fine_r <= current_l_fine;
+      mode_r   <= scan_restored ? load_mode : fit_mode(current.mode, NMAX);
+      guard_r  <= scan_restored ? load_guard : current.guard;
+      rho_r    <= current.rho;
+      l_fine_r <= current.l_fine;
     end else if (restore_load) begin
       mode_r  <= load_mode;
       guard_r <= load_guard;
     end else if (detect_take) begin
-      mode_r  <= fit_mode(cpc_detect_mode);
+      mode_r  <= fit_mode(cpc_detect_mode, NMAX);
       guard_r <= cpc_detect_guard;
     end
   end
@@ -268,21 +228,7 @@ module erd_acq
       .o_dropout        (dropout)
   );
 
-  // Window start, BACKOFF samples ahead of the end of the guard interval
-  logic [POS_W:0] win_start_sum;
-  logic [POS_W-1:0] win_start_r;
   logic at_win_start;
-
-  assign win_start_sum = (POS_W + 1)'(theta_r) + (POS_W + 1)'(guard_size)
-      - (POS_W + 1)'(guard_size >> BACKOFF_SHIFT);
-  assign at_win_start = sample && timing_valid && win_plan && pos == win_start_r;
-
-  always_ff @(posedge i_clk) begin
-    if (setup) begin
-      win_start_r <= (win_start_sum >= (POS_W + 1)'(period)) ? POS_W'(win_start_sum - (POS_W + 1)'(period))
-                                                             : POS_W'(win_start_sum);
-    end
-  end
 
   // The estimate is readable in TIMING_EST, so it is reset
   always_ff @(posedge i_clk) begin
@@ -295,107 +241,53 @@ module erd_acq
     end
   end
 
-  // After a wake from power-off the lag lines hold no valid samples, so the
-  // correlator's running sums restart with one clock of i_run low. Its fine
-  // position goes with them, so we load ours back one clock after the
-  // restart or a context restore, once the correlator runs in the known mode.
+  // Correlator
   logic drained;
   logic asleep;
   logic woken;
-  logic pwr_off_r;
-  logic refill_r;
-  logic cpc_run;
-  logic cpc_theta_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pwr_off_r <= 1'b0;
-      refill_r  <= 1'b0;
-    end else begin
-      if (sleep_start) begin
-        pwr_off_r <= i_pwr_off;
-      end
-      refill_r <= woken && pwr_off_r;
-    end
-  end
-
-  assign cpc_run = run && !refill_r;
-
-  logic [1:0] cpc_run_r;
-  logic [1:0] restore_load_r;
-  logic cpc_theta_load;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cpc_run_r      <= '0;
-      restore_load_r <= '0;
-    end else begin
-      cpc_run_r      <= {cpc_run_r[0], cpc_run};
-      restore_load_r <= {restore_load_r[0], restore_load};
-    end
-  end
-
-  assign cpc_theta_load = cpc_run && timing_valid && ((cpc_run_r == 2'b01) || restore_load_r[1]);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !cpc_run) begin
-      cpc_theta_valid_r <= 1'b0;
-    end else if (cpc_fine_valid || cpc_theta_load) begin
-      cpc_theta_valid_r <= 1'b1;
-    end
-  end
-
-  // Correlator. Warm verify estimates the frequency over a single period.
   logic verifying;
   logic cfo_start_verify;
 
   assign verifying = state == ACQ_VERIFY;
 
-  erd_cpc #(
+  erd_acq_corr #(
       .NMAX(NMAX)
-  ) u_cpc (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_run         (cpc_run),
-      .i_mode        (mode_r),
-      .i_guard       (guard_r),
-      .i_rho         (rho_r),
-      .i_l_fine      (verifying ? 4'd1 : l_fine_r),
-      .i_l_det       (current_l_det),
-      .i_auto        (auto_mode),
-      .i_valid       (sample),
-      .i_data        (i_data),
-      .i_pos         (pos),
-      .o_coarse_valid(cpc_coarse_valid),
-      .o_coarse_pos  (cpc_coarse_pos),
-      .o_fine_valid  (cpc_fine_valid),
-      .o_fine_pos    (cpc_fine_pos),
-      .i_cfo_start   (cfo_start_seq || cfo_start_verify),
-      .i_theta_load  (cpc_theta_load),
-      .i_theta       (theta_r),
-      .o_cfo_valid   (cpc_cfo_valid),
-      .o_cfo_angle   (cpc_cfo_angle),
-      .o_detect_valid(cpc_detect_valid),
-      .o_detect_mode (cpc_detect_mode),
-      .o_detect_guard(cpc_detect_guard),
-      .o_mon_valid   (cpc_mon_valid),
-      .o_mon_mode    (cpc_mon_mode),
-      .o_mon_guard   (cpc_mon_guard),
-      .o_metric_valid(cpc_metric_valid),
-      .o_metric_pos  (cpc_metric_pos),
-      .o_metric      (cpc_metric)
+  ) u_corr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_run          (run),
+      .i_timing_valid (timing_valid),
+      .i_verifying    (verifying),
+      .i_sleep_start  (sleep_start),
+      .i_pwr_off      (i_pwr_off),
+      .i_woken        (woken),
+      .i_restore_load (restore_load),
+      .i_mode         (mode_r),
+      .i_guard        (guard_r),
+      .i_rho          (rho_r),
+      .i_l_fine       (l_fine_r),
+      .i_l_det        (current.l_det),
+      .i_auto         (auto_mode),
+      .i_sample       (sample),
+      .i_data         (i_data),
+      .i_pos          (pos),
+      .i_theta        (theta_r),
+      .i_cfo_start    (cfo_start_seq || cfo_start_verify),
+      .o_coarse_valid (cpc_coarse_valid),
+      .o_fine_valid   (cpc_fine_valid),
+      .o_fine_pos     (cpc_fine_pos),
+      .o_theta_valid  (cpc_theta_valid),
+      .o_cfo_valid    (cpc_cfo_valid),
+      .o_cfo_angle    (cpc_cfo_angle),
+      .o_detect_valid (cpc_detect_valid),
+      .o_detect_mode  (cpc_detect_mode),
+      .o_detect_guard (cpc_detect_guard),
+      .o_round_valid  (round_valid),
+      .o_round_differs(round_differs),
+      .o_metric_valid (cpc_metric_valid),
+      .o_metric_pos   (cpc_metric_pos),
+      .o_metric       (cpc_metric)
   );
-
-  // Monitor rounds: the first after a restart comes as a detection
-  logic round_valid;
-  logic round_differs;
-
-  assign round_valid = cpc_mon_valid || cpc_detect_valid;
-  assign round_differs = cpc_mon_valid ? (fit_mode(
-      cpc_mon_mode
-  ) != mode_r || cpc_mon_guard != guard_r) : (fit_mode(
-      cpc_detect_mode
-  ) != mode_r || cpc_detect_guard != guard_r);
 
   // Warm verify
   logic verify_done;
@@ -418,7 +310,7 @@ module erd_acq
       .i_metric_pos  (cpc_metric_pos),
       .i_metric      (cpc_metric),
       .o_cfo_start   (cfo_start_verify),
-      .i_cfo_ready   (cpc_theta_valid_r),
+      .i_cfo_ready   (cpc_theta_valid),
       .i_cfo_valid   (cpc_cfo_valid),
       .o_done        (verify_done),
       .o_pass        (verify_pass),
@@ -449,6 +341,7 @@ module erd_acq
 
   // Scan contexts
   logic scan_drain;
+  logic retune_timeout;
   logic park_start;
   logic park_drained;
   logic scan_cold;
@@ -505,7 +398,7 @@ module erd_acq
       .o_busy             (o_scan_busy),
       .o_valid            (o_scan_valid),
       .o_last_slot        (o_scan_last_slot),
-      .o_ev_retune_timeout(o_ev_retune_timeout)
+      .o_ev_retune_timeout(retune_timeout)
   );
 
   assign o_drain = sleep_drain || scan_drain;
@@ -523,122 +416,92 @@ module erd_acq
   assign frac_step = -(PHASE_W'(cpc_cfo_angle) <<< frac_shift);
   assign int_step  = PHASE_W'(i_int_offset) <<< int_shift;
 
-  // Lock test, 256*corr >= LOCK_FRAC*energy
-  logic lock_valid_r;
-  logic [LOCK_W-1:0] lock_corr_r;
-  logic [LOCK_W-1:0] lock_energy_r;
-  logic lock_eval_r;
-  logic lock_pass_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_valid_r <= 1'b0;
-      lock_eval_r  <= 1'b0;
-    end else begin
-      lock_valid_r <= i_lock_valid && track_en;
-      lock_eval_r  <= lock_valid_r && track_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_lock_valid) begin
-      lock_corr_r   <= {i_lock_corr, 8'd0};
-      lock_energy_r <= LOCK_W'(current_lock_frac) * LOCK_W'(i_lock_energy);
-    end
-    if (lock_valid_r) begin
-      lock_pass_r <= lock_corr_r >= lock_energy_r;
-    end
-  end
-
   // Sequencer
+  event_t seq_events;
+
   erd_acq_seq u_seq (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_enable          (i_enable),
-      .i_sleep           (i_sleep),
-      .i_restart         (i_restart),
-      .i_fft_overrun     (i_fft_overrun),
-      .i_auto_mode       (current_auto_mode && !scan_restored),
-      .i_mon_periods     (current_mon_periods),
-      .i_n_loss          (current_n_loss),
-      .i_boundary        (at_boundary),
-      .i_win_start       (at_win_start),
-      .i_in_valid        (i_in_valid),
-      .i_rate_valid      (rate_valid),
-      .i_coasting        (coasting),
-      .i_coast_end       (coast_end),
-      .i_dropout         (dropout),
-      .o_measure         (measure),
-      .o_measure_restart (measure_restart),
-      .o_coast_start     (coast_start),
-      .o_resume          (resume),
-      .o_jump            (jump),
-      .o_watch           (watch),
-      .i_coarse_valid    (cpc_coarse_valid),
-      .i_fine_valid      (cpc_fine_valid),
-      .i_cfo_valid       (cpc_cfo_valid),
-      .i_frac_step       (frac_step),
-      .i_detect_valid    (cpc_detect_valid),
-      .i_round_valid     (round_valid),
-      .i_round_differs   (round_differs),
-      .o_detect_take     (detect_take),
-      .o_cfo_start       (cfo_start_seq),
-      .o_auto            (auto_mode),
-      .o_detected        (detected),
-      .i_int_done        (i_int_done),
-      .i_int_ok          (i_int_ok),
-      .i_int_offset      (i_int_offset),
-      .i_int_step        (int_step),
-      .i_phase_done      (i_phase_done),
-      .i_phase           (i_phase),
-      .i_lock_eval       (lock_eval_r),
-      .i_lock_pass       (lock_pass_r),
-      .i_verify_done     (verify_done),
-      .i_verify_pass     (verify_pass),
-      .o_verify_start    (verify_start),
-      .o_verify_abort    (verify_abort),
-      .i_drained         (drained),
-      .i_woken           (woken),
-      .o_sleep_start     (sleep_start),
-      .o_sleep_warm      (sleep_warm),
-      .i_park_start      (park_start),
-      .i_park_drained    (park_drained),
-      .i_scan_cold       (scan_cold),
-      .i_restore_start   (restore_start),
-      .i_restore_load    (restore_load),
-      .i_load_freq       (load_freq_acq),
-      .i_load_index      (load_index),
-      .i_slip_req_valid  (i_slip_req_valid),
-      .i_slip_req_count  (i_slip_req_count),
-      .i_slip_busy       (i_slip_busy),
-      .i_drift           (i_drift),
-      .o_slip_valid      (o_slip_valid),
-      .o_slip_count      (o_slip_count),
-      .o_state           (state),
-      .o_launch          (launch),
-      .o_run             (run),
-      .o_setup           (setup),
-      .o_timing_valid    (timing_valid),
-      .o_lock            (lock),
-      .o_track_en        (track_en),
-      .o_est_clear       (o_est_clear),
-      .o_loop_reset      (o_loop_reset),
-      .o_flush           (o_flush),
-      .o_win_plan        (win_plan),
-      .o_kind            (kind),
-      .o_gap             (gap),
-      .o_index           (index),
-      .o_shift           (shift),
-      .o_freq            (freq),
-      .o_int_offset      (int_offset),
-      .o_ev_lock_acquired(o_ev_lock_acquired),
-      .o_ev_lock_lost    (o_ev_lock_lost),
-      .o_ev_int_fail     (o_ev_int_fail),
-      .o_ev_slip         (o_ev_slip),
-      .o_ev_drift        (o_ev_drift),
-      .o_ev_dropout      (o_ev_dropout),
-      .o_ev_mode_change  (o_ev_mode_change),
-      .o_ev_warm_fail    (o_ev_warm_fail)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (i_enable),
+      .i_sleep          (i_sleep),
+      .i_restart        (i_restart),
+      .i_fft_overrun    (i_fft_overrun),
+      .i_auto_mode      (current.auto_mode && !scan_restored),
+      .i_mon_periods    (current.mon_periods),
+      .i_n_loss         (current.n_loss),
+      .i_lock_frac      (current.lock_frac),
+      .i_boundary       (at_boundary),
+      .i_win_start      (at_win_start),
+      .i_in_valid       (i_in_valid),
+      .i_rate_valid     (rate_valid),
+      .i_coasting       (coasting),
+      .i_coast_end      (coast_end),
+      .i_dropout        (dropout),
+      .o_measure        (measure),
+      .o_measure_restart(measure_restart),
+      .o_coast_start    (coast_start),
+      .o_resume         (resume),
+      .o_jump           (jump),
+      .o_watch          (watch),
+      .i_coarse_valid   (cpc_coarse_valid),
+      .i_fine_valid     (cpc_fine_valid),
+      .i_cfo_valid      (cpc_cfo_valid),
+      .i_frac_step      (frac_step),
+      .i_detect_valid   (cpc_detect_valid),
+      .i_round_valid    (round_valid),
+      .i_round_differs  (round_differs),
+      .o_detect_take    (detect_take),
+      .o_cfo_start      (cfo_start_seq),
+      .o_auto           (auto_mode),
+      .o_detected       (detected),
+      .i_int_done       (i_int_done),
+      .i_int_ok         (i_int_ok),
+      .i_int_offset     (i_int_offset),
+      .i_int_step       (int_step),
+      .i_phase_done     (i_phase_done),
+      .i_phase          (i_phase),
+      .i_lock_valid     (i_lock_valid),
+      .i_lock_corr      (i_lock_corr),
+      .i_lock_energy    (i_lock_energy),
+      .i_verify_done    (verify_done),
+      .i_verify_pass    (verify_pass),
+      .o_verify_start   (verify_start),
+      .o_verify_abort   (verify_abort),
+      .i_drained        (drained),
+      .i_woken          (woken),
+      .o_sleep_start    (sleep_start),
+      .o_sleep_warm     (sleep_warm),
+      .i_park_start     (park_start),
+      .i_park_drained   (park_drained),
+      .i_scan_cold      (scan_cold),
+      .i_restore_start  (restore_start),
+      .i_restore_load   (restore_load),
+      .i_load_freq      (load_freq_acq),
+      .i_load_index     (load_index),
+      .i_slip_req_valid (i_slip_req_valid),
+      .i_slip_req_count (i_slip_req_count),
+      .i_slip_busy      (i_slip_busy),
+      .i_drift          (i_drift),
+      .o_slip_valid     (o_slip_valid),
+      .o_slip_count     (o_slip_count),
+      .o_state          (state),
+      .o_launch         (launch),
+      .o_run            (run),
+      .o_setup          (setup),
+      .o_timing_valid   (timing_valid),
+      .o_lock           (lock),
+      .o_track_en       (track_en),
+      .o_est_clear      (o_est_clear),
+      .o_loop_reset     (o_loop_reset),
+      .o_flush          (o_flush),
+      .o_win_plan       (win_plan),
+      .o_kind           (kind),
+      .o_gap            (gap),
+      .o_index          (index),
+      .o_shift          (shift),
+      .o_freq           (freq),
+      .o_int_offset     (int_offset),
+      .o_events         (seq_events)
   );
 
   // Boundary pulse, and the selection one clock later for the tag
@@ -659,32 +522,43 @@ module erd_acq
   erd_acq_win #(
       .NMAX(NMAX)
   ) u_win (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_run      (run),
-      .i_abort    (o_flush),
-      .i_valid    (sample),
-      .i_data     (i_data),
-      .i_start    (at_win_start),
-      .i_fft_size (fft_size),
-      .i_sel_take (boundary_late_r),
-      .i_sel      (i_sel),
-      .i_mode     (mode_r),
-      .i_guard    (guard_r),
-      .i_index    (index),
-      .i_kind     (kind),
-      .i_gap      (gap),
-      .i_shift    (shift),
-      .o_win_valid(o_win_valid),
-      .o_win_first(o_win_first),
-      .o_win_data (o_win_data),
-      .o_win_tag  (o_win_tag)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (run),
+      .i_abort     (o_flush),
+      .i_valid     (sample),
+      .i_data      (i_data),
+      .i_setup     (setup),
+      .i_plan      (win_plan && timing_valid),
+      .i_pos       (pos),
+      .i_theta     (theta_r),
+      .i_guard_size(guard_size),
+      .i_period    (period),
+      .o_start     (at_win_start),
+      .i_fft_size  (fft_size),
+      .i_sel_take  (boundary_late_r),
+      .i_sel       (i_sel),
+      .i_mode      (mode_r),
+      .i_guard     (guard_r),
+      .i_index     (index),
+      .i_kind      (kind),
+      .i_gap       (gap),
+      .i_shift     (shift),
+      .o_win_valid (o_win_valid),
+      .o_win_first (o_win_first),
+      .o_win_data  (o_win_data),
+      .o_win_tag   (o_win_tag)
   );
 
   assign o_boundary = boundary_r && timing_valid;
   assign o_timing_valid = timing_valid;
   assign o_freq_acq = freq;
   assign o_track_en = track_en;
+
+  always_comb begin
+    o_events = seq_events;
+    o_events.retune_timeout = retune_timeout;
+  end
 
   always_comb begin
     o_status = '0;

@@ -1,30 +1,64 @@
-// Lock and tracking monitor. Pilot lock reports count consecutive failures
+// Lock and tracking monitor. The lock test is 256*corr >= LOCK_FRAC*energy on
+// every pilot report while tracking. Failed tests count consecutively
 // against N_LOSS, and with blind detection every monitor round that names
 // another mode or guard counts against MON_PERIODS. The first pilot check of
 // a warm start is judged on its own, since one failure there fails the verify.
 module erd_acq_mon (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_tracking,
-    input  logic       i_locked,
-    input  logic       i_warm_check,
-    input  logic       i_clear,
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_tracking,
+    input  logic        i_locked,
+    input  logic        i_warm_check,
+    input  logic        i_clear,
     // Bank fields
-    input  logic [3:0] i_n_loss,
-    input  logic [3:0] i_mon_periods,
-    input  logic       i_auto,
+    input  logic [ 3:0] i_n_loss,
+    input  logic [ 3:0] i_mon_periods,
+    input  logic        i_auto,
     // Reports
-    input  logic       i_lock_eval,
-    input  logic       i_lock_pass,
-    input  logic       i_round_valid,
-    input  logic       i_round_differs,
+    input  logic        i_track_en,
+    input  logic [ 7:0] i_lock_frac,
+    input  logic        i_lock_valid,
+    input  logic [31:0] i_lock_corr,
+    input  logic [31:0] i_lock_energy,
+    input  logic        i_round_valid,
+    input  logic        i_round_differs,
     // Verdicts
-    output logic       o_lock_gained,
-    output logic       o_check_failed,
-    output logic       o_lock_lost,
-    output logic       o_mode_change
+    output logic        o_lock_gained,
+    output logic        o_check_failed,
+    output logic        o_lock_lost,
+    output logic        o_mode_change
 );
 
+  localparam int unsigned LOCK_W = 40;
+
+  // Lock test
+  logic lock_valid_r;
+  logic [LOCK_W-1:0] lock_corr_r;
+  logic [LOCK_W-1:0] lock_energy_r;
+  logic lock_eval_r;
+  logic lock_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_valid_r <= 1'b0;
+      lock_eval_r  <= 1'b0;
+    end else begin
+      lock_valid_r <= i_lock_valid && i_track_en;
+      lock_eval_r  <= lock_valid_r && i_track_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_lock_valid) begin
+      lock_corr_r   <= {i_lock_corr, 8'd0};
+      lock_energy_r <= LOCK_W'(i_lock_frac) * LOCK_W'(i_lock_energy);
+    end
+    if (lock_valid_r) begin
+      lock_pass_r <= lock_corr_r >= lock_energy_r;
+    end
+  end
+
+  // Verdicts
   logic [3:0] loss_count_r;
   logic [3:0] mon_count_r;
   logic [3:0] loss_limit;
@@ -34,12 +68,12 @@ module erd_acq_mon (
 
   assign loss_limit = (i_n_loss == '0) ? 4'd1 : i_n_loss;
   assign mon_limit = (i_mon_periods == '0) ? 4'd1 : i_mon_periods;
-  assign lock_eval = i_lock_eval && i_tracking;
+  assign lock_eval = lock_eval_r && i_tracking;
   assign round_eval = i_round_valid && i_tracking && i_auto;
 
-  assign o_lock_gained = lock_eval && i_lock_pass && !i_locked;
-  assign o_check_failed = lock_eval && !i_lock_pass && i_warm_check;
-  assign o_lock_lost = lock_eval && !i_lock_pass && !i_warm_check
+  assign o_lock_gained = lock_eval && lock_pass_r && !i_locked;
+  assign o_check_failed = lock_eval && !lock_pass_r && i_warm_check;
+  assign o_lock_lost = lock_eval && !lock_pass_r && !i_warm_check
       && loss_count_r + 1'b1 >= loss_limit;
   assign o_mode_change = round_eval && i_round_differs && mon_count_r + 1'b1 >= mon_limit;
 
@@ -49,8 +83,8 @@ module erd_acq_mon (
       mon_count_r  <= '0;
     end else begin
       if (lock_eval && !i_warm_check) begin
-        loss_count_r <= i_lock_pass ? '0 : loss_count_r + 1'b1;
-      end else if (lock_eval && i_lock_pass) begin
+        loss_count_r <= lock_pass_r ? '0 : loss_count_r + 1'b1;
+      end else if (lock_eval && lock_pass_r) begin
         loss_count_r <= '0;
       end
       if (round_eval) begin

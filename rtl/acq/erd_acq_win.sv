@@ -1,4 +1,4 @@
-// FFT window of N samples and its symbol tag
+// FFT window of N samples, its start in the symbol period and its tag
 module erd_acq_win
   import erd_pkg::*;
 #(
@@ -9,10 +9,16 @@ module erd_acq_win
     input  logic                        i_rst_n,
     input  logic                        i_run,
     input  logic                        i_abort,
-    // Samples, and the one that opens the window
+    // Samples, and the symbol timing that places the window
     input  logic                        i_valid,
     input  cplx_t                       i_data,
-    input  logic                        i_start,
+    input  logic                        i_setup,
+    input  logic                        i_plan,
+    input  logic        [    POS_W-1:0] i_pos,
+    input  logic        [    POS_W-1:0] i_theta,
+    input  logic        [    POS_W-1:0] i_guard_size,
+    input  logic        [    POS_W-1:0] i_period,
+    output logic                        o_start,
     input  logic        [    POS_W-1:0] i_fft_size,
     // Tag fields
     input  logic                        i_sel_take,
@@ -29,6 +35,28 @@ module erd_acq_win
     output cplx_t                       o_win_data,
     output sym_tag_t                    o_win_tag
 );
+
+  // The window starts Ng/8 into the guard interval (at least 8 samples in
+  // every mode). This margin keeps it clear of the next symbol under timing
+  // error and delay spread, and the channel estimator absorbs the linear
+  // phase that the early start puts on the carriers.
+  localparam int unsigned BACKOFF_SHIFT = 3;
+
+  // Window start, Ng/8 samples ahead of the end of the guard interval
+  logic [POS_W:0] start_sum;
+  logic [POS_W-1:0] start_pos_r;
+  logic start;
+
+  assign start_sum = (POS_W + 1)'(i_theta) + (POS_W + 1)'(i_guard_size)
+      - (POS_W + 1)'(i_guard_size >> BACKOFF_SHIFT);
+  assign start = i_valid && i_plan && i_pos == start_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_setup) begin
+      start_pos_r <= (start_sum >= (POS_W + 1)'(i_period)) ? POS_W'(start_sum - (POS_W + 1)'(i_period))
+                                                           : POS_W'(start_sum);
+    end
+  end
 
   // Sample count
   logic active_r;
@@ -47,9 +75,9 @@ module erd_acq_win
       valid_r  <= 1'b0;
       first_r  <= 1'b0;
     end else begin
-      valid_r <= i_valid && (i_start || active_r);
-      first_r <= i_start;
-      if (i_start) begin
+      valid_r <= i_valid && (start || active_r);
+      first_r <= start;
+      if (start) begin
         active_r <= 1'b1;
       end else if (i_valid && active_r && left_r == POS_W'(1)) begin
         active_r <= 1'b0;
@@ -58,7 +86,7 @@ module erd_acq_win
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (start) begin
       left_r <= i_fft_size - 1'b1;
     end else if (i_valid && active_r) begin
       left_r <= left_r - 1'b1;
@@ -81,7 +109,7 @@ module erd_acq_win
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (start) begin
       tag_r.index    <= i_index;
       tag_r.epoch    <= sel_r.epoch;
       tag_r.bank     <= sel_r.bank;
@@ -96,10 +124,11 @@ module erd_acq_win
     end
   end
 
+  assign o_start = start;
   assign o_win_valid = valid_r;
   assign o_win_first = first_r;
-  assign o_win_data  = data_r;
-  assign o_win_tag   = tag_r;
+  assign o_win_data = data_r;
+  assign o_win_tag = tag_r;
 
 `ifndef SYNTHESIS
   logic [POS_W:0] count_r;
@@ -121,11 +150,11 @@ module erd_acq_win
   else $error("erd_acq_win: window of other than N samples");
 
   a_no_start_on_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_abort |-> !i_start)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_abort |-> !start)
   else $error("erd_acq_win: window opened with an abort");
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> !active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) start |-> !active_r)
   else $error("erd_acq_win: window opened inside another");
 `endif
 

@@ -92,15 +92,7 @@ module erd_top
   logic drift;
   logic drain;
   logic drain_done;
-  logic ev_lock_acquired;
-  logic ev_lock_lost;
-  logic ev_int_fail;
-  logic ev_slip;
-  logic ev_drift;
-  logic ev_dropout;
-  logic ev_mode_change;
-  logic ev_warm_fail;
-  logic ev_retune_timeout;
+  event_t acq_events;
   logic ctx_load;
   logic signed [PHASE_W-1:0] ctx_freq;
   logic signed [RATIO_W-1:0] ctx_ratio;
@@ -240,73 +232,65 @@ module erd_top
   erd_acq #(
       .NMAX(NMAX)
   ) u_acq (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_enable           (enable),
-      .i_pwr_ready        (pwr_ready),
-      .i_in_valid         (in_valid),
-      .i_valid            (sample_valid),
-      .i_data             (sample),
-      .i_bank             (bank),
-      .i_sel              (sel),
-      .i_restart          (restart),
-      .o_boundary         (boundary),
-      .o_timing_valid     (timing_valid),
-      .o_win_valid        (win_valid),
-      .o_win_first        (win_first),
-      .o_win_data         (win_data),
-      .o_win_tag          (win_tag),
-      .i_fft_overrun      (fft_overrun),
-      .o_flush            (flush),
-      .o_freq_acq         (freq_acq),
-      .o_slip_valid       (slip_valid),
-      .o_slip_count       (slip_count),
-      .i_slip_busy        (slip_busy),
-      .i_slip_req_valid   (slip_req_valid),
-      .i_slip_req_count   (slip_req_count),
-      .i_drift            (drift),
-      .i_sleep            (sleep),
-      .o_drain            (drain),
-      .i_drain_done       (drain_done),
-      .o_pwr_sleep        (pwr_sleep),
-      .i_pwr_down         (pwr_down),
-      .i_pwr_off          (pwr_off),
-      .i_scan_park        (scan_park),
-      .i_scan_restore     (scan_restore),
-      .i_scan_slot        (scan_slot),
-      .o_scan_ready       (scan_ready),
-      .o_scan_busy        (scan_busy),
-      .o_scan_valid       (scan_valid),
-      .o_scan_last_slot   (scan_last_slot),
-      .o_retune_req       (o_retune_req),
-      .i_retune_ack       (i_retune_ack),
-      .i_freq_trk         (freq_trk),
-      .i_trk_status       (trk_status),
-      .o_ctx_load         (ctx_load),
-      .o_ctx_freq         (ctx_freq),
-      .o_ctx_ratio        (ctx_ratio),
-      .o_ctx_gear         (ctx_gear),
-      .i_int_done         (int_done),
-      .i_int_ok           (int_ok),
-      .i_int_offset       (int_offset),
-      .i_phase_done       (phase_done),
-      .i_phase            (phase),
-      .i_lock_valid       (lock_valid),
-      .i_lock_corr        (lock_corr),
-      .i_lock_energy      (lock_energy),
-      .o_track_en         (track_en),
-      .o_est_clear        (est_clear),
-      .o_loop_reset       (loop_reset),
-      .o_status           (acq_status),
-      .o_ev_lock_acquired (ev_lock_acquired),
-      .o_ev_lock_lost     (ev_lock_lost),
-      .o_ev_int_fail      (ev_int_fail),
-      .o_ev_slip          (ev_slip),
-      .o_ev_drift         (ev_drift),
-      .o_ev_dropout       (ev_dropout),
-      .o_ev_mode_change   (ev_mode_change),
-      .o_ev_warm_fail     (ev_warm_fail),
-      .o_ev_retune_timeout(ev_retune_timeout)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (enable),
+      .i_pwr_ready     (pwr_ready),
+      .i_in_valid      (in_valid),
+      .i_valid         (sample_valid),
+      .i_data          (sample),
+      .i_bank          (bank),
+      .i_sel           (sel),
+      .i_restart       (restart),
+      .o_boundary      (boundary),
+      .o_timing_valid  (timing_valid),
+      .o_win_valid     (win_valid),
+      .o_win_first     (win_first),
+      .o_win_data      (win_data),
+      .o_win_tag       (win_tag),
+      .i_fft_overrun   (fft_overrun),
+      .o_flush         (flush),
+      .o_freq_acq      (freq_acq),
+      .o_slip_valid    (slip_valid),
+      .o_slip_count    (slip_count),
+      .i_slip_busy     (slip_busy),
+      .i_slip_req_valid(slip_req_valid),
+      .i_slip_req_count(slip_req_count),
+      .i_drift         (drift),
+      .i_sleep         (sleep),
+      .o_drain         (drain),
+      .i_drain_done    (drain_done),
+      .o_pwr_sleep     (pwr_sleep),
+      .i_pwr_down      (pwr_down),
+      .i_pwr_off       (pwr_off),
+      .i_scan_park     (scan_park),
+      .i_scan_restore  (scan_restore),
+      .i_scan_slot     (scan_slot),
+      .o_scan_ready    (scan_ready),
+      .o_scan_busy     (scan_busy),
+      .o_scan_valid    (scan_valid),
+      .o_scan_last_slot(scan_last_slot),
+      .o_retune_req    (o_retune_req),
+      .i_retune_ack    (i_retune_ack),
+      .i_freq_trk      (freq_trk),
+      .i_trk_status    (trk_status),
+      .o_ctx_load      (ctx_load),
+      .o_ctx_freq      (ctx_freq),
+      .o_ctx_ratio     (ctx_ratio),
+      .o_ctx_gear      (ctx_gear),
+      .i_int_done      (int_done),
+      .i_int_ok        (int_ok),
+      .i_int_offset    (int_offset),
+      .i_phase_done    (phase_done),
+      .i_phase         (phase),
+      .i_lock_valid    (lock_valid),
+      .i_lock_corr     (lock_corr),
+      .i_lock_energy   (lock_energy),
+      .o_track_en      (track_en),
+      .o_est_clear     (est_clear),
+      .o_loop_reset    (loop_reset),
+      .o_status        (acq_status),
+      .o_events        (acq_events)
   );
 
   erd_fft #(
@@ -487,19 +471,10 @@ module erd_top
 
   // Events
   always_comb begin
-    events = '0;
-    events.lock_acquired = ev_lock_acquired;
-    events.lock_lost = ev_lock_lost;
-    events.int_fail = ev_int_fail;
+    events = acq_events;
     events.out_drop = ev_out_drop;
     events.pwr_timeout = ev_pwr_timeout;
     events.restart = restart;
-    events.slip = ev_slip;
-    events.drift = ev_drift;
-    events.dropout = ev_dropout;
-    events.mode_change = ev_mode_change;
-    events.warm_fail = ev_warm_fail;
-    events.retune_timeout = ev_retune_timeout;
   end
 
   // APB protection attributes carry no meaning for this block

@@ -1,0 +1,222 @@
+// Sequence breaks for one clock: sleep, drain and wake, parking and restoring
+// a scan context, and the launch of a cold acquisition. It takes the proposal
+// of erd_acq_flow and overrides what a break must stop.
+module erd_acq_break
+  import erd_pkg::*;
+  import erd_acq_pkg::*;
+(
+    input  seq_ctl_t                    i_ctl,
+    input  logic                        i_auto,
+    input  logic                        i_enable,
+    input  logic                        i_sleep,
+    input  logic                        i_restart,
+    input  logic                        i_fft_overrun,
+    input  logic                        i_rate_valid,
+    input  logic                        i_coasting,
+    input  logic                        i_coarse_valid,
+    // Sleep
+    input  logic                        i_drained,
+    input  logic                        i_woken,
+    // Scan contexts
+    input  logic                        i_park_start,
+    input  logic                        i_park_drained,
+    input  logic                        i_scan_cold,
+    input  logic                        i_restore_start,
+    input  logic                        i_restore_load,
+    input  logic signed [  PHASE_W-1:0] i_load_freq,
+    input  logic        [SYM_IDX_W-1:0] i_load_index,
+    // Proposal of erd_acq_flow
+    input  seq_ctl_t                    i_ctl_nxt,
+    input  seq_pulse_t                  i_pulse,
+    input  logic                        i_cold,
+    // Result
+    output seq_ctl_t                    o_ctl,
+    output seq_pulse_t                  o_pulse,
+    output logic                        o_go_cold
+);
+
+  logic tracking;
+  logic scanning;
+  logic warm_ok;
+
+  assign tracking = i_ctl.state == ACQ_TRACK || i_ctl.state == ACQ_LOCKED;
+  assign scanning = i_ctl.state == ACQ_SCAN;
+  assign warm_ok  = i_rate_valid && (tracking || i_ctl.state == ACQ_VERIFY);
+
+  // Only a few current fields matter here
+  logic unused_ctl;
+  assign unused_ctl = ^i_ctl;
+
+  seq_ctl_t ctl;
+  seq_pulse_t pulse;
+  logic cold;
+  logic go_cold;
+
+  always_comb begin
+    ctl = i_ctl_nxt;
+    pulse = i_pulse;
+    cold = i_cold;
+    go_cold = 1'b0;
+
+    // Sequence breaks
+    if (i_ctl.timing_valid && i_fft_overrun) begin
+      cold = 1'b1;
+    end
+    if (i_restart) begin
+      cold = 1'b1;
+    end
+    if (i_ctl.state == ACQ_IDLE) begin
+      cold = i_enable;
+    end
+
+    // Scan, sleep, drain and wake
+    if (scanning) begin
+      ctl.state = ACQ_SCAN;
+      ctl.step  = STEP_A;
+      if (i_park_drained) begin
+        ctl.track_en = 1'b0;
+        pulse.est_clear = 1'b1;
+      end
+      go_cold = !i_enable || i_scan_cold;
+      if (i_restore_load && i_enable) begin
+        ctl.state = ACQ_VERIFY;
+        ctl.step = STEP_WAIT;
+        ctl.run = 1'b1;
+        ctl.timing_valid = 1'b1;
+        ctl.freq = i_load_freq;
+        ctl.index = i_load_index;
+        ctl.index_shift = '0;
+        ctl.warm_failed = 1'b0;
+        ctl.gap = 1'b1;
+      end
+    end else if (i_ctl.state == ACQ_SLEEP) begin
+      ctl.state = ACQ_SLEEP;
+      if (cold || !i_enable) begin
+        ctl.wake_cold = 1'b1;
+      end
+      if (i_drained) begin
+        ctl.track_en = 1'b0;
+        pulse.est_clear = 1'b1;
+        pulse.coast_start = !i_coasting;
+      end
+      if (i_woken) begin
+        if (i_ctl.sleep_warm && !i_ctl.wake_cold && !cold && i_enable) begin
+          ctl.state  = ACQ_VERIFY;
+          ctl.step   = STEP_A;
+          ctl.resume = 1'b0;
+        end else begin
+          go_cold = 1'b1;
+        end
+      end
+    end else if (i_sleep) begin
+      ctl.state = ACQ_SLEEP;
+      pulse.sleep_start = 1'b1;
+      ctl.wake_cold = 1'b0;
+      ctl.sleep_warm = warm_ok && !cold && i_enable;
+      pulse.verify_abort = 1'b1;
+      pulse.verify_start = 1'b0;
+      ctl.lock = 1'b0;
+      ctl.gap = 1'b1;
+      ctl.warm_check = 1'b0;
+      ctl.warm_failed = 1'b0;
+      ctl.freq_pending = 1'b0;
+      if (!(warm_ok && !cold && i_enable)) begin
+        // Cold sleep: everything stops now
+        pulse.flush = i_ctl.state != ACQ_IDLE;
+        pulse.est_clear = i_ctl.state != ACQ_IDLE;
+        ctl.run = 1'b0;
+        ctl.timing_valid = 1'b0;
+        ctl.setup = 1'b0;
+        ctl.track_en = 1'b0;
+        ctl.win_plan = 1'b0;
+        pulse.cfo_start = 1'b0;
+        pulse.coast_start = 1'b0;
+      end
+    end else if (i_park_start) begin
+      // Park: the current window finishes, then the held symbols drain
+      ctl.state = ACQ_SCAN;
+      ctl.step = STEP_A;
+      pulse.verify_abort = 1'b1;
+      pulse.verify_start = 1'b0;
+      ctl.lock = 1'b0;
+      ctl.gap = 1'b1;
+      ctl.warm_check = 1'b0;
+      ctl.warm_failed = 1'b0;
+      ctl.freq_pending = 1'b0;
+    end else begin
+      go_cold = !i_enable || cold;
+    end
+
+    // Restore: nothing runs until the tuner acknowledges, so the scanned
+    // channel never reaches the output as the restored service
+    if (i_restore_start) begin
+      ctl.state = ACQ_SCAN;
+      ctl.step = STEP_A;
+      go_cold = 1'b0;
+      pulse.flush = i_ctl.state != ACQ_IDLE;
+      pulse.est_clear = i_ctl.state != ACQ_IDLE;
+      ctl.run = 1'b0;
+      ctl.relaunch = 1'b0;
+      ctl.timing_valid = 1'b0;
+      ctl.setup = 1'b0;
+      ctl.lock = 1'b0;
+      ctl.track_en = 1'b0;
+      ctl.gap = 1'b1;
+      ctl.warm_check = 1'b0;
+      ctl.warm_failed = 1'b0;
+      ctl.win_plan = 1'b0;
+      ctl.shift = '0;
+      pulse.cfo_start = 1'b0;
+      ctl.freq_pending = 1'b0;
+      pulse.verify_start = 1'b0;
+      pulse.verify_abort = 1'b1;
+      pulse.coast_start = 1'b0;
+      pulse.sleep_start = 1'b0;
+    end
+
+    // Launch a cold acquisition, or go idle
+    if (go_cold) begin
+      pulse.flush = i_ctl.state != ACQ_IDLE && i_ctl.state != ACQ_SLEEP && i_ctl.state != ACQ_SCAN;
+      pulse.est_clear = pulse.flush;
+      ctl.state = i_enable ? ACQ_DETECT : ACQ_IDLE;
+      ctl.step = STEP_A;
+      ctl.launch = i_enable;
+      ctl.relaunch = 1'b0;
+      ctl.run = 1'b0;
+      ctl.timing_valid = 1'b0;
+      ctl.setup = 1'b0;
+      ctl.lock = 1'b0;
+      ctl.track_en = 1'b0;
+      ctl.gap = 1'b1;
+      ctl.detected = 1'b0;
+      ctl.warm_check = 1'b0;
+      ctl.warm_failed = 1'b0;
+      ctl.wake_cold = 1'b0;
+      ctl.resume = 1'b0;
+      pulse.cfo_start = 1'b0;
+      ctl.freq = '0;
+      ctl.freq_pending = 1'b0;
+      ctl.int_ok = 1'b0;
+      ctl.int_retry = 1'b0;
+      ctl.int_fails = '0;
+      ctl.wait_count = '0;
+      ctl.index_shift = '0;
+      ctl.win_plan = 1'b0;
+      ctl.shift = '0;
+      pulse.verify_start = 1'b0;
+      pulse.verify_abort = 1'b1;
+      pulse.coast_start = 1'b0;
+    end else if (i_ctl.launch || i_ctl.relaunch) begin
+      ctl.run = 1'b1;
+    end
+    if (i_ctl.state == ACQ_DETECT && i_coarse_valid && (!i_auto || i_ctl.detected) && !i_ctl.relaunch
+        && !go_cold && !i_sleep && !i_restore_start) begin
+      ctl.state = ACQ_FINE;
+    end
+  end
+
+  assign o_ctl = ctl;
+  assign o_pulse = pulse;
+  assign o_go_cold = go_cold;
+
+endmodule
