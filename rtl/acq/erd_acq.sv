@@ -322,21 +322,29 @@ module erd_acq
 
   logic sleep_drain;
 
+  logic drain_start;
+  logic drain_abort;
+  logic restart_drained;
+  logic restart_drain;
+
   erd_acq_sleep u_sleep (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (sleep_start),
-      .i_warm      (sleep_warm),
-      .i_sleep     (i_sleep),
-      .i_boundary  (at_boundary),
-      .o_drain     (sleep_drain),
-      .i_drain_done(i_drain_done),
-      .o_pwr_sleep (o_pwr_sleep),
-      .i_pwr_down  (i_pwr_down),
-      .i_pwr_ready (i_pwr_ready),
-      .o_drained   (drained),
-      .o_asleep    (asleep),
-      .o_woken     (woken)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (sleep_start),
+      .i_warm           (sleep_warm),
+      .i_sleep          (i_sleep),
+      .i_boundary       (at_boundary),
+      .i_restart_start  (drain_start),
+      .i_restart_abort  (drain_abort),
+      .o_restart_drained(restart_drained),
+      .o_drain          (sleep_drain),
+      .i_drain_done     (i_drain_done),
+      .o_pwr_sleep      (o_pwr_sleep),
+      .i_pwr_down       (i_pwr_down),
+      .i_pwr_ready      (i_pwr_ready),
+      .o_drained        (drained),
+      .o_asleep         (asleep),
+      .o_woken          (woken)
   );
 
   // Scan contexts
@@ -471,6 +479,10 @@ module erd_acq
       .i_woken          (woken),
       .o_sleep_start    (sleep_start),
       .o_sleep_warm     (sleep_warm),
+      .i_restart_drained(restart_drained),
+      .o_drain_start    (drain_start),
+      .o_drain_abort    (drain_abort),
+      .o_restart_drain  (restart_drain),
       .i_park_start     (park_start),
       .i_park_drained   (park_drained),
       .i_scan_cold      (scan_cold),
@@ -478,6 +490,8 @@ module erd_acq
       .i_restore_load   (restore_load),
       .i_load_freq      (load_freq_acq),
       .i_load_index     (load_index),
+      .i_park_slot      (o_scan_last_slot),
+      .i_restore_slot   (i_scan_slot),
       .i_slip_req_valid (i_slip_req_valid),
       .i_slip_req_count (i_slip_req_count),
       .i_slip_busy      (i_slip_busy),
@@ -504,21 +518,9 @@ module erd_acq
       .o_events         (seq_events)
   );
 
-  // Boundary pulse, and the selection one clock later for the tag
-  logic boundary_r;
-  logic boundary_late_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      boundary_r      <= 1'b0;
-      boundary_late_r <= 1'b0;
-    end else begin
-      boundary_r      <= at_boundary;
-      boundary_late_r <= boundary_r;
-    end
-  end
-
   // Window and tag
+  logic boundary_r;
+
   erd_acq_win #(
       .NMAX(NMAX)
   ) u_win (
@@ -536,7 +538,8 @@ module erd_acq
       .i_period    (period),
       .o_start     (at_win_start),
       .i_fft_size  (fft_size),
-      .i_sel_take  (boundary_late_r),
+      .i_boundary  (at_boundary),
+      .o_boundary  (boundary_r),
       .i_sel       (i_sel),
       .i_mode      (mode_r),
       .i_guard     (guard_r),
@@ -663,8 +666,13 @@ module erd_acq
 
   a_sleep_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (sleep_drain || o_pwr_sleep) |-> state == ACQ_SLEEP)
+      (sleep_drain && !restart_drain || o_pwr_sleep) |-> state == ACQ_SLEEP)
   else $error("erd_acq: drain or power request outside sleep");
+
+  a_no_window_in_restart_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      restart_drain |-> !at_win_start && !win_plan && state == ACQ_DETECT)
+  else $error("erd_acq: window planned while the old epoch drains");
 
   a_park_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_drain |-> state == ACQ_SCAN)

@@ -1,6 +1,7 @@
 // Sequence breaks for one clock: sleep, drain and wake, parking and restoring
-// a scan context, and the launch of a cold acquisition. It takes the proposal
-// of erd_acq_flow and overrides what a break must stop.
+// a scan context, the drain after a restart commit, and the launch of a cold
+// acquisition. It takes the proposal of erd_acq_flow and overrides what a
+// break must stop.
 module erd_acq_break
   import erd_pkg::*;
   import erd_acq_pkg::*;
@@ -17,6 +18,7 @@ module erd_acq_break
     // Sleep
     input  logic                        i_drained,
     input  logic                        i_woken,
+    input  logic                        i_restart_drained,
     // Scan contexts
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
@@ -25,6 +27,7 @@ module erd_acq_break
     input  logic                        i_restore_load,
     input  logic signed [  PHASE_W-1:0] i_load_freq,
     input  logic        [SYM_IDX_W-1:0] i_load_index,
+    input  logic signed [INT_OFS_W-1:0] i_load_int_offset,
     // Proposal of erd_acq_flow
     input  seq_ctl_t                    i_ctl_nxt,
     input  seq_pulse_t                  i_pulse,
@@ -51,6 +54,14 @@ module erd_acq_break
   seq_pulse_t pulse;
   logic cold;
   logic go_cold;
+  logic drain_begin;
+  logic drain_end;
+
+  // A restart commit while tracking lets the held symbols of the old epoch
+  // out first. Any other break at the same time restarts at once.
+  assign drain_begin = i_restart && tracking && i_ctl.timing_valid && i_enable && !i_sleep
+      && !i_park_start && !i_restore_start;
+  assign drain_end = i_ctl.restart_drain && i_restart_drained;
 
   always_comb begin
     ctl = i_ctl_nxt;
@@ -62,7 +73,7 @@ module erd_acq_break
     if (i_ctl.timing_valid && i_fft_overrun) begin
       cold = 1'b1;
     end
-    if (i_restart) begin
+    if (i_restart && !drain_begin) begin
       cold = 1'b1;
     end
     if (i_ctl.state == ACQ_IDLE) begin
@@ -85,6 +96,7 @@ module erd_acq_break
         ctl.timing_valid = 1'b1;
         ctl.freq = i_load_freq;
         ctl.index = i_load_index;
+        ctl.int_offset = i_load_int_offset;
         ctl.index_shift = '0;
         ctl.warm_failed = 1'b0;
         ctl.gap = 1'b1;
@@ -111,6 +123,7 @@ module erd_acq_break
     end else if (i_sleep) begin
       ctl.state = ACQ_SLEEP;
       pulse.sleep_start = 1'b1;
+      ctl.restart_drain = 1'b0;
       ctl.wake_cold = 1'b0;
       ctl.sleep_warm = warm_ok && !cold && i_enable;
       pulse.verify_abort = 1'b1;
@@ -144,7 +157,23 @@ module erd_acq_break
       ctl.warm_failed = 1'b0;
       ctl.freq_pending = 1'b0;
     end else begin
-      go_cold = !i_enable || cold;
+      go_cold = !i_enable || cold || drain_end;
+      if (!go_cold && drain_begin) begin
+        ctl.state = ACQ_DETECT;
+        ctl.step = STEP_A;
+        ctl.restart_drain = 1'b1;
+        ctl.lock = 1'b0;
+        ctl.gap = 1'b1;
+        ctl.detected = 1'b0;
+        ctl.warm_check = 1'b0;
+        ctl.warm_failed = 1'b0;
+        ctl.freq_pending = 1'b0;
+        ctl.win_plan = 1'b0;
+        ctl.shift = '0;
+        pulse.drain_start = 1'b1;
+        pulse.verify_start = 1'b0;
+        pulse.verify_abort = 1'b1;
+      end
     end
 
     // Restore: nothing runs until the tuner acknowledges, so the scanned
@@ -172,12 +201,16 @@ module erd_acq_break
       pulse.verify_abort = 1'b1;
       pulse.coast_start = 1'b0;
       pulse.sleep_start = 1'b0;
+      ctl.restart_drain = 1'b0;
     end
 
-    // Launch a cold acquisition, or go idle
+    // Launch a cold acquisition, or go idle. After a restart drain nothing is
+    // left to flush, so only the histories are cleared.
     if (go_cold) begin
-      pulse.flush = i_ctl.state != ACQ_IDLE && i_ctl.state != ACQ_SLEEP && i_ctl.state != ACQ_SCAN;
-      pulse.est_clear = pulse.flush;
+      pulse.flush = i_ctl.state != ACQ_IDLE && i_ctl.state != ACQ_SLEEP && i_ctl.state != ACQ_SCAN
+          && !drain_end;
+      pulse.est_clear = pulse.flush || drain_end;
+      ctl.restart_drain = 1'b0;
       ctl.state = i_enable ? ACQ_DETECT : ACQ_IDLE;
       ctl.step = STEP_A;
       ctl.launch = i_enable;
@@ -210,9 +243,10 @@ module erd_acq_break
       ctl.run = 1'b1;
     end
     if (i_ctl.state == ACQ_DETECT && i_coarse_valid && (!i_auto || i_ctl.detected) && !i_ctl.relaunch
-        && !go_cold && !i_sleep && !i_restore_start) begin
+        && !i_ctl.restart_drain && !go_cold && !i_sleep && !i_restore_start) begin
       ctl.state = ACQ_FINE;
     end
+    pulse.drain_abort = i_ctl.restart_drain && !ctl.restart_drain && !drain_end;
   end
 
   assign o_ctl = ctl;

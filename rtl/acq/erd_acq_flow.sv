@@ -64,7 +64,7 @@ module erd_acq_flow
   assign warm_ok = i_rate_valid && (tracking || i_ctl.state == ACQ_VERIFY);
   assign verify_wait = i_ctl.state == ACQ_VERIFY && i_ctl.step == STEP_A;
   assign detect_take = i_ctl.state == ACQ_DETECT && i_auto && !i_ctl.detected && i_ctl.run
-      && !i_ctl.relaunch && i_detect_valid;
+      && !i_ctl.relaunch && !i_ctl.restart_drain && i_detect_valid;
 
   seq_ctl_t ctl;
   seq_pulse_t pulse;
@@ -256,9 +256,11 @@ module erd_acq_flow
       verify_fail = 1'b1;
       warm_gap = 1'b1;
     end
+    // Loss of lock counts from the first tracked symbol, locked or not, and a
+    // monitor verdict in the same clock already accounts for the restart
     if (i_lock_loss) begin
       cold = 1'b1;
-      events.lock_lost = i_ctl.state == ACQ_LOCKED;
+      events.lock_lost = !i_mode_change;
     end
     if (i_mode_change) begin
       events.mode_change = 1'b1;

@@ -49,6 +49,7 @@ package erd_acq_pkg;
     logic                        win_plan;
     sym_kind_e                   kind;
     logic signed [3:0]           shift;
+    logic                        restart_drain;
   } seq_ctl_t;
 
   // One-clock commands of the sequencer
@@ -61,6 +62,8 @@ package erd_acq_pkg;
     logic coast_start;
     logic measure_restart;
     logic sleep_start;
+    logic drain_start;
+    logic drain_abort;
   } seq_pulse_t;
 
 endpackage

@@ -1,12 +1,8 @@
-// Synchronizer sequencer. It runs cold acquisition (blind detection when the
-// bank asks for it, timing, fractional, integer and again fractional
-// frequency, with the scattered-pilot phase in between), plans one window per
-// symbol while tracking and judges lock from the pilot correlation. Gaps in
-// tracking (drift past the guard, a dropout, sleep) keep timing and the loop
-// words and end in a warm verify; a second failed verify falls back to cold
-// acquisition. A parked scan context is restored like a warm start once the
-// tuner is back. Frequency steps, slips and the symbol plan act only at
-// boundaries.
+// Synchronizer sequencer. erd_acq_flow proposes the next state for cold
+// acquisition, tracking, lock and warm gaps, and erd_acq_break overrides it
+// for sleep, scan contexts, restart drains and cold launches. The registers,
+// the slip handshake and the lock monitor sit here. Frequency steps, slips
+// and the symbol plan act only at boundaries.
 module erd_acq_seq
   import erd_pkg::*;
   import erd_acq_pkg::*;
@@ -68,6 +64,11 @@ module erd_acq_seq
     input  logic                        i_woken,
     output logic                        o_sleep_start,
     output logic                        o_sleep_warm,
+    // Drain of a restart commit
+    input  logic                        i_restart_drained,
+    output logic                        o_drain_start,
+    output logic                        o_drain_abort,
+    output logic                        o_restart_drain,
     // Scan contexts
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
@@ -76,6 +77,8 @@ module erd_acq_seq
     input  logic                        i_restore_load,
     input  logic signed [  PHASE_W-1:0] i_load_freq,
     input  logic        [SYM_IDX_W-1:0] i_load_index,
+    input  logic                        i_park_slot,
+    input  logic                        i_restore_slot,
     // Window drift
     input  logic                        i_slip_req_valid,
     input  logic signed [   SLIP_W-1:0] i_slip_req_count,
@@ -220,32 +223,50 @@ module erd_acq_seq
       .o_cold          (cold)
   );
 
+  // The integer offset goes with a parked context
+  logic signed [INT_OFS_W-1:0] parked_int_offset_r[2];
+  logic restore_slot_r;
+  logic signed [INT_OFS_W-1:0] load_int_offset;
+
+  always_ff @(posedge i_clk) begin
+    if (i_park_drained) begin
+      parked_int_offset_r[i_park_slot] <= ctl_r.int_offset;
+    end
+    if (i_restore_start) begin
+      restore_slot_r <= i_restore_slot;
+    end
+  end
+
+  assign load_int_offset = parked_int_offset_r[restore_slot_r];
+
   // Sleep, scan and cold restarts
   erd_acq_break u_break (
-      .i_ctl          (ctl_r),
-      .i_auto         (auto_r),
-      .i_enable       (i_enable),
-      .i_sleep        (i_sleep),
-      .i_restart      (i_restart),
-      .i_fft_overrun  (i_fft_overrun),
-      .i_rate_valid   (i_rate_valid),
-      .i_coasting     (i_coasting),
-      .i_coarse_valid (i_coarse_valid),
-      .i_drained      (i_drained),
-      .i_woken        (i_woken),
-      .i_park_start   (i_park_start),
-      .i_park_drained (i_park_drained),
-      .i_scan_cold    (i_scan_cold),
-      .i_restore_start(i_restore_start),
-      .i_restore_load (i_restore_load),
-      .i_load_freq    (i_load_freq),
-      .i_load_index   (i_load_index),
-      .i_ctl_nxt      (flow_ctl),
-      .i_pulse        (flow_pulse),
-      .i_cold         (cold),
-      .o_ctl          (ctl_nxt),
-      .o_pulse        (pulse_nxt),
-      .o_go_cold      (go_cold)
+      .i_ctl            (ctl_r),
+      .i_auto           (auto_r),
+      .i_enable         (i_enable),
+      .i_sleep          (i_sleep),
+      .i_restart        (i_restart),
+      .i_fft_overrun    (i_fft_overrun),
+      .i_rate_valid     (i_rate_valid),
+      .i_coasting       (i_coasting),
+      .i_coarse_valid   (i_coarse_valid),
+      .i_drained        (i_drained),
+      .i_woken          (i_woken),
+      .i_restart_drained(i_restart_drained),
+      .i_park_start     (i_park_start),
+      .i_park_drained   (i_park_drained),
+      .i_scan_cold      (i_scan_cold),
+      .i_restore_start  (i_restore_start),
+      .i_restore_load   (i_restore_load),
+      .i_load_freq      (i_load_freq),
+      .i_load_index     (i_load_index),
+      .i_load_int_offset(load_int_offset),
+      .i_ctl_nxt        (flow_ctl),
+      .i_pulse          (flow_pulse),
+      .i_cold           (cold),
+      .o_ctl            (ctl_nxt),
+      .o_pulse          (pulse_nxt),
+      .o_go_cold        (go_cold)
   );
 
   always_ff @(posedge i_clk) begin
@@ -305,6 +326,9 @@ module erd_acq_seq
   assign o_verify_abort = pulse_r.verify_abort;
   assign o_sleep_start = pulse_r.sleep_start;
   assign o_sleep_warm = ctl_r.sleep_warm;
+  assign o_drain_start = pulse_r.drain_start;
+  assign o_drain_abort = pulse_r.drain_abort;
+  assign o_restart_drain = ctl_r.restart_drain;
   assign o_slip_valid = slip_valid_r;
   assign o_state = ctl_r.state;
   assign o_launch = ctl_r.launch;
@@ -370,6 +394,15 @@ module erd_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pulse_r.coast_start |-> ctl_r.state inside {ACQ_VERIFY, ACQ_SLEEP} && ctl_r.timing_valid)
   else $error("erd_acq_seq: coast outside a warm gap");
+
+  a_one_restart_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(events_r.lock_lost && events_r.mode_change))
+  else $error("erd_acq_seq: one restart counted twice");
+
+  a_drain_before_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_r.restart_drain |-> !ctl_r.launch)
+  else $error("erd_acq_seq: cold launch while the old epoch drains");
 
   a_restore_stops_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restore_start |=> !ctl_r.run && !ctl_r.track_en)

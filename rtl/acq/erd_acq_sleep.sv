@@ -1,9 +1,8 @@
 // Sleep and wake. A warm sleep lets the last window finish and leave pass 1
 // (two boundaries), drains the held symbols, then asks for SRAM sleep; a cold
 // sleep asks for it at once. Wake lowers the request and ends once every
-// group is on again. The sequence always reaches the asleep state before it
-// honours a wake, because the power handshake only turns round on an
-// acknowledge.
+// group is on again. A restart commit runs the same wait and drain and then
+// returns to idle without touching the SRAM power.
 module erd_acq_sleep (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -11,6 +10,10 @@ module erd_acq_sleep (
     input  logic i_warm,
     input  logic i_sleep,
     input  logic i_boundary,
+    // Drain of a restart commit
+    input  logic i_restart_start,
+    input  logic i_restart_abort,
+    output logic o_restart_drained,
     // Drain and SRAM power
     output logic o_drain,
     input  logic i_drain_done,
@@ -37,23 +40,32 @@ module erd_acq_sleep (
   logic drain_r;
   logic drained_r;
   logic woken_r;
+  logic restart_r;
+  logic restart_drained_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r      <= SLP_IDLE;
-      boundaries_r <= '0;
-      drain_r      <= 1'b0;
-      drained_r    <= 1'b0;
-      woken_r      <= 1'b0;
+      state_r           <= SLP_IDLE;
+      boundaries_r      <= '0;
+      drain_r           <= 1'b0;
+      drained_r         <= 1'b0;
+      woken_r           <= 1'b0;
+      restart_r         <= 1'b0;
+      restart_drained_r <= 1'b0;
     end else begin
-      drain_r   <= 1'b0;
+      drain_r <= 1'b0;
       drained_r <= 1'b0;
-      woken_r   <= 1'b0;
+      woken_r <= 1'b0;
+      restart_drained_r <= 1'b0;
       case (state_r)
         SLP_IDLE: begin
           if (i_start) begin
             state_r <= i_warm ? SLP_WAIT : SLP_DOWN;
             boundaries_r <= '0;
+          end else if (i_restart_start) begin
+            state_r <= SLP_WAIT;
+            boundaries_r <= '0;
+            restart_r <= 1'b1;
           end
         end
         SLP_WAIT: begin
@@ -66,7 +78,11 @@ module erd_acq_sleep (
           end
         end
         SLP_DRAIN: begin
-          if (i_drain_done) begin
+          if (i_drain_done && restart_r) begin
+            state_r <= SLP_IDLE;
+            restart_r <= 1'b0;
+            restart_drained_r <= 1'b1;
+          end else if (i_drain_done) begin
             state_r   <= SLP_DOWN;
             drained_r <= 1'b1;
           end
@@ -89,6 +105,15 @@ module erd_acq_sleep (
         end
         default: state_r <= SLP_IDLE;
       endcase
+
+      // A restart drain gives way to a cold start, a sleep or a restore
+      if (restart_r && (i_restart_abort || i_start)) begin
+        restart_r <= 1'b0;
+        state_r <= i_start ? (i_warm ? SLP_WAIT : SLP_DOWN) : SLP_IDLE;
+        boundaries_r <= '0;
+        drain_r <= 1'b0;
+        restart_drained_r <= 1'b0;
+      end
     end
   end
 
@@ -97,11 +122,20 @@ module erd_acq_sleep (
   assign o_drained = drained_r;
   assign o_asleep = state_r == SLP_ASLEEP;
   assign o_woken = woken_r;
+  assign o_restart_drained = restart_drained_r;
 
 `ifndef SYNTHESIS
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SLP_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SLP_IDLE || restart_r)
   else $error("erd_acq_sleep: sleep started twice");
+
+  a_restart_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart_start |-> state_r == SLP_IDLE)
+  else $error("erd_acq_sleep: restart drain started while busy");
+
+  a_restart_no_power :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> !o_pwr_sleep)
+  else $error("erd_acq_sleep: SRAM sleep requested for a restart drain");
 
   a_power_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(

@@ -20,8 +20,9 @@ module erd_acq_win
     input  logic        [    POS_W-1:0] i_period,
     output logic                        o_start,
     input  logic        [    POS_W-1:0] i_fft_size,
-    // Tag fields
-    input  logic                        i_sel_take,
+    // Tag fields, and the boundary that takes the selection
+    input  logic                        i_boundary,
+    output logic                        o_boundary,
     input  cfg_sel_t                    i_sel,
     input  mode_e                       i_mode,
     input  guard_e                      i_guard,
@@ -97,13 +98,26 @@ module erd_acq_win
   end
 
   // Tag
-  // The selection is sampled one clock after the boundary, because a commit
-  // taken in the boundary clock shows on i_sel only in the next one.
+  // The boundary goes out one clock late, and the selection is sampled one
+  // clock after that, because a commit taken in the clock of the outgoing
+  // boundary shows on i_sel only in the next one.
+  logic boundary_r;
+  logic boundary_late_r;
   cfg_sel_t sel_r;
   sym_tag_t tag_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_sel_take) begin
+    if (!i_rst_n) begin
+      boundary_r      <= 1'b0;
+      boundary_late_r <= 1'b0;
+    end else begin
+      boundary_r      <= i_boundary;
+      boundary_late_r <= boundary_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (boundary_late_r) begin
       sel_r <= i_sel;
     end
   end
@@ -125,6 +139,7 @@ module erd_acq_win
   end
 
   assign o_start = start;
+  assign o_boundary = boundary_r;
   assign o_win_valid = valid_r;
   assign o_win_first = first_r;
   assign o_win_data = data_r;

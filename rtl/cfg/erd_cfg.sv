@@ -310,6 +310,7 @@ module erd_cfg
   logic transfer;
   logic map_busy;
   logic coef_in_use;
+  logic sleeping;
   logic scan_refused;
   logic error;
   logic write_ok;
@@ -328,10 +329,12 @@ module erd_cfg
       coef_word
   ) == bank_r[1].fir_set;
 
-  // Park only while tracking and idle, restore only of a parked slot
+  // Park only while tracking and idle, restore only of a parked slot and
+  // never from the request to sleep until the wake has ended
+  assign sleeping = sleep_r || i_acq_status.state == ACQ_SLEEP;
   assign scan_refused = (i_pwdata[SCAN_PARK] && i_pwdata[SCAN_RESTORE])
       || (i_pwdata[SCAN_PARK] && !i_scan_ready)
-      || (i_pwdata[SCAN_RESTORE] && (i_scan_busy || !i_scan_valid[i_pwdata[SCAN_SLOT]]));
+      || (i_pwdata[SCAN_RESTORE] && (i_scan_busy || !i_scan_valid[i_pwdata[SCAN_SLOT]] || sleeping));
 
   always_comb begin
     error = 1'b0;
@@ -699,6 +702,11 @@ module erd_cfg
   a_scan_one_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_scan_park && o_scan_restore))
   else $error("erd_cfg: park and restore together");
+
+  a_restore_awake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write_ok && is_scan && i_pwdata[SCAN_RESTORE]) |-> !sleeping)
+  else $error("erd_cfg: restore accepted while asleep, going to sleep or waking");
 
   a_read_only_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && i_pwrite && read_only) |->

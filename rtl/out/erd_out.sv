@@ -2,7 +2,9 @@
 // carrier words in a buffer of two single-port banks split by address parity,
 // and a small prefetch FIFO feeds the 48-bit output stream from it. At the
 // first beat a symbol is admitted only if all K + 1 words fit in the free
-// space, and otherwise it is dropped whole and flagged in the next header.
+// space, and otherwise it is dropped whole and flagged in the next header. A
+// symbol is read out only once its last carrier is in, so a flush can still
+// take back the one being written and skip the ones already on their way.
 module erd_out
   import erd_pkg::*;
 #(
@@ -11,6 +13,9 @@ module erd_out
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
+    // Start of every symbol that pass 2 sends towards us
+    input  logic                      i_sym_start,
     // Equalized carriers
     input  logic                      i_valid,
     input  eq_beat_t                  i_beat,
@@ -104,8 +109,16 @@ module erd_out
   // Admission
   logic in_symbol_r;
   logic in_first;
+  logic skip;
   logic admit;
   logic drop;
+  logic complete;
+  logic take_back;
+  logic [1:0] upstream_r;
+  logic [1:0] discard_r;
+  logic [AW-1:0] symbol_ptr_r;
+  logic [USED_W-1:0] symbol_words_r;
+  logic [USED_W-1:0] written_r;
   logic drop_pending_r;
   logic [USED_W-1:0] used_r;
   logic [USED_W-1:0] used_nxt;
@@ -179,9 +192,33 @@ module erd_out
   // Whole-symbol admission. Beats that arrive outside an admitted symbol,
   // such as the tail of a symbol cut by a reset, are ignored.
   assign in_first = in_valid_r && in_beat_r.first;
-  assign admit = in_first && mode_fits(in_tag_r.mode) && used_r <= fill_limit(in_tag_r.mode);
-  assign drop = in_first && !admit;
-  assign write_carrier = in_valid_r && (admit || (in_symbol_r && !in_beat_r.first));
+  assign skip = in_first && (i_flush || discard_r != '0);
+  assign admit = in_first && !skip && mode_fits(
+      in_tag_r.mode
+  ) && used_r <= fill_limit(
+      in_tag_r.mode
+  );
+  assign drop = in_first && !skip && !admit;
+  assign write_carrier = in_valid_r && !i_flush && (admit || (in_symbol_r && !in_beat_r.first));
+  assign complete = write_carrier && in_beat_r.last;
+  assign take_back = i_flush && in_symbol_r;
+
+  // Symbols flushed upstream still arrive. We count every symbol that pass 2
+  // starts until its first beat gets here, and at a flush all of those are
+  // marked to be skipped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upstream_r <= '0;
+      discard_r  <= '0;
+    end else begin
+      upstream_r <= upstream_r + 2'(i_sym_start) - 2'(in_first);
+      if (i_flush) begin
+        discard_r <= upstream_r + 2'(i_sym_start) - 2'(in_first);
+      end else if (skip) begin
+        discard_r <= discard_r - 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,7 +227,9 @@ module erd_out
       o_ev_drop      <= 1'b0;
     end else begin
       o_ev_drop <= drop;
-      if (in_first) begin
+      if (i_flush) begin
+        in_symbol_r <= 1'b0;
+      end else if (in_first) begin
         in_symbol_r <= admit && !in_beat_r.last;
       end else if (in_valid_r && in_beat_r.last) begin
         in_symbol_r <= 1'b0;
@@ -249,8 +288,26 @@ module erd_out
       && 32'(prefetch_count_r) + 32'(rd_inflight_r) < PREFETCH_DEPTH;
 
   // Fill levels. used_r counts words admitted and not yet read, so it
-  // includes words reserved for the rest of the symbol being written.
-  assign used_nxt = used_r + (admit ? symbol_words(in_tag_r.mode) : '0) - USED_W'(rd_issue);
+  // includes words reserved for the rest of the symbol being written. avail_r
+  // counts the words of complete symbols not yet read.
+  assign used_nxt = used_r + (admit ? symbol_words(
+      in_tag_r.mode
+  ) : '0) - USED_W'(rd_issue) - (take_back ? symbol_words_r : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || complete) begin
+      written_r <= '0;
+    end else begin
+      written_r <= written_r + USED_W'(write_count);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (admit) begin
+      symbol_ptr_r   <= wr_ptr_r;
+      symbol_words_r <= symbol_words(in_tag_r.mode);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -261,11 +318,11 @@ module erd_out
       avail_r       <= '0;
       rd_inflight_r <= 1'b0;
     end else begin
-      wr_ptr_r      <= wr_ptr_r + AW'(write_count);
-      rd_ptr_r      <= rd_ptr_r + AW'(rd_issue);
-      used_r        <= used_nxt;
-      free_r        <= OUT_FREE_W'(DEPTH) - OUT_FREE_W'(used_nxt);
-      avail_r       <= avail_r + USED_W'(write_count) - USED_W'(rd_issue);
+      wr_ptr_r <= take_back ? symbol_ptr_r : wr_ptr_r + AW'(write_count);
+      rd_ptr_r <= rd_ptr_r + AW'(rd_issue);
+      used_r <= used_nxt;
+      free_r <= OUT_FREE_W'(DEPTH) - OUT_FREE_W'(used_nxt);
+      avail_r <= avail_r + (complete ? written_r + USED_W'(write_count) : '0) - USED_W'(rd_issue);
       rd_inflight_r <= rd_issue;
     end
   end
@@ -341,11 +398,14 @@ module erd_out
     end else begin
       if (admit) begin
         symbol_wr_r <= (32'(symbol_wr_r) == SYMBOLS - 1) ? '0 : symbol_wr_r + 1'b1;
+      end else if (take_back) begin
+        symbol_wr_r <= (symbol_wr_r == '0) ? SYMBOL_AW'(SYMBOLS - 1) : symbol_wr_r - 1'b1;
       end
       if (symbol_leave) begin
         symbol_rd_r <= (32'(symbol_rd_r) == SYMBOLS - 1) ? '0 : symbol_rd_r + 1'b1;
       end
-      symbol_count_r <= symbol_count_r + SYMBOL_CW'(admit) - SYMBOL_CW'(symbol_leave);
+      symbol_count_r <= symbol_count_r + SYMBOL_CW'(admit) - SYMBOL_CW'(symbol_leave)
+          - SYMBOL_CW'(take_back);
     end
   end
 
@@ -431,7 +491,7 @@ module erd_out
   else $error("erd_out: free count %0d does not match the fill %0d", o_free, used_r);
 
   a_free_covers_admit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first && mode_fits(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first && !skip && mode_fits(
       in_tag_r.mode
   ) |-> admit == (32'(o_free) >= 32'(symbol_words(
       in_tag_r.mode
@@ -451,6 +511,20 @@ module erd_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    admit && write_carrier |-> carrier_addr[0] != wr_ptr_r[0])
   else $error("erd_out: header and carrier in the same bank");
+
+  a_no_read_of_partial :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(avail_r) + 32'(written_r) <= 32'(used_r))
+  else $error("erd_out: words of an unfinished symbol offered for reading");
+
+  a_take_back_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   take_back |-> written_r <= symbol_words_r && symbol_count_r != '0)
+  else $error("erd_out: flushed symbol already partly read");
+
+  a_skip_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_first |-> upstream_r != '0 || i_sym_start)
+  else $error("erd_out: symbol arrived that pass 2 never started");
 
   a_input_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first |-> !in_symbol_r)

@@ -441,19 +441,21 @@ module erd_top
   erd_out #(
       .NMAX(NMAX)
   ) u_out (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (eq_valid),
-      .i_beat   (eq_beat),
-      .i_tag    (eq_tag),
-      .o_tvalid (o_m_axis_tvalid),
-      .i_tready (i_m_axis_tready),
-      .o_tdata  (o_m_axis_tdata),
-      .o_tuser  (o_m_axis_tuser),
-      .o_tlast  (o_m_axis_tlast),
-      .o_ev_drop(ev_out_drop),
-      .o_free   (out_free),
-      .o_hold   (out_hold)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (flush),
+      .i_sym_start(est_start),
+      .i_valid    (eq_valid),
+      .i_beat     (eq_beat),
+      .i_tag      (eq_tag),
+      .o_tvalid   (o_m_axis_tvalid),
+      .i_tready   (i_m_axis_tready),
+      .o_tdata    (o_m_axis_tdata),
+      .o_tuser    (o_m_axis_tuser),
+      .o_tlast    (o_m_axis_tlast),
+      .o_ev_drop  (ev_out_drop),
+      .o_free     (out_free),
+      .o_hold     (out_hold)
   );
 
   // Status shows the derotator's total frequency, acquisition plus loop
@@ -485,6 +487,26 @@ module erd_top
   a_rd_port1_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sbm_rd_en && est_rd_en[1]))
   else $error("erd_top: pass 2 and the integer search share FFT read port 1");
+
+  // Epoch of the last restart commit, and whether a drain has ended since
+  logic [EPOCH_W-1:0] restart_epoch_r;
+  logic restart_drained_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restart_drained_r <= 1'b0;
+    end else if (restart) begin
+      restart_epoch_r   <= sel.epoch;
+      restart_drained_r <= 1'b0;
+    end else if (drain_done) begin
+      restart_drained_r <= 1'b1;
+    end
+  end
+
+  a_no_old_epoch_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass1_done && restart_drained_r |-> EPOCH_W'(pass1_tag.epoch - restart_epoch_r) < EPOCH_W'(1 << (EPOCH_W - 1)))
+  else $error("erd_top: pass 2 of a symbol from before the restart, after its drain");
 
   a_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_m_axis_tvalid && !o_irq)

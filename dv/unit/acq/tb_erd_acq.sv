@@ -14,8 +14,8 @@ module tb_erd_acq;
   localparam real TWO_PI = 6.283185307179586;
 
   // Scenarios: 0 = integer search fails once, then loss of lock and a second
-  // acquisition; 1 = restart commit while locked, a commit on a boundary, then
-  // disable; 2 = integer search fails four times, then an FFT overrun while
+  // acquisition; 1 = restart commit while locked, which drains the held
+  // symbols before the cold start, a commit on a boundary, then disable; 2 = integer search fails four times, then an FFT overrun while
   // locked; 3 = slips of +3 and -2, drift past the guard, a dropout, then
   // sleep and wake with a carrier step while asleep, each recovered warm;
   // 4 = wake whose first pilot check fails once, then a dropout that hides a
@@ -448,6 +448,13 @@ module tb_erd_acq;
   int phase_answered;
   int int_answers;
   int restart_done;
+  logic restart_pending;
+  logic restart_drain_seen;
+  logic restart_drained;
+  int restart_launches;
+  int restart_at;
+  int restart_drain_at;
+  int restart_launch_at;
   int epoch_boundary;
   int disable_at;
   logic data_seen;
@@ -482,6 +489,13 @@ module tb_erd_acq;
     phase_answered = 0;
     int_answers = 0;
     restart_done = 0;
+    restart_pending = 1'b0;
+    restart_drain_seen = 1'b0;
+    restart_drained = 1'b0;
+    restart_launches = 0;
+    restart_at = -1;
+    restart_drain_at = -1;
+    restart_launch_at = -1;
     epoch_boundary = -1;
     disable_at = -1;
     data_seen = 1'b0;
@@ -576,6 +590,34 @@ module tb_erd_acq;
         win_count = 0;
         expect_off = 0;
         shift_expect = 0;
+      end
+      // Restart while tracking: no window and no flush until the held symbols
+      // are out, then a cold launch
+      if (restart) begin
+        restart_pending = 1'b1;
+        restart_at = clocks;
+      end
+      if (restart_pending) begin
+        if (win_first) fail("window opened while the old epoch drains");
+        if (flush) fail("flush at a restart commit while tracking");
+        if (drain) begin
+          if (restart_drain_seen) fail("second drain for one restart");
+          restart_drain_seen = 1'b1;
+          restart_drain_at   = clocks;
+        end
+        if (drain_done && restart_drain_seen) restart_drained = 1'b1;
+        if (loop_reset) begin
+          if (!restart_drained) fail("cold start before the restart drain ended");
+          restart_pending = 1'b0;
+          restart_launches++;
+          restart_launch_at = clocks;
+          generation++;
+          data_seen = 1'b0;
+          last_boundary = -1;
+          win_count = 0;
+          expect_off = 0;
+          shift_expect = 0;
+        end
       end
       if (est_clear) clears++;
       if (loop_reset) loop_resets++;
@@ -975,6 +1017,8 @@ module tb_erd_acq;
   logic restoring;
   logic req_prev;
   int a_first_symbol;
+  logic signed [INT_OFS_W-1:0] a_int_expected;
+  logic ctx_load_prev;
   sym_tag_t a_tag;
   int a_win;
   int timeouts;
@@ -996,6 +1040,7 @@ module tb_erd_acq;
     req_prev = 1'b0;
     timeouts = 0;
     ctx_loads = 0;
+    ctx_load_prev = 1'b0;
     retunes = 0;
   end
 
@@ -1011,6 +1056,7 @@ module tb_erd_acq;
     generation++;
     if (!on_b) begin
       a_first_symbol = first_symbol;
+      a_int_expected = int_expected;
       a_tag = tag_prev;
       a_win = win_prev;
       tag_prev_valid = 1'b0;
@@ -1021,6 +1067,7 @@ module tb_erd_acq;
       on_b = 1'b1;
     end else begin
       first_symbol = a_first_symbol;
+      int_expected = a_int_expected;
       tag_prev = a_tag;
       win_prev = a_win;
       tag_prev_valid = 1'b1;
@@ -1089,6 +1136,15 @@ module tb_erd_acq;
           fail("restored loop words differ from the parked ones");
         restoring = 1'b0;
       end
+      // INT_EST follows the restored channel
+      if (ctx_load_prev && status.int_offset != int_expected) begin
+        fail($sformatf(
+             "integer offset %0d after the restore, the parked channel had %0d",
+             status.int_offset,
+             int_expected
+             ));
+      end
+      ctx_load_prev = ctx_load;
 
       if (win_first && win_tag.kind == KIND_DATA) scan_windows++;
       if (scenario >= 5) begin
@@ -1154,7 +1210,8 @@ module tb_erd_acq;
   always @(posedge clk) begin
     enable <= started && disable_at < 0;
     if (rst_n && !finished) begin
-      if (flush) acquisition++;
+      if (flush || (scenario == 1 && loop_reset && restart_done != 0 && acquisition == 0))
+        acquisition++;
 
       // Scenario 1: restart commit on the third locked symbol, then a commit
       // on a boundary, then disable
@@ -1216,7 +1273,7 @@ module tb_erd_acq;
         ACQ_TRACK,
         ACQ_LOCKED
     };
-    expected_flushes = scenario == 0 ? 1 : 2;
+    expected_flushes = scenario <= 1 ? 1 : 2;
     expected_int_fails = scenario == 0 ? 1 : scenario == 2 ? 4 : 0;
     expected_locks = 2;
     expected_lost = scenario == 0 ? 1 : 0;
@@ -1344,7 +1401,7 @@ module tb_erd_acq;
 
     // Clear at every start of tracking, every flush and every warm sleep;
     // loop reset at every cold launch only
-    if (clears != tracking_starts + flushes + (scenario >= 3 ? 1 : 0)) begin
+    if (clears != tracking_starts + flushes + (scenario >= 3 || scenario == 1 ? 1 : 0)) begin
       fail($sformatf(
            "%0d estimator clears for %0d tracking starts and %0d flushes",
            clears,
@@ -1369,7 +1426,17 @@ module tb_erd_acq;
     if (warm_fail_events != (scenario == 4 || scenario == 6 ? 1 : 0))
       fail($sformatf("%0d warm-fail events", warm_fail_events));
     if (mode_change_events != 0) fail("mode change without a monitor");
-    if (drains != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d drains", drains));
+    if (drains != (scenario >= 3 || scenario == 1 ? 1 : 0)) fail($sformatf("%0d drains", drains));
+    if (scenario == 1) begin
+      if (restart_launches != 1 || restart_pending)
+        fail($sformatf("%0d cold starts after the restart", restart_launches));
+      else
+        $display(
+            "TB restart: drain %0d clocks after the commit, cold start %0d clocks after it",
+            restart_drain_at - restart_at,
+            restart_launch_at - restart_at
+        );
+    end
     if (scenario == 3 && warm_figures.size() != 2)
       fail($sformatf("%0d warm-start figures", warm_figures.size()));
     if (scenario == 4 && warm_figures.size() != 1)

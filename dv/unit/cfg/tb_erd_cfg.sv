@@ -407,7 +407,8 @@ module tb_erd_cfg;
                                 (addr - 'h400) / 4 / 24 == m_bank[1]['h3C][1:0]))
           err = 1;
         else if (k == K_SCAN && ((pwdata[0] && pwdata[1]) || (pwdata[0] && !scan_ready)
-                                 || (pwdata[1] && (scan_busy || !scan_valid[pwdata[4]]))))
+                                 || (pwdata[1] && (scan_busy || !scan_valid[pwdata[4]]
+                                                   || m_ctrl[1] || acq_status.state == ACQ_SLEEP))))
           err = 1;
       end else begin
         case (k)
@@ -852,6 +853,33 @@ module tb_erd_cfg;
     hold.map_bank = 0;
     expect_wr('h800, 32'h1, 0);
 
+    // Restart commit with a map flip: while the old epoch drains, its banks
+    // stay held, so a map write is refused and the next commit waits
+    expect_wr('h808, 32'h0000_0321, 0);
+    expect_wr('h008, 32'h1, 0);
+    restarts0 = m_restarts;
+    map0 = sel.map_bank;
+    pulse_boundary();
+    idle(1);
+    if (sel.map_bank == map0 || m_restarts != restarts0 + 1)
+      fail("restart commit did not flip the map");
+    hold.bank[!sel.bank] = 1;
+    hold.map_bank[!sel.map_bank] = 1;
+    expect_wr('h800, 32'h1, 1);
+    expect_wr('h038, 32'h0000_0044, 0);
+    expect_wr('h008, 32'h1, 0);
+    epoch0 = int'(sel.epoch);
+    pulse_boundary();
+    idle(2);
+    pulse_boundary();
+    expect_epoch(epoch0, "commit during the drain");
+    hold.bank = 0;
+    hold.map_bank = 0;
+    pulse_boundary();
+    idle(1);
+    expect_epoch(epoch0 + 1, "commit after the drain");
+    expect_wr('h800, 32'h1, 0);
+
     // Coefficient set in use by either bank
     expect_wr('h03C, 32'h2, 0);
     expect_wr('h008, 32'h1, 0);
@@ -984,6 +1012,20 @@ module tb_erd_cfg;
     idle(2);
     if (scan_restores != 1 || scan_slot_seen !== 1'b1) fail("restore of slot 1 not pulsed");
     if (scan_parks != 1) fail("refused park pulsed");
+
+    // Restore refused from the sleep request until the wake has ended
+    expect_wr('h004, 32'h0000_0003, 0);
+    expect_wr('h110, 32'h12, 1);
+    acq_status.state = ACQ_SLEEP;
+    expect_wr('h110, 32'h12, 1);
+    expect_wr('h004, 32'h0000_0001, 0);
+    expect_wr('h110, 32'h12, 1);
+    acq_status.state = ACQ_VERIFY;
+    expect_wr('h110, 32'h12, 0);
+    idle(2);
+    if (scan_restores != 2) fail("restore after the wake not pulsed");
+    acq_status = '0;
+    expect_wr('h004, 32'h0000_0000, 0);
     scan_valid = 2'b00;
     scan_last_slot = 1'b0;
   endtask

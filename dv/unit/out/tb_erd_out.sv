@@ -21,6 +21,7 @@ module tb_erd_out;
     logic expect_drop;
     logic directed;
     logic expect_admit;
+    logic expect_skip;
 
     function int unsigned words();
       return beats.size() + 1;
@@ -29,6 +30,8 @@ module tb_erd_out;
 
   logic clk = 1'b0;
   logic rst_n;
+  logic flush;
+  logic sym_start;
   logic in_valid;
   eq_beat_t in_beat;
   sym_tag_t in_tag;
@@ -50,19 +53,21 @@ module tb_erd_out;
   erd_out #(
       .NMAX(NMAX)
   ) dut (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_valid  (in_valid),
-      .i_beat   (in_beat),
-      .i_tag    (in_tag),
-      .o_tvalid (tvalid),
-      .i_tready (tready),
-      .o_tdata  (tdata),
-      .o_tuser  (tuser),
-      .o_tlast  (tlast),
-      .o_ev_drop(ev_drop),
-      .o_free   (free),
-      .o_hold   (hold)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_flush    (flush),
+      .i_sym_start(sym_start),
+      .i_valid    (in_valid),
+      .i_beat     (in_beat),
+      .i_tag      (in_tag),
+      .o_tvalid   (tvalid),
+      .i_tready   (tready),
+      .o_tdata    (tdata),
+      .o_tuser    (tuser),
+      .o_tlast    (tlast),
+      .o_ev_drop  (ev_drop),
+      .o_free     (free),
+      .o_hold     (hold)
   );
 
   // Scoreboard state
@@ -95,6 +100,7 @@ module tb_erd_out;
 
   // Driver state shared with the monitor
   out_symbol sending;
+  out_symbol flush_victim;
   int unsigned sent_symbol_index;
 
   function automatic logic [AXIS_OUT_W-1:0] header_of(out_symbol sym);
@@ -165,6 +171,23 @@ module tb_erd_out;
         end
       end
 
+      // A flush takes back the symbol being written, which never reached the
+      // output because a symbol is read only once it is complete
+      if (flush) begin
+        last_decide_cycle = cycle;
+        if (flush_victim != null) begin
+          for (int i = 0; i < expected_q.size(); i++) begin
+            if (expected_q[i] == flush_victim) begin
+              if (i == 0 && out_pos != 0) fail("flushed symbol already on the output");
+              expected_q.delete(i);
+              words_admitted -= flush_victim.words();
+              break;
+            end
+          end
+          flush_victim = null;
+        end
+      end
+
       // Admission decision, two clocks after the first beat
       if (decide_q.size() != 0 && decide_cycle_q[0] == cycle) begin
         out_symbol sym;
@@ -175,40 +198,44 @@ module tb_erd_out;
         outstanding = decide_outstanding_q.pop_front();
         words = sym.words();
         last_decide_cycle = cycle;
-        // The free count of the clock before the decision is what it used
-        if (ev_drop != (free_prev < words)) begin
-          fail($sformatf(
-               "symbol %0d: drop %b with %0d words free, %0d needed",
-               sym.tag.index,
-               ev_drop,
-               free_prev,
-               words
-               ));
-        end
-        if (sym.directed && ev_drop == sym.expect_admit) begin
-          fail($sformatf(
-               "boundary symbol %0d: drop %b, expected admission %b",
-               sym.tag.index,
-               ev_drop,
-               sym.expect_admit
-               ));
-        end
-        if (ev_drop) begin
-          drops_seen++;
-          drop_pending = 1'b1;
-          if (outstanding + words <= NMAX) begin
-            fail($sformatf(
-                 "symbol %0d dropped with %0d words outstanding", sym.tag.index, outstanding));
-          end
+        if (sym.expect_skip) begin
+          if (ev_drop) fail($sformatf("flushed symbol %0d raised a drop", sym.tag.index));
         end else begin
-          if (outstanding + words > NMAX + SLACK) begin
+          // The free count of the clock before the decision is what it used
+          if (ev_drop != (free_prev < words)) begin
             fail($sformatf(
-                 "symbol %0d admitted with %0d words outstanding", sym.tag.index, outstanding));
+                 "symbol %0d: drop %b with %0d words free, %0d needed",
+                 sym.tag.index,
+                 ev_drop,
+                 free_prev,
+                 words
+                 ));
           end
-          sym.expect_drop = drop_pending;
-          drop_pending = 1'b0;
-          words_admitted += words;
-          expected_q.push_back(sym);
+          if (sym.directed && ev_drop == sym.expect_admit) begin
+            fail($sformatf(
+                 "boundary symbol %0d: drop %b, expected admission %b",
+                 sym.tag.index,
+                 ev_drop,
+                 sym.expect_admit
+                 ));
+          end
+          if (ev_drop) begin
+            drops_seen++;
+            drop_pending = 1'b1;
+            if (outstanding + words <= NMAX) begin
+              fail($sformatf(
+                   "symbol %0d dropped with %0d words outstanding", sym.tag.index, outstanding));
+            end
+          end else begin
+            if (outstanding + words > NMAX + SLACK) begin
+              fail($sformatf(
+                   "symbol %0d admitted with %0d words outstanding", sym.tag.index, outstanding));
+            end
+            sym.expect_drop = drop_pending;
+            drop_pending = 1'b0;
+            words_admitted += words;
+            expected_q.push_back(sym);
+          end
         end
       end else if (ev_drop) begin
         fail("drop event without a symbol");
@@ -309,7 +336,8 @@ module tb_erd_out;
   task automatic idle(int unsigned clocks);
     repeat (clocks) begin
       @(negedge clk);
-      in_valid <= 1'b0;
+      in_valid  <= 1'b0;
+      sym_start <= 1'b0;
     end
   endtask
 
@@ -331,6 +359,7 @@ module tb_erd_out;
     sym.tag.drop = ($urandom_range(19) == 0);
     sym.directed = 1'b0;
     sym.expect_admit = 1'b0;
+    sym.expect_skip = 1'b0;
     k = carriers(mode);
     sym.beats = new[k];
     foreach (sym.beats[i]) begin
@@ -345,22 +374,34 @@ module tb_erd_out;
     return sym;
   endfunction
 
-  // Sends one symbol; gap_percent is the chance of an idle clock between beats
-  task automatic send(out_symbol sym, int unsigned gap_percent);
+  // Sends one symbol; gap_percent is the chance of an idle clock between beats.
+  // Pass 2 announces every symbol with a start pulse, here with its first beat
+  // unless the test has sent it earlier.
+  task automatic send(out_symbol sym, int unsigned gap_percent, logic announce = 1'b1);
     foreach (sym.beats[i]) begin
       while (gap_percent != 0 && $urandom_range(
           99
       ) < gap_percent) begin
         @(negedge clk);
-        in_valid <= 1'b0;
+        in_valid  <= 1'b0;
+        sym_start <= 1'b0;
       end
       @(negedge clk);
       sending = sym;
-      in_valid <= 1'b1;
-      in_beat  <= sym.beats[i];
-      in_tag   <= (i == 0) ? sym.tag : sym_tag_t'($urandom);
+      in_valid  <= 1'b1;
+      sym_start <= announce && i == 0;
+      in_beat   <= sym.beats[i];
+      in_tag    <= (i == 0) ? sym.tag : sym_tag_t'($urandom);
     end
     symbols_sent++;
+  endtask
+
+  task automatic pulse_flush(out_symbol victim);
+    @(negedge clk);
+    flush_victim = victim;
+    flush <= 1'b1;
+    @(negedge clk);
+    flush <= 1'b0;
   endtask
 
   function automatic mode_e random_mode();
@@ -449,6 +490,9 @@ module tb_erd_out;
     ready_hold_low = 1'b0;
     ready_budget = 0;
     in_valid = 1'b0;
+    flush = 1'b0;
+    sym_start = 1'b0;
+    flush_victim = null;
     in_beat = '0;
     in_tag = '0;
     tready = 1'b0;
@@ -466,15 +510,17 @@ module tb_erd_out;
     ready_percent = 100;
     wait_drained();
 
-    // Back-to-back symbols at one beat per clock
+    // Back-to-back 2K symbols at one beat per clock, as many as the buffer
+    // holds whole. Reading starts once the first is complete and then keeps
+    // one beat per clock.
     $display("phase: back to back");
-    burst = 5;
+    burst = NMAX / (carriers(MODE_2K) + 1);
     burst_words = 0;
     outs_before = symbols_out;
     drops_before = drops_seen;
     start_cycle = cycle + 1;
     for (int n = 0; n < burst; n++) begin
-      sym = make_symbol(n == 0 ? largest_mode() : random_mode());
+      sym = make_symbol(MODE_2K);
       burst_words += sym.words();
       send(sym, 0);
     end
@@ -485,9 +531,51 @@ module tb_erd_out;
     end
     $display("back to back: %0d words out in %0d clocks from the first beat in", burst_words,
              last_accept_cycle - start_cycle);
-    if (last_accept_cycle - start_cycle > burst_words + 8) begin
+    if (last_accept_cycle - start_cycle > burst_words + carriers(MODE_2K) + 8) begin
       fail("output did not keep one beat per clock");
     end
+
+    // Flush: the symbol being written is taken back whole, a symbol that pass 2
+    // started before the flush is skipped when it arrives, and the next one
+    // goes through
+    $display("phase: flush");
+    for (int round = 0; round < 4; round++) begin
+      ready_percent = (round % 2 == 0) ? 100 : 60;
+      outs_before = symbols_out;
+      drops_before = drops_seen;
+      sym = make_symbol(random_mode());
+      fork
+        send(sym, round < 2 ? 0 : 10);
+        begin
+          repeat ($urandom_range(8, carriers(sym.tag.mode) - 8)) @(negedge clk);
+          pulse_flush(sym);
+        end
+      join
+      idle($urandom_range(0, 30));
+      sym = make_symbol(random_mode());
+      sym.expect_skip = 1'b1;
+      @(negedge clk);
+      sym_start <= 1'b1;
+      @(negedge clk);
+      sym_start <= 1'b0;
+      idle($urandom_range(0, 30));
+      pulse_flush(null);
+      idle($urandom_range(0, 30));
+      send(sym, 0, 1'b0);
+      idle($urandom_range(0, 30));
+      send(make_symbol(random_mode()), 0);
+      idle(10);
+      wait_drained();
+      if (symbols_out != outs_before + 1 || drops_seen != drops_before) begin
+        fail($sformatf(
+             "flush round %0d: %0d symbols out and %0d dropped, expected 1 and 0",
+             round,
+             symbols_out - outs_before,
+             drops_seen - drops_before
+             ));
+      end
+    end
+    ready_percent = 100;
 
     // Admission at the exact fill limit
     $display("phase: admission limit");

@@ -721,12 +721,14 @@ module tb_erd_sbm;
   endfunction
 
   initial begin
-    data_symbol  sym;
+    data_symbol sym;
     int unsigned outs_before;
     int unsigned start_timeouts;
     int unsigned slow_group;
     int unsigned start_drops;
     int unsigned start_drain_timeouts;
+    logic old_bank;
+    logic old_map_bank;
 
     void'($urandom(SEED));
     cycle = 0;
@@ -1001,6 +1003,42 @@ module tb_erd_sbm;
     wake_now(PWR_GROUPS, 0);
     sink_period = 1;
     run_symbols(3, largest_mode(), 1'b0);
+    drain_now(DELAY_SYMBOLS);
+
+    // Restart commit: the symbols of the old epoch drain under their own
+    // banks, which are free once the drain is done, and the new epoch
+    // refills the delay without touching them
+    $display("phase: restart drain");
+    old_bank = 1'($urandom);
+    old_map_bank = 1'($urandom);
+    for (int n = 0; n < DELAY_SYMBOLS + 1; n++) begin
+      sym = make_symbol(largest_mode());
+      sym.tag.bank = old_bank;
+      sym.tag.map_bank = old_map_bank;
+      offer_symbol(sym, 1'b0);
+      wait_pass(sym, 1'b0);
+    end
+    drain_now(DELAY_SYMBOLS);
+    while (y_valid) @(negedge clk);
+    repeat (PASS_END_CLOCKS) @(negedge clk);
+    if (hold != '0) fail($sformatf("hold %b after the restart drain", hold));
+    outs_before = symbols_out;
+    for (int n = 0; n < DELAY_SYMBOLS + 1; n++) begin
+      sym = make_symbol(largest_mode());
+      sym.tag.bank = !old_bank;
+      sym.tag.map_bank = !old_map_bank;
+      offer_symbol(sym, 1'b0);
+      while (buffer_owned[sym.buffer]) begin
+        if (hold.bank[old_bank] || hold.map_bank[old_map_bank]) begin
+          fail($sformatf("new epoch holds the old banks (hold %b)", hold));
+        end
+        @(negedge clk);
+      end
+      wait_pass(sym, 1'b0);
+    end
+    if (symbols_out != outs_before + 1) begin
+      fail($sformatf("%0d symbols out of the new epoch, expected 1", symbols_out - outs_before));
+    end
     drain_now(DELAY_SYMBOLS);
 
     repeat (50) @(negedge clk);
