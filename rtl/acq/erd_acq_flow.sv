@@ -38,6 +38,7 @@ module erd_acq_flow
     input  logic signed [          3:0] i_slip_count,
     input  logic                        i_lock_gained,
     input  logic                        i_check_failed,
+    input  logic                        i_lock_fail,
     input  logic                        i_lock_loss,
     input  logic                        i_mode_change,
     // Proposal
@@ -265,6 +266,15 @@ module erd_acq_flow
     if (i_mode_change) begin
       events.mode_change = 1'b1;
       cold = 1'b1;
+    end
+
+    // With AUTO a failed lock test may be the first sign of a transmitter
+    // change. We flush what is in flight, since the held symbols would be
+    // estimated from the failing one's pilots, and keep tracking until N_LOSS.
+    if (i_auto && i_lock_fail && !i_lock_loss) begin
+      pulse.flush = 1'b1;
+      pulse.est_clear = 1'b1;
+      ctl.gap = 1'b1;
     end
 
     // Drift past the guard

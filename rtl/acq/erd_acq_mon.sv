@@ -25,6 +25,7 @@ module erd_acq_mon (
     // Verdicts
     output logic        o_lock_gained,
     output logic        o_check_failed,
+    output logic        o_lock_fail,
     output logic        o_lock_lost,
     output logic        o_mode_change
 );
@@ -73,6 +74,7 @@ module erd_acq_mon (
 
   assign o_lock_gained = lock_eval && lock_pass_r && !i_locked;
   assign o_check_failed = lock_eval && !lock_pass_r && i_warm_check;
+  assign o_lock_fail = lock_eval && !lock_pass_r && !i_warm_check;
   assign o_lock_lost = lock_eval && !lock_pass_r && !i_warm_check
       && loss_count_r + 1'b1 >= loss_limit;
   assign o_mode_change = round_eval && i_round_differs && mon_count_r + 1'b1 >= mon_limit;

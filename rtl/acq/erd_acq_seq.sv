@@ -158,6 +158,7 @@ module erd_acq_seq
   // Lock and monitor verdicts
   logic lock_gained;
   logic check_failed;
+  logic lock_fail;
   logic lock_loss;
   logic mode_change;
 
@@ -180,6 +181,7 @@ module erd_acq_seq
       .i_round_differs(i_round_differs),
       .o_lock_gained  (lock_gained),
       .o_check_failed (check_failed),
+      .o_lock_fail    (lock_fail),
       .o_lock_lost    (lock_loss),
       .o_mode_change  (mode_change)
   );
@@ -212,6 +214,7 @@ module erd_acq_seq
       .i_slip_count    (o_slip_count),
       .i_lock_gained   (lock_gained),
       .i_check_failed  (check_failed),
+      .i_lock_fail     (lock_fail),
       .i_lock_loss     (lock_loss),
       .i_mode_change   (mode_change),
       .o_ctl           (flow_ctl),
