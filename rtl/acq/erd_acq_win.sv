@@ -1,4 +1,4 @@
-// FFT window of N samples and its symbol tag
+// FFT window of N samples, its start in the symbol period and its tag
 module erd_acq_win
   import erd_pkg::*;
 #(
@@ -9,13 +9,20 @@ module erd_acq_win
     input  logic                        i_rst_n,
     input  logic                        i_run,
     input  logic                        i_abort,
-    // Samples, and the one that opens the window
+    // Samples, and the symbol timing that places the window
     input  logic                        i_valid,
     input  cplx_t                       i_data,
-    input  logic                        i_start,
+    input  logic                        i_setup,
+    input  logic                        i_plan,
+    input  logic        [    POS_W-1:0] i_pos,
+    input  logic        [    POS_W-1:0] i_theta,
+    input  logic        [    POS_W-1:0] i_guard_size,
+    input  logic        [    POS_W-1:0] i_period,
+    output logic                        o_start,
     input  logic        [    POS_W-1:0] i_fft_size,
-    // Tag fields
-    input  logic                        i_sel_take,
+    // Tag fields, and the boundary that takes the selection
+    input  logic                        i_boundary,
+    output logic                        o_boundary,
     input  cfg_sel_t                    i_sel,
     input  mode_e                       i_mode,
     input  guard_e                      i_guard,
@@ -29,6 +36,28 @@ module erd_acq_win
     output cplx_t                       o_win_data,
     output sym_tag_t                    o_win_tag
 );
+
+  // The window starts Ng/8 into the guard interval (at least 8 samples in
+  // every mode). This margin keeps it clear of the next symbol under timing
+  // error and delay spread, and the channel estimator absorbs the linear
+  // phase that the early start puts on the carriers.
+  localparam int unsigned BACKOFF_SHIFT = 3;
+
+  // Window start, Ng/8 samples ahead of the end of the guard interval
+  logic [POS_W:0] start_sum;
+  logic [POS_W-1:0] start_pos_r;
+  logic start;
+
+  assign start_sum = (POS_W + 1)'(i_theta) + (POS_W + 1)'(i_guard_size)
+      - (POS_W + 1)'(i_guard_size >> BACKOFF_SHIFT);
+  assign start = i_valid && i_plan && i_pos == start_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_setup) begin
+      start_pos_r <= (start_sum >= (POS_W + 1)'(i_period)) ? POS_W'(start_sum - (POS_W + 1)'(i_period))
+                                                           : POS_W'(start_sum);
+    end
+  end
 
   // Sample count
   logic active_r;
@@ -47,9 +76,9 @@ module erd_acq_win
       valid_r  <= 1'b0;
       first_r  <= 1'b0;
     end else begin
-      valid_r <= i_valid && (i_start || active_r);
-      first_r <= i_start;
-      if (i_start) begin
+      valid_r <= i_valid && (start || active_r);
+      first_r <= start;
+      if (start) begin
         active_r <= 1'b1;
       end else if (i_valid && active_r && left_r == POS_W'(1)) begin
         active_r <= 1'b0;
@@ -58,7 +87,7 @@ module erd_acq_win
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (start) begin
       left_r <= i_fft_size - 1'b1;
     end else if (i_valid && active_r) begin
       left_r <= left_r - 1'b1;
@@ -69,19 +98,32 @@ module erd_acq_win
   end
 
   // Tag
-  // The selection is sampled one clock after the boundary, because a commit
-  // taken in the boundary clock shows on i_sel only in the next one.
+  // The boundary goes out one clock late, and the selection is sampled one
+  // clock after that, because a commit taken in the clock of the outgoing
+  // boundary shows on i_sel only in the next one.
+  logic boundary_r;
+  logic boundary_late_r;
   cfg_sel_t sel_r;
   sym_tag_t tag_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_sel_take) begin
+    if (!i_rst_n) begin
+      boundary_r      <= 1'b0;
+      boundary_late_r <= 1'b0;
+    end else begin
+      boundary_r      <= i_boundary;
+      boundary_late_r <= boundary_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (boundary_late_r) begin
       sel_r <= i_sel;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (start) begin
       tag_r.index    <= i_index;
       tag_r.epoch    <= sel_r.epoch;
       tag_r.bank     <= sel_r.bank;
@@ -96,10 +138,12 @@ module erd_acq_win
     end
   end
 
+  assign o_start = start;
+  assign o_boundary = boundary_r;
   assign o_win_valid = valid_r;
   assign o_win_first = first_r;
-  assign o_win_data  = data_r;
-  assign o_win_tag   = tag_r;
+  assign o_win_data = data_r;
+  assign o_win_tag = tag_r;
 
 `ifndef SYNTHESIS
   logic [POS_W:0] count_r;
@@ -121,11 +165,11 @@ module erd_acq_win
   else $error("erd_acq_win: window of other than N samples");
 
   a_no_start_on_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_abort |-> !i_start)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_abort |-> !start)
   else $error("erd_acq_win: window opened with an abort");
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> !active_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) start |-> !active_r)
   else $error("erd_acq_win: window opened inside another");
 `endif
 

@@ -14,8 +14,8 @@ module tb_erd_acq;
   localparam real TWO_PI = 6.283185307179586;
 
   // Scenarios: 0 = integer search fails once, then loss of lock and a second
-  // acquisition; 1 = restart commit while locked, a commit on a boundary, then
-  // disable; 2 = integer search fails four times, then an FFT overrun while
+  // acquisition; 1 = restart commit while locked, which drains the held
+  // symbols before the cold start, a commit on a boundary, then disable; 2 = integer search fails four times, then an FFT overrun while
   // locked; 3 = slips of +3 and -2, drift past the guard, a dropout, then
   // sleep and wake with a carrier step while asleep, each recovered warm;
   // 4 = wake whose first pilot check fails once, then a dropout that hides a
@@ -103,77 +103,80 @@ module tb_erd_acq;
   logic signed [RATIO_W-1:0] ctx_ratio;
   logic ctx_gear;
   logic ev_retune_timeout;
+  event_t events;
+
+  assign ev_lock_acquired = events.lock_acquired;
+  assign ev_lock_lost = events.lock_lost;
+  assign ev_int_fail = events.int_fail;
+  assign ev_slip = events.slip;
+  assign ev_drift = events.drift;
+  assign ev_dropout = events.dropout;
+  assign ev_mode_change = events.mode_change;
+  assign ev_warm_fail = events.warm_fail;
+  assign ev_retune_timeout = events.retune_timeout;
 
   erd_acq #(
       .NMAX(NMAX)
   ) u_dut (
-      .i_clk              (clk),
-      .i_rst_n            (rst_n),
-      .i_enable           (enable),
-      .i_pwr_ready        (pwr_ready),
-      .i_in_valid         (in_valid),
-      .i_valid            (valid),
-      .i_data             (data),
-      .i_bank             (bank),
-      .i_sel              (sel),
-      .i_restart          (restart),
-      .o_boundary         (boundary),
-      .o_timing_valid     (timing_valid),
-      .o_win_valid        (win_valid),
-      .o_win_first        (win_first),
-      .o_win_data         (win_data),
-      .o_win_tag          (win_tag),
-      .i_fft_overrun      (fft_overrun),
-      .o_flush            (flush),
-      .o_freq_acq         (freq_acq),
-      .o_slip_valid       (slip_valid),
-      .o_slip_count       (slip_count),
-      .i_slip_busy        (slip_busy),
-      .i_slip_req_valid   (slip_req_valid),
-      .i_slip_req_count   (slip_req_count),
-      .i_drift            (drift),
-      .i_sleep            (sleep),
-      .o_drain            (drain),
-      .i_drain_done       (drain_done),
-      .o_pwr_sleep        (pwr_sleep),
-      .i_pwr_down         (pwr_down),
-      .i_int_done         (int_done),
-      .i_int_ok           (int_ok),
-      .i_int_offset       (int_offset),
-      .i_phase_done       (phase_done),
-      .i_phase            (phase),
-      .i_lock_valid       (lock_valid),
-      .i_lock_corr        (lock_corr),
-      .i_lock_energy      (lock_energy),
-      .o_track_en         (track_en),
-      .o_est_clear        (est_clear),
-      .o_loop_reset       (loop_reset),
-      .o_status           (status),
-      .o_ev_lock_acquired (ev_lock_acquired),
-      .o_ev_lock_lost     (ev_lock_lost),
-      .o_ev_int_fail      (ev_int_fail),
-      .o_ev_slip          (ev_slip),
-      .o_ev_drift         (ev_drift),
-      .o_ev_dropout       (ev_dropout),
-      .o_ev_mode_change   (ev_mode_change),
-      .o_ev_warm_fail     (ev_warm_fail),
-      .i_pwr_off          (1'b0),
-      .i_scan_park        (scan_park),
-      .i_scan_restore     (scan_restore),
-      .i_scan_slot        (1'b1),
-      .o_scan_ready       (scan_ready),
-      .o_scan_busy        (scan_busy),
-      .o_scan_valid       (scan_valid),
-      .o_scan_last_slot   (scan_last_slot),
-      .o_retune_req       (retune_req),
-      .i_retune_ack       (retune_ack),
-      .i_freq_trk         (freq_trk),
-      .i_trk_status       (trk_status),
-      .o_ctx_load         (ctx_load),
-      .o_ctx_freq         (ctx_freq),
-      .o_ctx_ratio        (ctx_ratio),
-      .o_ctx_gear         (ctx_gear),
-      .o_ev_retune_timeout(ev_retune_timeout)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_enable        (enable),
+      .i_pwr_ready     (pwr_ready),
+      .i_in_valid      (in_valid),
+      .i_valid         (valid),
+      .i_data          (data),
+      .i_bank          (bank),
+      .i_sel           (sel),
+      .i_restart       (restart),
+      .o_boundary      (boundary),
+      .o_timing_valid  (timing_valid),
+      .o_win_valid     (win_valid),
+      .o_win_first     (win_first),
+      .o_win_data      (win_data),
+      .o_win_tag       (win_tag),
+      .i_fft_overrun   (fft_overrun),
+      .o_flush         (flush),
+      .o_freq_acq      (freq_acq),
+      .o_slip_valid    (slip_valid),
+      .o_slip_count    (slip_count),
+      .i_slip_busy     (slip_busy),
+      .i_slip_req_valid(slip_req_valid),
+      .i_slip_req_count(slip_req_count),
+      .i_drift         (drift),
+      .i_sleep         (sleep),
+      .o_drain         (drain),
+      .i_drain_done    (drain_done),
+      .o_pwr_sleep     (pwr_sleep),
+      .i_pwr_down      (pwr_down),
+      .i_int_done      (int_done),
+      .i_int_ok        (int_ok),
+      .i_int_offset    (int_offset),
+      .i_phase_done    (phase_done),
+      .i_phase         (phase),
+      .i_lock_valid    (lock_valid),
+      .i_lock_corr     (lock_corr),
+      .i_lock_energy   (lock_energy),
+      .o_track_en      (track_en),
+      .o_est_clear     (est_clear),
+      .o_loop_reset    (loop_reset),
+      .o_status        (status),
+      .o_events        (events),
+      .i_pwr_off       (1'b0),
+      .i_scan_park     (scan_park),
+      .i_scan_restore  (scan_restore),
+      .i_scan_slot     (1'b1),
+      .o_scan_ready    (scan_ready),
+      .o_scan_busy     (scan_busy),
+      .o_scan_valid    (scan_valid),
+      .o_scan_last_slot(scan_last_slot),
+      .o_retune_req    (retune_req),
+      .i_retune_ack    (retune_ack),
+      .i_freq_trk      (freq_trk),
+      .i_trk_status    (trk_status),
+      .o_ctx_load      (ctx_load),
+      .o_ctx_freq      (ctx_freq),
+      .o_ctx_ratio     (ctx_ratio),
+      .o_ctx_gear      (ctx_gear)
   );
 
   initial clk = 1'b0;
@@ -445,6 +448,13 @@ module tb_erd_acq;
   int phase_answered;
   int int_answers;
   int restart_done;
+  logic restart_pending;
+  logic restart_drain_seen;
+  logic restart_drained;
+  int restart_launches;
+  int restart_at;
+  int restart_drain_at;
+  int restart_launch_at;
   int epoch_boundary;
   int disable_at;
   logic data_seen;
@@ -479,6 +489,13 @@ module tb_erd_acq;
     phase_answered = 0;
     int_answers = 0;
     restart_done = 0;
+    restart_pending = 1'b0;
+    restart_drain_seen = 1'b0;
+    restart_drained = 1'b0;
+    restart_launches = 0;
+    restart_at = -1;
+    restart_drain_at = -1;
+    restart_launch_at = -1;
     epoch_boundary = -1;
     disable_at = -1;
     data_seen = 1'b0;
@@ -573,6 +590,34 @@ module tb_erd_acq;
         win_count = 0;
         expect_off = 0;
         shift_expect = 0;
+      end
+      // Restart while tracking: no window and no flush until the held symbols
+      // are out, then a cold launch
+      if (restart) begin
+        restart_pending = 1'b1;
+        restart_at = clocks;
+      end
+      if (restart_pending) begin
+        if (win_first) fail("window opened while the old epoch drains");
+        if (flush) fail("flush at a restart commit while tracking");
+        if (drain) begin
+          if (restart_drain_seen) fail("second drain for one restart");
+          restart_drain_seen = 1'b1;
+          restart_drain_at   = clocks;
+        end
+        if (drain_done && restart_drain_seen) restart_drained = 1'b1;
+        if (loop_reset) begin
+          if (!restart_drained) fail("cold start before the restart drain ended");
+          restart_pending = 1'b0;
+          restart_launches++;
+          restart_launch_at = clocks;
+          generation++;
+          data_seen = 1'b0;
+          last_boundary = -1;
+          win_count = 0;
+          expect_off = 0;
+          shift_expect = 0;
+        end
       end
       if (est_clear) clears++;
       if (loop_reset) loop_resets++;
@@ -972,6 +1017,8 @@ module tb_erd_acq;
   logic restoring;
   logic req_prev;
   int a_first_symbol;
+  logic signed [INT_OFS_W-1:0] a_int_expected;
+  logic ctx_load_prev;
   sym_tag_t a_tag;
   int a_win;
   int timeouts;
@@ -993,6 +1040,7 @@ module tb_erd_acq;
     req_prev = 1'b0;
     timeouts = 0;
     ctx_loads = 0;
+    ctx_load_prev = 1'b0;
     retunes = 0;
   end
 
@@ -1008,6 +1056,7 @@ module tb_erd_acq;
     generation++;
     if (!on_b) begin
       a_first_symbol = first_symbol;
+      a_int_expected = int_expected;
       a_tag = tag_prev;
       a_win = win_prev;
       tag_prev_valid = 1'b0;
@@ -1018,6 +1067,7 @@ module tb_erd_acq;
       on_b = 1'b1;
     end else begin
       first_symbol = a_first_symbol;
+      int_expected = a_int_expected;
       tag_prev = a_tag;
       win_prev = a_win;
       tag_prev_valid = 1'b1;
@@ -1086,6 +1136,15 @@ module tb_erd_acq;
           fail("restored loop words differ from the parked ones");
         restoring = 1'b0;
       end
+      // INT_EST follows the restored channel
+      if (ctx_load_prev && status.int_offset != int_expected) begin
+        fail($sformatf(
+             "integer offset %0d after the restore, the parked channel had %0d",
+             status.int_offset,
+             int_expected
+             ));
+      end
+      ctx_load_prev = ctx_load;
 
       if (win_first && win_tag.kind == KIND_DATA) scan_windows++;
       if (scenario >= 5) begin
@@ -1151,7 +1210,8 @@ module tb_erd_acq;
   always @(posedge clk) begin
     enable <= started && disable_at < 0;
     if (rst_n && !finished) begin
-      if (flush) acquisition++;
+      if (flush || (scenario == 1 && loop_reset && restart_done != 0 && acquisition == 0))
+        acquisition++;
 
       // Scenario 1: restart commit on the third locked symbol, then a commit
       // on a boundary, then disable
@@ -1213,7 +1273,7 @@ module tb_erd_acq;
         ACQ_TRACK,
         ACQ_LOCKED
     };
-    expected_flushes = scenario == 0 ? 1 : 2;
+    expected_flushes = scenario <= 1 ? 1 : 2;
     expected_int_fails = scenario == 0 ? 1 : scenario == 2 ? 4 : 0;
     expected_locks = 2;
     expected_lost = scenario == 0 ? 1 : 0;
@@ -1341,7 +1401,7 @@ module tb_erd_acq;
 
     // Clear at every start of tracking, every flush and every warm sleep;
     // loop reset at every cold launch only
-    if (clears != tracking_starts + flushes + (scenario >= 3 ? 1 : 0)) begin
+    if (clears != tracking_starts + flushes + (scenario >= 3 || scenario == 1 ? 1 : 0)) begin
       fail($sformatf(
            "%0d estimator clears for %0d tracking starts and %0d flushes",
            clears,
@@ -1366,7 +1426,17 @@ module tb_erd_acq;
     if (warm_fail_events != (scenario == 4 || scenario == 6 ? 1 : 0))
       fail($sformatf("%0d warm-fail events", warm_fail_events));
     if (mode_change_events != 0) fail("mode change without a monitor");
-    if (drains != (scenario >= 3 ? 1 : 0)) fail($sformatf("%0d drains", drains));
+    if (drains != (scenario >= 3 || scenario == 1 ? 1 : 0)) fail($sformatf("%0d drains", drains));
+    if (scenario == 1) begin
+      if (restart_launches != 1 || restart_pending)
+        fail($sformatf("%0d cold starts after the restart", restart_launches));
+      else
+        $display(
+            "TB restart: drain %0d clocks after the commit, cold start %0d clocks after it",
+            restart_drain_at - restart_at,
+            restart_launch_at - restart_at
+        );
+    end
     if (scenario == 3 && warm_figures.size() != 2)
       fail($sformatf("%0d warm-start figures", warm_figures.size()));
     if (scenario == 4 && warm_figures.size() != 1)
