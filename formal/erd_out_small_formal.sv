@@ -28,6 +28,8 @@ module erd_out_small_formal
       .i_valid  (i_valid),
       .i_beat   (i_beat),
       .i_tag    (i_tag),
+      .i_flush  (1'b0),
+      .i_sym_start(i_valid && i_beat.first),
       .o_tvalid (o_tvalid),
       .i_tready (i_tready),
       .o_tdata  (o_tdata),
