@@ -454,6 +454,15 @@ module erd_out
     end
   end
 
+  // Index of every symbol in the buffer, in admission order
+  logic [SYM_IDX_W-1:0] symbol_index_r[SYMBOLS];
+
+  always_ff @(posedge i_clk) begin
+    if (admit) begin
+      symbol_index_r[symbol_wr_r] <= in_tag_r.index;
+    end
+  end
+
   a_axis_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_tvalid && !i_tready |=> o_tvalid && $stable(
@@ -479,6 +488,17 @@ module erd_out
                    out_pop && !o_tuser |->
                    o_tlast == (out_carriers_r + 1'b1 == out_expected_r))
   else $error("erd_out: tlast not on exactly the last carrier of the symbol");
+
+  a_header_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_pop && o_tuser |-> symbol_count_r != '0 &&
+                   o_tdata[HDR_INDEX_LSB+:SYM_IDX_W] == symbol_index_r[symbol_rd_r])
+  else $error("erd_out: header %0d is not the oldest symbol in the buffer", o_tdata[HDR_INDEX_LSB+:SYM_IDX_W]);
+
+  a_carrier_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_pop && !o_tuser |-> (BIN_W + 1)'(o_tdata[CAR_INDEX_LSB+:BIN_W]) == out_carriers_r)
+  else $error("erd_out: carrier %0d out of sequence", o_tdata[CAR_INDEX_LSB+:BIN_W]);
 
   a_not_over_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
