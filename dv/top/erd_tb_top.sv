@@ -1299,6 +1299,7 @@ module erd_tb_top
     int  final_mode;
     int  final_guard;
     int  after = 0;
+    int  before = 0;
     int  lost;
     int  value;
     real signal = 0;
@@ -1323,6 +1324,9 @@ module erd_tb_top
         signal += scoreboard.results[i].signal;
         error += scoreboard.results[i].error;
         genie += scoreboard.results[i].genie_error;
+      end else if (position >= 0 &&
+                   stimulus.symbols[position].boundary * 2.0 < stimulus.param["switch_sample"]) begin
+        before++;
       end
     end
     // Either the monitor or the lock test may see the change first, and both
@@ -1343,7 +1347,9 @@ module erd_tb_top
                       ) : 0.0
                       ));
     expect_that(value + lost >= 1, "neither MODE_CHANGE nor LOCK_LOST counted");
-    expect_that(scoreboard.gap_flags >= 2, $sformatf("%0d gap flags", scoreboard.gap_flags));
+    // One GAP for the first output of each acquisition that delivered symbols
+    expect_that(scoreboard.gap_flags >= (before > 0 ? 2 : 1), $sformatf(
+                "%0d gap flags, %0d symbols out before the change", scoreboard.gap_flags, before));
     expect_that(after >= 4, $sformatf("%0d symbols out in the new mode", after));
     expect_that(scoreboard.wrong_mode == 0, $sformatf(
                 "%0d symbols output under the wrong mode", scoreboard.wrong_mode));
