@@ -116,23 +116,25 @@ class Transmitter:
         self.carrier_map = carrier_map
         self.prbs = {}
 
-    def reference(self, mode):
+    def reference(self, mode, boost):
         if mode not in self.prbs:
             bits = prbs_bits(ACTIVE[mode], self.case["prbs_poly"], self.case["prbs_seed"])
-            self.prbs[mode] = self.boost * (1.0 - 2.0 * bits)
-        return self.prbs[mode]
+            self.prbs[mode] = 1.0 - 2.0 * bits
+        return boost * self.prbs[mode]
 
-    def carriers(self, mode, index):
+    def carriers(self, mode, index, pilots_of=None):
+        setting = pilots_of or {"sp_spacing": self.case["sp_spacing"], "sp_shift": self.case["sp_shift"],
+                                "boost": self.boost, "map": self.carrier_map}
         count = ACTIVE[mode]
         k = np.arange(count)
         values = qam_points(self.rng, count, self.case["qam"])
         kinds = np.zeros(count, dtype=np.int8)
         phase = index % 4
-        scattered = (k % self.case["sp_spacing"]) == self.case["sp_shift"] * phase
+        scattered = (k % setting["sp_spacing"]) == setting["sp_shift"] * phase
         kinds[scattered] = 1
-        kinds[self.carrier_map[mode]] = 2
+        kinds[setting["map"][mode]] = 2
         pilots = kinds > 0
-        values[pilots] = self.reference(mode)[pilots]
+        values[pilots] = self.reference(mode, setting["boost"])[pilots]
         return values, kinds
 
     def waveform(self, mode, guard, values):
@@ -226,39 +228,83 @@ def segment_list(case):
     return [(case["mode"], case["guard"], case["symbols"])]
 
 
+# A segment may change the channel bandwidth, the carrier map or the pilot pattern and boost.
+# The front end keeps the sample rate of the case's own bandwidth.
+def segment_settings(case, carrier_map, map_dir):
+    settings = []
+    for seg in case["segments"] or [{}]:
+        map_name = seg.get("carrier_map", case["carrier_map"])
+        settings.append({"bw": seg.get("bw", case["bw"]),
+                         "sp_spacing": seg.get("sp_spacing", case["sp_spacing"]),
+                         "sp_shift": seg.get("sp_shift", case["sp_shift"]),
+                         "boost_q14": seg.get("boost_q14", case["boost_q14"]),
+                         "boost": seg.get("boost_q14", case["boost_q14"]) / 16384.0,
+                         "map_name": map_name,
+                         "map": carrier_map if map_name == case["carrier_map"]
+                         else load_carrier_map(map_dir / map_name)})
+    return settings
+
+
+def to_front_end(pieces, stretches):
+    """Places native-rate pieces on the front-end sample grid; returns the stream and starts."""
+    starts = np.concatenate([[0.0], np.cumsum([len(p) * r for p, r in zip(pieces, stretches)])])
+    out = np.zeros(int(np.ceil(starts[-1])), dtype=complex)
+    first = 0
+    while first < len(pieces):
+        last = first
+        while last + 1 < len(pieces) and stretches[last + 1] == stretches[first]:
+            last += 1
+        native = np.concatenate(pieces[first:last + 1])
+        begin = starts[first]
+        if stretches[first] == 1.0 and begin == int(begin):
+            out[int(begin):int(begin) + len(native)] += native
+        else:
+            end = begin + (len(native) - 1) * stretches[first]
+            grid = np.arange(int(np.ceil(begin)), min(len(out), int(end) + 1))
+            out[grid] += interpolate(native, (grid - begin) / stretches[first])
+        first = last + 1
+    return out, starts[:-1]
+
+
 def generate(case, out_dir, map_dir):
     rng = np.random.default_rng(seed_value(case["seed"]))
     carrier_map = load_carrier_map(map_dir / case["carrier_map"])
     transmitter = Transmitter(case, carrier_map, rng)
     period_us = PERIOD_US[case["bw"]]
     segments = segment_list(case)
+    settings = segment_settings(case, carrier_map, map_dir)
     mode0, guard0, _ = segments[0]
     size0 = CARRIERS[mode0]
     length0 = size0 + guard_length(mode0, guard0)
 
     # Symbol list, with lead-in symbols ahead of symbol 0 and one spare after the last
     lead = case["timing_offset"] // length0 + 1
-    plan = [(mode0, guard0, False)] * lead
-    for mode, guard, count in segments:
-        plan += [(mode, guard, True)] * count
-    plan.append(plan[-1][:2] + (False,))
+    plan = [(mode0, guard0, False, 0)] * lead
+    for number, (mode, guard, count) in enumerate(segments):
+        plan += [(mode, guard, True, number)] * count
+    plan.append(plan[-1][:2] + (False, plan[-1][3]))
 
     # Transmitter
     pieces = []
+    stretches = []
     records = []
-    position = 0
     index = case["first_index"] - lead
-    for mode, guard, kept in plan:
-        values, kinds = transmitter.carriers(mode, index)
+    for mode, guard, kept, number in plan:
+        setting = settings[number]
+        values, kinds = transmitter.carriers(mode, index, setting)
         wave = transmitter.waveform(mode, guard, values)
         if kept:
-            records.append({"index": index, "mode": mode, "guard": guard, "start": position,
+            records.append({"index": index, "mode": mode, "guard": guard, "segment": number,
+                            "stretch": PERIOD_US[setting["bw"]] / period_us,
                             "values": values, "kinds": kinds})
         pieces.append(wave)
-        position += len(wave)
+        stretches.append(PERIOD_US[setting["bw"]] / period_us)
         index += 1
-    tx = np.concatenate(pieces)
-    origin = records[0]["start"] - 2 * case["timing_offset"]
+    tx, starts = to_front_end(pieces, stretches)
+    kept_starts = [start for start, step in zip(starts, plan) if step[2]]
+    for rec, start in zip(records, kept_starts):
+        rec["start"] = start
+    origin = int(records[0]["start"]) - 2 * case["timing_offset"]
 
     # Tone amplitude that gives unit mean power for the first mode
     first_power = np.mean([np.sum(np.abs(rec["values"]) ** 2) for rec in records])
@@ -315,15 +361,17 @@ def generate(case, out_dir, map_dir):
     # Ground truth per kept symbol
     truth = []
     switch_sample = 0
+    segment_starts = [(0, records[0]["index"], 0)]
     for rec in records:
         mode, guard = rec["mode"], rec["guard"]
         size = CARRIERS[mode]
-        prefix = 2 * guard_length(mode, guard)
+        stretch = rec["stretch"]
+        prefix = 2 * guard_length(mode, guard) * stretch
         start = rec["start"] - origin
         useful = start + prefix
-        if (useful + 2 * size + margin) * rate >= count:
+        if (useful + 2 * size * stretch + margin) * rate >= count:
             break
-        span = np.arange(int(start * rate), int((useful + 2 * size) * rate) + 1)
+        span = np.arange(int(start * rate), int((useful + 2 * size * stretch) * rate) + 1)
         if not np.all(keep[span]):
             continue
         offset = np.arange(ACTIVE[mode]) - (ACTIVE[mode] - 1) // 2
@@ -331,10 +379,12 @@ def generate(case, out_dir, map_dir):
             taps = doppler.gains_at(origin + useful + size)[:, 0]
         else:
             taps = gains
-        response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps))) / (2 * size)) @ taps
+        response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps))) / (2 * size * stretch)) @ taps
         if truth and not switch_sample and (mode, guard) != (truth[-1]["mode"], truth[-1]["guard"]):
             switch_sample = int(start * rate)
-        truth.append({"index": rec["index"], "mode": mode, "guard": guard,
+        if truth and rec["segment"] != truth[-1]["segment"]:
+            segment_starts.append((rec["segment"], rec["index"], int(start * rate)))
+        truth.append({"index": rec["index"], "mode": mode, "guard": guard, "segment": rec["segment"],
                       "boundary": start * rate / 2.0, "useful": useful * rate / 2.0,
                       "values": rec["values"], "kinds": rec["kinds"],
                       "channel": response * amplitude * scale})
@@ -373,6 +423,16 @@ def generate(case, out_dir, map_dir):
         for mode, base in ((0, 0), (1, 64), (2, 192)):
             for offset, position in enumerate(carrier_map[mode]):
                 handle.write(f"{base + offset} {position}\n")
+    with open(out_dir / "segments.txt", "w") as handle:
+        for number, first_index, sample in segment_starts:
+            setting = settings[number]
+            handle.write(f"{number} {first_index} {sample} {setting['bw']} "
+                         f"{PERIOD_US[setting['bw']] / period_us!r} {setting['sp_spacing']} "
+                         f"{setting['sp_shift']} {setting['boost_q14']}\n")
+            with open(out_dir / f"map_{number}.txt", "w") as map_handle:
+                for mode, base in ((0, 0), (1, 64), (2, 192)):
+                    for offset, position in enumerate(setting["map"][mode]):
+                        map_handle.write(f"{base + offset} {position}\n")
     with open(out_dir / "symbols.txt", "w") as handle:
         for rec in truth:
             handle.write(f"S {rec['index']} {rec['mode']} {rec['guard']} {rec['boundary']:.6f} {rec['useful']:.6f}\n")

@@ -77,6 +77,22 @@ def read_symbols(case_dir):
     return symbols
 
 
+def read_segments(case_dir, symbols, params):
+    """Per-symbol bandwidth stretch and pilot settings; older case folders have one segment."""
+    rows = []
+    path = case_dir / "segments.txt"
+    if path.exists():
+        with open(path) as handle:
+            rows = [line.split() for line in handle if line.strip()]
+    for symbol in symbols:
+        symbol.update({"segment": 0, "stretch": 1.0, "sp_spacing": int(params["sp_spacing"]),
+                       "sp_shift": int(params["sp_shift"]), "boost": params["boost_q14"] / 16384.0})
+        for row in rows:
+            if symbol["index"] >= int(row[1]):
+                symbol.update({"segment": int(row[0]), "stretch": float(row[4]), "sp_spacing": int(row[5]),
+                               "sp_shift": int(row[6]), "boost": int(row[7]) / 16384.0})
+
+
 def read_stream(case_dir):
     rails = np.loadtxt(case_dir / "input.txt", dtype=np.int64, ndmin=2)
     stream = rails[:, 0] + 1j * rails[:, 1]
@@ -115,7 +131,11 @@ def receive(stream, params, symbol):
     size = FFT_SIZE[symbol["mode"]]
     rate = 1.0 + params["sco_ppm"] * 1e-6
     useful_tx = symbol["useful"] * 2.0 / rate
-    tx_positions = np.round(useful_tx) + np.arange(2 * size)
+    stretch = symbol.get("stretch", 1.0)
+    if stretch == 1.0:
+        tx_positions = np.round(useful_tx) + np.arange(2 * size)
+    else:
+        tx_positions = useful_tx + stretch * np.arange(2 * size)
     window = sample_at(stream, tx_positions * rate)
     cycles = params["cfo_hz"] * params["period_us"] * 1e-6 / 2.0
     window = window * np.exp(-2j * np.pi * cycles * tx_positions)
@@ -129,7 +149,9 @@ def pilot_grid(received, params, symbol, boost):
     """LS estimates Y * sign(ref) / boost at the scattered pilots of one symbol."""
     count = len(symbol["values"])
     k = np.arange(count)
-    scattered = (k % int(params["sp_spacing"])) == int(params["sp_shift"]) * (symbol["index"] % 4)
+    boost = symbol.get("boost", boost)
+    scattered = (k % symbol.get("sp_spacing", int(params["sp_spacing"]))) == \
+        symbol.get("sp_shift", int(params["sp_shift"])) * (symbol["index"] % 4)
     reference = prbs_reference(count, int(params["prbs_poly"]), int(params["prbs_seed"]), boost)
     return {int(position): received[position] * np.sign(reference[position]) / boost
             for position in k[scattered]}
@@ -189,20 +211,22 @@ def run(case_dir):
     case_dir = pathlib.Path(case_dir)
     params = read_params(case_dir)
     symbols = read_symbols(case_dir)
+    read_segments(case_dir, symbols, params)
     # The genie knows the front-end DC offset and takes it off
     stream = read_stream(case_dir) - params.get("dc_offset", 0.0) * (1 + 1j)
     boost = params["boost_q14"] / 16384.0
     _, coefficients = read_fir(case_dir)
     noise = 10 ** (-params["snr_db"] / 10)
 
-    # Received carriers and scattered-pilot grids; history restarts when the mode changes
+    # Received carriers and scattered-pilot grids; history restarts when the mode or segment changes
     received = []
     grids = {}
     first = []
     for position, symbol in enumerate(symbols):
         received.append(receive(stream, params, symbol) / params["amplitude"])
         grids[symbol["index"]] = pilot_grid(received[-1], params, symbol, boost)
-        if position == 0 or symbol["mode"] != symbols[position - 1]["mode"]:
+        if position == 0 or symbol["mode"] != symbols[position - 1]["mode"] or \
+                symbol["segment"] != symbols[position - 1]["segment"]:
             first.append(symbol["index"])
         else:
             first.append(first[-1])
@@ -244,8 +268,9 @@ def run(case_dir):
 
             # Pilot positions and values against the PRBS rule
             k = np.arange(count)
-            scattered = (k % int(params["sp_spacing"])) == int(params["sp_shift"]) * (symbol["index"] % 4)
-            reference = prbs_reference(count, int(params["prbs_poly"]), int(params["prbs_seed"]), boost)
+            scattered = (k % symbol["sp_spacing"]) == symbol["sp_shift"] * (symbol["index"] % 4)
+            reference = prbs_reference(count, int(params["prbs_poly"]), int(params["prbs_seed"]),
+                                       symbol["boost"])
             pilots = symbol["kinds"] > 0
             pilot_value_errors += int(np.sum(~pilots[scattered]))
             pilot_value_errors += int(np.sum(np.abs(symbol["values"][pilots] - reference[pilots]) > 1e-6))

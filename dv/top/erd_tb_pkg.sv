@@ -47,6 +47,12 @@ package erd_tb_pkg;
     real estimate_re[];
     real estimate_im[];
     int model_first = -1;
+    int model_last;
+    int model_set;
+    int segment;
+    int spacing;
+    int shift;
+    real boost;
   endclass
 
   class erd_case;
@@ -160,6 +166,7 @@ package erd_tb_pkg;
         symbols.push_back(symbol);
       end
       $fclose(fd);
+      load_segments();
       if (genie_optional) begin
         fd = $fopen({dir, "/genie.txt"}, "r");
         if (fd == 0) return samples.size() > 0 && symbols.size() > 0;
@@ -186,6 +193,44 @@ package erd_tb_pkg;
       $fclose(fd);
       tb_note($sformatf("case %s: %0d samples, %0d symbols", dir, samples.size(), symbols.size()));
       return samples.size() > 0 && symbols.size() > 0;
+    endfunction
+
+    // Segments of a case whose transmitter changes bandwidth, map or pilots
+    int segment_first[$];
+    int segment_sample[$];
+    int segment_bw[$];
+
+    function automatic void load_segments();
+      int fd = $fopen({dir, "/segments.txt"}, "r");
+      int number;
+      int first;
+      int sample;
+      int bw;
+      real stretch;
+      int spacing;
+      int shift;
+      int boost;
+      foreach (symbols[s]) begin
+        symbols[s].spacing = int'(param["sp_spacing"]);
+        symbols[s].shift   = int'(param["sp_shift"]);
+        symbols[s].boost   = param["boost_q14"] / 16384.0;
+      end
+      if (fd == 0) return;
+      while ($fscanf(
+          fd, "%d %d %d %d %f %d %d %d\n", number, first, sample, bw, stretch, spacing, shift, boost
+      ) == 8) begin
+        segment_first.push_back(first);
+        segment_sample.push_back(sample);
+        segment_bw.push_back(bw);
+        foreach (symbols[s]) begin
+          if (symbols[s].index < first) continue;
+          symbols[s].segment = number;
+          symbols[s].spacing = spacing;
+          symbols[s].shift   = shift;
+          symbols[s].boost   = real'(boost) / 16384.0;
+        end
+      end
+      $fclose(fd);
     endfunction
 
     // Front-end sample of the uncut stream at which line `line` of input.txt was taken
@@ -293,6 +338,8 @@ package erd_tb_pkg;
     int bw;
     int csi_gain;
     int fir_set;
+    logic [31:0] pilot = 32'h0000_030C;
+    logic [31:0] boost = 32'h0000_5555;
     logic [31:0] trk = 32'h0010_1E01;
     logic [31:0] gain[12];
   endclass
@@ -308,6 +355,11 @@ package erd_tb_pkg;
       this.apb = apb;
       shadow = new();
       shadow.csi_gain = 'h40;
+      fir_table[0][0][3] = 'h4000;
+      fir_table[0][1][3] = 'h2AAB;
+      fir_table[0][1][4] = 'h1555;
+      fir_table[0][2][3] = 'h1555;
+      fir_table[0][2][4] = 'h2AAB;
       shadow.gain = '{
           32'h0800_1000,
           32'h0800_1000,
@@ -334,6 +386,8 @@ package erd_tb_pkg;
       config_copy.fir_set = shadow.fir_set;
       config_copy.gain = shadow.gain;
       config_copy.trk = shadow.trk;
+      config_copy.pilot = shadow.pilot;
+      config_copy.boost = shadow.boost;
       return config_copy;
     endfunction
 
@@ -343,6 +397,13 @@ package erd_tb_pkg;
       shadow.bw = bw;
       shadow.auto_mode = auto_mode;
       apb.write_ok(REG_MODE, 32'(mode | (guard << 2) | (bw << 4) | (int'(auto_mode) << 6)));
+    endtask
+
+    task automatic set_pilots(int spacing, int shift, int boost_q14);
+      shadow.pilot = 32'(spacing | (shift << 8));
+      shadow.boost = 32'(boost_q14);
+      apb.write_ok(REG_PILOT, shadow.pilot);
+      apb.write_ok(REG_BOOST, shadow.boost);
     endtask
 
     // Tracking batch F + 4M and gear threshold
@@ -373,9 +434,26 @@ package erd_tb_pkg;
       apb.write_ok(REG_GAIN + 12'(4 * (4 * mode + 2 * loop + gear)), value);
     endtask
 
+    // Coefficients of every set as loaded, for the model
+    int fir_table[4][FIR_PHASES][FIR_TAPS];
+
+    task automatic set_fir(int set, int coefficient[FIR_PHASES][FIR_TAPS]);
+      for (int phase = 0; phase < FIR_PHASES; phase++)
+        for (int tap = 0; tap < FIR_TAPS; tap++)
+          apb.write_ok(REG_FIR + 12'(4 * (24 * set + 8 * phase + tap)),
+                       32'(coefficient[phase][tap] & 'hFFFF));
+      fir_table[set] = coefficient;
+    endtask
+
+    task automatic select_fir(int set);
+      shadow.fir_set = set;
+      apb.write_ok(REG_CHE, 32'(set));
+    endtask
+
     // A set other than 0 is loaded and selected; set 0 keeps its reset values
     task automatic load_fir(erd_case stimulus);
       shadow.fir_set = stimulus.fir_set;
+      fir_table[stimulus.fir_set] = stimulus.fir_coefficient;
       if (stimulus.fir_set == 0) return;
       for (int phase = 0; phase < FIR_PHASES; phase++)
         for (int tap = 0; tap < FIR_TAPS; tap++)
@@ -418,7 +496,8 @@ package erd_tb_pkg;
       if (committed.exists(epoch)) begin
         requested.restart = map_written || requested.mode != committed[epoch].mode ||
             requested.guard != committed[epoch].guard || requested.bw != committed[epoch].bw ||
-            requested.auto_mode != committed[epoch].auto_mode || requested.trk != committed[epoch].trk;
+            requested.auto_mode != committed[epoch].auto_mode || requested.trk != committed[epoch].trk ||
+            requested.pilot != committed[epoch].pilot || requested.boost != committed[epoch].boost;
       end else begin
         requested.restart = 1;
       end
@@ -737,6 +816,8 @@ package erd_tb_pkg;
     erd_firmware firmware;
     int index_offset;
     int history_first;
+    // Last symbol whose pilots the held symbols of a draining epoch may use
+    int history_last = 32'h7FFF_FFFF;
     bit aligned;
 
     function new(erd_case stimulus, erd_firmware firmware);
@@ -790,16 +871,18 @@ package erd_tb_pkg;
     // Genie-synchronized receiver with pilot-based estimation. Pilots are LS estimates at the
     // scattered pilots of symbols first..index+3, interpolated linearly in time between the two
     // latest four symbols apart and in frequency by the programmed polyphase FIR.
-    function automatic void genie_equalize(int position, int first);
+    function automatic void genie_equalize(int position, int first, int set = -1);
       erd_tx_symbol tx = stimulus.symbols[position];
       int count = tx.kind.size();
       int grid_size = (count - 1) / 3 + 1;
-      int spacing = int'(stimulus.param["sp_spacing"]);
-      int shift = int'(stimulus.param["sp_shift"]);
-      real boost = stimulus.param["boost_q14"] / 16384.0;
+      int last = tx.index + 3 < history_last ? tx.index + 3 : history_last;
+      int coefficient[FIR_PHASES][FIR_TAPS];
       real grid_re[] = new[grid_size];
       real grid_im[] = new[grid_size];
-      if (tx.model_first == first) return;
+      if (set < 0) set = stimulus.fir_set;
+      if (set == stimulus.fir_set) coefficient = stimulus.fir_coefficient;
+      else coefficient = firmware.fir_table[set];
+      if (tx.model_first == first && tx.model_last == last && tx.model_set == set) return;
       if (!prbs_sign.exists(tx.mode)) make_prbs(tx.mode);
 
       // Time interpolation per grid position
@@ -808,12 +891,15 @@ package erd_tb_pkg;
         int latest[2];
         real value_re[2];
         real value_im[2];
-        for (int l = tx.index + 3; l >= first && l >= tx.index - 12 && found < 2; l--) begin
+        for (int l = last; l >= first && l >= tx.index - 12 && found < 2; l--) begin
           int source = stimulus.find(l);
-          if (source < 0 || (3 * m) % spacing != shift * (((l % 4) + 4) % 4)) continue;
-          latest[found]   = l;
-          value_re[found] = stimulus.symbols[source].rx_re[3*m] * prbs_sign[tx.mode][3*m] / boost;
-          value_im[found] = stimulus.symbols[source].rx_im[3*m] * prbs_sign[tx.mode][3*m] / boost;
+          erd_tx_symbol pilot_symbol;
+          if (source < 0) continue;
+          pilot_symbol = stimulus.symbols[source];
+          if ((3 * m) % pilot_symbol.spacing != pilot_symbol.shift * (((l % 4) + 4) % 4)) continue;
+          latest[found] = l;
+          value_re[found] = pilot_symbol.rx_re[3*m] * prbs_sign[tx.mode][3*m] / pilot_symbol.boost;
+          value_im[found] = pilot_symbol.rx_im[3*m] * prbs_sign[tx.mode][3*m] / pilot_symbol.boost;
           found++;
         end
         if (found == 0) begin
@@ -839,7 +925,7 @@ package erd_tb_pkg;
         real power;
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
           int  m = c / 3 - 3 + tap;
-          real weight = real'(stimulus.fir_coefficient[c%3][tap]) / 16384.0;
+          real weight = real'(coefficient[c%3][tap]) / 16384.0;
           if (m < 0) m = 0;
           if (m > grid_size - 1) m = grid_size - 1;
           estimate_re += weight * grid_re[m];
@@ -852,12 +938,17 @@ package erd_tb_pkg;
         tx.model_im[c] = (tx.rx_im[c] * estimate_re - tx.rx_re[c] * estimate_im) / power;
       end
       tx.model_first = first;
+      tx.model_last  = last;
+      tx.model_set   = set;
 
       // Cross-check with the NumPy genie where both have a full pilot history
       begin
         int numpy_first = position;
-        while (numpy_first > 0 && stimulus.symbols[numpy_first-1].mode == tx.mode) numpy_first--;
-        if (stimulus.symbols[numpy_first].index <= first && tx.index >= first + 8) begin
+        while (numpy_first > 0 && stimulus.symbols[numpy_first-1].mode == tx.mode &&
+               stimulus.symbols[numpy_first-1].segment == tx.segment)
+          numpy_first--;
+        if (stimulus.symbols[numpy_first].index <= first && tx.index >= first + 8 &&
+            last == tx.index + 3 && set == stimulus.fir_set) begin
           foreach (tx.kind[k]) begin
             real dre = tx.model_re[k] - tx.eq_re[k];
             real dim = tx.model_im[k] - tx.eq_im[k];
@@ -896,6 +987,7 @@ package erd_tb_pkg;
         aligned = 1;
         index_offset = stimulus.symbols[best_position].index - symbol.index;
         history_first = stimulus.symbols[best_position].index;
+        history_last = 32'h7FFF_FFFF;
         tb_note($sformatf(
                 "output index %0d is transmitted symbol %0d (MER %.1f dB)",
                 symbol.index,
@@ -918,7 +1010,7 @@ package erd_tb_pkg;
       expected.tx = locate(symbol, realign);
       if (expected.tx != null) begin
         real scale = 8.0 * real'(fft_n(mode_e'(expected.tx.mode))) * stimulus.param["amplitude"];
-        genie_equalize(stimulus.find(expected.tx.index), history_first);
+        genie_equalize(stimulus.find(expected.tx.index), history_first, config_used.fir_set);
         expected.csi = new[expected.tx.kind.size()];
         foreach (expected.csi[k]) begin
           real power = (scale ** 2) *
@@ -935,6 +1027,7 @@ package erd_tb_pkg;
   class erd_result;
     int index;
     int tx_index;
+    int epoch;
     int mode;
     int guard;
     bit gap;
@@ -1131,6 +1224,7 @@ package erd_tb_pkg;
           erd_result result = new();
           result.index = symbol.index;
           result.tx_index = expected.tx.index;
+          result.epoch = symbol.epoch;
           result.mode = symbol.mode;
           result.guard = symbol.guard;
           result.gap = symbol.gap;

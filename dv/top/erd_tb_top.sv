@@ -1592,6 +1592,8 @@ module erd_tb_top
     figures.push_back($sformatf("register map checked, %0d failures", failures.size()));
   endtask
 
+  `include "dv/top/erd_tb_reconfig.svh"
+
   // Main sequence
   initial begin
     tb_if.rst_n = 1'b0;
@@ -1648,6 +1650,11 @@ module erd_tb_top
       "power": test_power();
       "blind": test_blind();
       "auto_change": test_auto_change();
+      "bandwidth": test_bandwidth();
+      "commit_boundary": test_commit_boundary();
+      "restart_map": test_restart(1);
+      "restart_pilot": test_restart(0);
+      "commit_nogap": test_commit_nogap();
       default: finish_test({"unknown test ", test_name});
     endcase
     finish_test("");
