@@ -60,16 +60,17 @@
     firmware.wait_commit();
   endtask
 
-  // Held symbols of the old epoch drain under it: if the symbol four before the boundary went
-  // out under the old epoch, the three after it must too, and nothing from the boundary on
+  // Held symbols of the old epoch drain under it. If the symbol five before the boundary went
+  // out under the old epoch, the one in pass 2 and the three held after it must too, and
+  // nothing from the boundary on.
   function automatic void check_drained(int boundary_symbol, int old_epoch, string what);
-    int earlier = scoreboard.result_of(boundary_symbol - 4);
+    int earlier = scoreboard.result_of(boundary_symbol - 5);
     int late = 0;
     if (earlier < 0 || scoreboard.results[earlier].epoch != old_epoch) begin
       figures.push_back($sformatf("%s: old epoch not in steady output, drain not checked", what));
       return;
     end
-    for (int l = boundary_symbol - 3; l < boundary_symbol; l++) begin
+    for (int l = boundary_symbol - 4; l < boundary_symbol; l++) begin
       int found = scoreboard.result_of(l);
       expect_that(found >= 0 && scoreboard.results[found].epoch == old_epoch, $sformatf(
                   "%s: held symbol %0d not drained under epoch %0d", what, l, old_epoch));
@@ -118,6 +119,14 @@
     genie_mer = genie > 0 ? db(signal / genie) : 0.0;
   endfunction
 
+  // Lock while input still arrives, because the end of the stimulus is itself a dropout
+  task automatic check_lock_near_end();
+    logic [31:0] status;
+    while (driver.running && driver.limit - driver.sent > symbol_samples()) @(posedge clk);
+    firmware.read_status(status);
+    expect_that(status[0], "no lock one symbol before the end of the input");
+  endtask
+
   // Firmware follows the transmitter: the restart commit is asked for half a symbol before
   // the switch, so it is taken at the boundary of the first symbol of the new segment
   task automatic wait_switch(int segment);
@@ -130,9 +139,9 @@
     int segments = stimulus.segment_first.size();
     int boundary_symbol[$];
     int epochs[$];
+    int restarts_before;
     int restarts;
     int locks;
-    logic [31:0] status;
 
     // W0 and 1/W0 in Q2.30: 7/8 and 8/7 for 7 MHz, 3/4 and 4/3 for 6 MHz
     firmware.configure(stimulus);
@@ -142,6 +151,7 @@
     apb.write_ok(REG_RECIP + 12'h8, 32'h5555_5555);
     firmware.commit();
     epochs.push_back(firmware.epoch);
+    read_count(6, restarts_before);
     firmware.enable();
     start_stream();
 
@@ -159,6 +169,7 @@
               stimulus.segment_first[segment]
               ));
     end
+    check_lock_near_end();
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
 
@@ -166,8 +177,8 @@
     read_count(0, locks);
     read_count(6, restarts);
     expect_that(locks >= segments, $sformatf("%0d locks for %0d bandwidths", locks, segments));
-    expect_that(restarts == segments - 1, $sformatf(
-                "RESTART count %0d, expected %0d", restarts, segments - 1));
+    expect_that(restarts == restarts_before + segments - 1, $sformatf(
+                "RESTART count %0d, expected %0d", restarts, restarts_before + segments - 1));
     foreach (scoreboard.results[i]) begin
       erd_result result = scoreboard.results[i];
       int segment = stimulus.symbols[stimulus.find(result.tx_index)].segment;
@@ -201,8 +212,6 @@
                   genie_mer
                   ));
     end
-    firmware.read_status(status);
-    expect_that(status[0], "no lock at the end");
     foreach (boundary_symbol[b])
     check_drained(boundary_symbol[b], epochs[b], $sformatf("bandwidth commit %0d", b + 1));
   endtask
@@ -386,14 +395,16 @@
     first_new = -1;
     foreach (scoreboard.results[i])
     if (first_new < 0 && scoreboard.results[i].epoch == new_epoch) first_new = i;
-    expect_that(first_new >= 0 && scoreboard.results[first_new].gap,
-                "first symbol of the restart epoch without GAP");
+    expect_that(first_new >= 0, $sformatf("no symbol of restart epoch %0d", new_epoch));
+    if (first_new >= 0)
+      expect_that(scoreboard.results[first_new].gap, "first symbol of the restart epoch without GAP");
     firmware.read_status(status);
     firmware.set_csi_gain('h20);
     commit_marked();
     firmware.read_status(status_after);
     expect_that(status_after[4] == status[4], $sformatf(
                 "gain-only commit moved the map bank from %0d to %0d", status[4], status_after[4]));
+    check_lock_near_end();
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
 
@@ -401,12 +412,10 @@
     read_count(6, restarts);
     read_count(0, locks);
     read_count(1, losses);
-    firmware.read_status(status);
     expect_that(restarts == restarts_before + 1, $sformatf(
                 "RESTART count %0d, expected %0d", restarts, restarts_before + 1));
     expect_that(locks == 2 && losses == 0, $sformatf(
                 "%0d locks and %0d losses, expected 2 and 0", locks, losses));
-    expect_that(status[0], "no lock at the end");
     foreach (firmware.committed[epoch]) begin
       real mer;
       real genie_mer;

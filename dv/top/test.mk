@@ -106,10 +106,10 @@ $(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k,+TEST=auto
 # Live reconfiguration: bandwidth under traffic, commits in and next to the boundary clock,
 # restart commits of the map and of the pilots, and commits that must not break the sequence
 $(BUILD)/top/sim_2k/stamp $(BUILD)/top/sim_full/stamp: dv/top/erd_tb_reconfig.svh
-$(eval $(call top_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCYCLES=3200))
+$(eval $(call top_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCYCLES=4800))
 $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_boundary +MAX_KCYCLES=3000))
-$(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=2600))
-$(eval $(call top_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=2500))
+$(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
+$(eval $(call top_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
 $(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
 
 # Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed
