@@ -521,6 +521,10 @@ package erd_tb_pkg;
                int'(stimulus.param["bw"]));
       load_map(stimulus);
       load_fir(stimulus);
+      if (stimulus.param["sp_spacing"] != 12 || stimulus.param["sp_shift"] != 3 ||
+          stimulus.param["boost_q14"] != 21845)
+        set_pilots(int'(stimulus.param["sp_spacing"]), int'(stimulus.param["sp_shift"]),
+                   int'(stimulus.param["boost_q14"]));
       foreach (shadow.gain[i]) apb.write_ok(REG_GAIN + 12'(4 * i), shadow.gain[i]);
       apb.write_ok(REG_IRQ_MASK, 32'h1FFF);
     endtask
