@@ -201,15 +201,15 @@ package erd_tb_pkg;
     int segment_bw[$];
 
     function automatic void load_segments();
-      int fd = $fopen({dir, "/segments.txt"}, "r");
-      int number;
-      int first;
-      int sample;
-      int bw;
+      int  fd = $fopen({dir, "/segments.txt"}, "r");
+      int  number;
+      int  first;
+      int  sample;
+      int  bw;
       real stretch;
-      int spacing;
-      int shift;
-      int boost;
+      int  spacing;
+      int  shift;
+      int  boost;
       foreach (symbols[s]) begin
         symbols[s].spacing = int'(param["sp_spacing"]);
         symbols[s].shift   = int'(param["sp_shift"]);
@@ -901,7 +901,7 @@ package erd_tb_pkg;
           if (source < 0) continue;
           pilot_symbol = stimulus.symbols[source];
           if ((3 * m) % pilot_symbol.spacing != pilot_symbol.shift * (((l % 4) + 4) % 4)) continue;
-          latest[found] = l;
+          latest[found]   = l;
           value_re[found] = pilot_symbol.rx_re[3*m] * prbs_sign[tx.mode][3*m] / pilot_symbol.boost;
           value_im[found] = pilot_symbol.rx_im[3*m] * prbs_sign[tx.mode][3*m] / pilot_symbol.boost;
           found++;
@@ -950,7 +950,7 @@ package erd_tb_pkg;
         int numpy_first = position;
         while (numpy_first > 0 && stimulus.symbols[numpy_first-1].mode == tx.mode &&
                stimulus.symbols[numpy_first-1].segment == tx.segment)
-          numpy_first--;
+        numpy_first--;
         if (stimulus.symbols[numpy_first].index <= first && tx.index >= first + 8 &&
             last == tx.index + 3 && set == stimulus.fir_set) begin
           foreach (tx.kind[k]) begin

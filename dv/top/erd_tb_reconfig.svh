@@ -20,7 +20,7 @@
   function automatic int symbol_near(int unsigned sent);
     real time_1x = (real'(sent) - 22.0) / 2.0;
     real best = 1e30;
-    int found = -1;
+    int  found = -1;
     foreach (stimulus.symbols[s]) begin
       real distance = stimulus.symbols[s].boundary - time_1x;
       if (distance < 0) distance = -distance;
@@ -93,15 +93,16 @@
       if (result.epoch != epoch) continue;
       seen++;
       if (seen <= skip_first) continue;
-      expect_that(result.mer >= result.genie_mer - margin && result.mer <= result.genie_mer + margin,
-                  $sformatf(
-                  "epoch %0d, symbol %0d (sent %0d): MER %.2f dB, model %.2f dB",
-                  epoch,
-                  result.index,
-                  result.tx_index,
-                  result.mer,
-                  result.genie_mer
-                  ));
+      expect_that(
+          result.mer >= result.genie_mer - margin && result.mer <= result.genie_mer + margin,
+          $sformatf(
+          "epoch %0d, symbol %0d (sent %0d): MER %.2f dB, model %.2f dB",
+          epoch,
+          result.index,
+          result.tx_index,
+          result.mer,
+          result.genie_mer
+          ));
     end
   endfunction
 
@@ -194,7 +195,7 @@
     foreach (epochs[e]) begin
       real mer;
       real genie_mer;
-      int count = results_in_epoch(epochs[e]);
+      int  count = results_in_epoch(epochs[e]);
       epoch_mer(epochs[e], mer, genie_mer);
       figures.push_back($sformatf(
                         "bandwidth %0d: %0d symbols, MER %.2f dB, model %.2f dB",
@@ -213,7 +214,7 @@
                   ));
     end
     foreach (boundary_symbol[b])
-    check_drained(boundary_symbol[b], epochs[b], $sformatf("bandwidth commit %0d", b + 1));
+      check_drained(boundary_symbol[b], epochs[b], $sformatf("bandwidth commit %0d", b + 1));
   endtask
 
   // Gain-only commits with the COMMIT access phase one clock before, in and one clock after
@@ -275,7 +276,7 @@
       epochs[i] = firmware.epoch;
 
       // The nearest boundary takes the commit if the access phase is in or before its clock
-      nearest = -1;
+      nearest   = -1;
       foreach (boundary_cycles[b])
       if (boundary_cycles[b] + 2 >= access && boundary_cycles[b] <= access + 2) nearest = b;
       expect_that(nearest >= 0, $sformatf(
@@ -283,7 +284,8 @@
       if (nearest < 0) continue;
       placed = int'(access) - int'(boundary_cycles[nearest]);
       expect_that(placed == offsets[i], $sformatf(
-                  "access phase placed %0d clocks from the boundary, %0d wanted", placed, offsets[i]));
+                  "access phase placed %0d clocks from the boundary, %0d wanted", placed, offsets[i]
+                  ));
       taking = placed <= 0 ? nearest : nearest + 1;
       while (boundary_cycles.size() <= taking) @(posedge clk);
       boundary_symbol[i] = symbol_near(boundary_sent[taking]);
@@ -294,14 +296,16 @@
                         int'(taken_cycle) - int'(boundary_cycles[taking]),
                         taking == nearest ? "same" : "next"
                         ));
-      expect_that(pending_cycle <= boundary_cycles[taking] + 2 &&
-                  taken_cycle + 2 >= boundary_cycles[taking], $sformatf(
-                  "commit with access phase %0d clocks from the boundary: pending at %0d, taken by %0d, boundary %0d",
-                  placed,
-                  pending_cycle,
-                  taken_cycle,
-                  boundary_cycles[taking]
-                  ));
+      expect_that(
+          pending_cycle <= boundary_cycles[taking] + 2 &&
+                  taken_cycle + 2 >= boundary_cycles[taking],
+          $sformatf(
+          "commit with access phase %0d clocks from the boundary: pending at %0d, taken by %0d, boundary %0d",
+          placed,
+          pending_cycle,
+          taken_cycle,
+          boundary_cycles[taking]
+          ));
     end
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
@@ -310,8 +314,9 @@
     foreach (offsets[i]) begin
       int first = scoreboard.result_of(boundary_symbol[i]);
       int last = scoreboard.result_of(boundary_symbol[i] - 1);
-      expect_that(first >= 0 && scoreboard.results[first].epoch == epochs[i], $sformatf(
-                  "sent symbol %0d at the boundary not under epoch %0d", boundary_symbol[i], epochs[i]));
+      expect_that(
+          first >= 0 && scoreboard.results[first].epoch == epochs[i], $sformatf(
+          "sent symbol %0d at the boundary not under epoch %0d", boundary_symbol[i], epochs[i]));
       expect_that(last >= 0 && scoreboard.results[last].epoch == epochs[i] - 1, $sformatf(
                   "sent symbol %0d before the boundary not under epoch %0d",
                   boundary_symbol[i] - 1,
@@ -356,8 +361,10 @@
       int address;
       int position;
       expect_that(fd != 0, "no second carrier map in the case");
-      while (fd != 0 && $fscanf(fd, "%d %d\n", address, position) == 2)
-        apb.write_ok(REG_MAP + 12'(4 * address), 32'(position));
+      while (fd != 0 && $fscanf(
+          fd, "%d %d\n", address, position
+      ) == 2)
+      apb.write_ok(REG_MAP + 12'(4 * address), 32'(position));
       if (fd != 0) $fclose(fd);
       firmware.map_written = 1;
     end else begin
@@ -394,10 +401,11 @@
     wait_symbols(scoreboard.checked + 8, 40 * symbol_cycles());
     first_new = -1;
     foreach (scoreboard.results[i])
-    if (first_new < 0 && scoreboard.results[i].epoch == new_epoch) first_new = i;
+      if (first_new < 0 && scoreboard.results[i].epoch == new_epoch) first_new = i;
     expect_that(first_new >= 0, $sformatf("no symbol of restart epoch %0d", new_epoch));
     if (first_new >= 0)
-      expect_that(scoreboard.results[first_new].gap, "first symbol of the restart epoch without GAP");
+      expect_that(scoreboard.results[first_new].gap,
+                  "first symbol of the restart epoch without GAP");
     firmware.read_status(status);
     firmware.set_csi_gain('h20);
     commit_marked();
@@ -419,12 +427,12 @@
     foreach (firmware.committed[epoch]) begin
       real mer;
       real genie_mer;
-      int count = results_in_epoch(epoch);
+      int  count = results_in_epoch(epoch);
       if (epoch == 0) continue;
       epoch_mer(epoch, mer, genie_mer);
-      figures.push_back($sformatf(
-                        "epoch %0d: %0d symbols, MER %.2f dB, model %.2f dB", epoch, count, mer, genie_mer
-                        ));
+      figures.push_back(
+          $sformatf(
+          "epoch %0d: %0d symbols, MER %.2f dB, model %.2f dB", epoch, count, mer, genie_mer));
       expect_that(count >= 2, $sformatf("%0d symbols in epoch %0d", count, epoch));
       expect_that(count == 0 || mer >= genie_mer - 1.0, $sformatf(
                   "epoch %0d: MER %.2f dB, model %.2f dB", epoch, mer, genie_mer));
@@ -489,8 +497,8 @@
     expect_that(scoreboard.gap_flags == 1 && scoreboard.drop_flags == 0, $sformatf(
                 "%0d gap and %0d drop flags", scoreboard.gap_flags, scoreboard.drop_flags));
     foreach (epochs[e]) begin
-      int first = scoreboard.result_of(boundary_symbol[e]);
-      int last = scoreboard.result_of(boundary_symbol[e] - 1);
+      int  first = scoreboard.result_of(boundary_symbol[e]);
+      int  last = scoreboard.result_of(boundary_symbol[e] - 1);
       real mer;
       real genie_mer;
       epoch_mer(epochs[e], mer, genie_mer);
@@ -499,13 +507,16 @@
                         epochs[e],
                         firmware.committed[epochs[e]].fir_set,
                         firmware.committed[epochs[e]].csi_gain,
-                        results_in_epoch(epochs[e]),
+                        results_in_epoch(
+                            epochs[e]
+                        ),
                         boundary_symbol[e],
                         mer,
                         genie_mer
                         ));
-      expect_that(first >= 0 && scoreboard.results[first].epoch == epochs[e], $sformatf(
-                  "sent symbol %0d at the boundary not under epoch %0d", boundary_symbol[e], epochs[e]));
+      expect_that(
+          first >= 0 && scoreboard.results[first].epoch == epochs[e], $sformatf(
+          "sent symbol %0d at the boundary not under epoch %0d", boundary_symbol[e], epochs[e]));
       expect_that(last >= 0 && scoreboard.results[last].epoch == epochs[e] - 1, $sformatf(
                   "sent symbol %0d before the boundary not under epoch %0d",
                   boundary_symbol[e] - 1,

@@ -110,6 +110,7 @@ $(eval $(call top_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCY
 $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_boundary +MAX_KCYCLES=3000))
 $(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
 $(eval $(call top_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
+$(eval $(call top_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
 # Cold start with the densest scattered-pilot pattern the PILOT register takes
 $(eval $(call top_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
 $(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
