@@ -1601,6 +1601,7 @@ module erd_tb_top
   endtask
 
   `include "dv/top/erd_tb_scan.svh"
+  `include "dv/top/erd_tb_reconfig.svh"
 
   // Main sequence
   initial begin
@@ -1662,6 +1663,11 @@ module erd_tb_top
       "scan_timeout": test_scan_timeout();
       "scan_refuse": test_scan_refuse();
       "scan_park_early": test_scan_park_early();
+      "bandwidth": test_bandwidth();
+      "commit_boundary": test_commit_boundary();
+      "restart_map": test_restart(1);
+      "restart_pilot": test_restart(0);
+      "commit_nogap": test_commit_nogap();
       default: finish_test({"unknown test ", test_name});
     endcase
     finish_test("");
