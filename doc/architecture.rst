@@ -211,7 +211,19 @@ because draining would still leave the abandoned symbol's slot empty. Sleep
 waits two boundaries so the last captured window clears the FFT, then asks
 ``erd_sbm`` to drain. Once the drain is done the estimator histories are
 cleared, tracking stops and the SRAM groups go down. A wake is honoured
-only after the block is asleep.
+only after the block is asleep. A restart commit uses the same drain. It
+stops window capture at the commit's boundary, drains at the second
+boundary under the old bank, clears the histories and starts cold
+acquisition under the new bank.
+
+A flush reaches every unit that holds part of a symbol. ``erd_plt`` ends its
+pass-1 job and drops pending FFT results in the flush clock, and in the next
+clock it releases no buffer and gives no result, so it takes the next symbol
+with no CPE history. ``erd_out`` reads a symbol out only once its last
+carrier is in, so a flush can take back the symbol being written and skip
+those whose pass 2 started before it. We made the buffer store-and-forward
+for this, because in automatic mode a symbol under way when the transmitter
+changed must not reach the sink.
 
 A slip request from the tracking loops is clipped to ±4 samples, ignored at
 zero, and issued at the next tracking boundary once the resampler is idle.
@@ -399,7 +411,6 @@ These rules came out of the second review of the plan.
   whole symbol, with a timeout of 2^17 clocks for a stalled sink, and
   power-down waits until the drain ends. Without that, an 8K sink at one
   beat per 8 clocks loses all three drained symbols, because they arrive
-  about 7,000 clocks apart. The restart commit still flushes instead of
-  draining (see the known issues in the README).
+  about 7,000 clocks apart.
 * Gear-1 intercept. The least-squares intercept is wrapped into ±π before it
   is divided by four.

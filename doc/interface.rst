@@ -119,8 +119,11 @@ Samples arrive at twice the elementary rate of the channel. The elementary
 period T is 7/64 µs at 8 MHz, 1/8 µs at 7 MHz and 7/48 µs at 6 MHz. Two
 valid samples are at least 8 clocks apart, which is the rate that every mode
 sustains. The front end must keep its sample rate within 200 ppm of
-``2/T · W0``, where W0 is the nominal ratio programmed for the bandwidth
-(1.0 when the front end runs at exactly 2/T).
+``2/(T · W0)``, where W0 is the nominal ratio (output rate over input rate)
+programmed for the bandwidth. It is 1.0 when the front end runs at exactly
+2/T. A front end that stays at the 8 MHz rate on a 7 MHz channel needs
+W0 = 7/8 (``RATIO_7M`` = 0x3800_0000, ``RECIP_7M`` = 0x4924_9249), and on a
+6 MHz channel W0 = 3/4 (0x3000_0000 and 0x5555_5555).
 
 A sample is taken when ``i_s_axis_tvalid`` is high, ``CTRL.ENABLE`` is set
 and SRAM power is up (``STATUS.PWR_READY``). Samples at any other time,
@@ -220,7 +223,10 @@ Output buffer
 
 The output buffer holds one symbol of the largest mode of the build, header
 included. A symbol is admitted when its first carrier reaches the buffer and
-only if the whole symbol fits in the free space at that moment. Otherwise the
+only if the whole symbol fits in the free space at that moment. It is read
+out only once its last carrier is in the buffer, so a flush can still take
+back the symbol being written. A flush also skips every symbol whose pass 2
+started before it. Neither counts as ``OUT_DROP``. Otherwise the
 symbol is dropped whole, the ``OUT_DROP`` event is counted and raised, and
 the next admitted symbol carries ``DROP``. Because the buffer holds only
 one symbol, a sink sees no drop only if it takes every symbol in full before
@@ -518,8 +524,12 @@ metric is the sum of the sub-band magnitudes. A symbol passes when the metric
 is at least ``LOCK_FRAC``/256 of the continual-pilot energy
 ½·Σ(|Y(l, k)|² + |Y(l−1, k)|²). The first pass after acquisition sets
 ``STATUS.LOCK`` and raises ``LOCK_ACQUIRED``. ``N_LOSS`` consecutive failures
-clear it, raise ``LOCK_LOST``, flush the symbols in flight and restart cold
-acquisition with the mode kept.
+while tracking, whether ``LOCK`` was yet set or not, clear it, raise
+``LOCK_LOST``, flush the symbols in flight and restart cold acquisition with
+the mode kept. With ``AUTO`` every failed lock test also flushes the symbols
+in flight, because their channel estimates would use pilots of a changed
+transmitter, so the next output symbol carries ``GAP``. A monitor verdict and
+a loss of lock in the same clock count as one ``MODE_CHANGE``.
 
 Frequency interpolator
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -629,8 +639,10 @@ Background scan
 Firmware can park the live channel, let the branch acquire another one and
 come back. Writing ``SCAN.PARK`` with a slot number drains the held symbols
 as for sleep, then saves the acquisition frequency word, both loop words,
-the gear, the mode and guard, the timing, the measured clocks per symbol,
-the predicted position and the symbol index into the slot. The slot's own
+the gear, the mode and guard, the integer offset, the timing, the measured
+clocks per symbol, the predicted position and the symbol index into the
+slot. After a restore ``INT_EST`` reads the restored channel's integer
+offset again. The slot's own
 symbol timer keeps running, so it goes on predicting the parked channel's
 boundaries. The branch then asks the tuner to retune (see
 `Tuner handshake`_) and, once the acknowledge rises, acquires the new
@@ -652,7 +664,9 @@ cold acquisition in the parked mode and guard.
 A write of ``SCAN`` gets ``PSLVERR`` if it sets both ``PARK`` and
 ``RESTORE``, if it parks while the branch is not tracking with a measured
 symbol rate, is disabled, or has a sleep or restart request open, and if it
-restores while a park or restore is busy or from an empty slot. Other
+restores while a park or restore is busy, from an empty slot, or while the
+block is asleep, going to sleep or waking (``CTRL.SLEEP`` set or
+``STATUS.ACQ_STATE`` = 10). Other
 branches of the chip have their own handshakes and are not affected.
 
 Recovery
@@ -669,7 +683,7 @@ without firmware.
      - Detected by
      - Action
    * - ``LOCK_LOST``
-     - ``N_LOSS`` consecutive lock failures
+     - ``N_LOSS`` consecutive lock failures while tracking, locked or not
      - Flush, cold acquisition with the mode kept (or detected again with
        ``AUTO``), ``GAP``
    * - ``MODE_CHANGE``
@@ -687,7 +701,8 @@ without firmware.
      - Cold acquisition, ``GAP``
    * - ``RESTART``
      - Restart commit
-     - Flush, cold acquisition under the new bank, ``GAP``
+     - Drain under the old bank, cold acquisition under the new bank,
+       ``GAP``
    * - ``OUT_DROP``
      - Output buffer admission
      - The symbol is dropped whole, ``DROP`` on the next header
@@ -720,10 +735,16 @@ Taking a commit does the following in one clock:
 4. ``COMMIT_PENDING`` clears and ``IRQ_STATUS.COMMIT_DONE`` is set.
 
 The commit is a restart commit if a *restart* field differs from the bank
-that was active before, or if the map bank flipped. Every symbol in flight
-is then flushed, acquisition restarts cold under the new bank, the
-``RESTART`` event is counted and raised, and the first symbol output under
-the new epoch carries ``GAP``. Other commits apply from the symbol that
+that was active before, or if the map bank flipped. Window capture then
+stops, because the symbol that starts at the boundary belongs to the new
+epoch. The held symbols of the old epoch are drained as for sleep, from the
+second boundary after the commit, under the old bank that their header's
+epoch names. Then the histories are cleared and acquisition restarts cold
+under the new bank. ``RESTART`` is counted and raised, and the first symbol
+output under the new epoch carries ``GAP`` with its index counting on.
+``STATUS.ACQ_STATE`` reads 1 during the drain. While the drained symbols
+hold the old map bank, ``MAP_BUSY`` is set, a ``MAP`` write gets
+``PSLVERR`` and a new commit stays pending. Other commits apply from the symbol that
 starts at the boundary, and the sequence goes on without a break. Every
 symbol is processed under exactly one bank, the one its header's epoch
 names.
