@@ -367,12 +367,82 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        output under the wrong guard.
      - A mode change mid-stream, without firmware
      - See results
+   * - ``top_scan_2k``, ``top_scan_late_ack_2k``
+     - Park after six output symbols, drain before the retune request, cold acquisition of the
+       scanned channel (CFO_EST within 0.05 carriers, INT_EST exact, TIMING_EST within 1.5
+       samples, SCO_EST within 4 ppm, DETECT), restore, GAP with an index that counts the gap,
+       the first four symbols within 1 dB of the genie, INT_EST of the live channel again. The
+       second test acknowledges the restore 147,456 clocks late and checks that nothing of the
+       scanned channel is output after the restore is written.
+     - Background scan, SR-2
+     - See results
+   * - ``top_scan_auto_2k``
+     - As ``top_scan_2k`` in automatic mode, with the scanned channel at GI 1/4 and the live
+       one at GI 1/8.
+     - Scan with blind detection
+     - See results
+   * - ``top_scan_refuse_2k``, ``top_scan_park_early_2k``, ``top_scan_timeout_2k``
+     - Every refused ``SCAN`` write gets PSLVERR (disabled, no input, both bits, empty slots,
+       a busy slot, a park while the scanned channel acquires, a restore around sleep, a park
+       before the symbol rate is measured). An acknowledge that never comes raises
+       RETUNE_TIMEOUT, the interrupt and error status, and the branch stays parked.
+     - Scan refusals, tuner handshake
+     - See results
+   * - ``top_bandwidth_2k``
+     - The transmitter goes from 8 to 7 to 6 MHz under traffic with the front end at the 8 MHz
+       rate. Firmware follows with restart commits. Each epoch locks and outputs, the held
+       symbols drain under the old epoch, every symbol's bandwidth matches its epoch.
+     - Live reconfiguration, DR-07
+     - See results
+   * - ``top_commit_boundary_2k``
+     - Gain-only commits whose access phase is in the boundary clock, one clock before and one
+       clock after it, timed from the internal boundary strobe.
+     - A commit on the boundary cycle
+     - See results
+   * - ``top_restart_map_2k``, ``top_restart_boost_2k``, ``top_restart_pilot_2k``,
+       ``top_pilot_dense_2k``
+     - Restart commits of the carrier map, the boost and the scattered-pilot pattern
+       mid-stream: drain under the old bank, MAP_BUSY and a refused MAP write during the drain,
+       GAP, relock and output under the new bank, then a gain-only commit that keeps the new
+       map. A cold start with pilot spacing 4 and shift 1.
+     - DR-07, DR-08
+     - See results
+   * - ``top_commit_nogap_2k``
+     - Four commits of FIR set, loop gains and CSI gain under traffic. No GAP or DROP after the
+       first symbol, every symbol checked against its epoch's set and gain.
+     - Commits with no break
+     - See results
    * - ``top_acq_4k_guard0`` ... ``guard2``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the full build. A trial succeeds when TIMING_EST is less than one sample from the
        true boundary.
      - Timing acquisition target
      - Passes
+
+Background scan and live reconfiguration
+----------------------------------------
+
+The scan tests replace the input driver by a tuner model (``dv/top/erd_tb_scan.svh``). It
+fills one sample slot every 8 clocks from the live case or from the scanned case
+(``+SCAN_CASE``). The live transmitter moves on by one sample in every slot, also while the
+scanned channel is delivered, so when the tuner comes back the live symbols sit where the
+parked slot timer predicts them. The tuner answers ``o_retune_req`` with the four-phase
+handshake and raises the acknowledge a plusarg number of clocks after the request
+(``PARK_ACK_CYCLES``, ``RESTORE_ACK_CYCLES``, negative for never), at a random point in the
+clock period. The channel changes with that edge. Symbols whose header leaves before the
+park's retune request are scored against the live case, later ones against the scanned case,
+and from the RESTORE write on against the live case again. A scanned symbol output after the
+restore therefore matches nothing and fails the test. Outside the scan tests
+``o_retune_req`` must stay low.
+
+For live reconfiguration a case can be split into segments, each with its own bandwidth,
+continual-pilot list, pilot pattern and boost. The front end keeps the rate of the case's
+first bandwidth, so the generator resamples a 7 MHz segment by 8/7 and a 6 MHz segment by
+4/3. Firmware follows the transmitter and asks for the restart commit 0.6 of a symbol before
+the switch, so the commit is taken at the boundary of the first symbol of the new segment,
+which we call B. If B − 5 went out under the old epoch, symbols B − 4 to B − 1 must follow
+under that epoch, with the model using pilots up to B − 1 only, and no symbol from B on may
+carry the old epoch.
 
 Acceptance targets
 ------------------
@@ -420,8 +490,8 @@ Corner cases
    * - A slip during 200 ppm drift
      - ``top_slip_200ppm_slow``, ``_fast``, ``che_unit_2k``, ``che_unit_8k``
    * - A commit on the boundary cycle
-     - ``top_commit_sweep`` (random placement only), ``cfg_unit`` and ``acq_2k_g32_restart``
-       (directed)
+     - ``top_commit_boundary_2k`` (directed from the internal boundary strobe),
+       ``top_commit_sweep`` (random placement), ``cfg_unit`` and ``acq_2k_g32_restart``
    * - A mode change mid-stream
      - ``top_mode_change`` (by firmware), ``top_auto_guard_2k``, ``top_auto_guard_early_2k``
        (automatic)
@@ -430,8 +500,10 @@ Corner cases
    * - A wake with drift beyond the guard
      - ``top_wake_drift_2k``
 
-The boundary cycle cannot be seen at the ports, so ``top_commit_sweep`` places its commits at
-random and only hits the boundary cycle by chance.
+The boundary cycle cannot be seen at the ports. ``top_commit_sweep`` places its commits at
+random and hits it only by chance, so ``top_commit_boundary_2k`` times its writes from the
+strobe ``dut.boundary`` inside the design. It waits six boundaries after the last commit,
+because until then the request would wait for the idle bank.
 
 A gain-only commit waits until the idle bank is free, which in tracking is about four symbol
 periods after the previous commit. ``top_commit_sweep`` therefore requests no commit in the last
