@@ -13,10 +13,18 @@ BUILDS := full 2k
 NMAX_full := 8192
 NMAX_2k := 2048
 
+# C++ build of the simulators. Each generated file is compiled on its own, so that a
+# large bench spreads over the cores, and the code that runs once at start-up is
+# compiled without optimization.
+VL_BUILD_JOBS ?= 4
+VL_OPT_FAST ?= -O1
+VL_OPT_GLOBAL ?= -O1
+VL_BUILD_FLAGS := --build-jobs $(VL_BUILD_JOBS) --output-groups -1 -MAKEFLAGS OPT_SLOW=-O0 \
+	-MAKEFLAGS OPT_FAST=$(VL_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT_GLOBAL)
+
 # Common simulation flags: assertions on, X and initial state randomized
 VL_SIM_FLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -O2 --build-jobs 4 \
-	-CFLAGS -O1
+	--x-assign unique --x-initial unique -O2 $(VL_BUILD_FLAGS)
 VL_RUN_FLAGS := +verilator+rand+reset+2
 
 TESTS :=
@@ -25,8 +33,8 @@ TESTS :=
 
 all: lint elab test
 
-include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 include cov/coverage.mk
+include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 include formal/formal.mk
 include syn/synth.mk
 
@@ -47,9 +55,16 @@ $(BUILD)/elab/%.ok: $(shell cat $(TOP_F)) $(TOP_F) syn/elab.tcl
 	NMAX=$(NMAX_$*) TOP_F=$(TOP_F) $(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl
 	@touch $@
 
-# Tests: every test writes PASS or FAIL into its result file
-test: $(foreach t,$(TESTS),$(BUILD)/results/$(t).result)
+# Tests: every test writes PASS or FAIL into its result file. Make -j starts them in
+# list order, so the longest runs, and with them the simulators they need, go first.
+TESTS_LONG := big_cold_8k top_sco_% top_track_% top_drain_slow_8k top_slip_% multi_% \
+	trk_sco_corners top_auto_guard_% big_cold_4k top_wake_drift_2k top_acq_%
+TESTS_ORDER = $(foreach p,$(TESTS_LONG),$(filter $(p),$(TESTS))) $(filter-out $(TESTS_LONG),$(TESTS))
+
+test: $(foreach t,$(TESTS_ORDER),$(BUILD)/results/$(t).result)
 	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(TESTS)
+
+cov-run: $(foreach t,$(filter $(COV_TESTS),$(TESTS_ORDER)),$(BUILD)/results/$(t).result)
 
 clean:
 	rm -rf $(BUILD)

@@ -7,7 +7,7 @@ COVERAGE ?= 0
 # Test fragments add these to their simulator build and run lines. The run
 # plusarg puts each test's data next to its target (results/<test>.dat).
 ifeq ($(COVERAGE),1)
-VL_COV_FLAGS := --coverage-line --coverage-user
+VL_COV_FLAGS := --coverage-line cov/coverage.vlt
 VL_COV_RUN = +verilator+coverage+file+$(abspath $(basename $@)).dat
 else
 VL_COV_FLAGS :=
@@ -27,6 +27,12 @@ COV_NO_SIM := gen_genie_awgn gen_genie_impaired
 # is built and run without coverage.
 COV_SKIP ?= top_acq_4k_guard% big_acq_4k_guard% multi_mrc_2k
 COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
+
+# Line coverage slows the simulation, so when the trials give no coverage data
+# they run on a full build of their own without it.
+ACQ_SIM := $(if $(and $(filter 1,$(COVERAGE)),$(filter top_acq_4k_guard%,$(COV_SKIP))),full_plain,full)
+NMAX_full_plain := $(NMAX_full)
+$(BUILD)/top/sim_full_plain/stamp: VL_COV_FLAGS :=
 COV_DATA_MAP := --map 'top_acq_4k_guard(\d+)=top/acq/g\1_*.dat' \
 	--map 'big_acq_4k_guard(\d+)=big/acq/top/acq/g\1_*.dat'
 
@@ -48,5 +54,3 @@ cov-report:
 	$(PYTHON) cov/cov_report.py --build $(COV_BUILD) --min $(COV_MIN) \
 		--exclusions cov/exclusions.txt --known dv/known_failures.txt \
 		$(COV_DATA_MAP) --skipped $(filter $(COV_SKIP),$(TESTS)) --tests $(COV_TESTS)
-
-cov-run: $(foreach t,$(COV_TESTS),$(BUILD)/results/$(t).result)

@@ -1,28 +1,11 @@
 #!/usr/bin/env bash
-# Runs every mutant of the table on its own copy of the tree against its test
+# Mutation run: "run.sh mutant TABLE ID OUT" tries one mutant, "run.sh summary TABLE WAIVERS RESULTS OUT" reports
 set -u
 
-table=${1:-dv/mutants/mutants.tsv}
-waivers=${2:-dv/mutants/waivers.txt}
-out=${3:-build/mutants}
-jobs=${MUTANT_JOBS:-8}
-limit=${MUTANT_TIMEOUT:-1200}
+mode=$1
+table=$2
 root=$(pwd)
-
-mkdir -p "$out"
-out=$(cd "$out" && pwd)
-
-# Waivers are "id reason", at most two, and every one needs a reason
-if [ -f "$waivers" ]; then
-  if [ "$(grep -c '^m' "$waivers")" -gt 2 ]; then
-    echo "more than two waivers in $waivers"
-    exit 1
-  fi
-  if awk '/^m/ && NF < 2 {bad = 1} END {exit !bad}' "$waivers"; then
-    echo "a waiver in $waivers has no reason"
-    exit 1
-  fi
-fi
+limit=${MUTANT_TIMEOUT:-1200}
 
 # The copy takes every top-level entry but build/, because the Makefile includes other folders
 copy_tree() {
@@ -34,11 +17,13 @@ copy_tree() {
   done
 }
 
-# Runs one test in a copy and prints its verdict and reason
+# Runs one test in a copy and prints its verdict and reason. MAKEFLAGS is cleared so
+# that the copy does not join the job server of the make that called us.
 run_test() {
   local dir=$1 test=$2 code verdict reason
-  timeout "$limit" make -C "$dir" BUILD=build VERILATOR="${VERILATOR:-verilator}" \
-    PYTHON="${PYTHON:-python3}" test TESTS="$test" > "$dir/make.log" 2>&1
+  shift 2
+  MAKEFLAGS= timeout "$limit" make -C "$dir" BUILD=build COVERAGE=0 VERILATOR="${VERILATOR:-verilator}" \
+    PYTHON="${PYTHON:-python3}" "$@" test TESTS="$test" > "$dir/make.log" 2>&1
   code=$?
   verdict=$(head -n 1 "$dir/build/results/$test.result" 2>/dev/null | awk '{print $1}')
   reason=$(sed -n 2p "$dir/build/results/$test.result" 2>/dev/null | tr '\t' ' ')
@@ -53,19 +38,15 @@ run_test() {
   fi
 }
 
-# One job: "base <test>" runs the test unchanged, "<id>" runs a mutant
-one_job() {
-  local job=$1 id file line old new class test operator dir note found
-  if [ "${job%% *}" = base ]; then
-    test=${job#base }
-    dir=$out/base_$test
-    copy_tree "$dir"
-    printf 'base_%s\t%s\n' "$test" "$(run_test "$dir" "$test")" > "$out/base_$test.status"
-    find "$dir/build" -type d -name 'obj*' -prune -exec rm -rf {} +
-    return
-  fi
+# One mutant on its own copy of the tree. Extra arguments go to the make of the copy.
+run_mutant() {
+  local job=$1 out=$2 id file line old new class test operator dir note found status
+  shift 2
   IFS=$'\t' read -r id file line old new class test operator < <(grep -m1 "^$job"$'\t' "$table")
+  [ -n "${id:-}" ] || { echo "no row $job in $table"; return 1; }
+  mkdir -p "$out"
   dir=$out/$id
+  status=$out/$id.status
   copy_tree "$dir"
 
   # The old text must still be on its line. A line that other edits have moved is
@@ -75,7 +56,7 @@ one_job() {
     found=$(grep -nxF -- "$old" "$dir/$file" | cut -d: -f1)
     if [ -z "$found" ] || [ "$(echo "$found" | wc -l)" -ne 1 ]; then
       printf '%s\tline-gone\t%s:%s no longer reads as in the table\n' "$id" "$file" "$line" \
-        > "$out/$id.status"
+        > "$status"
       return
     fi
     note=" (line moved to $found)"
@@ -87,69 +68,79 @@ path = sys.argv[1]
 lines = open(path).read().split("\n")
 lines[int(os.environ["LINE"]) - 1] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))' "$dir/$file"
-  printf '%s\t%s%s\n' "$id" "$(run_test "$dir" "$test")" "$note" > "$out/$id.status"
+  printf '%s\t%s%s\n' "$id" "$(run_test "$dir" "$test" "$@")" "$note" > "$status.tmp"
+  mv "$status.tmp" "$status"
 
   # Only the logs are kept, because every copy builds its own simulator
   find "$dir/build" -type d -name 'obj*' -prune -exec rm -rf {} +
 }
-export -f copy_tree run_test one_job
-export out root table limit
 
-# MUTANT_IDS runs a few rows again and keeps the other results
-pick=${MUTANT_IDS:-.}
-rows=$(awk -F'\t' -v pick=" $pick " '/^m[0-9]/ && (pick == " . " || index(pick, " " $1 " "))' "$table")
-if [ "$pick" = . ]; then
-  rm -f "$out"/*.status
-fi
-{
-  echo "$rows" | awk -F'\t' 'NF {print "base " $7}' | sort -u
-  echo "$rows" | awk -F'\t' 'NF {print $1}'
-} | xargs -P "$jobs" -I{} bash -c 'one_job "$1"' _ {}
+# Summary over every row. The test's own result in RESULTS is the unchanged run, and a
+# mutant of a test that fails unchanged is pending, because its unit has not landed yet.
+summarize() {
+  local waivers=$1 results=$2 out=$3 summary base verdict reason status
+  local killed=0 survived=0 waived=0 unbuilt=0 gone=0 pending=0 timeouts=0 failed=0
 
-# A mutant of a test that fails unchanged is pending, because its unit has not landed yet
-summary=$out/summary.txt
-killed=0
-survived=0
-waived=0
-unbuilt=0
-gone=0
-pending=0
-timeouts=0
-failed=0
-{
-  printf 'id\tfile\tline\tclass\ttest\tstatus\treason\n'
-  while IFS=$'\t' read -r id file line old new class test operator; do
-    case "$id" in m[0-9]*) ;; *) continue ;; esac
-    base=$(cut -f2 "$out/base_$test.status" 2>/dev/null)
-    IFS=$'\t' read -r _ verdict reason < "$out/$id.status"
-    case "$verdict" in
-      FAIL) status=killed ;;
-      PASS) status=survived ;;
-      *) status=$verdict ;;
-    esac
-    if [ "$base" != PASS ] && [ "$status" != line-gone ]; then
-      status=pending
-      reason="$test does not pass without the mutant"
-    elif [ "$status" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
-      status=waived
-      reason=$(grep -m1 "^$id " "$waivers" | cut -d' ' -f2-)
+  # Waivers are "id reason", at most two, and every one needs a reason
+  if [ -f "$waivers" ]; then
+    if [ "$(grep -c '^m' "$waivers")" -gt 2 ]; then
+      echo "more than two waivers in $waivers"
+      return 1
     fi
-    case "$status" in
-      killed) killed=$((killed + 1)) ;;
-      survived) survived=$((survived + 1)) failed=1 ;;
-      waived) survived=$((survived + 1)) waived=$((waived + 1)) ;;
-      not-built) unbuilt=$((unbuilt + 1)) failed=1 ;;
-      line-gone) gone=$((gone + 1)) failed=1 ;;
-      pending) pending=$((pending + 1)) ;;
-      *) timeouts=$((timeouts + 1)) failed=1 ;;
-    esac
-    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$class" "$test" "$status" "$reason"
-  done < "$table"
-  printf '\ntest\tunchanged\treason\n'
-  cat "$out"/base_*.status
-  printf '\n%s killed, %s survived, %s not built\n' "$killed" "$survived" "$unbuilt"
-  printf '%s waived, %s line gone, %s pending, %s timed out or gave no result\n' "$waived" "$gone" \
-    "$pending" "$timeouts"
-} > "$summary"
-cat "$summary"
-exit "$failed"
+    if awk '/^m/ && NF < 2 {bad = 1} END {exit !bad}' "$waivers"; then
+      echo "a waiver in $waivers has no reason"
+      return 1
+    fi
+  fi
+
+  summary=$out/summary.txt
+  {
+    printf 'id\tfile\tline\tclass\ttest\tstatus\treason\n'
+    while IFS=$'\t' read -r id file line old new class test operator; do
+      case "$id" in m[0-9]*) ;; *) continue ;; esac
+      base=$(head -n 1 "$results/$test.result" 2>/dev/null | awk '{print $1}')
+      verdict=missing
+      reason="no status, the mutant did not run"
+      [ -f "$out/$id.status" ] && IFS=$'\t' read -r _ verdict reason < "$out/$id.status"
+      case "$verdict" in
+        FAIL) status=killed ;;
+        PASS) status=survived ;;
+        *) status=$verdict ;;
+      esac
+      if [ "$base" != PASS ] && [ "$status" != line-gone ]; then
+        status=pending
+        reason="$test does not pass without the mutant"
+      elif [ "$status" = survived ] && grep -q "^$id " "$waivers" 2>/dev/null; then
+        status=waived
+        reason=$(grep -m1 "^$id " "$waivers" | cut -d' ' -f2-)
+      fi
+      case "$status" in
+        killed) killed=$((killed + 1)) ;;
+        survived) survived=$((survived + 1)) failed=1 ;;
+        waived) survived=$((survived + 1)) waived=$((waived + 1)) ;;
+        not-built) unbuilt=$((unbuilt + 1)) failed=1 ;;
+        line-gone) gone=$((gone + 1)) failed=1 ;;
+        pending) pending=$((pending + 1)) ;;
+        *) timeouts=$((timeouts + 1)) failed=1 ;;
+      esac
+      printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$class" "$test" "$status" "$reason"
+    done < "$table"
+    printf '\ntest\tunchanged\treason\n'
+    awk -F'\t' '/^m[0-9]/ {print $7}' "$table" | sort -u | while read -r test; do
+      printf '%s\t%s\t%s\n' "$test" \
+        "$(head -n 1 "$results/$test.result" 2>/dev/null | awk '{print $1}' | grep . || echo missing)" \
+        "$(sed -n 2p "$results/$test.result" 2>/dev/null)"
+    done
+    printf '\n%s killed, %s survived, %s not built\n' "$killed" "$survived" "$unbuilt"
+    printf '%s waived, %s line gone, %s pending, %s timed out or gave no result\n' "$waived" "$gone" \
+      "$pending" "$timeouts"
+  } > "$summary"
+  cat "$summary"
+  return "$failed"
+}
+
+case "$mode" in
+  mutant) shift 2; run_mutant "$@" ;;
+  summary) summarize "$3" "$4" "$5" ;;
+  *) echo "unknown mode $mode"; exit 2 ;;
+esac

@@ -11,9 +11,9 @@ out=$build/top/acq/g${guard}_$first.txt
 mkdir -p "$build/top/acq" "$build/gen/acq"
 : > "$out.tmp"
 
-sim=$build/top/sim_full
+sim=$build/top/sim_${SIM:-full}
 if [ "$(cat "$sim/stamp" 2>/dev/null)" != ok ]; then
-  echo "error simulator build full failed" > "$out"
+  echo "error simulator build ${SIM:-full} failed" > "$out"
   rm -f "$out.tmp"
   exit 0
 fi

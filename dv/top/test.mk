@@ -111,8 +111,8 @@ ACQ_BLOCKS := 0 10 20 30 40 50 60 70 80 90
 # front-end sample -22, so its origin lies 11 1x samples before the first input.
 ACQ_RSMP_ORIGIN := -11
 
-$(BUILD)/top/acq/g%.txt: $(BUILD)/top/sim_full/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
-	@PYTHON=$(PYTHON) dv/top/acq_trials.sh $(BUILD) $(word 1,$(subst _, ,$*)) $(word 2,$(subst _, ,$*)) 10 \
+$(BUILD)/top/acq/g%.txt: $(BUILD)/top/sim_$(ACQ_SIM)/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
+	@PYTHON=$(PYTHON) SIM=$(ACQ_SIM) dv/top/acq_trials.sh $(BUILD) $(word 1,$(subst _, ,$*)) $(word 2,$(subst _, ,$*)) 10 \
 	  '$(VL_RUN_FLAGS) $(VL_COV_RUN) +RSMP_LATENCY=$(ACQ_RSMP_ORIGIN)'
 
 define acq_target
