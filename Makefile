@@ -19,7 +19,7 @@ NMAX_2k := 2048
 VL_BUILD_JOBS ?= 4
 VL_OPT_FAST ?= -O1
 VL_OPT_GLOBAL ?= -O1
-VL_BUILD_FLAGS := --build-jobs $(VL_BUILD_JOBS) --output-groups -1 -MAKEFLAGS OPT_SLOW=-O0 \
+VL_BUILD_FLAGS := --build-jobs $(VL_BUILD_JOBS) --output-groups 0 -MAKEFLAGS OPT_SLOW=-O0 \
 	-MAKEFLAGS OPT_FAST=$(VL_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT_GLOBAL)
 
 # Common simulation flags: assertions on, X and initial state randomized
