@@ -28,8 +28,8 @@ COV_NO_SIM := gen_genie_awgn gen_genie_impaired
 COV_SKIP ?= top_acq_4k_guard% big_acq_4k_guard% multi_mrc_2k
 COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
 
-# Line coverage slows the simulation, so when the trials give no coverage data
-# they run on a full build of their own without it.
+# Line coverage slows the full-build simulator by about a tenth, so when the trials
+# give no coverage data they run on a full build of their own without it.
 ACQ_SIM := $(if $(and $(filter 1,$(COVERAGE)),$(filter top_acq_4k_guard%,$(COV_SKIP))),full_plain,full)
 NMAX_full_plain := $(NMAX_full)
 $(BUILD)/top/sim_full_plain/stamp: VL_COV_FLAGS :=

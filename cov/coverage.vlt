@@ -1,3 +1,3 @@
 `verilator_config
-// Testbench code is not reported and only slows the simulation
+// The report covers rtl/ only, so testbench lines are not counted
 coverage_off -file "dv/*"
