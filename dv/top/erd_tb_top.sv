@@ -1299,7 +1299,7 @@ module erd_tb_top
     int  final_mode;
     int  final_guard;
     int  after = 0;
-    int  before = 0;
+    int  earlier = 0;
     int  lost;
     int  value;
     real signal = 0;
@@ -1326,7 +1326,7 @@ module erd_tb_top
         genie += scoreboard.results[i].genie_error;
       end else if (position >= 0 &&
                    stimulus.symbols[position].boundary * 2.0 < stimulus.param["switch_sample"]) begin
-        before++;
+        earlier++;
       end
     end
     // Either the monitor or the lock test may see the change first, and both
@@ -1348,8 +1348,8 @@ module erd_tb_top
                       ));
     expect_that(value + lost >= 1, "neither MODE_CHANGE nor LOCK_LOST counted");
     // One GAP for the first output of each acquisition that delivered symbols
-    expect_that(scoreboard.gap_flags >= (before > 0 ? 2 : 1), $sformatf(
-                "%0d gap flags, %0d symbols out before the change", scoreboard.gap_flags, before));
+    expect_that(scoreboard.gap_flags >= (earlier > 0 ? 2 : 1), $sformatf(
+                "%0d gap flags, %0d symbols out before the change", scoreboard.gap_flags, earlier));
     expect_that(after >= 4, $sformatf("%0d symbols out in the new mode", after));
     expect_that(scoreboard.wrong_mode == 0, $sformatf(
                 "%0d symbols output under the wrong mode", scoreboard.wrong_mode));
