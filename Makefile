@@ -29,6 +29,7 @@ include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 include cov/coverage.mk
 include formal/formal.mk
 include syn/synth.mk
+include syn/pnr.mk
 
 # Lint: Verilator -Wall and slang on both builds
 lint: $(foreach b,$(BUILDS),$(BUILD)/lint/$(b).ok)

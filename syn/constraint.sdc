@@ -10,5 +10,9 @@ set_output_delay -clock i_clk -max 625 [all_outputs]
 set_output_delay -clock i_clk -min 20 [all_outputs]
 
 # The power and retune acknowledges come from other clock domains and enter
-# two-flop synchronizers, so no path from them is timed
-set_false_path -from [get_ports {i_pwr_ack* i_retune_ack}]
+# two-flop synchronizers, so no path from them is timed. A unit laid out on its
+# own may not have these ports.
+set async_inputs [get_ports -quiet {i_pwr_ack* i_retune_ack}]
+if { [llength $async_inputs] > 0 } {
+  set_false_path -from $async_inputs
+}
