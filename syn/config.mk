@@ -4,7 +4,7 @@ ERD_NMAX ?= 8192
 ERD_UNIT ?= erd_top
 
 # Units without an NMAX parameter are the same in every build
-ERD_FIXED_UNITS := erd_cfg erd_rsmp erd_eqz
+ERD_FIXED_UNITS := erd_cfg erd_rsmp% erd_eqz%
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(ERD_UNIT)
@@ -13,7 +13,7 @@ export DESIGN_NICKNAME = $(ERD_UNIT)_$(ERD_NMAX)
 # Sources
 export VERILOG_FILES = $(addprefix $(ERD_ROOT)/,$(shell cat $(ERD_ROOT)/rtl/erd_top.f))
 export VERILOG_DEFINES = -D ERD_MACROS
-export VERILOG_TOP_PARAMS = $(if $(filter $(ERD_UNIT),$(ERD_FIXED_UNITS)),,NMAX $(ERD_NMAX))
+export VERILOG_TOP_PARAMS = $(if $(filter $(ERD_FIXED_UNITS),$(ERD_UNIT)),,NMAX $(ERD_NMAX))
 export SDC_FILE = $(ERD_ROOT)/syn/constraint.sdc
 
 # Synthesis

@@ -53,3 +53,19 @@ gate: $(PNR_WORK)/$(GATE_UNIT).size dv/gate/$(GATE_UNIT)_gate_tb.sv $(wildcard s
 	$(VVP) -n $(GATE_DIR)/$(GATE_UNIT).vvp > $(GATE_DIR)/$(GATE_UNIT).log 2>&1
 	@tail -3 $(GATE_DIR)/$(GATE_UNIT).log
 	@grep -q '^PASS' $(GATE_DIR)/$(GATE_UNIT).log
+
+# The same check with register access and power-up on the full-build netlist
+# of make synth, which must exist already
+GATE_TOP_NETLIST := $(SYN_WORK)/flow/results/asap7/erd_top_$(SYN_NMAX)/base/1_2_yosys.v
+
+.PHONY: gate-top
+
+gate-top: dv/gate/erd_top_gate_tb.sv $(wildcard syn/models/*.sv)
+	@test -f $(GATE_TOP_NETLIST) || { echo "gate-top: run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	$(IVERILOG) -g2012 -s erd_top_gate_tb -o $(GATE_DIR)/erd_top.vvp rtl/common/erd_pkg.sv \
+		$(wildcard syn/models/*.sv) $(GATE_CELLS) $(GATE_TOP_NETLIST) dv/gate/erd_top_gate_tb.sv \
+		> $(GATE_DIR)/erd_top.build.log 2>&1
+	$(VVP) -n $(GATE_DIR)/erd_top.vvp > $(GATE_DIR)/erd_top.log 2>&1
+	@tail -3 $(GATE_DIR)/erd_top.log
+	@grep -q '^PASS' $(GATE_DIR)/erd_top.log
