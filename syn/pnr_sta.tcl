@@ -7,6 +7,25 @@ set_propagated_clock [all_clocks]
 set out [open $::env(ERD_PNR_OUT).tmp w]
 puts $out "unit $::env(DESIGN_NAME)"
 
+# Logic cells and macros, without taps and fillers
+set cells 0
+set cell_area 0.0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if { $type == "BLOCK" } {
+    incr macros
+  } elseif { $type in {CORE CORE_TIEHIGH CORE_TIELOW} } {
+    incr cells
+    set cell_area [expr { $cell_area + [$master getWidth] * [$master getHeight] }]
+  }
+}
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "cell_area %.1f" [expr { $cell_area / $dbu / $dbu }]]
+
 # Nets with two or more pins and no wire
 set unrouted 0
 set signal_nets 0

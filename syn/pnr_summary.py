@@ -3,7 +3,6 @@
 
 import argparse
 import glob
-import json
 import os
 import re
 import sys
@@ -11,6 +10,7 @@ import sys
 STA_LINE = re.compile(
     r"^(WC|BC) (setup|hold) wns (-?[\d.]+|INF|-INF) tns (-?[\d.]+) failing (\d+)$"
 )
+STA_KEYS = ("cells", "macros", "cell_area", "signal_nets", "unrouted_nets", "design_is_routed")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
 
@@ -44,11 +44,11 @@ def read_sta(path):
         if match:
             corner, check, wns, tns, failing = match.groups()
             figures[(corner, check)] = (float(wns), float(tns), int(failing))
-        elif len(fields) == 2 and fields[0] in ("unit", "signal_nets", "unrouted_nets", "design_is_routed"):
+        elif len(fields) == 2 and fields[0] in STA_KEYS + ("unit",):
             figures[fields[0]] = fields[1]
         else:
             raise Missing(f"{path}: unparsed line '{line}'")
-    for key in ("signal_nets", "unrouted_nets", "design_is_routed"):
+    for key in STA_KEYS:
         if key not in figures:
             raise Missing(f"{path}: {key}")
     for corner in ("WC", "BC"):
@@ -83,15 +83,6 @@ def read_times(log_dir):
     return total, route, peak / 1e6
 
 
-def read_final(path):
-    """Instance count and standard-cell area after the final report."""
-    metrics = json.loads(read(path))
-    keys = ("finish__design__instance__count__stdcell", "finish__design__instance__area__stdcell")
-    if any(key not in metrics for key in keys):
-        raise Missing(f"{path}: {', '.join(keys)}")
-    return int(metrics[keys[0]]), float(metrics[keys[1]])
-
-
 def unit_dirs(work, unit, nmax):
     base = f"{work}/flow/%s/asap7/{unit}_{nmax}/base"
     return base % "reports", base % "logs"
@@ -106,14 +97,17 @@ def size_line(work, unit, nmax):
 def unit_result(work, unit, nmax):
     reports, logs = unit_dirs(work, unit, nmax)
     cells, macros, _ = read_stat(f"{reports}/synth_stat.txt", unit)
-    final_cells, final_area = read_final(f"{logs}/6_report.json")
     sta = read_sta(f"{work}/{unit}.sta")
     drc = read_drc(f"{reports}/5_route_drc.rpt")
     total, route, peak = read_times(logs)
 
     problems = []
-    if sta["unit"] != unit:
-        problems.append(f"timing report is for {sta['unit']}")
+    final_cells, final_macros = int(sta["cells"]), int(sta["macros"])
+    final_area = float(sta["cell_area"])
+    if sta.get("unit") != unit:
+        problems.append(f"timing report is for {sta.get('unit')}")
+    if final_macros != macros:
+        problems.append(f"{final_macros} macros placed, {macros} synthesized")
     if int(sta["unrouted_nets"]) or sta["design_is_routed"] != "1":
         problems.append(f"{sta['unrouted_nets']} unrouted nets")
     if drc:
