@@ -7,8 +7,9 @@ PNR_UNITS ?= erd_out erd_eqz erd_cfg erd_rsmp
 PNR_ALL_UNITS := erd_cfg erd_rsmp erd_cpc erd_acq erd_fft erd_plt erd_trk erd_che erd_sbm \
 	erd_eqz erd_out
 
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK)/flow ERD_NMAX=$(PNR_NMAX) ERD_UNIT=$*
+PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK)/flow ERD_NMAX=$(PNR_NMAX)
+PNR_FLOW = $(PNR_FLOW_BASE) ERD_UNIT=$*
 pnr_dir = $(PNR_WORK)/flow/$(1)/asap7/$(2)_$(PNR_NMAX)/base
 
 .PHONY: pnr pnr-size
@@ -25,14 +26,21 @@ $(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pn
 	rm -f $@
 	ERD_PNR_OUT=$@ $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=erd_pnr_sta
 
-# Cell count of every unit after synthesis, to choose what fits
-pnr-size: $(foreach u,$(PNR_ALL_UNITS),$(PNR_WORK)/$(u).size)
-	@cat $^
+# Generic gate count of every unit, to choose what is laid out whole
+PNR_SIZE_UNITS := $(PNR_ALL_UNITS) erd_rsmp_dc erd_rsmp_nco erd_rsmp_farrow erd_rsmp_hb \
+	erd_rsmp_rot erd_rsmp_slip
+PNR_MACRO_LIBS = $(foreach m,fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+	fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
+	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 
-$(PNR_WORK)/%.size: $(shell cat $(TOP_F)) syn/config.mk
-	@mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) synth
-	$(PYTHON) syn/pnr_summary.py --work $(PNR_WORK) --nmax $(PNR_NMAX) --size $* > $@
+pnr-size: $(foreach u,$(PNR_SIZE_UNITS),$(PNR_WORK)/size/$(u).stat)
+	$(PYTHON) syn/pnr_summary.py --work $(PNR_WORK) --nmax $(PNR_NMAX) --size $(PNR_SIZE_UNITS)
+
+$(PNR_WORK)/size/%.stat: $(shell cat $(TOP_F)) $(TOP_F) syn/size.tcl
+	@mkdir -p $(@D)
+	UNIT=$* UNIT_NMAX=$(if $(filter erd_cfg erd_rsmp% erd_eqz%,$*),,$(PNR_NMAX)) TOP_F=$(TOP_F) \
+		MACRO_LIBS="$(PNR_MACRO_LIBS)" STAT_FILE=$@.tmp $(YOSYS) -q -l $(@D)/$*.log -c syn/size.tcl
+	mv $@.tmp $@
 
 # Gate-level reset check of one unit's synthesized netlist in Icarus
 GATE_UNIT := erd_out
@@ -41,11 +49,15 @@ GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_NETLIST := $(call pnr_dir,results,$(GATE_UNIT))/1_2_yosys.v
 IVERILOG ?= iverilog
+
+$(GATE_NETLIST): $(shell cat $(TOP_F)) syn/config.mk
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	$(PNR_FLOW_BASE) ERD_UNIT=$(GATE_UNIT) synth
 VVP ?= vvp
 
 .PHONY: gate
 
-gate: $(PNR_WORK)/$(GATE_UNIT).size dv/gate/$(GATE_UNIT)_gate_tb.sv $(wildcard syn/models/*.sv)
+gate: $(GATE_NETLIST) dv/gate/$(GATE_UNIT)_gate_tb.sv $(wildcard syn/models/*.sv)
 	@mkdir -p $(GATE_DIR)
 	$(IVERILOG) -g2012 -s $(GATE_UNIT)_gate_tb -o $(GATE_DIR)/$(GATE_UNIT).vvp rtl/common/erd_pkg.sv \
 		$(wildcard syn/models/*.sv) $(GATE_CELLS) $(GATE_NETLIST) dv/gate/$(GATE_UNIT)_gate_tb.sv \

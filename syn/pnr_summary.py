@@ -88,10 +88,16 @@ def unit_dirs(work, unit, nmax):
     return base % "reports", base % "logs"
 
 
-def size_line(work, unit, nmax):
-    reports, _ = unit_dirs(work, unit, nmax)
-    cells, macros, area = read_stat(f"{reports}/synth_stat.txt", unit)
-    return f"{unit:9s} {cells:7d} cells {macros:4d} macros {area:10.0f} um2 after synthesis"
+def size_line(work, unit):
+    """Generic gates, macros and flops of one unit before technology mapping."""
+    path = f"{work}/size/{unit}.stat"
+    text = read(path)
+    cells = re.search(r"^\s*(\d+)\s+cells\s*$", text, re.M)
+    if not cells:
+        raise Missing(f"{path}: cell count")
+    macros = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+fake\w+\s*$", text, re.M))
+    flops = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+\$_S?DFF\w*\s*$", text, re.M))
+    return int(cells.group(1)), macros, flops
 
 
 def unit_result(work, unit, nmax):
@@ -141,12 +147,15 @@ def main():
     args = parser.parse_args()
 
     if args.size:
+        print(f"Generic gates before technology mapping, NMAX = {args.nmax}")
+        print("unit              gates  macros  flops")
         try:
-            for unit in args.units:
-                print(size_line(args.work, unit, args.nmax))
+            sizes = {unit: size_line(args.work, unit) for unit in args.units}
         except Missing as error:
             print(f"Missing: {error}")
             return 1
+        for unit, (cells, macros, flops) in sorted(sizes.items(), key=lambda item: item[1][0]):
+            print(f"{unit:15s} {cells:8d} {macros:7d} {flops:6d}")
         return 0
 
     lines = [
