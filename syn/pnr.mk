@@ -3,7 +3,7 @@ PNR_WORK ?= /tmp/erd_pnr
 PNR_NMAX := 2048
 
 # Laid-out units, smallest first
-PNR_UNITS ?= erd_out erd_eqz erd_cfg erd_rsmp
+PNR_UNITS ?= erd_out erd_sbm erd_cfg erd_eqz
 PNR_ALL_UNITS := erd_cfg erd_rsmp erd_cpc erd_acq erd_fft erd_plt erd_trk erd_che erd_sbm \
 	erd_eqz erd_out
 
