@@ -49,11 +49,11 @@ GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_NETLIST := $(call pnr_dir,results,$(GATE_UNIT))/1_2_yosys.v
 IVERILOG ?= iverilog
+VVP ?= vvp
 
-$(GATE_NETLIST): $(shell cat $(TOP_F)) syn/config.mk
+$(GATE_NETLIST): $(shell cat $(TOP_F))
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
 	$(PNR_FLOW_BASE) ERD_UNIT=$(GATE_UNIT) synth
-VVP ?= vvp
 
 .PHONY: gate
 
