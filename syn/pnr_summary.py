@@ -58,9 +58,16 @@ def read_sta(path):
     return figures
 
 
-def read_drc(path):
-    """Violations left by the detailed router."""
-    return len(re.findall(r"^\s*violation type:", read(path), re.M))
+def read_drc(report, log):
+    """Violations left by the detailed router, from its report and its log."""
+    text = read(report)
+    listed = len(re.findall(r"^\s*violation type:", text, re.M))
+    if text.strip() and not listed:
+        raise Missing(f"{report}: no violation entries parsed")
+    counts = re.findall(r"Number of violations = (\d+)", read(log))
+    if not counts:
+        raise Missing(f"{log}: violation count")
+    return max(listed, int(counts[-1]))
 
 
 def read_times(log_dir):
@@ -104,7 +111,7 @@ def unit_result(work, unit, nmax):
     reports, logs = unit_dirs(work, unit, nmax)
     cells, macros, _ = read_stat(f"{reports}/synth_stat.txt", unit)
     sta = read_sta(f"{work}/{unit}.sta")
-    drc = read_drc(f"{reports}/5_route_drc.rpt")
+    drc = read_drc(f"{reports}/5_route_drc.rpt", f"{logs}/5_2_route.log")
     total, route, peak = read_times(logs)
 
     problems = []
