@@ -176,7 +176,7 @@ def main():
         try:
             line, problems = unit_result(args.work, unit, args.nmax)
         except Missing as error:
-            line, problems = f"{unit:9s} missing: {error}", ["missing report"]
+            line, problems = f"{unit:9s} missing", [f"missing or unparsed: {error}"]
         lines.append(line)
         failed += [f"{unit}: {problem}" for problem in problems]
 
