@@ -1,8 +1,9 @@
 // Cyclic-prefix correlator. It forms the maximum-likelihood metric
 // |gamma(m)| - rho*Phi(m) of the synchronization thesis (section 2.1) for
 // every 1x sample, finds coarse and then fine timing in the metric, and on
-// request sums gamma at the fine position over L_FINE periods and turns it
-// into the fractional frequency offset. One CORDIC serves both the metric
+// request sums the low-pass correlation over the guard window at the fine
+// position for L_FINE periods and turns it into the fractional frequency
+// offset. One CORDIC serves both the metric
 // magnitude and the final angle, since samples leave at least seven idle
 // clocks between them. With i_auto the sums of every (N, guard) hypothesis
 // also feed per-size peak trackers, which detect mode and guard blind and
@@ -78,14 +79,10 @@ module erd_cpc
     CFO_IDLE,
     CFO_ARMED,
     CFO_RUN,
-    CFO_SUM,
+    CFO_ACC,
     CFO_ANGLE,
     CFO_WAIT
   } cfo_state_e;
-
-  // Mark bits carried with each sample through the sums
-  localparam int unsigned MARK_TAKE = 0;
-  localparam int unsigned MARK_LAST = 1;
 
   logic [POS_W-1:0] period_last;
   logic [3:0] passes;
@@ -112,25 +109,15 @@ module erd_cpc
     end
   end
 
-  // Gamma collection, marked at the input so that it starts with a whole period
-  cfo_state_e cfo_state_r;
-  logic [3:0] take_count_r;
-  logic [POS_W-1:0] theta_r;
-  logic theta_valid_r;
-  logic [1:0] mark;
-  logic take;
-  logic [POS_W-1:0] take_pos;
-
-  // The sum at position m is complete with the sample at m - 1
-  assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
-  assign take = i_valid && fixed_run && cfo_state_r == CFO_RUN && i_pos == take_pos;
-  assign mark[MARK_TAKE] = take;
-  assign mark[MARK_LAST] = take && take_count_r == passes - 1'b1;
-
   // Correlator sums
   logic sum_valid;
   logic [POS_W-1:0] sum_pos;
-  logic [1:0] sum_mark;
+  logic pair_valid;
+  logic signed [7:0] pair_old_re;
+  logic signed [7:0] pair_old_im;
+  logic signed [7:0] pair_new_re;
+  logic signed [7:0] pair_new_im;
+  logic [POS_W-1:0] pair_pos;
   logic signed [GAMMA_W-1:0] gamma_re;
   logic signed [GAMMA_W-1:0] gamma_im;
   logic [PHI_W-1:0] phi;
@@ -143,7 +130,6 @@ module erd_cpc
 
   erd_cpc_sum #(
       .NMAX     (NMAX),
-      .MARK_W   (2),
       .LAG_SHIFT(LAG_SHIFT)
   ) u_sum (
       .i_clk         (i_clk),
@@ -154,10 +140,14 @@ module erd_cpc
       .i_valid       (i_valid),
       .i_data        (i_data),
       .i_pos         (i_pos),
-      .i_mark        (mark),
+      .o_pair_valid  (pair_valid),
+      .o_pair_old_re (pair_old_re),
+      .o_pair_old_im (pair_old_im),
+      .o_pair_new_re (pair_new_re),
+      .o_pair_new_im (pair_new_im),
+      .o_pair_pos    (pair_pos),
       .o_valid       (fixed_valid),
       .o_pos         (sum_pos),
-      .o_mark        (sum_mark),
       .o_gamma_re    (gamma_re),
       .o_gamma_im    (gamma_im),
       .o_phi         (phi),
@@ -170,10 +160,56 @@ module erd_cpc
 
   assign sum_valid = fixed_valid && fixed_run;
 
-  // Gamma sum at the fine position
+  // Low-pass products for the frequency estimate. The sums above keep the
+  // full band because the timing metric and the blind detection need it.
+  logic lp_valid;
+  logic [POS_W-1:0] lp_pos;
+  logic signed [15:0] lp_prod_re;
+  logic signed [15:0] lp_prod_im;
+
+  erd_cpc_lowpass #(
+      .NMAX(NMAX)
+  ) u_lowpass (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_run    (fixed_run),
+      .i_mode   (i_mode),
+      .i_guard  (i_guard),
+      .i_valid  (pair_valid && fixed_run),
+      .i_old_re (pair_old_re),
+      .i_old_im (pair_old_im),
+      .i_new_re (pair_new_re),
+      .i_new_im (pair_new_im),
+      .i_pos    (pair_pos),
+      .o_valid  (lp_valid),
+      .o_pos    (lp_pos),
+      .o_prod_re(lp_prod_re),
+      .o_prod_im(lp_prod_im)
+  );
+
+  // Window of the guard at the fine position, by centre label. The window of
+  // theta holds the copies at theta - G to theta - 1, and the pass starts at
+  // the first theta seen at the input after the request.
+  cfo_state_e cfo_state_r;
+  logic [3:0] take_count_r;
+  logic [POS_W-1:0] theta_r;
+  logic theta_valid_r;
+  logic [POS_W-1:0] guard_size;
+  logic [POS_W-1:0] open_pos;
+  logic [POS_W-1:0] take_pos;
+  logic lp_take;
+  logic lp_close;
   logic signed [SUM_W-1:0] gsum_re_r;
   logic signed [SUM_W-1:0] gsum_im_r;
   logic take_first_r;
+
+  assign guard_size = POS_W'(guard_len(i_mode, i_guard));
+  assign open_pos = (theta_r >= guard_size) ? theta_r - guard_size : theta_r + POS_W'(fft_n(
+      i_mode
+  ));
+  assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
+  assign lp_take = lp_valid && (cfo_state_r == CFO_ACC || (cfo_state_r == CFO_RUN && lp_pos == open_pos));
+  assign lp_close = lp_take && lp_pos == take_pos;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !fixed_run) begin
@@ -195,16 +231,14 @@ module erd_cpc
           end
         end
         CFO_RUN: begin
-          if (take) begin
-            take_count_r <= take_count_r + 1'b1;
-            if (mark[MARK_LAST]) begin
-              cfo_state_r <= CFO_SUM;
-            end
+          if (lp_take) begin
+            cfo_state_r <= CFO_ACC;
           end
         end
-        CFO_SUM: begin
-          if (sum_valid && sum_mark[MARK_LAST]) begin
-            cfo_state_r <= CFO_ANGLE;
+        CFO_ACC: begin
+          if (lp_close) begin
+            take_count_r <= take_count_r + 1'b1;
+            cfo_state_r  <= (take_count_r == passes - 1'b1) ? CFO_ANGLE : CFO_RUN;
           end
         end
         CFO_ANGLE: begin
@@ -219,16 +253,16 @@ module erd_cpc
         end
         default: cfo_state_r <= CFO_IDLE;
       endcase
-      if (sum_valid && sum_mark[MARK_TAKE]) begin
+      if (lp_take) begin
         take_first_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sum_valid && sum_mark[MARK_TAKE]) begin
-      gsum_re_r <= (take_first_r ? '0 : gsum_re_r) + SUM_W'(gamma_re);
-      gsum_im_r <= (take_first_r ? '0 : gsum_im_r) + SUM_W'(gamma_im);
+    if (lp_take) begin
+      gsum_re_r <= (take_first_r ? '0 : gsum_re_r) + SUM_W'(lp_prod_re);
+      gsum_im_r <= (take_first_r ? '0 : gsum_im_r) + SUM_W'(lp_prod_im);
     end
   end
 

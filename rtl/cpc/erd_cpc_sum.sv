@@ -4,12 +4,12 @@
 // earlier is read for every FFT size in turn. One shared multiplier set
 // forms t and l per size, and a product lag line per size keeps the sums of
 // its four guard windows (erd_cpc_lag). The sums of i_mode and i_guard also
-// leave on the fixed stream, labelled with the position of the window start.
+// leave on the fixed stream, labelled with the position of the window start,
+// and the sample pairs of i_mode leave raw for the low-pass frequency path.
 module erd_cpc_sum
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 8192,
-    parameter int unsigned MARK_W = 2,
     parameter int unsigned LAG_SHIFT = 6,
     localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4),
     localparam int unsigned MODES = $clog2(NMAX) - 10,
@@ -25,11 +25,16 @@ module erd_cpc_sum
     input  logic                                   i_valid,
     input  cplx_t                                  i_data,
     input  logic        [  POS_W-1:0]              i_pos,
-    input  logic        [ MARK_W-1:0]              i_mark,
+    // Lag-N pair of i_mode, old = r(n) and new = r(n+N) at the position of new
+    output logic                                   o_pair_valid,
+    output logic signed [        7:0]              o_pair_old_re,
+    output logic signed [        7:0]              o_pair_old_im,
+    output logic signed [        7:0]              o_pair_new_re,
+    output logic signed [        7:0]              o_pair_new_im,
+    output logic        [  POS_W-1:0]              o_pair_pos,
     // Sums of i_mode and i_guard for the window that starts at o_pos
     output logic                                   o_valid,
     output logic        [  POS_W-1:0]              o_pos,
-    output logic        [ MARK_W-1:0]              o_mark,
     output logic signed [GAMMA_W-1:0]              o_gamma_re,
     output logic signed [GAMMA_W-1:0]              o_gamma_im,
     output logic        [  PHI_W-1:0]              o_phi,
@@ -90,16 +95,16 @@ module erd_cpc_sum
   end
 
   // Fixed stream label
-  logic [ POS_W-1:0] period_last;
-  logic [ POS_W-1:0] pos_r;
-  logic [MARK_W-1:0] mark_r;
+  logic [POS_W-1:0] period_last;
+  logic [POS_W-1:0] pos_r;
+  logic [POS_W-1:0] pair_pos_r;
 
   assign period_last = POS_W'(fft_n(i_mode) + guard_len(i_mode, i_guard) - 1);
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      pos_r  <= (i_pos == period_last) ? '0 : i_pos + 1'b1;
-      mark_r <= i_mark;
+      pos_r      <= (i_pos == period_last) ? '0 : i_pos + 1'b1;
+      pair_pos_r <= i_pos;
     end
   end
 
@@ -235,7 +240,6 @@ module erd_cpc_sum
   always_ff @(posedge i_clk) begin
     if (tap) begin
       o_pos      <= pos_r;
-      o_mark     <= mark_r;
       o_gamma_re <= o_hyp_gamma_re[mode_index];
       o_gamma_im <= o_hyp_gamma_im[mode_index];
       o_phi      <= o_hyp_phi[mode_index];
@@ -243,6 +247,22 @@ module erd_cpc_sum
   end
 
   assign o_valid = valid_r;
+
+  // Raw pair of i_mode, read in the slot after its lag read
+  logic [MODES-1:0] pair_slot;
+
+  always_comb begin
+    for (int unsigned k = 0; k < MODES; k++) begin
+      pair_slot[k] = slot[k+1] && full_r[k];
+    end
+  end
+
+  assign o_pair_valid = 32'(i_mode) < MODES && pair_slot[mode_index];
+  assign o_pair_old_re = smp_old.re;
+  assign o_pair_old_im = smp_old.im;
+  assign o_pair_new_re = new_r.re;
+  assign o_pair_new_im = new_r.im;
+  assign o_pair_pos = pair_pos_r;
 
 `ifndef SYNTHESIS
   // The 8K guard 1/4 sums leave in slot 8, still labelled from this sample

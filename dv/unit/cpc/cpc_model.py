@@ -8,6 +8,9 @@ import numpy as np
 CORDIC_GAIN = float(np.prod(np.sqrt(1.0 + 2.0 ** (-2.0 * np.arange(16)))))
 LAG_SHIFT = 6
 CARRIERS = {0: 1705, 1: 3409, 2: 6817}
+# Third-band low-pass of the frequency path in Q10, centre tap first
+LOWPASS = [342, 273, 123, 0, -39, -22, 0, 5, 1]
+LOWPASS_FRAC = 10
 
 
 def sizes(mode, guard):
@@ -30,6 +33,18 @@ def ofdm_symbols(rng, mode, guard, count):
     return chunks
 
 
+def resample(stream, ratio):
+    """Receiver clock fast by ratio: windowed-sinc interpolation at k / (1 + ratio)."""
+    half = 16
+    times = np.arange(int(len(stream) * (1 + ratio)) - 2 * half) / (1 + ratio)
+    base = np.floor(times).astype(np.int64)
+    taps = np.arange(-half + 1, half + 1)
+    offset = times[:, None] - (base[:, None] + taps[None, :])
+    weight = np.sinc(offset) * (0.5 + 0.5 * np.cos(np.pi * offset / half))
+    index = np.clip(base[:, None] + taps[None, :], 0, len(stream) - 1)
+    return np.sum(stream[index] * weight, axis=1)
+
+
 def generate(args):
     rng = np.random.default_rng(args.seed)
     n, ng = sizes(args.mode, args.guard)
@@ -42,6 +57,8 @@ def generate(args):
         change = args.symbols * period - args.offset
         chunks += ofdm_symbols(rng, args.mode2, args.guard2, args.symbols2)
     stream = np.concatenate(chunks)[args.offset:]
+    if args.sco:
+        stream = resample(stream, args.sco * 1e-6)
 
     # Fractional carrier offset and noise
     index = np.arange(len(stream))
@@ -58,6 +75,7 @@ def generate(args):
             f.write(f"{a & 0xFFFF:04x} {b & 0xFFFF:04x}\n")
     with open(args.truth, "w") as f:
         f.write(f"theta {(-args.offset) % period}\ncfo {args.cfo}\nmode {args.mode}\nguard {args.guard}\n")
+        f.write(f"sco {args.sco}\n")
         if change is not None:
             f.write(f"change {change}\nmode2 {args.mode2}\nguard2 {args.guard2}\n")
 
@@ -73,6 +91,14 @@ def read_stim(path):
 
 def cut(values):
     return np.clip((values + (1 << (LAG_SHIFT - 1))) >> LAG_SHIFT, -127, 127)
+
+
+def lowpass(values):
+    """Frequency-path filter on one real lane of 8-bit samples, centred, rounded to 8 bits."""
+    taps = np.array(LOWPASS[:0:-1] + LOWPASS, np.int64)
+    delay = len(LOWPASS) - 1
+    acc = np.convolve(values, taps)[delay:delay + len(values)]
+    return np.clip((acc + (1 << (LOWPASS_FRAC - 1))) >> LOWPASS_FRAC, -127, 127)
 
 
 class Model:
@@ -92,6 +118,8 @@ class Model:
         self.gamma = csum_t[ng:ng + count] - csum_t[:count]
         self.phi = (csum_l[ng:ng + count] - csum_l[:count]) / 2
         self.metric = np.abs(self.gamma) - rho / 256 * self.phi
+        qf = lowpass(cut(re)) + 1j * lowpass(cut(im))
+        self.t_lowpass = qf[:-n] * np.conj(qf[n:])
 
     def coarse(self):
         return int(np.argmax(self.metric[: self.period]))
@@ -109,7 +137,8 @@ class Model:
 
     def angle(self, theta, armed_at, passes):
         first = armed_at + (theta - armed_at) % self.period
-        total = sum(self.gamma[first + k * self.period] for k in range(passes))
+        total = sum(np.sum(self.t_lowpass[first + k * self.period:first + k * self.period + self.ng])
+                    for k in range(passes))
         return np.angle(total), first
 
 
@@ -180,8 +209,12 @@ def check(args):
     distance = wrap(fine[0] - expected_fine, model.period)
     if index > model.n or abs(distance) > 1 or acc[index] < acc[best] - passes * tie:
         errors.append(f"fine {fine[0]} against {expected_fine}")
-    theta_true = int(truth["theta"])
-    if abs(wrap(expected_fine - theta_true, model.period)) > 2:
+    # With a sampling clock offset the boundary moves during the fine passes, so
+    # the truth is taken at their middle and the tolerance grows by half their drift
+    ratio = float(truth.get("sco", 0.0)) * 1e-6
+    middle = model.period * (1 + passes / 2) + start
+    theta_true = int(truth["theta"]) + int(np.round(ratio * middle))
+    if abs(wrap(expected_fine - theta_true, model.period)) > 2 + abs(ratio) * model.period * passes / 2:
         errors.append(f"model fine timing {expected_fine} far from the true boundary {theta_true}")
 
     # Fractional offset at the reported position
@@ -410,6 +443,7 @@ def main():
     parser.add_argument("--offset", type=int, default=700)
     parser.add_argument("--cfo", type=float, default=0.3)
     parser.add_argument("--snr", type=float, default=10.0)
+    parser.add_argument("--sco", type=float, default=0.0)
     parser.add_argument("--rms", type=float, default=2048.0)
     parser.add_argument("--symbols", type=int, default=16)
     parser.add_argument("--mode2", type=int, default=0)

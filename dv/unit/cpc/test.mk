@@ -7,9 +7,10 @@ CPC_OUT := $(BUILD)/cpc
 CPC_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv \
 	$(shell cat rtl/cpc/files.f) $(CPC_DIR)/tb_erd_cpc.sv
 CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
+CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
-CPC_TESTS := $(CPC_FIXED) $(CPC_BLIND)
+CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_BLIND)
 TESTS += $(CPC_TESTS)
 
 # One binary per build; a failed build leaves no binary, and its tests then report FAIL
@@ -30,6 +31,16 @@ $(BUILD)/results/cpc_2k_g8.result: CPC_CASE := --guard 2 --seed 13 --offset 2100
 $(BUILD)/results/cpc_2k_g4.result: CPC_CASE := --guard 3 --seed 14 --offset 37 --cfo -0.18
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_BUILD := full
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_RUN = +guard=$(word 2,$(CPC_CASE))
+
+# Fixed mode 8K at a sampling clock offset of 200 ppm, where the copy of the prefix
+# sits 1.6 samples off the lag and the full-band correlation changes sign
+$(BUILD)/results/cpc_8k_g4_p200.result: CPC_CASE := --mode 2 --guard 3 --seed 21 --offset 3000 --cfo 0.09 \
+	--sco 200
+$(BUILD)/results/cpc_8k_g32_m200.result: CPC_CASE := --mode 2 --guard 0 --seed 22 --offset 6000 --cfo -0.27 \
+	--sco -200
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO))): CPC_BUILD := full
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO))): CPC_RUN = +mode=2 +guard=$(word 4,$(CPC_CASE))
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO))): CPC_PLUS := +watchdog=4000000
 
 # Blind detection, then the switch to the detected pair for timing and frequency
 $(BUILD)/results/cpc_blind_2k_g32.result: CPC_CASE := --guard 0 --seed 31 --offset 900 --cfo 0.22 --symbols 24
