@@ -3,11 +3,11 @@
 // every 1x sample, finds coarse and then fine timing in the metric, and on
 // request sums the low-pass correlation over the guard window at the fine
 // position for L_FINE periods and turns it into the fractional frequency
-// offset. One CORDIC serves both the metric
-// magnitude and the final angle, since samples leave at least seven idle
-// clocks between them. With i_auto the sums of every (N, guard) hypothesis
-// also feed per-size peak trackers, which detect mode and guard blind and
-// then keep reporting each round's winner.
+// offset. One CORDIC serves both the metric magnitude and the final angle,
+// since samples leave at least seven idle clocks between them. With i_auto
+// the sums of every (N, guard) hypothesis also feed per-size peak trackers,
+// which detect mode and guard blind and then keep reporting each round's
+// winner.
 module erd_cpc
   import erd_pkg::*;
 #(
@@ -195,6 +195,7 @@ module erd_cpc
   logic [POS_W-1:0] theta_r;
   logic theta_valid_r;
   logic [POS_W-1:0] guard_size;
+  logic [POS_W-1:0] fft_size;
   logic [POS_W-1:0] open_pos;
   logic [POS_W-1:0] take_pos;
   logic lp_take;
@@ -204,9 +205,8 @@ module erd_cpc
   logic take_first_r;
 
   assign guard_size = POS_W'(guard_len(i_mode, i_guard));
-  assign open_pos = (theta_r >= guard_size) ? theta_r - guard_size : theta_r + POS_W'(fft_n(
-      i_mode
-  ));
+  assign fft_size = POS_W'(fft_n(i_mode));
+  assign open_pos = (theta_r >= guard_size) ? theta_r - guard_size : theta_r + fft_size;
   assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
   assign lp_take = lp_valid && (cfo_state_r == CFO_ACC || (cfo_state_r == CFO_RUN && lp_pos == open_pos));
   assign lp_close = lp_take && lp_pos == take_pos;
@@ -528,6 +528,21 @@ module erd_cpc
   a_cfo_start_with_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
   else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
+
+  // Every pass of the frequency estimate takes exactly one guard window
+  logic [POS_W-1:0] window_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !fixed_run) begin
+      window_count_r <= '0;
+    end else if (lp_take) begin
+      window_count_r <= lp_close ? '0 : window_count_r + 1'b1;
+    end
+  end
+
+  a_window_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) lp_close |-> window_count_r == guard_size - 1'b1)
+  else $error("erd_cpc: frequency window of %0d products", window_count_r + 1'b1);
 
   a_detect_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !blind_run) o_detect_valid |-> 32'(o_detect_mode) < MODES)
