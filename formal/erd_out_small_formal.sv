@@ -82,7 +82,8 @@ module erd_out_small_formal
   endfunction
 
   // Words on their way out, oldest first: the prefetch FIFO, the read in
-  // flight and the buffer from the read pointer
+  // flight and the buffer from the read pointer, up to the last word written
+  // of the symbol being written
   word_t words[WORDS];
   logic [WORDS-1:0] word_valid;
 
@@ -99,7 +100,7 @@ module erd_out_small_formal
       words[PREFETCH_DEPTH+1+slot] = address[0] ?
           u_dut.g_bank[1].u_ram.g_flop.mem[address[AW-1:1]] :
           u_dut.g_bank[0].u_ram.g_flop.mem[address[AW-1:1]];
-      word_valid[PREFETCH_DEPTH+1+slot] = slot < 32'(u_dut.avail_r);
+      word_valid[PREFETCH_DEPTH+1+slot] = slot < 32'(u_dut.avail_r) + 32'(u_dut.written_r);
     end
   end
 
@@ -202,7 +203,8 @@ module erd_out_small_formal
       u_dut.in_beat_r.csi == '0);
 
   // Symbol being written: the walk ends inside it, at the carrier in the
-  // input register or the next one to arrive
+  // input register or the next one to arrive. Its words lie past avail_r and
+  // its whole size stays reserved in used_r until it is complete.
   logic [BEAT_W-1:0] written;
   logic writer_ok;
 
@@ -210,8 +212,11 @@ module erd_out_small_formal
   assign writer_ok = u_dut.in_symbol_r ?
       (written != '0 && walk_in_symbol && walk_index == u_props.in_index_r && walk_expected == in_carriers &&
        walk_count == written && u_props.in_index_valid_r &&
-       32'(u_dut.used_r) - 32'(u_dut.avail_r) == 32'(walk_expected) - 32'(walk_count)) :
-      (!walk_in_symbol && u_dut.used_r == u_dut.avail_r);
+       32'(u_dut.written_r) == 32'(written) + 1 &&
+       32'(u_dut.symbol_words_r) == 32'(in_carriers) + 1 &&
+       32'(u_dut.used_r) - 32'(u_dut.avail_r) == 32'(in_carriers) + 1 &&
+       u_dut.wr_ptr_r - u_dut.symbol_ptr_r == AW'(u_dut.written_r)) :
+      (!walk_in_symbol && u_dut.used_r == u_dut.avail_r && u_dut.written_r == '0);
 
   // Banks of the symbols in the buffer, on the stream first
   logic ring_ok;
@@ -252,7 +257,7 @@ module erd_out_small_formal
       u_dut.prefetch_wr_r - u_dut.prefetch_rd_r == PREFETCH_AW'(u_dut.prefetch_count_r) &&
       32'(u_dut.used_r) <= DEPTH && u_dut.avail_r <= u_dut.used_r &&
       32'(u_dut.free_r) + 32'(u_dut.used_r) == DEPTH &&
-      u_dut.wr_ptr_r - u_dut.rd_ptr_r == AW'(u_dut.avail_r);
+      u_dut.wr_ptr_r - u_dut.rd_ptr_r == AW'(32'(u_dut.avail_r) + 32'(u_dut.written_r));
 
   assign queue_ok = 32'(u_dut.symbol_count_r) <= SYMBOLS && 32'(u_dut.symbol_rd_r) < SYMBOLS &&
       (32'(u_dut.symbol_wr_r) == 32'(u_dut.symbol_rd_r) + 32'(u_dut.symbol_count_r) ||
@@ -302,6 +307,11 @@ module erd_out_small_formal
   ) + 1'b1 && tag_taken)) && (!u_props.decide_r || u_dut.o_ev_drop ==
                               (32'(u_props.decide_free_r) < 32'(u_props.decide_words_r)));
 
+  // Skip counters with the flush tied low
+  logic skip_ok;
+
+  assign skip_ok = u_dut.upstream_r == 2'(u_props.first_pipe_r[0]) && u_dut.discard_r == '0;
+
   assign drop_ok = (!u_dut.o_ev_drop || u_props.first_pipe_r[1]) &&
       u_dut.drop_pending_r == (u_props.first_pipe_r[1] ? u_dut.o_ev_drop : u_props.drop_seen_r);
 
@@ -319,6 +329,7 @@ module erd_out_small_formal
       a_input_register : assert (in_register_ok);
       a_admission : assert (admission_ok);
       a_drop_pending : assert (drop_ok);
+      a_skip : assert (skip_ok);
     end
   end
 
