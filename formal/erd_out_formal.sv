@@ -69,6 +69,11 @@ module erd_out_formal
   a_prefetch_pointers :
   assert property (@(posedge i_clk)
       !i_rst_n || u_dut.prefetch_wr_r - u_dut.prefetch_rd_r == 2'(u_dut.prefetch_count_r));
+
+  // Reach of the write side. At the real carrier counts nothing leaves within
+  // the bounded run, because a symbol is read out only once it is complete.
+  c_carriers_written :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.in_symbol_r && u_dut.written_r == 13);
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
-# Bounded run. Depth 16 reaches the fifth carrier of the first symbol, not the
-# end of a symbol, because a 2K symbol needs 1706 input clocks. The covers of a
-# whole symbol and a drop belong to the small build in erd_out_whole.sby.
+# Bounded run at the real carrier counts. A symbol is read out only once its
+# last carrier is in, and a 2K symbol needs 1706 input clocks, so no beat
+# leaves within depth 16 and the run covers only the writes of the first
+# symbol. The covers of the output side belong to the small build in
+# erd_out_whole.sby.
 
 [tasks]
 bmc
@@ -17,7 +19,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
 prep -top erd_out_formal
-chformal -remove -cover */*c_symbol_out */*c_drop
+chformal -remove -cover */*c_header_out */*c_carriers_out */*c_symbol_out */*c_drop
 
 [files]
 rtl/common/erd_pkg.sv

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 16
+cover: depth 20
 
 [engines]
 smtbmc bitwuzla
