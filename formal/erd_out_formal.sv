@@ -47,6 +47,7 @@ module erd_out_formal
   ) u_props (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_flush  (1'b0),
       .i_valid  (i_valid),
       .i_beat   (i_beat),
       .i_tag    (i_tag),

@@ -1,6 +1,7 @@
 // Output order, framing and stream stability of erd_out, checked from its
 // ports. A queue holds the index, mode and banks of every admitted symbol,
-// taken from the input and from the drop event two clocks after the first beat.
+// taken from the input and from the drop event two clocks after the first beat,
+// and a flush removes the symbols it catches.
 module erd_out_props
   import erd_pkg::*;
 #(
@@ -11,6 +12,7 @@ module erd_out_props
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
+    input logic                      i_flush,
     input logic                      i_valid,
     input eq_beat_t                  i_beat,
     input sym_tag_t                  i_tag,
@@ -121,7 +123,29 @@ module erd_out_props
     };
   end
 
-  assign push = first_pipe_r[1] && !i_ev_drop;
+  // A symbol is skipped if a flush comes in the clock of its first beat or
+  // the next one, and taken back if a flush comes after its admission up to
+  // the clock after its last beat. The pass-2 start is taken to be the clock
+  // of the first beat.
+  logic [1:0] skip_pipe_r;
+  logic in_last_r;
+  logic writer_open_r;
+  logic take_back;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_pipe_r   <= '0;
+      in_last_r     <= 1'b0;
+      writer_open_r <= 1'b0;
+    end else begin
+      skip_pipe_r   <= {first_pipe_r[0] && (skip_pipe_r[0] || i_flush), in_first && i_flush};
+      in_last_r     <= i_valid && i_beat.last;
+      writer_open_r <= !i_flush && (push || (writer_open_r && !in_last_r));
+    end
+  end
+
+  assign push = first_pipe_r[1] && !skip_pipe_r[1] && !i_ev_drop;
+  assign take_back = i_flush && writer_open_r;
 
   // Drops since the last admitted symbol, flagged in the next header
   logic   drop_seen_r;
@@ -130,7 +154,7 @@ module erd_out_props
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_seen_r <= 1'b0;
-    end else if (first_pipe_r[1]) begin
+    end else if (first_pipe_r[1] && !skip_pipe_r[1]) begin
       drop_seen_r <= i_ev_drop;
     end
   end
@@ -161,18 +185,21 @@ module erd_out_props
       queue_rd_r    <= '0;
       queue_count_r <= '0;
     end else begin
-      if (push) begin
+      if (push && !i_flush) begin
         queue_wr_r <= queue_wr_r + 1'b1;
+      end else if (take_back) begin
+        queue_wr_r <= queue_wr_r - 1'b1;
       end
       if (header_pop) begin
         queue_rd_r <= queue_rd_r + 1'b1;
       end
-      queue_count_r <= queue_count_r + (QUEUE_AW + 1)'(push) - (QUEUE_AW + 1)'(header_pop);
+      queue_count_r <= queue_count_r + (QUEUE_AW + 1)'(push && !i_flush)
+          - (QUEUE_AW + 1)'(take_back) - (QUEUE_AW + 1)'(header_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (push && !i_flush) begin
       queue_r[queue_wr_r] <= push_entry;
     end
   end
@@ -266,7 +293,7 @@ module erd_out_props
     decide_free_r  <= i_free;
   end
 
-  assign free_ok = i_ev_drop == (32'(decide_free_r) < 32'(decide_words_r));
+  assign free_ok = skip_pipe_r[1] ? !i_ev_drop : i_ev_drop == (32'(decide_free_r) < 32'(decide_words_r));
 
   // Stream stability
   logic stall_r;
@@ -312,6 +339,10 @@ module erd_out_props
   a_queue_bound :
   assert property (@(posedge i_clk) !i_rst_n || 32'(queue_count_r) < QUEUE_DEPTH);
 
+  a_take_back_unread :
+  assert property (@(posedge i_clk)
+      !(i_rst_n && take_back) || 32'(queue_count_r) > 32'(header_pop));
+
   a_free_bound :
   assert property (@(posedge i_clk) !(started_r && i_rst_n) || 32'(i_free) <= NMAX);
 
@@ -354,6 +385,11 @@ module erd_out_props
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) < QUEUE_DEPTH)
   else $error("erd_out_props: more admitted symbols than the model holds");
+
+  a_take_back_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_back |-> 32'(queue_count_r) > 32'(header_pop))
+  else $error("erd_out_props: header of a flushed symbol already left");
 
   a_free_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_free) <= NMAX)

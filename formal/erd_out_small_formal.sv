@@ -7,6 +7,7 @@ module erd_out_small_formal
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_flush,
     input  logic                      i_valid,
     input  eq_beat_t                  i_beat,
     input  sym_tag_t                  i_tag,
@@ -28,7 +29,7 @@ module erd_out_small_formal
       .i_valid  (i_valid),
       .i_beat   (i_beat),
       .i_tag    (i_tag),
-      .i_flush  (1'b0),
+      .i_flush  (i_flush),
       .i_sym_start(i_valid && i_beat.first),
       .o_tvalid (o_tvalid),
       .i_tready (i_tready),
@@ -46,6 +47,7 @@ module erd_out_small_formal
   ) u_props (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
+      .i_flush  (i_flush),
       .i_valid  (i_valid),
       .i_beat   (i_beat),
       .i_tag    (i_tag),
@@ -304,16 +306,26 @@ module erd_out_small_formal
       (!u_props.first_pipe_r[0] || (u_props.in_count_r == 1 &&
        u_props.first_words_r == carrier_count(
       u_dut.in_tag_r.mode
-  ) + 1'b1 && tag_taken)) && (!u_props.decide_r || u_dut.o_ev_drop ==
+  ) + 1'b1 && tag_taken)) && (!u_props.decide_r || u_props.skip_pipe_r[1] || u_dut.o_ev_drop ==
                               (32'(u_props.decide_free_r) < 32'(u_props.decide_words_r)));
 
-  // Skip counters with the flush tied low
+  // Skip counters and the symbol being written against the flush model
   logic skip_ok;
 
-  assign skip_ok = u_dut.upstream_r == 2'(u_props.first_pipe_r[0]) && u_dut.discard_r == '0;
+  assign skip_ok = u_dut.upstream_r == 2'(u_props.first_pipe_r[0]) &&
+      u_dut.discard_r == 2'(u_props.skip_pipe_r[0]) &&
+      (!u_props.skip_pipe_r[0] || u_props.first_pipe_r[0]) &&
+      (!u_props.skip_pipe_r[1] || u_props.first_pipe_r[1]) &&
+      (!u_props.first_pipe_r[1] || !u_props.in_last_r) &&
+      (!u_props.writer_open_r || u_props.first_pipe_r == '0) &&
+      u_dut.in_symbol_r == (u_props.writer_open_r || u_props.push) &&
+      (!u_props.writer_open_r || u_props.queue_count_r != '0) &&
+      u_props.in_last_r == (u_dut.in_valid_r && u_dut.in_beat_r.last);
 
   assign drop_ok = (!u_dut.o_ev_drop || u_props.first_pipe_r[1]) &&
-      u_dut.drop_pending_r == (u_props.first_pipe_r[1] ? u_dut.o_ev_drop : u_props.drop_seen_r);
+      (!u_dut.o_ev_drop || !u_props.skip_pipe_r[1]) &&
+      u_dut.drop_pending_r == ((u_props.first_pipe_r[1] && !u_props.skip_pipe_r[1]) ?
+      u_dut.o_ev_drop : u_props.drop_seen_r);
 
   // Immediate, so that a step of induction sees its own state
   always_comb begin
