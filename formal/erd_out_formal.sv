@@ -24,21 +24,21 @@ module erd_out_formal
   erd_out #(
       .NMAX(NMAX)
   ) u_dut (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_valid),
-      .i_beat   (i_beat),
-      .i_tag    (i_tag),
-      .i_flush  (1'b0),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_valid),
+      .i_beat     (i_beat),
+      .i_tag      (i_tag),
+      .i_flush    (1'b0),
       .i_sym_start(i_valid && i_beat.first),
-      .o_tvalid (o_tvalid),
-      .i_tready (i_tready),
-      .o_tdata  (o_tdata),
-      .o_tuser  (o_tuser),
-      .o_tlast  (o_tlast),
-      .o_ev_drop(o_ev_drop),
-      .o_free   (o_free),
-      .o_hold   (o_hold)
+      .o_tvalid   (o_tvalid),
+      .i_tready   (i_tready),
+      .o_tdata    (o_tdata),
+      .o_tuser    (o_tuser),
+      .o_tlast    (o_tlast),
+      .o_ev_drop  (o_ev_drop),
+      .o_free     (o_free),
+      .o_hold     (o_hold)
   );
 
   erd_out_props #(
