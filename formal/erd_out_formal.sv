@@ -45,20 +45,21 @@ module erd_out_formal
       .NMAX  (NMAX),
       .TAGGED(TAGGED)
   ) u_props (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_flush  (1'b0),
-      .i_valid  (i_valid),
-      .i_beat   (i_beat),
-      .i_tag    (i_tag),
-      .i_tvalid (o_tvalid),
-      .i_tready (i_tready),
-      .i_tdata  (o_tdata),
-      .i_tuser  (o_tuser),
-      .i_tlast  (o_tlast),
-      .i_ev_drop(o_ev_drop),
-      .i_free   (o_free),
-      .i_hold   (o_hold)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_sym_start(i_valid && i_beat.first),
+      .i_valid    (i_valid),
+      .i_beat     (i_beat),
+      .i_tag      (i_tag),
+      .i_tvalid   (o_tvalid),
+      .i_tready   (i_tready),
+      .i_tdata    (o_tdata),
+      .i_tuser    (o_tuser),
+      .i_tlast    (o_tlast),
+      .i_ev_drop  (o_ev_drop),
+      .i_free     (o_free),
+      .i_hold     (o_hold)
   );
 
 `ifdef FORMAL

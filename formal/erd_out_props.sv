@@ -13,6 +13,7 @@ module erd_out_props
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic                      i_flush,
+    input logic                      i_sym_start,
     input logic                      i_valid,
     input eq_beat_t                  i_beat,
     input sym_tag_t                  i_tag,
@@ -123,10 +124,50 @@ module erd_out_props
     };
   end
 
-  // A symbol is skipped if a flush comes in the clock of its first beat or
-  // the next one, and taken back if a flush comes after its admission up to
-  // the clock after its last beat. The pass-2 start is taken to be the clock
-  // of the first beat.
+  // Pass-2 starts whose first beat has not come yet, oldest first, each
+  // marked once a flush has caught it
+  localparam int unsigned STARTS = 2;
+
+  logic [1:0] start_count_r;
+  logic [STARTS-1:0] start_flushed_r;
+  logic [STARTS:0] starts_flushed;
+  logic [1:0] starts;
+  logic start_taken_flushed;
+
+  always_comb begin
+    starts_flushed = (STARTS + 1)'(start_flushed_r);
+    starts = start_count_r;
+    if (i_sym_start) begin
+      starts_flushed[starts] = 1'b0;
+      starts = starts + 1'b1;
+    end
+    if (i_flush) begin
+      for (int slot = 0; slot <= STARTS; slot++) begin
+        if (slot < 32'(starts)) begin
+          starts_flushed[slot] = 1'b1;
+        end
+      end
+    end
+    start_taken_flushed = starts_flushed[0];
+    if (in_first) begin
+      starts_flushed = starts_flushed >> 1;
+      starts = starts - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_count_r   <= '0;
+      start_flushed_r <= '0;
+    end else begin
+      start_count_r   <= starts;
+      start_flushed_r <= starts_flushed[STARTS-1:0];
+    end
+  end
+
+  // A symbol is skipped if a flush comes between its pass-2 start and the
+  // clock after its first beat, and taken back if a flush comes after its
+  // admission up to the clock after its last beat.
   logic [1:0] skip_pipe_r;
   logic in_last_r;
   logic writer_open_r;
@@ -138,8 +179,10 @@ module erd_out_props
       in_last_r     <= 1'b0;
       writer_open_r <= 1'b0;
     end else begin
-      skip_pipe_r   <= {first_pipe_r[0] && (skip_pipe_r[0] || i_flush), in_first && i_flush};
-      in_last_r     <= i_valid && i_beat.last;
+      skip_pipe_r <= {
+        first_pipe_r[0] && (skip_pipe_r[0] || i_flush), in_first && start_taken_flushed
+      };
+      in_last_r <= i_valid && i_beat.last;
       writer_open_r <= !i_flush && (push || (writer_open_r && !in_last_r));
     end
   end
@@ -313,6 +356,14 @@ module erd_out_props
 
   u_input_framing :
   assume property (@(posedge i_clk) !i_rst_n || (in_beat_ok && in_tag_ok));
+
+  // Pass 2 starts a symbol no later than its first beat, with at most two
+  // on their way
+  u_start_first :
+  assume property (@(posedge i_clk) !(i_rst_n && in_first) || start_count_r != '0 || i_sym_start);
+
+  u_start_bound :
+  assume property (@(posedge i_clk) !i_rst_n || 32'(start_count_r) + 32'(i_sym_start) <= STARTS);
 
   // Payload bits play no part in the order, so they are held at zero to
   // keep the bounded run small. The small build carries the symbol index

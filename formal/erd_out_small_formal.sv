@@ -8,6 +8,7 @@ module erd_out_small_formal
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
+    input  logic                      i_sym_start,
     input  logic                      i_valid,
     input  eq_beat_t                  i_beat,
     input  sym_tag_t                  i_tag,
@@ -30,7 +31,7 @@ module erd_out_small_formal
       .i_beat     (i_beat),
       .i_tag      (i_tag),
       .i_flush    (i_flush),
-      .i_sym_start(i_valid && i_beat.first),
+      .i_sym_start(i_sym_start),
       .o_tvalid   (o_tvalid),
       .i_tready   (i_tready),
       .o_tdata    (o_tdata),
@@ -45,20 +46,21 @@ module erd_out_small_formal
       .NMAX  (NMAX),
       .TAGGED(1'b1)
   ) u_props (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_flush  (i_flush),
-      .i_valid  (i_valid),
-      .i_beat   (i_beat),
-      .i_tag    (i_tag),
-      .i_tvalid (o_tvalid),
-      .i_tready (i_tready),
-      .i_tdata  (o_tdata),
-      .i_tuser  (o_tuser),
-      .i_tlast  (o_tlast),
-      .i_ev_drop(o_ev_drop),
-      .i_free   (o_free),
-      .i_hold   (o_hold)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_sym_start(i_sym_start),
+      .i_valid    (i_valid),
+      .i_beat     (i_beat),
+      .i_tag      (i_tag),
+      .i_tvalid   (o_tvalid),
+      .i_tready   (i_tready),
+      .i_tdata    (o_tdata),
+      .i_tuser    (o_tuser),
+      .i_tlast    (o_tlast),
+      .i_ev_drop  (o_ev_drop),
+      .i_free     (o_free),
+      .i_hold     (o_hold)
   );
 
 `ifdef FORMAL
@@ -312,8 +314,16 @@ module erd_out_small_formal
   // Skip counters and the symbol being written against the flush model
   logic skip_ok;
 
-  assign skip_ok = u_dut.upstream_r == 2'(u_props.first_pipe_r[0]) &&
-      u_dut.discard_r == 2'(u_props.skip_pipe_r[0]) &&
+  assign skip_ok = 32'(u_props.start_count_r) <= 2 &&
+      !(u_props.start_flushed_r[1] && !u_props.start_flushed_r[0]) &&
+      (u_props.start_count_r > 1 || !u_props.start_flushed_r[1]) &&
+      (u_props.start_count_r > 0 || !u_props.start_flushed_r[0]) &&
+      (!u_props.start_flushed_r[0] || (!u_props.writer_open_r &&
+       (!u_props.first_pipe_r[0] || u_props.skip_pipe_r[0]) &&
+       (!u_props.first_pipe_r[1] || u_props.skip_pipe_r[1]))) &&
+      u_dut.upstream_r == u_props.start_count_r + 2'(u_props.first_pipe_r[0]) &&
+      u_dut.discard_r == 2'(u_props.start_flushed_r[0]) + 2'(u_props.start_flushed_r[1]) +
+      2'(u_props.skip_pipe_r[0]) &&
       (!u_props.skip_pipe_r[0] || u_props.first_pipe_r[0]) &&
       (!u_props.skip_pipe_r[1] || u_props.first_pipe_r[1]) &&
       (!u_props.first_pipe_r[1] || !u_props.in_last_r) &&
