@@ -24,40 +24,42 @@ module erd_out_formal
   erd_out #(
       .NMAX(NMAX)
   ) u_dut (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_valid),
-      .i_beat   (i_beat),
-      .i_tag    (i_tag),
-      .i_flush  (1'b0),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (i_valid),
+      .i_beat     (i_beat),
+      .i_tag      (i_tag),
+      .i_flush    (1'b0),
       .i_sym_start(i_valid && i_beat.first),
-      .o_tvalid (o_tvalid),
-      .i_tready (i_tready),
-      .o_tdata  (o_tdata),
-      .o_tuser  (o_tuser),
-      .o_tlast  (o_tlast),
-      .o_ev_drop(o_ev_drop),
-      .o_free   (o_free),
-      .o_hold   (o_hold)
+      .o_tvalid   (o_tvalid),
+      .i_tready   (i_tready),
+      .o_tdata    (o_tdata),
+      .o_tuser    (o_tuser),
+      .o_tlast    (o_tlast),
+      .o_ev_drop  (o_ev_drop),
+      .o_free     (o_free),
+      .o_hold     (o_hold)
   );
 
   erd_out_props #(
       .NMAX  (NMAX),
       .TAGGED(TAGGED)
   ) u_props (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (i_valid),
-      .i_beat   (i_beat),
-      .i_tag    (i_tag),
-      .i_tvalid (o_tvalid),
-      .i_tready (i_tready),
-      .i_tdata  (o_tdata),
-      .i_tuser  (o_tuser),
-      .i_tlast  (o_tlast),
-      .i_ev_drop(o_ev_drop),
-      .i_free   (o_free),
-      .i_hold   (o_hold)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_sym_start(i_valid && i_beat.first),
+      .i_valid    (i_valid),
+      .i_beat     (i_beat),
+      .i_tag      (i_tag),
+      .i_tvalid   (o_tvalid),
+      .i_tready   (i_tready),
+      .i_tdata    (o_tdata),
+      .i_tuser    (o_tuser),
+      .i_tlast    (o_tlast),
+      .i_ev_drop  (o_ev_drop),
+      .i_free     (o_free),
+      .i_hold     (o_hold)
   );
 
 `ifdef FORMAL
@@ -69,6 +71,11 @@ module erd_out_formal
   a_prefetch_pointers :
   assert property (@(posedge i_clk)
       !i_rst_n || u_dut.prefetch_wr_r - u_dut.prefetch_rd_r == 2'(u_dut.prefetch_count_r));
+
+  // Reach of the write side. At the real carrier counts nothing leaves within
+  // the bounded run, because a symbol is read out only once it is complete.
+  c_carriers_written :
+  cover property (@(posedge i_clk) i_rst_n && u_dut.in_symbol_r && u_dut.written_r == 13);
 `endif
 
 endmodule

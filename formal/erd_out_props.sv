@@ -1,6 +1,7 @@
 // Output order, framing and stream stability of erd_out, checked from its
 // ports. A queue holds the index, mode and banks of every admitted symbol,
-// taken from the input and from the drop event two clocks after the first beat.
+// taken from the input and from the drop event two clocks after the first beat,
+// and a flush removes the symbols it catches.
 module erd_out_props
   import erd_pkg::*;
 #(
@@ -11,6 +12,8 @@ module erd_out_props
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
+    input logic                      i_flush,
+    input logic                      i_sym_start,
     input logic                      i_valid,
     input eq_beat_t                  i_beat,
     input sym_tag_t                  i_tag,
@@ -121,7 +124,71 @@ module erd_out_props
     };
   end
 
-  assign push = first_pipe_r[1] && !i_ev_drop;
+  // Pass-2 starts whose first beat has not come yet, oldest first, each
+  // marked once a flush has caught it
+  localparam int unsigned STARTS = 2;
+
+  logic [1:0] start_count_r;
+  logic [STARTS-1:0] start_flushed_r;
+  logic [STARTS:0] starts_flushed;
+  logic [1:0] starts;
+  logic start_taken_flushed;
+
+  always_comb begin
+    starts_flushed = (STARTS + 1)'(start_flushed_r);
+    starts = start_count_r;
+    if (i_sym_start) begin
+      starts_flushed[starts] = 1'b0;
+      starts = starts + 1'b1;
+    end
+    if (i_flush) begin
+      for (int slot = 0; slot <= STARTS; slot++) begin
+        if (slot < 32'(starts)) begin
+          starts_flushed[slot] = 1'b1;
+        end
+      end
+    end
+    start_taken_flushed = starts_flushed[0];
+    if (in_first) begin
+      starts_flushed = starts_flushed >> 1;
+      starts = starts - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_count_r   <= '0;
+      start_flushed_r <= '0;
+    end else begin
+      start_count_r   <= starts;
+      start_flushed_r <= starts_flushed[STARTS-1:0];
+    end
+  end
+
+  // A symbol is skipped if a flush comes between its pass-2 start and the
+  // clock after its first beat, and taken back if a flush comes after its
+  // admission up to the clock after its last beat.
+  logic [1:0] skip_pipe_r;
+  logic in_last_r;
+  logic writer_open_r;
+  logic take_back;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skip_pipe_r   <= '0;
+      in_last_r     <= 1'b0;
+      writer_open_r <= 1'b0;
+    end else begin
+      skip_pipe_r <= {
+        first_pipe_r[0] && (skip_pipe_r[0] || i_flush), in_first && start_taken_flushed
+      };
+      in_last_r <= i_valid && i_beat.last;
+      writer_open_r <= !i_flush && (push || (writer_open_r && !in_last_r));
+    end
+  end
+
+  assign push = first_pipe_r[1] && !skip_pipe_r[1] && !i_ev_drop;
+  assign take_back = i_flush && writer_open_r;
 
   // Drops since the last admitted symbol, flagged in the next header
   logic   drop_seen_r;
@@ -130,7 +197,7 @@ module erd_out_props
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_seen_r <= 1'b0;
-    end else if (first_pipe_r[1]) begin
+    end else if (first_pipe_r[1] && !skip_pipe_r[1]) begin
       drop_seen_r <= i_ev_drop;
     end
   end
@@ -161,18 +228,21 @@ module erd_out_props
       queue_rd_r    <= '0;
       queue_count_r <= '0;
     end else begin
-      if (push) begin
+      if (push && !i_flush) begin
         queue_wr_r <= queue_wr_r + 1'b1;
+      end else if (take_back) begin
+        queue_wr_r <= queue_wr_r - 1'b1;
       end
       if (header_pop) begin
         queue_rd_r <= queue_rd_r + 1'b1;
       end
-      queue_count_r <= queue_count_r + (QUEUE_AW + 1)'(push) - (QUEUE_AW + 1)'(header_pop);
+      queue_count_r <= queue_count_r + (QUEUE_AW + 1)'(push && !i_flush)
+          - (QUEUE_AW + 1)'(take_back) - (QUEUE_AW + 1)'(header_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) begin
+    if (push && !i_flush) begin
       queue_r[queue_wr_r] <= push_entry;
     end
   end
@@ -266,7 +336,7 @@ module erd_out_props
     decide_free_r  <= i_free;
   end
 
-  assign free_ok = i_ev_drop == (32'(decide_free_r) < 32'(decide_words_r));
+  assign free_ok = skip_pipe_r[1] ? !i_ev_drop : i_ev_drop == (32'(decide_free_r) < 32'(decide_words_r));
 
   // Stream stability
   logic stall_r;
@@ -286,6 +356,14 @@ module erd_out_props
 
   u_input_framing :
   assume property (@(posedge i_clk) !i_rst_n || (in_beat_ok && in_tag_ok));
+
+  // Pass 2 starts a symbol no later than its first beat, with at most two
+  // on their way
+  u_start_first :
+  assume property (@(posedge i_clk) !(i_rst_n && in_first) || start_count_r != '0 || i_sym_start);
+
+  u_start_bound :
+  assume property (@(posedge i_clk) !i_rst_n || 32'(start_count_r) + 32'(i_sym_start) <= STARTS);
 
   // Payload bits play no part in the order, so they are held at zero to
   // keep the bounded run small. The small build carries the symbol index
@@ -311,6 +389,10 @@ module erd_out_props
 
   a_queue_bound :
   assert property (@(posedge i_clk) !i_rst_n || 32'(queue_count_r) < QUEUE_DEPTH);
+
+  a_take_back_unread :
+  assert property (@(posedge i_clk)
+      !(i_rst_n && take_back) || 32'(queue_count_r) > 32'(header_pop));
 
   a_free_bound :
   assert property (@(posedge i_clk) !(started_r && i_rst_n) || 32'(i_free) <= NMAX);
@@ -354,6 +436,11 @@ module erd_out_props
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count_r) < QUEUE_DEPTH)
   else $error("erd_out_props: more admitted symbols than the model holds");
+
+  a_take_back_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_back |-> 32'(queue_count_r) > 32'(header_pop))
+  else $error("erd_out_props: header of a flushed symbol already left");
 
   a_free_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_free) <= NMAX)
