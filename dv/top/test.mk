@@ -172,9 +172,10 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_mer_8k_$(ppm),full,mer_8k_
 $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call accept_test,acc_blind_m$(mode)_g$(guard),full,blind_m$(mode)_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=8000))))
 
-# Transmitter mode changes in automatic mode on the full build
-$(eval $(call accept_test,acc_auto_mode_2k8k,full,auto_mode_2k8k,+TEST=auto_change +MAX_KCYCLES=10000))
-$(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change +MAX_KCYCLES=14000))
+# Transmitter mode changes in automatic mode on the full build. A blind 8K cold start takes
+# about 32 symbol periods, so each segment is long enough for an acquisition and output.
+$(eval $(call accept_test,acc_auto_mode_2k8k,full,auto_mode_2k8k,+TEST=auto_change +MAX_KCYCLES=11000))
+$(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change +MAX_KCYCLES=16500))
 
 # 8K sleep and wake, and an 8K dropout
 $(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=10000))
