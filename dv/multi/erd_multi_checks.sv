@@ -35,10 +35,58 @@ module erd_multi_checks
   ))
   else tb_error($sformatf("branch %0d: X on a control output", BRANCH));
 
-  // Scan contexts are not built, so the tuner is never asked to move
+  // Only the scanning branch of a scan run may ask for a retune
+  bit retune_allowed = 1'b0;
+  initial begin
+    int scan;
+    int scan_branch;
+    if (!$value$plusargs("SCAN=%d", scan)) scan = 0;
+    if (!$value$plusargs("SCAN_BRANCH=%d", scan_branch)) scan_branch = 1;
+    retune_allowed = scan != 0 && scan_branch == BRANCH;
+  end
+
   a_no_retune :
-  assert property (@(posedge clk) disable iff (!rst_n) !tb_if.retune_req)
-  else tb_error($sformatf("branch %0d: o_retune_req raised", BRANCH));
+  assert property (@(posedge clk) disable iff (!rst_n) !retune_allowed |-> !tb_if.retune_req)
+  else tb_error($sformatf("branch %0d: o_retune_req raised outside a scan", BRANCH));
+
+  // Tuner handshake, four phases. The acknowledge is asynchronous, so the request must have seen
+  // it settled for the two clocks of a synchronizer.
+  a_retune_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tb_if.retune_req
+  ) |-> !$past(
+      tb_if.retune_ack
+  ) && !$past(
+      tb_if.retune_ack, 2
+  ))
+  else tb_error($sformatf("branch %0d: retune request rose with the acknowledge high", BRANCH));
+
+  a_retune_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      tb_if.retune_req
+  ) |-> $past(
+      tb_if.retune_ack
+  ) && $past(
+      tb_if.retune_ack, 2
+  ))
+  else tb_error($sformatf("branch %0d: retune request fell before the acknowledge", BRANCH));
+
+  // Tuner model side
+  a_ack_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      tb_if.retune_ack
+  ) |-> $past(
+      tb_if.retune_req
+  ))
+  else tb_error($sformatf("branch %0d: tuner acknowledged no request", BRANCH));
+
+  a_ack_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      tb_if.retune_ack
+  ) |-> !$past(
+      tb_if.retune_req
+  ))
+  else tb_error($sformatf("branch %0d: tuner dropped the acknowledge early", BRANCH));
 
   a_pready :
   assert property (@(posedge clk) disable iff (!rst_n) tb_if.psel && tb_if.penable |-> tb_if.pready)

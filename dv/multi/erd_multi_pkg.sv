@@ -5,19 +5,22 @@ package erd_multi_pkg;
 
   localparam int unsigned BRANCHES = 4;
 
-  // Front end of one branch: the tuner selects which channel stream reaches the ADC.
-  // Channel 0 is the home channel. A retune request moves it to scan_channel and its
-  // release back home, each after settle_clocks without samples, and the acknowledge
-  // then follows the request.
+  // Front end of one branch. Channel 0 is the home channel. Firmware names the target of the
+  // next retune, and a rising request moves the tuner there. Each acknowledge edge follows its
+  // request edge after its own delay and lands off the clock edge, as from another clock domain.
   class erd_tuner;
     int id;
     virtual erd_tb_if vif;
     erd_case channels[$];
     int tuned;
-    int scan_channel = -1;
-    int unsigned settle_clocks = 2000;
-    bit settling;
+    int target;
+    int unsigned rise_clocks = 3000;
+    int unsigned fall_clocks = 200;
     int unsigned retunes;
+    int unsigned presented;
+    bit fresh;
+    longint unsigned moved_cycle[$];
+    int unsigned first_slot[$];
 
     function new(int id, virtual erd_tb_if vif, erd_case home);
       this.id  = id;
@@ -28,7 +31,12 @@ package erd_multi_pkg;
     // Sample of air time slot t on the tuned channel
     function automatic void present(int unsigned slot);
       erd_case source = channels[tuned];
-      if (settling || slot >= source.samples.size()) begin
+      presented++;
+      if (fresh) begin
+        first_slot.push_back(slot);
+        fresh = 0;
+      end
+      if (slot >= source.samples.size()) begin
         idle();
         return;
       end
@@ -41,24 +49,33 @@ package erd_multi_pkg;
       vif.s_tdata  <= 24'($urandom);
     endfunction
 
+    // The old channel keeps arriving while the tuner settles. The switch is placed in the clock
+    // after a sample, so the first sample of the new channel is the next slot on either side
+    // of the branch's acknowledge synchronizer.
     task automatic follow();
-      vif.retune_ack <= 1'b0;
+      vif.retune_ack = 1'b0;
       forever begin
         @(posedge vif.clk);
         if (!vif.rst_n) begin
           tuned = 0;
-          settling = 0;
-          vif.retune_ack <= 1'b0;
-        end else if (!$isunknown(vif.retune_req) && vif.retune_req !== vif.retune_ack) begin
-          logic request = vif.retune_req;
+          vif.retune_ack = 1'b0;
+        end else if (vif.retune_req === 1'b1 && vif.retune_ack === 1'b0) begin
+          int unsigned seen;
           retunes++;
-          if (request && scan_channel < 0)
-            tb_error($sformatf("branch %0d: retune request with no scan channel", id));
-          settling = 1;
-          repeat (settle_clocks) @(posedge vif.clk);
-          tuned = request && scan_channel >= 0 ? scan_channel : 0;
-          settling = 0;
-          vif.retune_ack <= request;
+          if (target < 0 || target >= channels.size())
+            tb_error($sformatf("branch %0d: retune request with no channel to go to", id));
+          repeat (rise_clocks) @(posedge vif.clk);
+          seen = presented;
+          while (presented == seen) @(posedge vif.clk);
+          #(urange(100, 3000));
+          if (target >= 0 && target < channels.size()) tuned = target;
+          fresh = 1;
+          moved_cycle.push_back(cycle);
+          vif.retune_ack = 1'b1;
+        end else if (vif.retune_req === 1'b0 && vif.retune_ack === 1'b1) begin
+          repeat (fall_clocks) @(posedge vif.clk);
+          #(urange(100, 3000));
+          vif.retune_ack = 1'b0;
         end
       end
     endtask
@@ -85,7 +102,8 @@ package erd_multi_pkg;
     endtask
   endclass
 
-  // One receive branch: its case, bus agents, models and the symbols it delivered
+  // One receive branch: its case, bus agents, models and the symbols it delivered. Symbols whose
+  // header comes out while the branch is on the scan channel go to a scoreboard of their own.
   class erd_branch;
     int id;
     virtual erd_tb_if vif;
@@ -99,6 +117,12 @@ package erd_multi_pkg;
     erd_tuner tuner;
     erd_symbol symbols[$];
     int tx_index[$];
+    erd_case scan_case;
+    erd_ref_model scan_model;
+    erd_scoreboard scan_board;
+    erd_symbol scan_symbols[$];
+    longint unsigned scan_from = '1;
+    longint unsigned scan_to = '1;
 
     function new(int id, virtual erd_tb_if vif, string dir);
       this.id = id;
@@ -122,6 +146,20 @@ package erd_multi_pkg;
       return 1;
     endfunction
 
+    // Second channel, tuner channel 1
+    function automatic bit load_scan(string dir);
+      scan_case = new(dir);
+      if (!scan_case.load()) return 0;
+      scan_model = new(scan_case, firmware);
+      scan_board = new(scan_model);
+      tuner.channels.push_back(scan_case);
+      return 1;
+    endfunction
+
+    function automatic bit on_scan(erd_symbol symbol);
+      return symbol.first_cycle >= scan_from && symbol.first_cycle < scan_to;
+    endfunction
+
     // Scoreboard first, so the record holds the transmitted symbol the model found
     task automatic score_forever();
       forever begin
@@ -130,6 +168,18 @@ package erd_multi_pkg;
           erd_symbol symbol = monitor.received.pop_front();
           int unmatched = scoreboard.unmatched;
           int sent = -1;
+          if (on_scan(symbol)) begin
+            scan_board.check(symbol);
+            scan_symbols.push_back(symbol);
+            tb_note($sformatf(
+                    "branch %0d: scan channel index %0d, gap %0d, MER %.2f dB",
+                    id,
+                    symbol.index,
+                    symbol.gap,
+                    scan_board.symbol_mer.size() > 0 ? scan_board.symbol_mer[$] : 0.0
+                    ));
+            continue;
+          end
           scoreboard.check(symbol);
           if (scoreboard.unmatched == unmatched && model.aligned && stimulus.find(
               symbol.index + model.index_offset
@@ -186,9 +236,12 @@ package erd_multi_pkg;
   // another branch that arrived within half a symbol period, as a combiner next to the
   // chip would. Carriers are weighted by CSI, x = sum(csi x) / sum(csi), with the plain
   // mean where every CSI is zero. The model applies the same rule to each branch's genie
-  // receiver, in the output format and with CSI from the genie's own estimate.
+  // receiver, in the output format and with CSI from the genie's own estimate. A combiner can
+  // leave branches out, and then takes only the keys that the left-out branches lack, which are
+  // those of a scan.
   class erd_mrc_combiner;
     erd_branch branches[BRANCHES];
+    bit used[BRANCHES] = '{default: 1};
     longint unsigned period_cycles;
     int key_of[BRANCHES][$];
     int position_of[int][BRANCHES];
@@ -292,6 +345,7 @@ package erd_multi_pkg;
       erd_symbol symbol[BRANCHES];
       erd_tx_symbol tx[BRANCHES];
       int sent = -2;
+      int lead = -1;
       int count;
       int size;
       real amplitude[BRANCHES];
@@ -299,17 +353,22 @@ package erd_multi_pkg;
       real csi_model_sum[BRANCHES];
       int gain[BRANCHES];
 
-      // Every branch must carry the key, and the same transmitted symbol
+      // Every branch in use must carry the key, and the same transmitted symbol
+      foreach (branches[b]) begin
+        int position = position_of[key][b];
+        if (!used[b] && position >= 0 && branches[b].tx_index[position] >= 0) return;
+      end
       foreach (branches[b]) begin
         int position = position_of[key][b];
         int found;
+        if (!used[b]) continue;
         if (position < 0) return;
         if (branches[b].tx_index[position] < 0) return;
         if (sent == -2) sent = branches[b].tx_index[position];
         if (branches[b].tx_index[position] != sent) begin
           misaligned++;
           tb_error($sformatf(
-                   "key %0d: branch %0d carries transmitted symbol %0d, branch 0 %0d",
+                   "key %0d: branch %0d carries transmitted symbol %0d, another branch %0d",
                    key,
                    b,
                    branches[b].tx_index[position],
@@ -324,9 +383,11 @@ package erd_multi_pkg;
         gain[b] = branches[b].firmware.committed[symbol[b].epoch].csi_gain;
         csi_design_sum[b] = 0;
         csi_model_sum[b] = 0;
+        lead = lead < 0 ? b : lead;
       end
-      count = tx[0].kind.size();
-      size  = fft_n(mode_e'(tx[0].mode));
+      if (lead < 0) return;
+      count = tx[lead].kind.size();
+      size  = fft_n(mode_e'(tx[lead].mode));
       combined++;
 
       for (int k = 0; k < count; k++) begin
@@ -344,8 +405,16 @@ package erd_multi_pkg;
         real ideal_w = 0;
 
         foreach (branches[b]) begin
-          real model_power = tx[b].model_re[k] ** 2 + tx[b].model_im[k] ** 2;
+          real model_power;
           real estimate_power = 0;
+          x_re[b] = 0;
+          x_im[b] = 0;
+          w[b] = 0;
+          m_re[b] = 0;
+          m_im[b] = 0;
+          v[b] = 0;
+          if (!used[b]) continue;
+          model_power = tx[b].model_re[k] ** 2 + tx[b].model_im[k] ** 2;
 
           // Design output
           x_re[b] = real'(symbol[b].re[k]) / real'(1 << OUT_FRAC);
@@ -370,24 +439,30 @@ package erd_multi_pkg;
             ideal_w += h_re ** 2 + h_im ** 2;
           end
         end
-        if (tx[0].kind[k] != 0) continue;
+        if (tx[lead].kind[k] != 0) continue;
 
         foreach (branches[b]) begin
-          branch_design[b].add(tx[0].tx_re[k], tx[0].tx_im[k], x_re[b], x_im[b]);
-          branch_model[b].add(tx[0].tx_re[k], tx[0].tx_im[k], m_re[b], m_im[b]);
+          if (!used[b]) continue;
+          branch_design[b].add(tx[lead].tx_re[k], tx[lead].tx_im[k], x_re[b], x_im[b]);
+          branch_model[b].add(tx[lead].tx_re[k], tx[lead].tx_im[k], m_re[b], m_im[b]);
         end
         weigh(x_re, x_im, w, sum_re, sum_im);
-        output_mer.add(tx[0].tx_re[k], tx[0].tx_im[k], sum_re, sum_im);
+        output_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], sum_re, sum_im);
         weigh(m_re, m_im, v, sum_re, sum_im);
-        model_mer.add(tx[0].tx_re[k], tx[0].tx_im[k], sum_re, sum_im);
-        ideal_mer.add(tx[0].tx_re[k], tx[0].tx_im[k], ideal_re / ideal_w, ideal_im / ideal_w);
+        model_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], sum_re, sum_im);
+        ideal_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], ideal_re / ideal_w,
+                      ideal_im / ideal_w);
       end
 
       // CSI on average over the symbol: the model within 2 + 10 % of the read value
       foreach (branches[b]) begin
-        real read_mean = csi_design_sum[b] / count;
-        real model_mean = csi_model_sum[b] / count;
-        real ratio = read_mean > 0 ? model_mean / read_mean : 0.0;
+        real read_mean;
+        real model_mean;
+        real ratio;
+        if (!used[b]) continue;
+        read_mean = csi_design_sum[b] / count;
+        model_mean = csi_model_sum[b] / count;
+        ratio = read_mean > 0 ? model_mean / read_mean : 0.0;
         if (ratio < csi_ratio_low) csi_ratio_low = ratio;
         if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         if (model_mean - read_mean > 2.0 + 0.1 * read_mean ||
@@ -411,14 +486,19 @@ package erd_multi_pkg;
               ));
     endfunction
 
-    static function automatic void weigh(real re[BRANCHES], real im[BRANCHES], real w[BRANCHES],
-                                         output real sum_re, output real sum_im);
+    function automatic void weigh(real re[BRANCHES], real im[BRANCHES], real w[BRANCHES],
+                                  output real sum_re, output real sum_im);
       real total = 0;
+      int count = 0;
       sum_re = 0;
       sum_im = 0;
-      foreach (w[b]) total += w[b];
       foreach (w[b]) begin
-        real weight = total > 0 ? w[b] / total : 1.0 / BRANCHES;
+        total += w[b];
+        count += int'(used[b]);
+      end
+      foreach (w[b]) begin
+        real weight = total > 0 ? w[b] / total : 1.0 / count;
+        if (!used[b]) continue;
         sum_re += weight * re[b];
         sum_im += weight * im[b];
       end
@@ -432,7 +512,7 @@ package erd_multi_pkg;
     function automatic real best_branch_db();
       real best = -100.0;
       foreach (branch_design[b])
-      if (branch_design[b].db_value() > best) best = branch_design[b].db_value();
+      if (used[b] && branch_design[b].db_value() > best) best = branch_design[b].db_value();
       return best;
     endfunction
   endclass

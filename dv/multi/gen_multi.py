@@ -75,12 +75,14 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case", help="case description (JSON) with a branches field")
     parser.add_argument("-o", "--out", required=True, help="output folder")
+    parser.add_argument("--maps", help="folder of carrier_map.json, by default that of the case")
     args = parser.parse_args()
     case_path = pathlib.Path(args.case)
     case = erd_gen.load_case(case_path)
     branches = int(case.get("branches", 4))
     out_dir = pathlib.Path(args.out)
     out_dir.mkdir(parents=True, exist_ok=True)
+    map_dir = pathlib.Path(args.maps) if args.maps else case_path.parent
 
     # Common front-end gain: a first pass finds each branch's gain, the second applies the
     # smallest to all, so the noise has one level in LSB and CSI weights give true MRC
@@ -88,13 +90,13 @@ def main():
     with tempfile.TemporaryDirectory() as scratch:
         for branch in range(branches):
             params, _ = generate_branch(case, branch, case["level_dbfs"], pathlib.Path(scratch) / str(branch),
-                                        case_path.parent)
+                                        map_dir)
             gains.append(params["amplitude"])
     common = min(gains)
     truths = []
     for branch in range(branches):
         level = case["level_dbfs"] + 20 * math.log10(common / gains[branch])
-        params, truth = generate_branch(case, branch, level, out_dir / f"branch{branch}", case_path.parent)
+        params, truth = generate_branch(case, branch, level, out_dir / f"branch{branch}", map_dir)
         if abs(params["amplitude"] / common - 1) > 1e-9:
             raise SystemExit(f"branch {branch}: tone amplitude {params['amplitude']} against {common}")
         truths.append(truth)
@@ -148,6 +150,17 @@ def main():
     figures["csi_mean"] = float(csi_values.mean())
     figures["csi_zero_fraction"] = float(np.mean(csi_values == 0))
     figures["csi_full_fraction"] = float(np.mean(csi_values == CSI_MAX))
+    # Second channel for a background scan: its own transmitter, channel, offsets and timing
+    if case.get("scan"):
+        scan_case = {key: value for key, value in case.items() if key not in ("scan", "branches")}
+        scan_case.update(case["scan"])
+        params, truth = erd_gen.generate(scan_case, out_dir / "scan", map_dir)
+        genie.run(out_dir / "scan")
+        if (params["mode"], params["guard"]) != (case["mode"], case["guard"]):
+            raise SystemExit("the scan channel must use the mode and guard of the live one")
+        figures["scan_cfo_carriers"] = params["cfo_carriers"]
+        figures["scan_symbols"] = len(truth)
+
     with open(out_dir / "multi.txt", "w") as handle:
         for key, value in figures.items():
             handle.write(f"{key} {float(value)!r}\n")

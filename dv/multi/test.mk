@@ -4,6 +4,7 @@ MULTI_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/multi/erd_multi_
 	dv/multi/erd_multi_checks.sv dv/multi/erd_multi_top.sv
 MULTI_TB_FLAGS := --timescale 1ps/1ps --top-module erd_multi_top
 MULTI_RUN := dv/multi/run_multi.sh
+MULTI_CASES := dv/multi/cases
 
 # The 2K build only, without coverage. A failed build leaves "failed" in the stamp, so the
 # tests report FAIL.
@@ -18,6 +19,12 @@ $(BUILD)/multi/gen/%/stamp: $(GEN_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_mult
 	@if $(PYTHON) dv/multi/gen_multi.py $< -o $(@D) > $(@D)/gen.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
+# Cases with a second channel for the scan; the carrier map is the common one
+$(BUILD)/multi/gen/%/stamp: $(MULTI_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_multi.py
+	@mkdir -p $(@D)
+	@if $(PYTHON) dv/multi/gen_multi.py $< -o $(@D) --maps $(GEN_CASES) > $(@D)/gen.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
+
 # $(1) test, $(2) case, $(3) plusargs
 define multi_test
 TESTS += $(1)
@@ -27,3 +34,11 @@ endef
 
 # Maximum-ratio combining of four Rayleigh branches
 $(eval $(call multi_test,multi_mrc_2k,multi_mrc_2k,+MIN_SYMBOLS=10 +MRC_GAIN_DB=6.0 +MER_MARGIN=1.0 +MAX_KCYCLES=2400))
+
+# Background scan on branch 1: a run without and a run with the scan, beats of the others compared
+$(BUILD)/results/multi_scan_2k.result: $(BUILD)/multi/sim/stamp $(BUILD)/multi/gen/multi_scan_2k/stamp \
+    dv/multi/run_scan.sh dv/multi/compare_beats.py
+	@dv/multi/run_scan.sh $(BUILD) multi_scan_2k multi_scan_2k '$(VL_RUN_FLAGS)' +SCAN_BRANCH=1 \
+	  +SCAN_SLOT=1 +PARK_AFTER=8 +RETUNE_RISE=3000 +RETUNE_FALL=200 +MIN_SYMBOLS=10 \
+	  +MIN_SCAN_SYMBOLS=4 +MRC_GAIN_DB=6.0 +MER_MARGIN=1.0 +MAX_KCYCLES=2600
+TESTS += multi_scan_2k
