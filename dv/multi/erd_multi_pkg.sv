@@ -18,6 +18,8 @@ package erd_multi_pkg;
     int unsigned fall_clocks = 200;
     int unsigned retunes;
     int unsigned presented;
+    int unsigned last_slot;
+    int switch_parity = -1;
     bit fresh;
     longint unsigned moved_cycle[$];
     int unsigned first_slot[$];
@@ -32,6 +34,7 @@ package erd_multi_pkg;
     function automatic void present(int unsigned slot);
       erd_case source = channels[tuned];
       presented++;
+      last_slot = slot;
       if (fresh) begin
         first_slot.push_back(slot);
         fresh = 0;
@@ -51,7 +54,8 @@ package erd_multi_pkg;
 
     // The old channel keeps arriving while the tuner settles. The switch is placed in the clock
     // after a sample, so the first sample of the new channel is the next slot on either side
-    // of the branch's acknowledge synchronizer.
+    // of the branch's acknowledge synchronizer. With switch_parity set, that slot also has the
+    // given parity, which lets a test put the new channel's guard on an even sample.
     task automatic follow();
       vif.retune_ack = 1'b0;
       forever begin
@@ -66,7 +70,9 @@ package erd_multi_pkg;
             tb_error($sformatf("branch %0d: retune request with no channel to go to", id));
           repeat (rise_clocks) @(posedge vif.clk);
           seen = presented;
-          while (presented == seen) @(posedge vif.clk);
+          while (presented == seen ||
+                 (switch_parity >= 0 && (last_slot + 1) % 2 != switch_parity))
+            @(posedge vif.clk);
           #(urange(100, 3000));
           if (target >= 0 && target < channels.size()) tuned = target;
           fresh = 1;
@@ -123,6 +129,7 @@ package erd_multi_pkg;
     erd_symbol scan_symbols[$];
     longint unsigned scan_from = '1;
     longint unsigned scan_to = '1;
+    int unsigned needless_gaps;
 
     function new(int id, virtual erd_tb_if vif, string dir);
       this.id = id;
@@ -179,6 +186,12 @@ package erd_multi_pkg;
                     scan_board.symbol_mer.size() > 0 ? scan_board.symbol_mer[$] : 0.0
                     ));
             continue;
+          end
+          // GAP marks a break, and an index one on from the last is none
+          if (symbol.gap && symbols.size() > 0 && symbol.index == symbols[$].index + 1) begin
+            needless_gaps++;
+            tb_note($sformatf("branch %0d: GAP on index %0d right after %0d", id, symbol.index,
+                              symbols[$].index));
           end
           scoreboard.check(symbol);
           if (scoreboard.unmatched == unmatched && model.aligned && stimulus.find(

@@ -201,6 +201,11 @@ module erd_multi_top
     expect_that(board.checked >= min_symbols, $sformatf(
                 "branch %0d: %0d symbols out, at least %0d expected", b, board.checked, min_symbols));
     expect_that(board.drop_flags == 0, $sformatf("branch %0d: %0d drop flags", b, board.drop_flags));
+    expect_that(branches[b].needless_gaps == 0, $sformatf(
+                "branch %0d: %0d GAP flags on an index right after the previous one",
+                b,
+                branches[b].needless_gaps
+                ));
     if (board.checked > 0)
       expect_that(board.csi_ratio_low >= 0.5 && board.csi_ratio_high <= 2.0, $sformatf(
                   "branch %0d: CSI %.2f..%.2f times the true-channel model",
@@ -368,6 +373,7 @@ module erd_multi_top
                       "scan channel: SCO_EST %.2f ppm, true 0", real'($signed(data)) / (2.0 ** 30) * 1e6
                       ));
     read_register(branch, REG_SCAN, data);
+    figures.push_back($sformatf("SCAN 0x%02h while parked", data[7:0]));
     expect_that(data[1+slot] && int'(data[4]) == slot, $sformatf(
                 "SCAN reads 0x%02h while slot %0d is parked", data[7:0], slot));
   endtask
@@ -378,6 +384,9 @@ module erd_multi_top
     int hold_periods = plusarg_int("SCAN_HOLD_PERIODS", 6);
     int refusals = 0;
     int wrong_state = 0;
+    int state_reads[int];
+    logic [31:0] last_status = '1;
+    string line;
     int live_before;
     int offset_before;
     int last_index;
@@ -388,8 +397,10 @@ module erd_multi_top
     logic [31:0] status;
     bit error;
 
-    // Park, retried while the block has no measured symbol rate yet
+    // Park, retried while the block has no measured symbol rate yet. The scan channel's guard
+    // starts on an even count, so TIMING_EST has a whole-sample truth.
     branch.tuner.target = 1;
+    branch.tuner.switch_parity = $rtoi(2.0 * branch.scan_case.symbols[0].boundary + 0.5) % 2;
     do begin
       branch.apb.write(REG_SCAN, 32'(1 | (slot << 4)), error);
       if (error) begin
@@ -417,6 +428,10 @@ module erd_multi_top
       cycles(2048);
       branch.firmware.read_status(status);
       if (status[11:8] != ACQ_SCAN) wrong_state++;
+      state_reads[int'(status[11:8])]++;
+      if (status[11:0] != last_status[11:0])
+        tb_note($sformatf("branch %0d: STATUS 0x%08h while parked", branch.id, status));
+      last_status = status;
     end while (!status[0] && cycle - moved < lock_periods * period);
     expect_that(status[0] == 1'b1, $sformatf(
                 "no LOCK on the scan channel within %0d symbol periods", lock_periods));
@@ -433,7 +448,14 @@ module erd_multi_top
       cycles(2048);
       branch.firmware.read_status(status);
       if (status[11:8] != ACQ_SCAN) wrong_state++;
+      state_reads[int'(status[11:8])]++;
+      if (status[11:0] != last_status[11:0])
+        tb_note($sformatf("branch %0d: STATUS 0x%08h while parked", branch.id, status));
+      last_status = status;
     end
+    line = "ACQ_STATE while parked:";
+    foreach (state_reads[state]) line = {line, $sformatf(" %0d (%0d reads)", state, state_reads[state])};
+    figures.push_back(line);
     expect_that(wrong_state == 0, $sformatf(
                 "ACQ_STATE other than scan in %0d reads while parked", wrong_state));
 
@@ -441,9 +463,17 @@ module erd_multi_top
     live_before = branch.symbols.size();
     last_index = live_before > 0 ? branch.symbols[live_before-1].index : 0;
     branch.tuner.target = 0;
+    branch.tuner.switch_parity = -1;
     branch.apb.write(REG_SCAN, 32'h2, error);
     branch.scan_to = cycle;
-    expect_that(!error, "SCAN.RESTORE refused");
+    if (error) begin
+      logic [31:0] scan_status;
+      read_register(branch, REG_SCAN, scan_status);
+      read_register(branch, REG_STATUS, status);
+      expect_that(0, $sformatf(
+                  "SCAN.RESTORE refused, SCAN 0x%02h, STATUS 0x%08h", scan_status[7:0], status));
+      return;
+    end
     while (branch.tuner.moved_cycle.size() < 2 && cycle - branch.scan_to < 16 * period)
       @(posedge clk);
     expect_that(branch.tuner.moved_cycle.size() >= 2, "no retune after the restore");
@@ -488,6 +518,7 @@ module erd_multi_top
       expect_that(position >= 0 && window <= plusarg_real("RESTORE_LIMIT", 4.0), $sformatf(
                   "first data window %.2f symbol periods after the tuner came back", window));
     end
+    check_restored(branch);
   endtask
 
   // Registers of every branch once the stream has ended
@@ -497,7 +528,6 @@ module erd_multi_top
       logic [31:0] data;
       int retune_timeouts;
       int warm_fails;
-      real carriers_read;
       read_register(branch, REG_COUNT + 12'(4 * 10), data);
       retune_timeouts = int'(data[15:0]);
       read_register(branch, REG_COUNT + 12'(4 * 11), data);
@@ -509,33 +539,34 @@ module erd_multi_top
       if (b != scan_branch) begin
         read_register(branch, REG_SCAN, data);
         expect_that(data == 0, $sformatf("branch %0d: SCAN reads 0x%08h", b, data));
-        continue;
       end
-
-      // The restored context is the live channel's, integer offset included
-      read_register(branch, REG_STATUS, data);
-      expect_that(data[0] && (data[11:8] == ACQ_TRACK || data[11:8] == ACQ_LOCKED), $sformatf(
-                  "branch %0d: STATUS 0x%08h at the end", b, data));
-      read_register(branch, REG_CFO_EST, data);
-      carriers_read = real'($signed(data)) / (2.0 ** 32) * branch.stimulus.param["fft_size"];
-      read_register(branch, REG_INT_EST, data);
-      figures.push_back($sformatf(
-                        "branch %0d at the end: CFO_EST %.4f carriers, INT_EST %0d, true %.4f carriers",
-                        b,
-                        carriers_read,
-                        $signed(
-                            data[INT_OFS_W-1:0]
-                        ),
-                        branch.stimulus.param["cfo_carriers"]
-                        ));
-      expect_that(int'($signed(data[INT_OFS_W-1:0])) ==
-                      $rtoi($floor(branch.stimulus.param["cfo_carriers"] + 0.5)), $sformatf(
-                  "branch %0d: INT_EST %0d at the end", b, $signed(data[INT_OFS_W-1:0])));
-      expect_that(
-          carriers_read - branch.stimulus.param["cfo_carriers"] < 0.05 &&
-              branch.stimulus.param["cfo_carriers"] - carriers_read < 0.05, $sformatf(
-          "branch %0d: CFO_EST %.4f carriers at the end", b, carriers_read));
     end
+  endtask
+
+  // The restored context is the live channel's, integer offset included
+  task automatic check_restored(erd_branch branch);
+    logic [31:0] data;
+    real carriers_read;
+    real truth_carriers = branch.stimulus.param["cfo_carriers"];
+    int integer_offset;
+    read_register(branch, REG_STATUS, data);
+    expect_that(data[11:8] == ACQ_TRACK || data[11:8] == ACQ_LOCKED, $sformatf(
+                "branch %0d: STATUS 0x%08h after the restore", branch.id, data));
+    read_register(branch, REG_CFO_EST, data);
+    carriers_read = real'($signed(data)) / (2.0 ** 32) * branch.stimulus.param["fft_size"];
+    read_register(branch, REG_INT_EST, data);
+    integer_offset = int'($signed(data[INT_OFS_W-1:0]));
+    figures.push_back($sformatf(
+                      "after the restore: CFO_EST %.4f carriers, INT_EST %0d, true %.4f carriers",
+                      carriers_read,
+                      integer_offset,
+                      truth_carriers
+                      ));
+    expect_that(integer_offset == $rtoi($floor(truth_carriers + 0.5)), $sformatf(
+                "branch %0d: INT_EST %0d after the restore", branch.id, integer_offset));
+    expect_that(carriers_read - truth_carriers < 0.05 && truth_carriers - carriers_read < 0.05,
+                $sformatf("branch %0d: CFO_EST %.4f carriers after the restore", branch.id,
+                          carriers_read));
   endtask
 
   // Background scan on one branch while the others run on. With +SCAN=0 the same run goes

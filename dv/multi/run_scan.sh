@@ -35,18 +35,24 @@ verdict() {
   esac
 }
 
+# The two runs go side by side
 for scan in 0 1; do
   run_log=$log
   [ $scan -eq 0 ] && run_log=$results/$test.reference.log
   # shellcheck disable=SC2086
   "$build/multi/sim/obj/erd_multi" $run_flags +verilator+seed+7 +CASE="$build/multi/gen/$case_name" \
-    +TEST=scan +SCAN=$scan +DUMP="$dumps/scan$scan" "$@" > "$run_log" 2>&1
-  outcome=$(verdict "$run_log" $?)
-  case $outcome in
-    PASS*) ;;
-    *) [ $scan -eq 0 ] && fail "run without the scan: ${outcome#FAIL }" || fail "${outcome#FAIL }" ;;
-  esac
+    +TEST=scan +SCAN=$scan +DUMP="$dumps/scan$scan" "$@" > "$run_log" 2>&1 &
+  pids[$scan]=$!
 done
+wait "${pids[0]}"
+status0=$?
+wait "${pids[1]}"
+status1=$?
+
+outcome=$(verdict "$results/$test.reference.log" $status0)
+case $outcome in PASS*) ;; *) fail "run without the scan: ${outcome#FAIL }" ;; esac
+outcome=$(verdict "$log" $status1)
+case $outcome in PASS*) ;; *) fail "${outcome#FAIL }" ;; esac
 
 comparison=$(python3 dv/multi/compare_beats.py "$dumps/scan0" "$dumps/scan1" 2>&1 | tail -1)
 echo "$comparison" >> "$log"
