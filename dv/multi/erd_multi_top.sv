@@ -464,7 +464,7 @@ module erd_multi_top
     last_index = live_before > 0 ? branch.symbols[live_before-1].index : 0;
     branch.tuner.target = 0;
     branch.tuner.switch_parity = -1;
-    branch.apb.write(REG_SCAN, 32'h2, error);
+    branch.apb.write(REG_SCAN, 32'(2 | (slot << 4)), error);
     branch.scan_to = cycle;
     if (error) begin
       logic [31:0] scan_status;

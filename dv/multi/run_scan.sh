@@ -49,16 +49,16 @@ status0=$?
 wait "${pids[1]}"
 status1=$?
 
-outcome=$(verdict "$results/$test.reference.log" $status0)
-case $outcome in PASS*) ;; *) fail "run without the scan: ${outcome#FAIL }" ;; esac
-outcome=$(verdict "$log" $status1)
-case $outcome in PASS*) ;; *) fail "${outcome#FAIL }" ;; esac
-
+# The comparison runs whatever the verdicts, and its line goes into the log and the result
 comparison=$(python3 dv/multi/compare_beats.py "$dumps/scan0" "$dumps/scan1" 2>&1 | tail -1)
 echo "$comparison" >> "$log"
+reference=$(verdict "$results/$test.reference.log" $status0)
+scanned=$(verdict "$log" $status1)
+case $reference in PASS*) ;; *) fail "run without the scan: ${reference#FAIL }; beats: ${comparison#RESULT }" ;; esac
+case $scanned in PASS*) ;; *) fail "${scanned#FAIL }; beats: ${comparison#RESULT }" ;; esac
 case $comparison in
   "RESULT PASS"*) ;;
   *) fail "output beats: ${comparison#RESULT FAIL }" ;;
 esac
-printf 'PASS %s\n%s\n' "$(grep -m1 '^RESULT ' "$log" | cut -d' ' -f3-)" \
+printf 'PASS %s\n%s\n' "${scanned#PASS }" \
   "$( (grep '^FIGURE' "$log" | cut -d' ' -f2-; echo "${comparison#RESULT PASS }") | paste -sd';' -)" > "$result"

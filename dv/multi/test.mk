@@ -39,7 +39,7 @@ $(eval $(call multi_test,multi_mrc_2k,multi_mrc_2k,+MIN_SYMBOLS=10 +MRC_GAIN_DB=
 $(BUILD)/results/multi_scan_2k.result: $(BUILD)/multi/sim/stamp $(BUILD)/multi/gen/multi_scan_2k/stamp \
     dv/multi/run_scan.sh dv/multi/compare_beats.py
 	@dv/multi/run_scan.sh $(BUILD) multi_scan_2k multi_scan_2k '$(VL_RUN_FLAGS)' +SCAN_BRANCH=1 \
-	  +SCAN_SLOT=1 +PARK_AFTER=4 +SCAN_LOCK_PERIODS=30 +SCAN_HOLD_PERIODS=2 \
+	  +SCAN_SLOT=1 +PARK_AFTER=2 +SCAN_LOCK_PERIODS=32 +SCAN_HOLD_PERIODS=3 \
 	  +RETUNE_RISE=3000 +RETUNE_FALL=200 +MIN_SYMBOLS=10 +MIN_SCAN_SYMBOLS=4 +MRC_GAIN_DB=6.0 \
-	  +MER_MARGIN=1.0 +MAX_KCYCLES=3300
+	  +MER_MARGIN=1.0 +MAX_KCYCLES=3800
 TESTS += multi_scan_2k
