@@ -70,9 +70,8 @@ package erd_multi_pkg;
             tb_error($sformatf("branch %0d: retune request with no channel to go to", id));
           repeat (rise_clocks) @(posedge vif.clk);
           seen = presented;
-          while (presented == seen ||
-                 (switch_parity >= 0 && (last_slot + 1) % 2 != switch_parity))
-            @(posedge vif.clk);
+          while (presented == seen || (switch_parity >= 0 && (last_slot + 1) % 2 != switch_parity))
+          @(posedge vif.clk);
           #(urange(100, 3000));
           if (target >= 0 && target < channels.size()) tuned = target;
           fresh = 1;
@@ -190,8 +189,10 @@ package erd_multi_pkg;
           // GAP marks a break, and an index one on from the last is none
           if (symbol.gap && symbols.size() > 0 && symbol.index == symbols[$].index + 1) begin
             needless_gaps++;
-            tb_note($sformatf("branch %0d: GAP on index %0d right after %0d", id, symbol.index,
-                              symbols[$].index));
+            tb_note(
+                $sformatf(
+                "branch %0d: GAP on index %0d right after %0d", id, symbol.index, symbols[$].index
+                ));
           end
           scoreboard.check(symbol);
           if (scoreboard.unmatched == unmatched && model.aligned && stimulus.find(
@@ -463,8 +464,7 @@ package erd_multi_pkg;
         output_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], sum_re, sum_im);
         weigh(m_re, m_im, v, sum_re, sum_im);
         model_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], sum_re, sum_im);
-        ideal_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], ideal_re / ideal_w,
-                      ideal_im / ideal_w);
+        ideal_mer.add(tx[lead].tx_re[k], tx[lead].tx_im[k], ideal_re / ideal_w, ideal_im / ideal_w);
       end
 
       // CSI on average over the symbol: the model within 2 + 10 % of the read value
@@ -502,7 +502,7 @@ package erd_multi_pkg;
     function automatic void weigh(real re[BRANCHES], real im[BRANCHES], real w[BRANCHES],
                                   output real sum_re, output real sum_im);
       real total = 0;
-      int count = 0;
+      int  count = 0;
       sum_re = 0;
       sum_im = 0;
       foreach (w[b]) begin

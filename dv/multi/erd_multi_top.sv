@@ -63,8 +63,14 @@ module erd_multi_top
 
     always @(posedge clk) begin
       if (dump_file != 0 && tb_if.m_tvalid === 1'b1 && tb_if.m_tready === 1'b1)
-        $fwrite(dump_file, "%0d %012h %0d %0d\n", erd_tb_pkg::cycle, tb_if.m_tdata, tb_if.m_tuser,
-                tb_if.m_tlast);
+        $fwrite(
+            dump_file,
+            "%0d %012h %0d %0d\n",
+            erd_tb_pkg::cycle,
+            tb_if.m_tdata,
+            tb_if.m_tuser,
+            tb_if.m_tlast
+        );
     end
 
     final if (dump_file != 0) $fclose(dump_file);
@@ -199,8 +205,10 @@ module erd_multi_top
     erd_scoreboard board = branches[b].scoreboard;
     tb_note($sformatf("branch %0d: %s", b, board.mer_summary()));
     expect_that(board.checked >= min_symbols, $sformatf(
-                "branch %0d: %0d symbols out, at least %0d expected", b, board.checked, min_symbols));
-    expect_that(board.drop_flags == 0, $sformatf("branch %0d: %0d drop flags", b, board.drop_flags));
+                "branch %0d: %0d symbols out, at least %0d expected", b, board.checked, min_symbols
+                ));
+    expect_that(board.drop_flags == 0, $sformatf("branch %0d: %0d drop flags", b, board.drop_flags
+                ));
     expect_that(branches[b].needless_gaps == 0, $sformatf(
                 "branch %0d: %0d GAP flags on an index right after the previous one",
                 b,
@@ -337,9 +345,9 @@ module erd_multi_top
                       integer_offset,
                       truth_carriers
                       ));
-    expect_that(carriers_read - truth_carriers < tolerance &&
-                    truth_carriers - carriers_read < tolerance, $sformatf(
-                "scan channel: CFO_EST %.4f carriers, true %.4f", carriers_read, truth_carriers));
+    expect_that(
+        carriers_read - truth_carriers < tolerance && truth_carriers - carriers_read < tolerance,
+        $sformatf("scan channel: CFO_EST %.4f carriers, true %.4f", carriers_read, truth_carriers));
     expect_that(integer_offset == $rtoi($floor(truth_carriers + 0.5)), $sformatf(
                 "scan channel: INT_EST %0d for %.4f carriers", integer_offset, truth_carriers));
 
@@ -357,21 +365,20 @@ module erd_multi_top
                       branch.tuner.first_slot[0],
                       error
                       ));
-    expect_that(error > -1.0 && error < 1.0, $sformatf(
-                "scan channel: TIMING_EST %0d is %.1f samples from the true %.1f",
-                data[13:0],
-                error,
-                truth
-                ));
+    expect_that(
+        error > -1.0 && error < 1.0, $sformatf(
+        "scan channel: TIMING_EST %0d is %.1f samples from the true %.1f", data[13:0], error, truth
+        ));
 
     read_register(branch, REG_DETECT, data);
-    expect_that(int'(data[1:0]) == int'(second.param["mode"]) &&
-                    int'(data[3:2]) == int'(second.param["guard"]), $sformatf(
-                "scan channel: DETECT mode %0d guard %0d", data[1:0], data[3:2]));
+    expect_that(
+        int'(data[1:0]) == int'(second.param["mode"]) &&
+                    int'(data[3:2]) == int'(second.param["guard"]),
+        $sformatf("scan channel: DETECT mode %0d guard %0d", data[1:0], data[3:2]));
     read_register(branch, REG_SCO_EST, data);
-    figures.push_back($sformatf(
-                      "scan channel: SCO_EST %.2f ppm, true 0", real'($signed(data)) / (2.0 ** 30) * 1e6
-                      ));
+    figures.push_back(
+        $sformatf("scan channel: SCO_EST %.2f ppm, true 0", real'($signed(data)) / (2.0 ** 30) * 1e6
+        ));
     read_register(branch, REG_SCAN, data);
     figures.push_back($sformatf("SCAN 0x%02h while parked", data[7:0]));
     expect_that(data[1+slot] && int'(data[4]) == slot, $sformatf(
@@ -416,8 +423,7 @@ module erd_multi_top
             ));
 
     // Drain and retune
-    while (branch.tuner.moved_cycle.size() < 1 && cycle - parked_at < 16 * period)
-      @(posedge clk);
+    while (branch.tuner.moved_cycle.size() < 1 && cycle - parked_at < 16 * period) @(posedge clk);
     expect_that(branch.tuner.moved_cycle.size() >= 1, "no retune after the park");
     if (branch.tuner.moved_cycle.size() < 1) return;
     moved = branch.tuner.moved_cycle[0];
@@ -454,7 +460,8 @@ module erd_multi_top
       last_status = status;
     end
     line = "ACQ_STATE while parked:";
-    foreach (state_reads[state]) line = {line, $sformatf(" %0d (%0d reads)", state, state_reads[state])};
+    foreach (state_reads[state])
+      line = {line, $sformatf(" %0d (%0d reads)", state, state_reads[state])};
     figures.push_back(line);
     expect_that(wrong_state == 0, $sformatf(
                 "ACQ_STATE other than scan in %0d reads while parked", wrong_state));
@@ -565,8 +572,8 @@ module erd_multi_top
     expect_that(integer_offset == $rtoi($floor(truth_carriers + 0.5)), $sformatf(
                 "branch %0d: INT_EST %0d after the restore", branch.id, integer_offset));
     expect_that(carriers_read - truth_carriers < 0.05 && truth_carriers - carriers_read < 0.05,
-                $sformatf("branch %0d: CFO_EST %.4f carriers after the restore", branch.id,
-                          carriers_read));
+                $sformatf(
+                "branch %0d: CFO_EST %.4f carriers after the restore", branch.id, carriers_read));
   endtask
 
   // Background scan on one branch while the others run on. With +SCAN=0 the same run goes
@@ -595,9 +602,9 @@ module erd_multi_top
     while (air.running) @(posedge clk);
     wait_quiet();
     foreach (branches[b]) check_branch(b, min_symbols);
-    expect_that(branch.scoreboard.gap_flags == (scanning ? 2 : 1), $sformatf(
-                "branch %0d: %0d GAP flags on the live channel", scan_branch,
-                branch.scoreboard.gap_flags));
+    expect_that(
+        branch.scoreboard.gap_flags == (scanning ? 2 : 1), $sformatf(
+        "branch %0d: %0d GAP flags on the live channel", scan_branch, branch.scoreboard.gap_flags));
 
     // Scanned channel, if the branch delivered any of it
     if (scanning) begin
@@ -668,7 +675,8 @@ module erd_multi_top
       branches[b] = new(b, branch_vif[b], $sformatf("%s/branch%0d", case_dir, b));
       if (!branches[b].load()) finish_test($sformatf("cannot load branch %0d", b));
       if (test_name == "scan" && b == plusarg_int("SCAN_BRANCH", 1)) begin
-        if (!branches[b].load_scan({case_dir, "/scan"})) finish_test("cannot load the scan channel");
+        if (!branches[b].load_scan({case_dir, "/scan"}))
+          finish_test("cannot load the scan channel");
         branches[b].tuner.rise_clocks = plusarg_int("RETUNE_RISE", 3000);
         branches[b].tuner.fall_clocks = plusarg_int("RETUNE_FALL", 200);
       end
