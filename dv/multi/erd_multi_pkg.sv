@@ -318,6 +318,18 @@ package erd_multi_pkg;
                 best_key = key_of[b][s];
               end
             end
+
+            // A branch that restarts a little ahead of the others, as after a scan, finds its
+            // partner later in a run that keeps its offset
+            for (int s = next[b]; have_offset[b] && s < branches[b].symbols.size(); s++) begin
+              longint distance = longint'(branches[b].symbols[s].first_cycle) - longint'(earliest);
+              if (branches[b].symbols[s].gap || distance >= longint'(period_cycles / 2)) break;
+              if (distance < 0) distance = -distance;
+              if (best_distance < 0 || distance < best_distance) begin
+                best_distance = distance;
+                best_key = wrap(branches[b].symbols[s].index + offset[b]);
+              end
+            end
           end
           if (best_distance >= 0 && best_distance < longint'(period_cycles / 2)) begin
             offset[pick] = best_key - symbol.index;
