@@ -304,8 +304,12 @@ package erd_multi_pkg;
         if (pick < 0) break;
         symbol = branches[pick].symbols[next[pick]];
 
-        // A run starts at a GAP: take the offset from the nearest keyed symbol of another branch
-        if (symbol.gap || !have_offset[pick]) begin
+        // A run starts at a GAP: take the offset from the nearest keyed symbol of another branch.
+        // A GAP on the next index breaks no run (the branch check counts it), and drained
+        // symbols come out early, so it keeps the offset.
+        if ((symbol.gap && !(next[pick] > 0 &&
+                             symbol.index == branches[pick].symbols[next[pick]-1].index + 1)) ||
+            !have_offset[pick]) begin
           longint best_distance = -1;
           int best_key = 0;
           foreach (branches[b]) begin
