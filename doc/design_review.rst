@@ -62,16 +62,22 @@ First review
      - A mode or map commit mid-stream leaves held symbols interpolated with
        the new configuration
      - serious
-     - Restart commits flush and restart under the new bank, and every unit
-       reads the bank named in the tag
-     - ``cfg_unit``, ``acq_2k_g32_restart``, ``top_commit_sweep``, ``top_mode_change``
+     - Restart commits drain the held symbols under the old bank, then
+       restart cold under the new bank, and every unit reads the bank named
+       in the tag
+     - ``cfg_unit``, ``acq_2k_g32_restart``, ``sbm_unit``, ``top_restart_map_2k``,
+       ``top_restart_boost_2k``, ``top_bandwidth_2k``, ``top_mode_change``,
+       ``top_commit_sweep``. A change of the scattered-pilot pattern
+       (``top_restart_pilot_2k``) fails because the estimator handles the
+       12/3 pattern only (known issue)
    * - DR-08
      - The map bank flips on every commit, so a gain-only commit after a map
        commit selects the stale map
      - serious
      - Map bank bit of its own, flipped only when the idle map bank was
        written since the last commit
-     - ``cfg_unit``, ``top_regs``
+     - ``cfg_unit``, ``top_regs``, ``top_restart_map_2k`` (a gain-only commit after the map
+       commit keeps the new map, lock and output)
    * - DR-09
      - The CPE ignores window shifts, and a 2-sample slip in 8K reads near π
      - serious
@@ -144,7 +150,7 @@ Second review
      - Restore raises a retune request for the parked channel, keeps the
        parked symbol timer running, stops all output when the restore is
        asked for, and starts warm verify only after the acknowledge
-     - ``acq_2k_scan_restore`` (acknowledge three periods late), ``erd_acq_ctx`` and ``sim_acq_ctx`` (``make formal``). No top-level scan test yet
+     - ``acq_2k_scan_restore`` (acknowledge three periods late), ``erd_acq_ctx`` and ``sim_acq_ctx`` (``make formal``), ``top_scan_late_ack_2k`` (restore acknowledged 147,456 clocks late, nothing of the scanned channel output after the restore)
    * - SR-3
      - 8K drain at sleep with a sink at one beat in 8 clocks: the three
        drained symbols arrive 7,000 clocks apart and all three are dropped

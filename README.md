@@ -30,19 +30,19 @@ state information. The chip carries four instances, one per antenna.
 | Feature | State |
 | --- | --- |
 | DC removal, cubic Farrow resampler with NCO (two outputs per input slot), half-band 2:1, derotator with 32-bit phase and 16-bit sine and cosine, slip/stuff | built, unit-tested |
-| Cyclic-prefix ML timing metric with recursive sums, fine timing over L symbols, fractional CFO by CORDIC | built |
+| Cyclic-prefix ML timing metric with recursive sums, fine timing over L symbols, fractional CFO by CORDIC on a low-passed lag-N correlation | built |
 | Blind detection of all twelve mode and guard pairs (four in the 2K build), tracking monitor | built |
 | Cold acquisition: timing, fractional, integer (±32 carriers, continual-pilot correlation), pilot phase, fractional again, then tracking and lock | built |
 | Symbol timer, warm verify, input dropout recovery, drift past the guard, loss of lock and mode change recovery | built |
 | Sleep and wake with drain passes, SRAM retention or power-off in pipeline order | built |
-| Two scan context slots, park and restore, tuner handshake with timeout | built, unit-tested only |
+| Two scan context slots, park and restore, tuner handshake with timeout | built, top-level and four-branch tests (see known issues) |
 | Memory-based 2K/4K/8K FFT, radix-4 with a final radix-2 stage, block floating point, three rotating buffers, 2K window deferral after a size change | built, own testbench |
 | Pilot extraction, PRBS reference, CPE with window-shift ramp, sub-band continual-pilot correlation | built |
 | Least-squares pilot-phase fits, SCO estimator with programmable F and M and histogram mode, CFO and SCO PI loops with two gears, window drift management | built, own testbench |
 | LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate | built |
 | Zero forcing by Newton-Raphson reciprocal, rounded 8-bit CSI | built |
-| Three-symbol parity-banked delay, output framing, one-symbol buffer, whole-symbol drop with flag | built |
-| APB4 registers, shadow and committed banks, double-banked carrier map, epochs, W1C interrupts, twelve event counters | built |
+| Three-symbol parity-banked delay, output framing, one-symbol store-and-forward buffer, whole-symbol drop with flag | built |
+| APB4 registers, shadow and committed banks, double-banked carrier map, epochs, restart commits that drain under the old bank, W1C interrupts, twelve event counters | built |
 
 ## Running
 
@@ -65,7 +65,10 @@ the tests again for coverage.
 Outside CI, `make accept` runs the long acceptance cases (8K tracking, the
 SCO sweep, 8K MER at 200 ppm, blind starts of all twelve pairs, 8K mode
 changes, sleep and dropout), and `make synth` synthesizes the full build with
-the OpenROAD flow and reports timing at the slow corner.
+the OpenROAD flow and reports timing at the slow corner. `make pnr` lays out
+the 2K-maximum build unit by unit (see `syn/README.rst`), and `make gate` and
+`make gate-top` simulate synthesized netlists in Icarus Verilog from an all-X
+start.
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 and
 GNU make must be on the path. Tests listed in `dv/known_failures.txt` are
 reported as known failures and do not fail the run.
@@ -79,7 +82,8 @@ reported as known failures and do not fail the run.
 | `dv/` | testbenches: `fft/` (FFT), `trk/` (tracking unit), `top/` (block), `multi/` (four branches and a combiner), `unit/` (units), `gen/` (NumPy generator and genie receiver), `tests/cases/` |
 | `doc/` | `interface.rst` (ports and registers), `architecture.rst`, `verification.rst`, `design_review.rst` |
 | `sw/erd_regs.h` | register header for firmware |
-| `syn/` | elaboration check, synthesis configuration, constraints and timing scripts |
+| `syn/` | elaboration check, synthesis and layout configuration, constraints, timing and summary scripts |
+| `dv/gate/` | gate-level testbenches of the synthesized netlists |
 | `formal/`, `cov/` | proofs, coverage scripts and exclusions |
 
 ## Measured results
