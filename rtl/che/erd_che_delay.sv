@@ -3,7 +3,8 @@
 // and the least-squares slope over the symbol is the sum of step m weighted by
 // m (M - m), so no absolute phase is needed. The denominator depends only on
 // the pilot count M, which the mode and pilot phase fix, so a per-mode
-// constant turns the sum into the delay in 1/256 of a 1x sample.
+// constant turns the sum into the delay in 1/256 of a 1x sample, counted from
+// the nominal window start, Ng/8 samples before the end of the guard.
 module erd_che_delay
   import erd_pkg::*;
 (
@@ -65,12 +66,21 @@ module erd_che_delay
     endcase
   end
 
+  // The window starts Ng/8 samples early, 256 samples in 8K GI 1/4, which is
+  // past the 128 samples of the output. We add back its pilot step of
+  // 3 * 2**(10 + guard) LSB, so the delay is measured from the nominal window
+  // start and the +-N/24 range of the steps is centred there.
+  logic signed [ANGLE_W-1:0] backoff_step;
+
+  assign backoff_step = ANGLE_W'(3) <<< (10 + int'(i_sp_tag.guard));
+
   // Symbol being received
-  logic                    data_r;
-  sym_tag_t                tag_r;
-  logic     [PILOTS_W-1:0] count_r;
-  logic     [PILOTS_W-1:0] seen_r;
-  logic     [ RECIP_W-1:0] recip_r;
+  logic                       data_r;
+  sym_tag_t                   tag_r;
+  logic        [PILOTS_W-1:0] count_r;
+  logic        [PILOTS_W-1:0] seen_r;
+  logic        [ RECIP_W-1:0] recip_r;
+  logic signed [ ANGLE_W-1:0] backoff_step_r;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -82,10 +92,11 @@ module erd_che_delay
 
   always_ff @(posedge i_clk) begin
     if (i_sp_valid && i_sp.first) begin
-      tag_r   <= i_sp_tag;
+      tag_r <= i_sp_tag;
       count_r <= count;
       recip_r <= recip;
-      seen_r  <= PILOTS_W'(1);
+      backoff_step_r <= backoff_step;
+      seen_r <= PILOTS_W'(1);
     end else if (i_sp_valid) begin
       seen_r <= seen_r + 1'b1;
     end
@@ -266,7 +277,7 @@ module erd_che_delay
       increment_r  <= increment - WEIGHT_W'(2);
       term_first_r <= step_first;
       term_last_r  <= step_last;
-      term_r       <= step * weight;
+      term_r       <= ANGLE_W'(step + backoff_step_r) * weight;
     end
   end
 
