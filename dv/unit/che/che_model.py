@@ -170,11 +170,14 @@ def slip_section(rng, lines, mode, n_fft, n_car, kc):
     return truth
 
 
-def channel_delay(values, carriers, n_fft):
-    """Delay in 1/256 of a 1x sample from the LS slope of the unwrapped pilot
-    phase against k, each step between neighbours taken into +-pi."""
+def channel_delay(values, carriers, n_fft, guard=0):
+    """Delay in 1/256 of a 1x sample from the nominal window start, from the LS
+    slope of the unwrapped pilot phase against k. Each step between neighbours
+    first gets back the step of the Ng/8 window back-off and is then taken
+    into +-pi."""
     values = np.asarray(values, complex)
-    steps = np.angle(values[1:] * np.conj(values[:-1]))
+    backoff = np.exp(2j * np.pi * 3 * 2.0 ** (guard - 6))
+    steps = np.angle(values[1:] * np.conj(values[:-1]) * backoff)
     phase = np.concatenate([[0.0], np.cumsum(steps)])
     slope = np.polyfit(np.asarray(carriers, float), phase, 1)[0]
     delay = -slope * n_fft / (2 * np.pi)
