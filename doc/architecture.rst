@@ -91,9 +91,20 @@ blind detection of the mode and guard (see `Blind detection`_).
 2. Fine timing. The metric is accumulated over ``L_FINE`` symbols for the
    N + 1 candidate positions centred on the coarse estimate, and the argmax
    of the sum is the start of a symbol's guard interval.
-3. Fractional CFO. The angle of γ summed at that position over ``L_FINE``
-   symbols gives −2π·ε, and the derotator takes it from the next symbol
-   boundary.
+3. Fractional CFO. The angle of a lag-N correlation summed over the guard
+   window at that position over ``L_FINE`` symbols gives −2π·ε, and the
+   derotator takes it from the next symbol boundary. Unlike γ, both samples
+   of every pair first pass a 17-tap third-band low-pass
+   (``erd_cpc_lowpass``, Q10 taps 342, 273, 123, 0, −39, −22, 0, 5, 1 from
+   the centre out), and the products are labelled by their centre tap, so
+   the window does not move. We filter because under a sampling clock
+   offset the receiver's copy of the prefix sits N·ε samples after the lag
+   (1.64 samples at +200 ppm in 8K), where the full-band autocorrelation is
+   −0.21. The angle then turns by half a carrier (−0.40 carriers on an 8K
+   guard 1/4 case whose truth is +0.09) and the integer search fails.
+   After the filter the correlation at that distance is +0.64 and the same
+   case gives +0.089 carriers. The timing metric and blind detection still
+   use the full band.
 4. Integer CFO. Two consecutive windows are captured and the third is
    skipped, so the FFT holds both. ``erd_plt`` forms the continual-pilot
    correlation W(i) = |Σ Y(l, k+i)·Y*(l−1, k+i)| for i from −32 to 32 and
@@ -171,7 +182,11 @@ guard. The channel estimator measures the delay from the phase step between
 neighbouring scattered pilots of the symbol, Y(m)·Y*(m−1), weighted by
 m(M − m) so that the sum equals the least-squares numerator. The
 denominator depends only on the pilot count, which the mode and pilot phase
-fix, so it comes from a small constant table.
+fix, so it comes from a small constant table. Before the weighted sum each
+pilot step gets back the step of the Ng/8 window back-off, 3·2^(10+g) in
+binary angle for guard 1/2^(5−g), so the delay counts from the nominal
+window start. Otherwise the 256-sample back-off of 8K guard 1/4 would
+saturate the ±128-sample delay word, and no slip would ever be asked for.
 
 We use the continual-pilot correlation for the integer step rather than the
 thesis's pilot energy. With a boost of 4/3 a wrong offset still collects at

@@ -451,7 +451,8 @@ Register map
      - ``DELAY_EST``
      - read-only
      - 0
-     - [15:0] smoothed channel delay in the FFT window, signed, in units of
+     - [15:0] smoothed channel delay from the nominal window start (Ng/8
+       samples before the end of the guard interval), signed, in units of
        1/256 of a 1x sample
    * - 0x108
      - ``DETECT``
