@@ -47,6 +47,7 @@ module erd_acq
     input  logic                        i_pwr_off,
     output logic                        o_drain,
     input  logic                        i_drain_done,
+    input  logic                        i_out_empty,
     output logic                        o_pwr_sleep,
     input  logic                        i_pwr_down,
     // Pilot results
@@ -361,6 +362,29 @@ module erd_acq
   assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid && i_enable
       && !i_sleep && !i_restart;
 
+  // A park drain ends only once the output buffer is empty as well. We hold
+  // the retune request until the drained symbols have left, so that no header
+  // of the parked channel follows the request.
+  logic park_draining_r;
+  logic park_passes_done_r;
+  logic park_drain_done;
+
+  assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done)) && i_out_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || park_drain_done) begin
+      park_draining_r    <= 1'b0;
+      park_passes_done_r <= 1'b0;
+    end else begin
+      if (scan_drain) begin
+        park_draining_r <= 1'b1;
+      end
+      if (park_draining_r && i_drain_done) begin
+        park_passes_done_r <= 1'b1;
+      end
+    end
+  end
+
   erd_acq_scan #(
       .NMAX(NMAX)
   ) u_scan (
@@ -372,7 +396,7 @@ module erd_acq
       .i_tracking         (tracking_steady),
       .i_boundary         (at_boundary),
       .o_drain            (scan_drain),
-      .i_drain_done       (i_drain_done),
+      .i_drain_done       (park_drain_done),
       .o_retune_req       (o_retune_req),
       .i_retune_ack       (i_retune_ack),
       .i_freq_acq         (freq),
@@ -677,6 +701,11 @@ module erd_acq
   a_park_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_drain |-> state == ACQ_SCAN)
   else $error("erd_acq: park drain outside a scan");
+
+  a_park_at_measured_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_start |-> rate_valid && (state == ACQ_TRACK || state == ACQ_LOCKED))
+  else $error("erd_acq: park started without tracking at a measured rate");
 
   a_verify_single_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfo_start_verify |-> verifying)

@@ -105,6 +105,7 @@ module erd_acq_scan
   logic req_r;
   logic [1:0] boundaries_r;
   logic [TIMEOUT_W-1:0] wait_r;
+  logic waiting;
   logic timeout;
   logic park_go;
   logic restore_go;
@@ -116,7 +117,8 @@ module erd_acq_scan
   logic ev_timeout_r;
   logic [1:0] valid_r;
 
-  assign timeout = wait_r == TIMEOUT_W'(TIMEOUT_CLKS);
+  assign waiting = state_r inside {SCN_PARK_REQ, SCN_PARK_DROP, SCN_RESTORE_REQ, SCN_RESTORE_DROP};
+  assign timeout = waiting && wait_r == TIMEOUT_W'(TIMEOUT_CLKS - 1);
   assign park_go = state_r == SCN_IDLE && i_park && i_tracking;
   assign restore_go = state_r == SCN_IDLE && !park_go && i_restore && valid_r[i_slot];
   assign save = state_r == SCN_DRAIN && i_drain_done;
@@ -139,11 +141,12 @@ module erd_acq_scan
     end else begin
       drain_r      <= 1'b0;
       timer_load_r <= load;
-      ev_timeout_r <= 1'b0;
-      if (state_r == SCN_PARK_REQ || state_r == SCN_PARK_DROP || state_r == SCN_RESTORE_REQ
-          || state_r == SCN_RESTORE_DROP) begin
-        wait_r <= timeout ? wait_r : wait_r + 1'b1;
+      // A late acknowledge raises RETUNE_TIMEOUT once and the request stays
+      // up, so the branch stays parked until the tuner answers
+      if (waiting && wait_r != TIMEOUT_W'(TIMEOUT_CLKS)) begin
+        wait_r <= wait_r + 1'b1;
       end
+      ev_timeout_r <= timeout;
       if (i_tracking) begin
         restored_r <= 1'b0;
       end
@@ -181,7 +184,8 @@ module erd_acq_scan
         end
         SCN_PARK_REQ: begin
           if (!req_r && !ack) begin
-            req_r <= 1'b1;
+            req_r  <= 1'b1;
+            wait_r <= '0;
           end
           if (req_r && ack) begin
             state_r <= SCN_PARK_DROP;
@@ -191,7 +195,8 @@ module erd_acq_scan
         end
         SCN_RESTORE_REQ: begin
           if (!req_r && !ack) begin
-            req_r <= 1'b1;
+            req_r  <= 1'b1;
+            wait_r <= '0;
           end
           if (load) begin
             state_r <= SCN_RESTORE_DROP;
@@ -207,13 +212,6 @@ module erd_acq_scan
           end
         end
       endcase
-      // A tuner that never answers leaves the branch parked
-      if (timeout) begin
-        state_r      <= SCN_IDLE;
-        req_r        <= 1'b0;
-        wait_r       <= '0;
-        ev_timeout_r <= 1'b1;
-      end
     end
   end
 
@@ -278,9 +276,9 @@ module erd_acq_scan
   assign o_retune_req = req_r;
   assign o_park_start = park_go;
   assign o_park_drained = save;
-  assign o_scan_cold = state_r == SCN_PARK_REQ && req_r && ack && !timeout;
+  assign o_scan_cold = state_r == SCN_PARK_REQ && req_r && ack;
   assign o_restore_start = restore_go;
-  assign o_restore_load = load && !timeout;
+  assign o_restore_load = load;
   assign o_timer_load = timer_load_r;
   assign o_load_freq_acq = slot_q[slot_r].freq_acq;
   assign o_load_freq_trk = slot_q[slot_r].freq_trk;
@@ -304,14 +302,48 @@ module erd_acq_scan
   else $error("erd_acq_scan: request raised before the last acknowledge fell");
 
   a_req_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-      req_r
-  ) |-> $past(
-      ack
-  ) || $past(
-      timeout
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(req_r) |-> $past(ack))
   else $error("erd_acq_scan: request dropped without an acknowledge");
+
+  a_timeout_keeps_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout_r && $past(
+      req_r
+  ) |-> req_r || $past(
+      ack
+  ))
+  else $error("erd_acq_scan: request dropped at a retune timeout");
+
+  a_timeout_stays_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout_r |-> $past(waiting))
+  else $error("erd_acq_scan: retune timeout outside a handshake");
+
+  // One timeout per edge of the handshake
+  logic req_q;
+  scn_state_e state_q;
+  logic raised_r;
+  logic moved;
+
+  assign moved = req_r != req_q || state_r != state_q;
+
+  always_ff @(posedge i_clk) begin
+    req_q   <= req_r;
+    state_q <= state_r;
+    if (!i_rst_n) begin
+      raised_r <= 1'b0;
+    end else if (ev_timeout_r) begin
+      raised_r <= 1'b1;
+    end else if (moved) begin
+      raised_r <= 1'b0;
+    end
+  end
+
+  a_timeout_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout_r |-> !raised_r || moved)
+  else $error("erd_acq_scan: retune timeout raised twice for one edge");
+
+  a_park_needs_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park_start |-> i_tracking)
+  else $error("erd_acq_scan: park accepted without tracking at a measured rate");
 
   a_load_after_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_load |-> ack && req_r)

@@ -201,6 +201,16 @@ module erd_acq_timer
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_coast_start |-> rate_valid_r)
   else $error("erd_acq_timer: coast without a measured rate");
 
+  a_rate_measured :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) $rose(
+      rate_valid_r
+  ) |-> $past(
+      i_load
+  ) || $past(
+      i_measure
+  ))
+  else $error("erd_acq_timer: rate valid without a measurement or a restore");
+
   a_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) pos_r < i_period)
   else $error("erd_acq_timer: position %0d outside the period", pos_r);

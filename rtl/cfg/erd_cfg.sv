@@ -708,6 +708,11 @@ module erd_cfg
       (write_ok && is_scan && i_pwdata[SCAN_RESTORE]) |-> !sleeping)
   else $error("erd_cfg: restore accepted while asleep, going to sleep or waking");
 
+  a_park_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write_ok && is_scan && i_pwdata[SCAN_PARK]) |-> i_scan_ready)
+  else $error("erd_cfg: park accepted while the branch cannot park");
+
   a_read_only_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && i_pwrite && read_only) |->
       o_pslverr)

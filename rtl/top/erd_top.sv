@@ -260,6 +260,7 @@ module erd_top
       .i_sleep         (sleep),
       .o_drain         (drain),
       .i_drain_done    (drain_done),
+      .i_out_empty     (out_free == $bits(out_free)'(NMAX)),
       .o_pwr_sleep     (pwr_sleep),
       .i_pwr_down      (pwr_down),
       .i_pwr_off       (pwr_off),

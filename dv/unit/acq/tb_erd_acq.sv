@@ -9,6 +9,7 @@ module tb_erd_acq;
   localparam int unsigned LOCK_DELAY = 3000;
   localparam int unsigned N_LOSS = 3;
   localparam int unsigned DRAIN_CLOCKS = 3000;
+  localparam int unsigned OUT_CLOCKS = 1500;
   localparam int unsigned PWR_STEP_CLOCKS = 120;
   localparam real CFO_STEP = 0.06;
   localparam real TWO_PI = 6.283185307179586;
@@ -146,6 +147,7 @@ module tb_erd_acq;
       .i_sleep         (sleep),
       .o_drain         (drain),
       .i_drain_done    (drain_done),
+      .i_out_empty     (out_empty),
       .o_pwr_sleep     (pwr_sleep),
       .i_pwr_down      (pwr_down),
       .i_int_done      (int_done),
@@ -376,16 +378,22 @@ module tb_erd_acq;
   end
 
   // Resampler slip and stuff, and the behavioural drain and SRAM power
-  int slips;
-  int drains;
-  int pwr_clocks;
-  int drain_clocks;
+  int   slips;
+  int   drains;
+  int   pwr_clocks;
+  int   drain_clocks;
+  int   out_clocks;
+  logic out_empty;
+
+  // The output buffer still streams the drained symbols for a while
+  assign out_empty = drain_clocks == 0 && out_clocks == 0;
 
   initial begin
     slips = 0;
     drains = 0;
     pwr_clocks = 0;
     drain_clocks = 0;
+    out_clocks = 0;
     pwr_ready = 1'b1;
     pwr_down = 1'b0;
     drain_done = 1'b0;
@@ -408,7 +416,12 @@ module tb_erd_acq;
         drain_clocks = DRAIN_CLOCKS;
       end else if (drain_clocks > 0) begin
         drain_clocks--;
-        if (drain_clocks == 0) drain_done <= 1'b1;
+        if (drain_clocks == 0) begin
+          drain_done <= 1'b1;
+          out_clocks = OUT_CLOCKS;
+        end
+      end else if (out_clocks > 0) begin
+        out_clocks--;
       end
 
       // Five groups one after the other: ready falls with the first, down
@@ -1110,14 +1123,16 @@ module tb_erd_acq;
     if (rst_n && !finished) begin
       if (retune_req && !req_prev && drain_clocks != 0)
         fail("retune request before the drain ended");
+      if (retune_req && !req_prev && scan_step == 1 && !out_empty)
+        fail("retune request while drained symbols are still leaving the output");
       if (retune_req && !req_prev && retune_ack)
         fail("retune request while the acknowledge is high");
-      if (!retune_req && req_prev && !retune_ack && !ev_retune_timeout && timeouts == 0)
+      if (!retune_req && req_prev && !retune_ack)
         fail("retune request dropped without an acknowledge");
       req_prev = retune_req;
       if (ev_retune_timeout) begin
         timeouts++;
-        if (retune_req) fail("request still high after the timeout");
+        if (!retune_req) fail("request dropped at the timeout");
       end
 
       // Nothing of the scanned channel goes out as the restored service
@@ -1157,11 +1172,16 @@ module tb_erd_acq;
             end
           end
           1: begin
-            if (scenario == 7 && timeouts == 1) begin
-              if (status.state != ACQ_SCAN || scan_busy || scan_valid != 2'b10)
-                fail("not parked with slot 1 valid after the timeout");
-              tuner_dead  = 1'b0;
-              tuner_delay = 50;
+            // After the timeout the park still waits, then completes on the late acknowledge
+            if (scenario == 7 && timeouts == 1 && tuner_dead) begin
+              if (status.state != ACQ_SCAN || !scan_busy || !retune_req || scan_valid != 2'b10)
+                fail("not waiting parked with slot 1 valid after the timeout");
+              tuner_dead   = 1'b0;
+              tuner_delay  = 50;
+              scan_windows = 0;
+            end
+            if (scenario == 7 && !tuner_dead && lock_acquired == 2 && scan_windows >= 3 && !scan_busy)
+            begin
               scan_restore <= 1'b1;
               restoring = 1'b1;
               restore_clock = int'(clocks);
@@ -1189,7 +1209,7 @@ module tb_erd_acq;
             end
           end
           2: begin
-            if (lock_acquired == 3 - (scenario == 7 ? 1 : 0) && scan_windows >= 4) finished = 1'b1;
+            if (lock_acquired == 3 && scan_windows >= 4) finished = 1'b1;
           end
           default: ;
         endcase
@@ -1382,7 +1402,7 @@ module tb_erd_acq;
       expected_locks   = scenario == 7 ? 2 : 3;
       if (timeouts != (scenario == 7 ? 1 : 0)) fail($sformatf("%0d retune timeouts", timeouts));
       if (ctx_loads != 1) fail($sformatf("%0d context loads", ctx_loads));
-      if (retunes != (scenario == 7 ? 1 : 2)) fail($sformatf("%0d retunes", retunes));
+      if (retunes != 2) fail($sformatf("%0d retunes", retunes));
       if (scan_valid != 2'b00) fail("slot still valid after the restore");
     end
     if (states.size() != expected.size()) begin
