@@ -98,6 +98,7 @@ module erd_acq
   // Sequencer outputs
   acq_state_e state;
   logic launch;
+  logic relaunch;
   logic run;
   logic setup;
   logic timing_valid;
@@ -203,6 +204,9 @@ module erd_acq
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_run            (run),
+      .i_rebase         (relaunch),
+      .i_mode           (mode_r),
+      .i_guard          (guard_r),
       .i_period         (period),
       .i_theta          (theta_r),
       .i_timing_valid   (timing_valid),
@@ -524,6 +528,7 @@ module erd_acq
       .o_slip_count     (o_slip_count),
       .o_state          (state),
       .o_launch         (launch),
+      .o_relaunch       (relaunch),
       .o_run            (run),
       .o_setup          (setup),
       .o_timing_valid   (timing_valid),

@@ -89,6 +89,7 @@ module erd_acq_seq
     // Control and plan
     output acq_state_e                  o_state,
     output logic                        o_launch,
+    output logic                        o_relaunch,
     output logic                        o_run,
     output logic                        o_setup,
     output logic                        o_timing_valid,
@@ -337,6 +338,7 @@ module erd_acq_seq
   assign o_slip_valid = slip_valid_r;
   assign o_state = ctl_r.state;
   assign o_launch = ctl_r.launch;
+  assign o_relaunch = ctl_r.relaunch;
   assign o_run = ctl_r.run;
   assign o_setup = ctl_r.setup || reload_r;
   assign o_timing_valid = ctl_r.timing_valid;
@@ -390,6 +392,10 @@ module erd_acq_seq
   a_no_plan_parked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scanning |-> !ctl_nxt.win_plan || ctl_r.win_plan)
   else $error("erd_acq_seq: window planned while parked");
+
+  a_relaunch_stops_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_r.relaunch |-> !ctl_r.run && !ctl_r.launch)
+  else $error("erd_acq_seq: relaunch while running or launching");
 
   a_warm_keeps_loops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loop_reset |-> ctl_r.state == ACQ_DETECT)

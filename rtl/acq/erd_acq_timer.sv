@@ -11,37 +11,40 @@ module erd_acq_timer
     parameter  int unsigned NMAX  = 8192,
     localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4)
 ) (
-    input  logic             i_clk,
-    input  logic             i_rst_n,
-    input  logic             i_run,
-    input  logic [POS_W-1:0] i_period,
-    input  logic [POS_W-1:0] i_theta,
-    input  logic             i_timing_valid,
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_run,
+    input  logic               i_rebase,
+    input  mode_e              i_mode,
+    input  guard_e             i_guard,
+    input  logic   [POS_W-1:0] i_period,
+    input  logic   [POS_W-1:0] i_theta,
+    input  logic               i_timing_valid,
     // Samples
-    input  logic             i_valid,
-    input  logic             i_in_valid,
+    input  logic               i_valid,
+    input  logic               i_in_valid,
     // Control from the sequencer
-    input  logic             i_measure,
-    input  logic             i_measure_restart,
-    input  logic             i_coast_start,
-    input  logic             i_resume,
-    input  logic             i_jump,
-    input  logic [POS_W-1:0] i_jump_pos,
-    input  logic             i_jump_back,
-    input  logic             i_watch,
+    input  logic               i_measure,
+    input  logic               i_measure_restart,
+    input  logic               i_coast_start,
+    input  logic               i_resume,
+    input  logic               i_jump,
+    input  logic   [POS_W-1:0] i_jump_pos,
+    input  logic               i_jump_back,
+    input  logic               i_watch,
     // Restore of a parked context
-    input  logic             i_load,
-    input  logic [POS_W-1:0] i_load_pos,
-    input  logic [     23:0] i_load_clocks8,
+    input  logic               i_load,
+    input  logic   [POS_W-1:0] i_load_pos,
+    input  logic   [     23:0] i_load_clocks8,
     // Position and boundaries
-    output logic             o_sample,
-    output logic [POS_W-1:0] o_pos,
-    output logic             o_boundary,
-    output logic             o_coasting,
-    output logic             o_coast_end,
-    output logic             o_rate_valid,
-    output logic [     23:0] o_clocks8,
-    output logic             o_dropout
+    output logic               o_sample,
+    output logic   [POS_W-1:0] o_pos,
+    output logic               o_boundary,
+    output logic               o_coasting,
+    output logic               o_coast_end,
+    output logic               o_rate_valid,
+    output logic   [     23:0] o_clocks8,
+    output logic               o_dropout
 );
 
   localparam int unsigned CLK_W = 24;
@@ -82,9 +85,47 @@ module erd_acq_timer
     end
   end
 
+  // Count since the cold start in every period of the build
+  localparam int unsigned HYPS = 16;
+
+  logic counted;
+  logic [POS_W-1:0] origin_q[HYPS];
+  logic [POS_W-1:0] rebase_pos;
+
+  assign counted = tick || (i_rebase && i_valid);
+
+  for (genvar h = 0; h < HYPS; h++) begin : g_origin
+    localparam mode_e MODE = mode_e'(h / 4);
+    localparam guard_e GUARD = guard_e'(h % 4);
+    localparam int unsigned PERIOD = fft_n(MODE) + guard_len(MODE, GUARD);
+
+    if (h / 4 < 3 && fft_n(MODE) <= NMAX) begin : g_count
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || (!i_run && !i_rebase)) begin
+          origin_q[h] <= '0;
+        end else if (counted) begin
+          origin_q[h] <= (origin_q[h] == POS_W'(PERIOD - 1)) ? '0 : origin_q[h] + 1'b1;
+        end
+      end
+    end else begin : g_none
+      assign origin_q[h] = '0;
+    end
+  end
+
+  // The relaunch after blind detection keeps the cold start's count, so
+  // TIMING_EST has the same origin with and without AUTO
+  always_comb begin
+    rebase_pos = origin_q[{i_mode, i_guard}];
+    if (counted) begin
+      rebase_pos = (rebase_pos == i_period - 1'b1) ? '0 : rebase_pos + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || (!i_run && !i_rebase)) begin
       pos_r <= '0;
+    end else if (i_rebase) begin
+      pos_r <= rebase_pos;
     end else if (i_load) begin
       pos_r <= i_load_pos;
     end else if (tick) begin
