@@ -368,23 +368,33 @@ module erd_acq
 
   // A park drain ends only once the output buffer is empty as well. We hold
   // the retune request until the drained symbols have left, so that no header
-  // of the parked channel follows the request.
+  // of the parked channel follows the request. A sink that takes nothing for
+  // 2^17 clocks does not hold the park any longer, as in the sleep drain.
+  localparam int unsigned OUT_WAIT_CLKS = 1 << 17;
+  localparam int unsigned OUT_WAIT_W = $clog2(OUT_WAIT_CLKS + 1);
+
   logic park_draining_r;
   logic park_passes_done_r;
+  logic [OUT_WAIT_W-1:0] out_wait_r;
   logic park_drain_done;
 
-  assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done)) && i_out_empty;
+  assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done))
+      && (i_out_empty || out_wait_r == OUT_WAIT_W'(OUT_WAIT_CLKS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || park_drain_done) begin
       park_draining_r    <= 1'b0;
       park_passes_done_r <= 1'b0;
+      out_wait_r         <= '0;
     end else begin
       if (scan_drain) begin
         park_draining_r <= 1'b1;
       end
       if (park_draining_r && i_drain_done) begin
         park_passes_done_r <= 1'b1;
+      end
+      if (park_passes_done_r) begin
+        out_wait_r <= out_wait_r + 1'b1;
       end
     end
   end
