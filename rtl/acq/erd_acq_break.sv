@@ -146,13 +146,14 @@ module erd_acq_break
         pulse.coast_start = 1'b0;
       end
     end else if (i_park_start) begin
-      // Park: the current window finishes, then the held symbols drain
+      // Park: the current window finishes, then the held symbols drain. A
+      // window planned before the park still continues the sequence, so the
+      // gap flag is left to the cold start or the restore that follows.
       ctl.state = ACQ_SCAN;
       ctl.step = STEP_A;
       pulse.verify_abort = 1'b1;
       pulse.verify_start = 1'b0;
       ctl.lock = 1'b0;
-      ctl.gap = 1'b1;
       ctl.warm_check = 1'b0;
       ctl.warm_failed = 1'b0;
       ctl.freq_pending = 1'b0;

@@ -917,7 +917,8 @@ module tb_erd_acq;
     asleep_slots = 0;
   end
 
-  // Scenarios 3 and 4 advance one step after a few locked windows each.
+  // Scenarios 3 and 4 advance one step after a few locked windows each, and a
+  // warm gap waits for the symbol rate measured in tracking (scan_ready).
   // Gaps are timed in sample slots, so they follow the stream.
   always @(posedge clk) begin
     slip_req_valid <= 1'b0;
@@ -946,7 +947,7 @@ module tb_erd_acq;
             step = 3;
           end
           3:
-          if (lock_acquired == 2 && step_windows >= 3) begin
+          if (lock_acquired == 2 && step_windows >= 3 && scan_ready) begin
             mute = 1'b1;
             step = 4;
           end
@@ -957,7 +958,7 @@ module tb_erd_acq;
             step_windows = 0;
           end
           5:
-          if (lock_acquired == 3 && step_windows >= 3) begin
+          if (lock_acquired == 3 && step_windows >= 3 && scan_ready) begin
             sleep <= 1'b1;
             cfo_step_from = fed;
             cfo_true = cfo_true + CFO_STEP;
@@ -980,7 +981,7 @@ module tb_erd_acq;
       end else begin
         case (step)
           0:
-          if (lock_acquired == 1 && step_windows >= 3) begin
+          if (lock_acquired == 1 && step_windows >= 3 && scan_ready) begin
             sleep <= 1'b1;
             step = 1;
           end
@@ -997,7 +998,7 @@ module tb_erd_acq;
             step_windows = 0;
           end
           3:
-          if (lock_acquired == 2 && step_windows >= 3) begin
+          if (lock_acquired == 2 && step_windows >= 3 && scan_ready) begin
             mute = 1'b1;
             step = 4;
           end
@@ -1105,7 +1106,7 @@ module tb_erd_acq;
         tuner_count = 0;
         retunes++;
         ack_clock = int'(clocks);
-        if (scenario != 7) switch_channel();
+        switch_channel();
       end
     end else if (!retune_req && retune_ack) begin
       tuner_count++;
@@ -1176,20 +1177,9 @@ module tb_erd_acq;
             if (scenario == 7 && timeouts == 1 && tuner_dead) begin
               if (status.state != ACQ_SCAN || !scan_busy || !retune_req || scan_valid != 2'b10)
                 fail("not waiting parked with slot 1 valid after the timeout");
-              tuner_dead   = 1'b0;
-              tuner_delay  = 50;
-              scan_windows = 0;
+              tuner_dead = 1'b0;
             end
-            if (scenario == 7 && !tuner_dead && lock_acquired == 2 && scan_windows >= 3 && !scan_busy)
-            begin
-              scan_restore <= 1'b1;
-              restoring = 1'b1;
-              restore_clock = int'(clocks);
-              ack_clock = -1;
-              scan_windows = 0;
-              scan_step = 2;
-            end
-            if (scenario != 7 && on_b && lock_acquired == 2 && scan_windows >= 3 && !scan_busy) begin
+            if (on_b && lock_acquired == 2 && scan_windows >= 3 && !scan_busy) begin
               // The scanned channel's estimates are readable
               if (abs_real(
                       residual(status.freq)
@@ -1394,12 +1384,12 @@ module tb_erd_acq;
       };
       expected = '{ACQ_IDLE};
       expected = {expected, cold_states, ACQ_SCAN};
-      if (scenario != 7) expected = {expected, cold_states, ACQ_SCAN};
+      expected = {expected, cold_states, ACQ_SCAN};
       expected.push_back(ACQ_VERIFY);
       if (scenario == 6) expected = {expected, cold_states};
       else expected = {expected, ACQ_TRACK, ACQ_LOCKED};
       expected_flushes = scenario == 6 ? 2 : 1;
-      expected_locks   = scenario == 7 ? 2 : 3;
+      expected_locks   = 3;
       if (timeouts != (scenario == 7 ? 1 : 0)) fail($sformatf("%0d retune timeouts", timeouts));
       if (ctx_loads != 1) fail($sformatf("%0d context loads", ctx_loads));
       if (retunes != 2) fail($sformatf("%0d retunes", retunes));
@@ -1429,7 +1419,7 @@ module tb_erd_acq;
            flushes
            ));
     end
-    if (loop_resets != (scenario == 2 || scenario == 6 ? 3 : scenario == 3 || scenario == 7 ? 1 : 2)) begin
+    if (loop_resets != (scenario == 2 || scenario == 6 ? 3 : scenario == 3 ? 1 : 2)) begin
       fail($sformatf("%0d loop resets", loop_resets));
     end
     if (status.int_offset != int_expected) fail("integer offset in the status");

@@ -42,7 +42,8 @@ $(BUILD)/results/acq_2k_scan_warm_fail.result: ACQ_CASE := --guard 2 --seed 28 -
 $(BUILD)/results/acq_2k_scan_warm_fail.result: ACQ_CASE_B := --guard 2 --seed 29 --offset 2000 --cfo 6.1 --symbols 80
 $(BUILD)/results/acq_2k_scan_warm_fail.result: ACQ_SCENARIO := 6
 $(BUILD)/results/acq_2k_scan_warm_fail.result: ACQ_SHIFT := 2
-$(BUILD)/results/acq_2k_scan_timeout.result: ACQ_CASE := --guard 2 --seed 30 --offset 1100 --cfo 4.05 --symbols 90
+$(BUILD)/results/acq_2k_scan_timeout.result: ACQ_CASE := --guard 2 --seed 30 --offset 1100 --cfo 4.05 --symbols 190
+$(BUILD)/results/acq_2k_scan_timeout.result: ACQ_CASE_B := --guard 2 --seed 31 --offset 1800 --cfo -3.6 --symbols 80
 $(BUILD)/results/acq_2k_scan_timeout.result: ACQ_SCENARIO := 7
 $(BUILD)/results/acq_2k_scan_timeout.result: ACQ_SHIFT := 3
 
