@@ -168,6 +168,11 @@ module erd_top
   assign run = enable && pwr_ready;
   assign in_valid = i_s_axis_tvalid && run;
 
+  // Every cold launch clears the resampler for one clock, as power-up does,
+  // so the 1x count behind TIMING_EST starts from a known input phase
+  logic rsmp_enable;
+  assign rsmp_enable = run && !loop_reset;
+
   erd_cfg u_cfg (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -214,7 +219,7 @@ module erd_top
   erd_rsmp u_rsmp (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_enable    (run),
+      .i_enable    (rsmp_enable),
       .i_in_valid  (in_valid),
       .i_in_data   (i_s_axis_tdata),
       .i_dc_shift  (dc_shift),
