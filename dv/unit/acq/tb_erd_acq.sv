@@ -918,7 +918,9 @@ module tb_erd_acq;
   end
 
   // Scenarios 3 and 4 advance one step after a few locked windows each, and a
-  // warm gap waits for the symbol rate measured in tracking (scan_ready).
+  // warm gap waits for the symbol rate measured in tracking (scan_ready). Sleep
+  // is requested as a window opens, never between a boundary and the window
+  // planned at it.
   // Gaps are timed in sample slots, so they follow the stream.
   always @(posedge clk) begin
     slip_req_valid <= 1'b0;
@@ -958,7 +960,7 @@ module tb_erd_acq;
             step_windows = 0;
           end
           5:
-          if (lock_acquired == 3 && step_windows >= 3 && scan_ready) begin
+          if (lock_acquired == 3 && step_windows >= 3 && scan_ready && win_first) begin
             sleep <= 1'b1;
             cfo_step_from = fed;
             cfo_true = cfo_true + CFO_STEP;
@@ -981,7 +983,7 @@ module tb_erd_acq;
       end else begin
         case (step)
           0:
-          if (lock_acquired == 1 && step_windows >= 3 && scan_ready) begin
+          if (lock_acquired == 1 && step_windows >= 3 && scan_ready && win_first) begin
             sleep <= 1'b1;
             step = 1;
           end
