@@ -363,8 +363,25 @@ module erd_acq
   logic signed [PHASE_W-1:0] load_freq_acq;
   logic [SYM_IDX_W-1:0] load_index;
 
-  assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid && i_enable
-      && !i_sleep && !i_restart;
+  // A park needs 8 tracked periods after a cold start, since the rate saved
+  // with the slot must come from the tracked channel. A restore brings its own.
+  localparam int unsigned TRACKED_PERIODS = 8;
+
+  logic [3:0] tracked_periods_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run && !restore_load) begin
+      tracked_periods_r <= '0;
+    end else if (restore_load) begin
+      tracked_periods_r <= 4'(TRACKED_PERIODS);
+    end else if (at_boundary && (state == ACQ_TRACK || state == ACQ_LOCKED)
+                 && tracked_periods_r != 4'(TRACKED_PERIODS)) begin
+      tracked_periods_r <= tracked_periods_r + 1'b1;
+    end
+  end
+
+  assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid
+      && tracked_periods_r == 4'(TRACKED_PERIODS) && i_enable && !i_sleep && !i_restart;
 
   // A park drain ends only once the output buffer is empty as well. We hold
   // the retune request until the drained symbols have left, so that no header

@@ -314,9 +314,7 @@ module erd_acq_seq
     end
   end
 
-  // The rate is measured in tracking only, so a park or a warm gap in the
-  // first tracked periods finds no rate and is refused or goes cold
-  assign o_measure = ctl_r.timing_valid && tracking;
+  assign o_measure = ctl_r.timing_valid;
   assign o_measure_restart = pulse_r.measure_restart;
   assign o_coast_start = pulse_r.coast_start;
   assign o_resume = verify_wait && (ctl_r.resume || i_in_valid);

@@ -918,7 +918,7 @@ module tb_erd_acq;
   end
 
   // Scenarios 3 and 4 advance one step after a few locked windows each, and a
-  // warm gap waits for the symbol rate measured in tracking (scan_ready). Sleep
+  // warm gap waits until the branch could also park (scan_ready). Sleep
   // is requested as a window opens, never between a boundary and the window
   // planned at it.
   // Gaps are timed in sample slots, so they follow the stream.
