@@ -47,6 +47,7 @@ module erd_acq
     input  logic                        i_pwr_off,
     output logic                        o_drain,
     input  logic                        i_drain_done,
+    input  logic                        i_out_empty,
     output logic                        o_pwr_sleep,
     input  logic                        i_pwr_down,
     // Pilot results
@@ -97,6 +98,7 @@ module erd_acq
   // Sequencer outputs
   acq_state_e state;
   logic launch;
+  logic relaunch;
   logic run;
   logic setup;
   logic timing_valid;
@@ -202,6 +204,9 @@ module erd_acq
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_run            (run),
+      .i_rebase         (relaunch),
+      .i_mode           (mode_r),
+      .i_guard          (guard_r),
       .i_period         (period),
       .i_theta          (theta_r),
       .i_timing_valid   (timing_valid),
@@ -358,8 +363,58 @@ module erd_acq
   logic signed [PHASE_W-1:0] load_freq_acq;
   logic [SYM_IDX_W-1:0] load_index;
 
-  assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid && i_enable
-      && !i_sleep && !i_restart;
+  // A park needs 8 tracked periods after a cold start, since the rate saved
+  // with the slot must come from the tracked channel. A restore brings its own.
+  localparam int unsigned TRACKED_PERIODS = 8;
+
+  logic [3:0] tracked_periods_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !run && !restore_load) begin
+      tracked_periods_r <= '0;
+    end else if (restore_load) begin
+      tracked_periods_r <= 4'(TRACKED_PERIODS);
+    end else if (at_boundary && (state == ACQ_TRACK || state == ACQ_LOCKED)
+                 && tracked_periods_r != 4'(TRACKED_PERIODS)) begin
+      tracked_periods_r <= tracked_periods_r + 1'b1;
+    end
+  end
+
+  assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid
+      && tracked_periods_r == 4'(TRACKED_PERIODS) && i_enable && !i_sleep && !i_restart;
+
+  // A park drain ends only once the output buffer is empty as well. We hold
+  // the retune request until the drained symbols have left, so that no header
+  // of the parked channel follows the request. A sink that takes nothing for
+  // 2^17 clocks does not hold the park any longer, as in the sleep drain.
+  localparam int unsigned OUT_WAIT_CLKS = 1 << 17;
+  localparam int unsigned OUT_WAIT_W = $clog2(OUT_WAIT_CLKS + 1);
+
+  logic park_draining_r;
+  logic park_passes_done_r;
+  logic [OUT_WAIT_W-1:0] out_wait_r;
+  logic park_drain_done;
+
+  assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done))
+      && (i_out_empty || out_wait_r == OUT_WAIT_W'(OUT_WAIT_CLKS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || park_drain_done) begin
+      park_draining_r    <= 1'b0;
+      park_passes_done_r <= 1'b0;
+      out_wait_r         <= '0;
+    end else begin
+      if (scan_drain) begin
+        park_draining_r <= 1'b1;
+      end
+      if (park_draining_r && i_drain_done) begin
+        park_passes_done_r <= 1'b1;
+      end
+      if (park_passes_done_r) begin
+        out_wait_r <= out_wait_r + 1'b1;
+      end
+    end
+  end
 
   erd_acq_scan #(
       .NMAX(NMAX)
@@ -372,7 +427,7 @@ module erd_acq
       .i_tracking         (tracking_steady),
       .i_boundary         (at_boundary),
       .o_drain            (scan_drain),
-      .i_drain_done       (i_drain_done),
+      .i_drain_done       (park_drain_done),
       .o_retune_req       (o_retune_req),
       .i_retune_ack       (i_retune_ack),
       .i_freq_acq         (freq),
@@ -500,6 +555,7 @@ module erd_acq
       .o_slip_count     (o_slip_count),
       .o_state          (state),
       .o_launch         (launch),
+      .o_relaunch       (relaunch),
       .o_run            (run),
       .o_setup          (setup),
       .o_timing_valid   (timing_valid),
@@ -677,6 +733,11 @@ module erd_acq
   a_park_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_drain |-> state == ACQ_SCAN)
   else $error("erd_acq: park drain outside a scan");
+
+  a_park_at_measured_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      park_start |-> rate_valid && (state == ACQ_TRACK || state == ACQ_LOCKED))
+  else $error("erd_acq: park started without tracking at a measured rate");
 
   a_verify_single_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfo_start_verify |-> verifying)
