@@ -65,7 +65,7 @@ module erd_acq_ctx_props #(
       if (acked_r && since_r != '1) begin
         since_r <= since_r + 1'b1;
       end
-      if (i_timer_load || i_ev_timeout) begin
+      if (i_timer_load) begin
         restoring_r <= 1'b0;
         acked_r     <= 1'b0;
         since_r     <= '0;
@@ -85,7 +85,7 @@ module erd_acq_ctx_props #(
   assign late_restore = acked_r && since_r >= 4'(RESTORE_CLKS);
   assign early_load   = i_restore_load && !(ack_seen && i_retune_req && restoring_r);
   assign early_raise  = i_retune_req && !req_r && ack_r;
-  assign early_drop   = !i_retune_req && req_r && !ack_r && !i_ev_timeout;
+  assign early_drop   = !i_retune_req && req_r && !ack_r;
 
 `ifdef FORMAL
   a_bounded_restore :
@@ -117,7 +117,7 @@ module erd_acq_ctx_props #(
 
   a_drop_after_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
-      !i_retune_req && req_r |-> ack_r || i_ev_timeout)
+      !i_retune_req && req_r |-> ack_r)
   else $error("erd_acq_ctx_props: request dropped without an acknowledge or a timeout");
 `endif
 
