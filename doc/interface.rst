@@ -492,7 +492,8 @@ Timing estimate
 ``TIMING_EST`` is the position of the first guard sample of a symbol within
 the symbol period N + Ng, in the synchronizer's count of 1x samples. The
 count starts at 0 with the first resampler output of a cold start and starts
-again with every cold restart. Number the front-end samples accepted after a
+again with every cold restart. Every cold start clears the resampler as at
+power-up, and the relaunch after blind detection keeps the count. Number the front-end samples accepted after a
 cold start from 0. At a ratio of 1, 1x sample j is centred on front-end
 sample 2j − 22, so a guard interval that starts at front-end sample 2B reads
 (B + 11) mod (N + Ng). For example, 4K at guard 1/8 with the first guard at
@@ -645,7 +646,9 @@ clocks per symbol, the predicted position and the symbol index into the
 slot. After a restore ``INT_EST`` reads the restored channel's integer
 offset again. The slot's own
 symbol timer keeps running, so it goes on predicting the parked channel's
-boundaries. The branch then asks the tuner to retune (see
+boundaries. Once the drained symbols have left the output buffer (or after
+2^17 clocks of a sink that takes nothing), the branch asks the tuner to
+retune (see
 `Tuner handshake`_) and, once the acknowledge rises, acquires the new
 channel cold, with the mode of ``MODE`` or detected blind with ``AUTO``. Its
 offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
@@ -664,7 +667,7 @@ cold acquisition in the parked mode and guard.
 
 A write of ``SCAN`` gets ``PSLVERR`` if it sets both ``PARK`` and
 ``RESTORE``, if it parks while the branch is not tracking with a measured
-symbol rate, is disabled, or has a sleep or restart request open, and if it
+symbol rate (8 symbol periods tracked since the cold start), is disabled, or has a sleep or restart request open, and if it
 restores while a park or restore is busy, from an empty slot, or while the
 block is asleep, going to sleep or waking (``CTRL.SLEEP`` set or
 ``STATUS.ACQ_STATE`` = 10). Other
@@ -712,7 +715,7 @@ without firmware.
      - Keep waiting
    * - ``RETUNE_TIMEOUT``
      - Tuner acknowledge later than 2^18 clocks
-     - Stay parked
+     - Keep waiting, parked
 
 Commit
 ------
@@ -840,8 +843,10 @@ Tuner handshake
 the acknowledge rises, the request falls, the acknowledge falls. The
 acknowledge is synchronized inside. The request rises only while the
 acknowledge reads low and falls only after it reads high. Each edge of the
-acknowledge must come within 2^18 clocks of the request's edge, or
-``RETUNE_TIMEOUT`` is raised and the branch stays parked.
+acknowledge should come within 2^18 clocks of the request's edge. A later
+edge raises ``RETUNE_TIMEOUT`` once. The request stays high and the branch
+stays parked until the acknowledge comes, and the handshake then completes
+normally.
 
 Reset
 -----
