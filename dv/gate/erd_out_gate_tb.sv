@@ -10,7 +10,7 @@ module erd_out_gate_tb
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned IDLE_CYCLES = 50;
   localparam int unsigned CARRIERS = carriers(MODE_2K);
-  localparam int unsigned DRAIN_CYCLES = 200;
+  localparam int unsigned DRAIN_CYCLES = 4000;
 
   logic                      clk;
   logic                      rst_n;
@@ -32,6 +32,8 @@ module erd_out_gate_tb
       .i_valid  (valid),
       .i_beat   (beat),
       .i_tag    (tag),
+      .i_flush  (1'b0),
+      .i_sym_start(valid && beat.first),
       .o_tvalid (tvalid),
       .i_tready (tready),
       .o_tdata  (tdata),

@@ -129,21 +129,22 @@ over 32 symbols after 80 symbols of tracking, with F = 8 and M = 2 for AWGN.
 
 Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 
-1. Scan contexts, the tuner handshake and the `SCAN` register are built and
-   tested in the synchronizer's unit tests (`acq_2k_scan_restore`,
-   `acq_2k_scan_warm_fail`, `acq_2k_scan_timeout`) and by the `erd_acq_ctx`
-   proof, but no top-level test parks and restores a context. The
-   four-branch bench has no scan case, so the other branches' outputs are
-   not yet shown to be unaffected by a scan. After a restore `INT_EST` still
-   shows the scanned channel's integer offset, and a restore written while
-   asleep is ignored instead of refused.
-2. Live reconfiguration is tested only as before: no top-level bandwidth
-   change 8, 7, 6 MHz under traffic, no directed commit in the boundary clock
-   (it is hit by chance at the top level and directed in `cfg_unit` and the
-   `erd_acq` unit tests), and no restart commit of the map or the pilot
-   pattern mid-stream. A restart commit flushes the held symbols instead of
-   draining them under the old banks.
-3. Cold start at 200 ppm: until the SCO loop's first update (four data
+1. In the four-branch scan case (`multi_scan_2k`, known failure)
+   `STATUS.ACQ_STATE` shows the acquisition and tracking states of the
+   scanned channel, where the test reads the interface text as 11 for the
+   whole time a slot is parked. The other three branches are bit-identical
+   to a run without the scan.
+2. A `CTRL.SLEEP` write that lands between a symbol boundary and the start
+   of the window planned at it opens that window in the sleep state. The
+   window gets `GAP` and the assertion `a_no_window_start_asleep` fires. The
+   synchronizer's unit test avoids that timing, and no top-level test has
+   hit it.
+3. The channel estimator and the tracking unit handle the DVB-T scattered
+   pilot pattern (spacing 12, shift 3) only, while `PILOT` accepts every
+   spacing of four times the shift. A cold start with spacing 4 and shift 1
+   (`top_pilot_dense_2k`) and a restart commit to that pattern
+   (`top_restart_pilot_2k`) stop at an estimator assertion (known failures).
+4. Cold start at 200 ppm: until the SCO loop's first update (four data
    symbols into tracking) the uncorrected drift turns the pilots that the
    time interpolation combines by more than a radian at the band edges, so
    the first five or six output symbols match no transmitted symbol. The
@@ -151,48 +152,56 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    tracking. In `top_slip_200ppm_fast` one slip during the pull-in is
    1.1 dB further below the genie than the symbols four away, against a
    1 dB allowance (known failure).
-4. In automatic mode a transmitter guard change is caught by the lock test
-   before the monitor, and the symbol whose pass 2 started two clocks before
-   the lock-loss flush is still output under the old guard
-   (`top_auto_guard_2k`, known failure). The three held symbols before the
-   detection go out at low MER. When the change comes before lock
-   (`top_auto_guard_early_2k`, known failure) acquisition restarts without
-   any event, because loss of lock is only counted from the locked state.
-5. With F = 5 to 8 and M > 2 the tracking unit also fits the first two
-   symbols of a batch against the last two of the previous batch, which the
-   specification does not provide (`trk_loops`, known failure).
-6. 8K guard 1/4 at +200 ppm and 10 dB from cold start: the integer-CFO
-   search fails four times and tracking is never reached
-   (`top_track_8k_g4_200ppm`, accept, known failure). The SCO sweep with
-   Jakes fading, the 8K MER at 200 ppm, the full-build blind starts and the
-   8K mode changes of `make accept` were not run on the final design.
-7. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
+5. 8K guard 1/4 at +200 ppm and 10 dB from cold start
+   (`top_track_8k_g4_200ppm`, accept): after the low-passed CFO correlation
+   and the delay measured from the nominal window start it reaches tracking
+   (CFO residual 0.22 Hz) and slips 10 times, but with the reset SCO gains
+   (KP 1/4, KI 1/8) the loop is still far from 200 ppm when the 25 output
+   symbols are scored, and none of them matches a transmitted symbol. With
+   the 2K SCO gains the symbols from the 13th on match at the genie's MER.
+   In the correlator's unit test at +200 ppm (`cpc_8k_g4_p200`, known
+   failure) the fine timing is 8 samples off where 6.1 is allowed, because
+   the full-band timing metric is weak at that offset.
+6. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
    (59.3 dB) and 8K (55.5 dB) (`fft_sqnr_offtone_4k/8k`, known failures). A
    single rounding of the exact 8K spectrum to 16-bit mantissas with one
    exponent already gives only 58.5 dB.
-8. With two sub-bands in 2K the noise-only lock metric reaches 0.372 of the
-   energy at its 99th percentile, above the 0.35 that `plt_margins` asks for
-   (the lock threshold is 0.5). `plt_modes` fails one of 5,015 checks, an 8K
-   noise-only CPE 13.6 LSB from the model where 4 LSB is allowed.
-9. `erd_plt` has no flush input. After a flush it can still release an FFT
-   buffer a clock late, which `erd_fft` now ignores in the clock after a
-   flush. A flush that meets `erd_plt` in the middle of a job was not seen in
-   any test but is not guarded against.
-10. The architecture changes of this release (the per-symbol SCO error in
-    gear 0, the 2K window deferral in the FFT, the estimator clear held to
-    the end of a request) have not had a review of their own.
-11. `erd_acq_seq.sv` (860 lines of logic) and `erd_acq.sv` (670) are past
-    the 600-line guide.
-12. The output-order proof is bounded at 16 clocks and never sees a whole
-    symbol. Order, whole symbols and drops over many symbols are checked in
-    simulation only. Several proved properties live only in the property
-    modules under `formal/` and not as assertions inside the units.
-13. `make pnr` has not been run. The synthesis timing uses ideal wires, and
-    the full design is far above 40,000 cells, so layout will use the
-    2K-maximum build.
-14. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
+7. `plt_margins` asks the 2K noise-only lock metric to stay below 0.35 of
+   the energy at its 99th percentile. With two sub-bands of about 22 pilots
+   the true figure is 0.358 (20,000 pairs), so it cannot be met, although
+   the lock threshold of 0.5 holds. `plt_modes` fails one of 5,015 checks,
+   an 8K noise-only CPE 13.6 LSB (0.075°) from the model where 4 LSB is
+   allowed. The sub-band sums nearly cancel there, so the CPE moves 4 LSB
+   per LSB of slope error.
+8. The three architecture changes made during design (rows DC-1 to DC-3 of
+   the design review document) have not had a review of their own.
+9. `erd_cfg.sv` has 636 lines of logic, past the 600-line guide, and the
+   top-level testbench `dv/top/erd_tb_top.sv` is one module of about 1,650
+   lines.
+10. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
+    and 15 carriers, a 16-word buffer). At the real carrier counts the
+    bounded run sees no output, because a symbol leaves only once it is
+    whole, so order there is checked in simulation. The proof assumes at
+    most two symbols between their pass-2 start and their first beat, which
+    no assertion in `erd_top` checks.
+11. `make pnr` has not completed for any unit. Its list is `erd_out`,
+    `erd_sbm`, `erd_cfg` and `erd_eqz` of the 2K-maximum build. `erd_out`
+    (4,175 cells) was taken twice into detailed routing and stopped there
+    with about 2,000 open violations after the first iterations. Before
+    routing its worst setup slack was +1,735 ps at global route. `erd_eqz`
+    (35,796 cells) reached global routing with +1,219 ps after clock-tree
+    synthesis. `erd_cpc`, `erd_fft`, `erd_acq`, `erd_rsmp`, `erd_che`,
+    `erd_plt` and `erd_trk` are above 40,000 gates at the 2K size and need a
+    split into their submodules. No top-level test runs on a netlist.
+    `make gate` runs one 2K symbol through the `erd_out` netlist, and
+    `make gate-top` checks reset, an APB read and power-up of the full-build
+    netlist only (Icarus needs about 100 s for 213 clocks there).
+12. The synthesis figures come from the design at the start of this
+    release's last changes (restart drain, automatic-mode flush,
+    store-and-forward output buffer, CFO low-pass and the scan fixes were
+    not yet in).
+13. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
     Farrow interpolator and 17 × 18 in the blind-detection decision).
     Synthesis meets timing with them.
-15. `.ci/run` takes about an hour on this 8-core machine, against the
-    half-hour aim. The 300 acquisition trials, the 200 ppm tests
-    (about 6 million clocks each) and the mutants take most of it.
+14. `.ci/run` is above the half-hour aim on 8 cores (see the table). The 300
+    acquisition trials are about 40 % of its processor time.
