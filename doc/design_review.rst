@@ -82,7 +82,7 @@ First review
      - The CPE ignores window shifts, and a 2-sample slip in 8K reads near π
      - serious
      - Previous continual pilots rotated by the tag's shift ramp
-     - ``plt_pass1`` (8K slips of ±2 samples). The 8K guard 1/4 cold start at 200 ppm and 10 dB (``top_track_8k_g4_200ppm``, accept) fails in the integer search before any slip (known issue)
+     - ``plt_pass1`` (8K slips of ±2 samples). The 8K guard 1/4 cold start at 200 ppm and 10 dB (``top_track_8k_g4_200ppm``, accept) now reaches tracking and slips, but its output symbols are scored before the SCO loop has pulled in and fail (known issue)
    * - DR-10
      - A sequence break strands or misorders held symbols
      - serious

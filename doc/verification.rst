@@ -444,6 +444,28 @@ which we call B. If B − 5 went out under the old epoch, symbols B − 4 to B �
 under that epoch, with the model using pilots up to B − 1 only, and no symbol from B on may
 carry the old epoch.
 
+The four-branch bench has a scan case of its own (``multi_scan_2k``). Branch 1 parks into
+slot 1 while the other three run on. Each branch has a tuner model that answers
+``o_retune_req`` with the four-phase handshake, the acknowledge rising 3000 clocks and falling
+200 clocks after the request edge, and at the rising acknowledge it switches the branch between
+the live transmission and a second one (AWGN, 25 dB, CFO −4.3 carriers, 1357-sample offset, own
+seed). The air clock keeps running while the branch is away. The case runs twice with the same
+seed, with and without the scan, and ``compare_beats.py`` requires the beats of branches 0, 2
+and 3 to match cycle by cycle and those of branch 1 to differ. The scanned channel's estimates,
+the first header after the restore, and the combined MER of all four branches and of the other
+three during the scan are checked against the truth and the combiner model.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs and the Verilator runs of the same properties (see
+``formal/README.rst``). The order of ``erd_out`` is proved unbounded (k-induction at depth 1)
+in a small build with 7, 11 and 15 carriers and a 16-word buffer, with ``i_flush`` and the
+pass-2 start driven freely. Admitted symbols leave whole and in order, and nothing of a dropped,
+skipped or taken-back symbol leaves. At the real carrier counts the bounded run (depth 16) sees
+no output, because a symbol is read out only once it is whole, and checks admission, the free
+count and the bank holds of the first symbol.
+
 Acceptance targets
 ------------------
 
