@@ -100,12 +100,16 @@ targets are the customer's requirements.
 | Equalized MER at 25 dB with 200 ppm SCO, after 80 symbols of tracking (`top_slip_200ppm_slow`, `top_slip_200ppm_fast`) | −200 ppm 23.58 dB, +200 ppm 23.56 dB, reference 23.74 and 23.70 dB | within 1 dB |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials (`top_acq_4k_guard0/1/2`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
-| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.14 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K). 8K (`top_track_8k`, accept) not run on the final design | 2 Hz or less |
+| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.14 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept) | 2 Hz or less |
 | SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.050, quasi-static −200 ppm 0.104 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
-| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`) | 2.60 after sleep with retention or power-off, 2.16 after a dropout | 4 or less |
+| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
 | Wake with drift beyond the guard (`top_wake_drift_2k`) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware |
 | 8K drain at sleep with a sink taking one beat per 8 clocks (`top_drain_slow_8k`) | 4 symbols drained, none dropped | no drop |
-| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), full build pairs in the correlator's unit test (`cpc_blind_*`) | all detected, MER within 0.12 dB of the reference | detected |
+| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`, accept) | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_2k`, `top_auto_guard_early_2k`), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | no symbol under the wrong mode, LOCK_LOST counted, 19, 19, 15 and 9 symbols in the new mode at 23.63, 23.63, 29.50 and 23.47 dB against 23.77, 23.72, 29.65 and 23.57 dB | recovered without firmware |
+| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`) | each epoch locks, held symbols drain under the old epoch, MER 23.40, 24.03, 24.65 dB against the model's 23.19, 23.76, 24.84 dB | every symbol correct under its epoch |
+| Restart commit of the carrier map and of the boost mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 and 23.37 dB against 23.07 dB | every symbol correct under its epoch |
+| Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary in the first two cases and at the next one in the third | as the commit rules say |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.40 dB, combined reference 27.97 dB, best branch 14.35 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
