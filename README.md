@@ -124,6 +124,12 @@ targets are the customer's requirements.
 | Synthesis, full build, slow corner before placement (`make synth`) | 563,591 cells, 198 macros, worst setup slack +818 ps at 3.125 ns | no negative slack |
 | `.ci/run` on this 8-core machine | the test stage took 48 minutes, of which half an hour went to a coverage build of the four-branch bench that is now built without coverage, formal 2 minutes and mutants 15 minutes. About an hour in all | half an hour |
 
+The accept figures of the blind starts, 8K tracking and the 8K sleep and
+dropout were measured before this release's restart drain, automatic-mode
+flush, CFO low-pass and scan fixes went in, and the 8K automatic-mode
+changes before the scan fixes. They were not run again on the final design,
+and neither were the SCO sweep and the 8K MER at 200 ppm.
+
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
 residual is the RMS of `SCO_EST` against the true ratio, read once per symbol
