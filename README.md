@@ -121,7 +121,7 @@ targets are the customer's requirements.
 | Line and branch coverage of `rtl/` over the passing tests (`make cov-report`) | 98.1 % and 97.4 % | 90 % |
 | Formal proofs (`make formal`) | 12 of 12 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout (k-induction, depth 12), output stream (k-induction, depth 6) and context restore (pdr) unbounded, output order bounded at 16 clocks, and the six Verilator runs of the same properties | all pass |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, m29). Five rows whose lines the rewritten units no longer hold left the table, and five more were drawn with a second seed | every survivor explained |
-| Synthesis, full build, slow corner before placement (`make synth`) | 563,591 cells, 198 macros, worst setup slack +818 ps at 3.125 ns | no negative slack |
+| Synthesis, full build, slow corner before placement (`make synth`, on the design before this release's last changes, see the known issues) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns | no negative slack |
 | `.ci/run` on this 8-core machine | the test stage took 48 minutes, of which half an hour went to a coverage build of the four-branch bench that is now built without coverage, formal 2 minutes and mutants 15 minutes. About an hour in all | half an hour |
 
 The accept figures of the blind starts, 8K tracking and the 8K sleep and
