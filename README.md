@@ -112,6 +112,7 @@ targets are the customer's requirements.
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary in the first two cases and at the next one in the third | as the commit rules say |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.40 dB, combined reference 27.97 dB, best branch 14.35 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
 | FFT SQNR, tone between bins (`fft_sqnr_offtone_*`) | 60.4, 59.3, 55.5 dB | 60 dB or better (4K and 8K missed) |
@@ -142,8 +143,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 1. In the four-branch scan case (`multi_scan_2k`, known failure)
    `STATUS.ACQ_STATE` shows the acquisition and tracking states of the
    scanned channel, where the test reads the interface text as 11 for the
-   whole time a slot is parked. The other three branches are bit-identical
-   to a run without the scan.
+   whole time a slot is parked. The design reads 11 only while a park or a
+   restore waits for the drain or the tuner. Every other check of the case
+   passes.
 2. A `CTRL.SLEEP` write that lands between a symbol boundary and the start
    of the window planned at it opens that window in the sleep state. The
    window gets `GAP` and the assertion `a_no_window_start_asleep` fires. The
