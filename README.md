@@ -100,18 +100,19 @@ targets are the customer's requirements.
 | Equalized MER at 25 dB with 200 ppm SCO, after 80 symbols of tracking (`top_slip_200ppm_slow`, `top_slip_200ppm_fast`) | −200 ppm 23.58 dB, +200 ppm 23.56 dB, reference 23.74 and 23.70 dB | within 1 dB |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials (`top_acq_4k_guard0/1/2`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
-| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.14 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept) | 2 Hz or less |
-| SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.050, quasi-static −200 ppm 0.104 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
+| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.15 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept) | 2 Hz or less |
+| SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.051, quasi-static −200 ppm 0.102 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
 | Wake with drift beyond the guard (`top_wake_drift_2k`) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware |
 | 8K drain at sleep with a sink taking one beat per 8 clocks (`top_drain_slow_8k`) | 4 symbols drained, none dropped | no drop |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`, accept) | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected |
-| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_2k`, `top_auto_guard_early_2k`), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | no symbol under the wrong mode, LOCK_LOST counted, 19, 19, 15 and 9 symbols in the new mode at 23.63, 23.63, 29.50 and 23.47 dB against 23.77, 23.72, 29.65 and 23.57 dB | recovered without firmware |
-| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`) | each epoch locks, held symbols drain under the old epoch, MER 23.40, 24.03, 24.65 dB against the model's 23.19, 23.76, 24.84 dB | every symbol correct under its epoch |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_2k`, `top_auto_guard_early_2k`), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | no symbol under the wrong mode, LOCK_LOST counted, 19, 19, 15 and 9 symbols in the new mode at 23.64, 23.63, 29.50 and 23.47 dB against 23.77, 23.72, 29.65 and 23.57 dB | recovered without firmware |
+| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`) | each epoch locks, held symbols drain under the old epoch, MER 23.40, 24.02, 24.70 dB against the model's 23.19, 23.76, 24.84 dB | every symbol correct under its epoch |
 | Restart commit of the carrier map and of the boost mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 and 23.37 dB against 23.07 dB | every symbol correct under its epoch |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary in the first two cases and at the next one in the third | as the commit rules say |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
-| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.40 dB, combined reference 27.97 dB, best branch 14.35 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
+| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.39 dB, combined reference 27.97 dB, best branch 14.29 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
+| Background scan on one branch (`top_scan_2k`, `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`, `top_scan_park_early_2k`) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.22 ppm (true −12.00), first restored symbol 3.85 symbol periods after input resumed (3.90 with the acknowledge 147,456 clocks late), `GAP` and the index counting the gap, nothing of the scanned channel after the restore, live MER 23.47 dB against 23.56 dB, every refusal and the timeout as specified | restored service only, correct estimates |
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
@@ -119,11 +120,11 @@ targets are the customer's requirements.
 | FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol |
 | Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample |
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine |
-| Line and branch coverage of `rtl/` over the passing tests (`make cov-report`) | 98.1 % and 97.4 % | 90 % |
-| Formal proofs (`make formal`) | 12 of 12 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout (k-induction, depth 12), output stream (k-induction, depth 6) and context restore (pdr) unbounded, output order bounded at 16 clocks, and the six Verilator runs of the same properties | all pass |
+| Line and branch coverage of `rtl/` over the passing tests (`make cov-report`) | 98.0 % and 97.4 % | 90 % |
+| Formal proofs (`make formal`) | 15 of 15 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the seven Verilator runs of the same properties | all pass |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, m29). Five rows whose lines the rewritten units no longer hold left the table, and five more were drawn with a second seed | every survivor explained |
 | Synthesis, full build, slow corner before placement (`make synth`, on the design before this release's last changes, see the known issues) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns | no negative slack |
-| `.ci/run` on this 8-core machine | the test stage took 48 minutes, of which half an hour went to a coverage build of the four-branch bench that is now built without coverage, formal 2 minutes and mutants 15 minutes. About an hour in all | half an hour |
+| `.ci/run` on this 8-core machine (one run, with a synthesis job alongside for its first half) | 50.5 minutes: 138 tests pass and 8 known failures, 15 of 15 formal checks, 28 mutants killed and 2 waived | half an hour |
 
 The accept figures of the blind starts, 8K tracking and the 8K sleep and
 dropout were measured before this release's restart drain, automatic-mode
@@ -161,9 +162,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    time interpolation combines by more than a radian at the band edges, so
    the first five or six output symbols match no transmitted symbol. The
    200 ppm tests measure MER and the SCO residual after 80 symbols of
-   tracking. In `top_slip_200ppm_fast` one slip during the pull-in is
-   1.1 dB further below the genie than the symbols four away, against a
-   1 dB allowance (known failure).
+   tracking.
 5. 8K guard 1/4 at +200 ppm and 10 dB from cold start
    (`top_track_8k_g4_200ppm`, accept): after the low-passed CFO correlation
    and the delay measured from the nominal window start it reaches tracking
@@ -215,5 +214,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 13. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
     Farrow interpolator and 17 × 18 in the blind-detection decision).
     Synthesis meets timing with them.
-14. `.ci/run` is above the half-hour aim on 8 cores (see the table). The 300
-    acquisition trials are about 40 % of its processor time.
+14. `.ci/run` is above the half-hour aim on 8 cores (50.5 minutes in the one
+    run here, about 33 minutes by a model of a quiet machine). The 300
+    acquisition trials are about 40 % of its processor time, and a 2-core
+    machine would need about two hours.
