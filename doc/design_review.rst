@@ -45,7 +45,7 @@ First review
      - serious
      - Every contributing pilot is rotated into the data symbol's window by
        the net tagged shift, in either direction
-     - ``che_unit_2k``, ``che_unit_8k`` (slips and stuffs on both sides of a data symbol, against the true channel), ``top_slip_200ppm_slow``. ``top_slip_200ppm_fast`` fails one slip during the SCO pull-in (known issue)
+     - ``che_unit_2k``, ``che_unit_8k`` (slips and stuffs on both sides of a data symbol, against the true channel), ``top_slip_200ppm_slow``, ``top_slip_200ppm_fast``
    * - DR-05
      - The first symbols after a start or clear interpolate with grid values
        that were never written
