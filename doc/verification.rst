@@ -105,9 +105,41 @@ leaves set 0 selected.
 Testbench
 ---------
 
-The testbench is a plain class structure in ``dv/top/erd_tb_pkg.sv`` with the DUT, the port
-assertions and the cover groups in ``dv/top/erd_tb_top.sv``. One simulator is built per build
-(``NMAX`` = 2048 and 8192), and each test is a run of it with plusargs.
+The testbench is a plain class structure. The classes live in the package
+``dv/top/erd_tb_pkg.sv`` and the module ``dv/top/erd_tb_top.sv`` holds the DUT, the port
+assertions, the cover groups and the test sequences. Both are split into included files by job.
+One simulator is built per build (``NMAX`` = 2048 and 8192), and each test is a run of it with
+plusargs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - File
+     - Contents
+   * - ``erd_tb_stimulus.svh``
+     - ``erd_tx_symbol`` and ``erd_case``
+   * - ``erd_tb_driver.svh``
+     - ``erd_apb``, ``erd_config``, ``erd_firmware``, ``erd_power_model`` and
+       ``erd_input_driver``
+   * - ``erd_tb_monitor.svh``
+     - ``erd_symbol`` and ``erd_out_monitor``
+   * - ``erd_tb_model.svh``
+     - ``erd_expectation`` and ``erd_ref_model``
+   * - ``erd_tb_scoreboard.svh``
+     - ``erd_result`` and ``erd_scoreboard``
+   * - ``erd_tb_port_checks.svh``
+     - Port assertions
+   * - ``erd_tb_cover.svh``
+     - Cover groups and the code that samples them
+   * - ``erd_tb_env.svh``
+     - Helpers shared by the sequences (plusargs, waits, counters, warm-start figure)
+   * - ``erd_tb_seq_*.svh``, ``erd_tb_scan.svh``, ``erd_tb_reconfig.svh``
+     - Test sequences, one task per test
+
+A new test is a task in one of the sequence files and one line in the dispatch at the end of
+``erd_tb_top.sv``, which maps the ``TEST`` plusarg to the task. A new sequence file is included
+next to the others, and every ``dv/top/*.svh`` is a dependency of the simulator build.
 
 .. list-table::
    :header-rows: 1

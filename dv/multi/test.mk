@@ -8,7 +8,7 @@ MULTI_CASES := dv/multi/cases
 
 # The 2K build only, without coverage. A failed build leaves "failed" in the stamp, so the
 # tests report FAIL.
-$(BUILD)/multi/sim/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(MULTI_TB_SOURCES)
+$(BUILD)/multi/sim/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(MULTI_TB_SOURCES) $(wildcard dv/top/*.svh)
 	@mkdir -p $(@D)
 	@if $(VERILATOR) $(VL_SIM_FLAGS) $(MULTI_TB_FLAGS) -GNMAX=$(NMAX_2k) -f $(TOP_F) \
 	    $(MULTI_TB_SOURCES) -Mdir $(@D)/obj -o erd_multi > $(@D)/build.log 2>&1; \

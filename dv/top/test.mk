@@ -1,12 +1,13 @@
 # Top-level tests of erd_top on both builds
 
 TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_top.sv
+TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top
 TOP_RUN := dv/top/run_top.sh
 
 # One simulator per build. A failed build leaves "failed" in its stamp, so every
 # test that needs it reports FAIL instead of stopping make.
-$(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES)
+$(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES)
 	@mkdir -p $(@D)
 	@if $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(TOP_TB_FLAGS) -GNMAX=$(NMAX_$*) -f $(TOP_F) \
 	    $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
@@ -105,7 +106,6 @@ $(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k,+TEST=auto
 
 # Live reconfiguration: bandwidth under traffic, commits in and next to the boundary clock,
 # restart commits of the map and of the pilots, and commits that must not break the sequence
-$(BUILD)/top/sim_2k/stamp $(BUILD)/top/sim_full/stamp: dv/top/erd_tb_reconfig.svh
 $(eval $(call top_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCYCLES=4800))
 $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_boundary +MAX_KCYCLES=3000))
 $(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
@@ -191,7 +191,6 @@ accept-run: $(foreach t,$(ACCEPT_TESTS),$(BUILD)/results/$(t).result)
 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
-$(foreach sim,2k full,$(eval $(BUILD)/top/sim_$(sim)/stamp: dv/top/erd_tb_scan.svh))
 SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096

@@ -1,0 +1,237 @@
+  // Sleep, wake and power handshake sequences, included in erd_tb_top
+
+  // Sleep and wake: drain, power states, warm start and its figure
+  task automatic test_sleep();
+    bit power_off = plusarg_int("PWR_OFF", 0);
+    bit stall_drain = plusarg_int("STALL_DRAIN", 0);
+    bit wake = plusarg_int("WAKE", 1);
+    int expect_warm_fail = plusarg_int("EXPECT_WARM_FAIL", 0);
+    real warm_limit = plusarg_real("WARM_LIMIT", 4.0);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    pwr_state_e sleep_state = power_off ? PWR_OFF : PWR_RET;
+    int gap_line = -1;
+    int checked_at_sleep;
+    int offset_before;
+    int first;
+    int value;
+    int drops;
+    int drained;
+    int resume_line;
+    longint unsigned sleep_cycle;
+    longint unsigned asleep_cycle = 0;
+    longint unsigned first_drop_cycle = 0;
+    longint unsigned wake_cycle;
+    longint unsigned timeout;
+    logic [31:0] status;
+
+    monitor.ready_every = plusarg_int("READY_EVERY", 1);
+    driver.skew_samples = plusarg_int("GAP_SKEW", 0);
+    foreach (stimulus.dropout_at[line]) if (gap_line < 0) gap_line = int'(line);
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+
+    // Sleep two and a half symbols before the burst ends, or after some output
+    if (gap_line >= 0) begin
+      while (driver.sent + 5 * symbol_samples() / 2 < gap_line) @(posedge clk);
+    end else begin
+      wait_symbols(plusarg_int("SLEEP_AT_SYMBOLS", 4), max_cycles);
+    end
+    expect_that(scoreboard.checked > 0, "no output before the sleep request");
+
+    // The stalled sink starts right after a whole symbol was taken, so the buffer is empty
+    if (stall_drain) begin
+      int received = monitor.received.size() + scoreboard.checked;
+      while (monitor.received.size() + scoreboard.checked == received) @(posedge clk);
+      monitor.stall_from = cycle;
+      monitor.stall_to   = cycle + 3 * (longint'(1) << 17) + 2 * symbol_cycles();
+    end
+    checked_at_sleep = scoreboard.checked;
+    offset_before = model.index_offset;
+    sleep_cycle = cycle;
+    firmware.control(1, 1, power_off);
+    tb_note("sleep requested");
+
+    // Drain and power down
+    timeout = 4 * (longint'(1) << 17) + 8 * symbol_cycles();
+    do begin
+      cycles(256);
+      firmware.read_status(status);
+      read_count(2, value);
+      if (value > 0 && first_drop_cycle == 0) first_drop_cycle = cycle;
+    end while (!status[7] && cycle - sleep_cycle < timeout);
+    expect_that(status[7], "STATUS.ASLEEP not set after the sleep request");
+    if (status[7]) asleep_cycle = cycle;
+    expect_that(power.all_acknowledge(sleep_state), $sformatf(
+                "asleep with power requests %p, acknowledges %p, expected all %0d",
+                tb_if.pwr_req,
+                tb_if.pwr_ack,
+                sleep_state
+                ));
+    cycles(symbol_cycles() + 2 * int'(carriers(mode_e'(int'(stimulus.param["mode"]))
+           )) * monitor.ready_every);
+    drained = scoreboard.checked - checked_at_sleep;
+    read_count(2, drops);
+    figures.push_back($sformatf(
+                      "asleep %0d cycles after the request, %0d symbols drained, %0d dropped",
+                      asleep_cycle - sleep_cycle,
+                      drained,
+                      drops
+                      ));
+    if (stall_drain) begin
+      expect_that(drops == 3, $sformatf(
+                  "%0d drained symbols dropped by the stalled sink, 3 expected", drops));
+      expect_that(first_drop_cycle >= sleep_cycle + (longint'(1) << 17), $sformatf(
+                  "first drop %0d cycles after the sleep request, before the drain timeout",
+                  first_drop_cycle - sleep_cycle
+                  ));
+    end else begin
+      expect_that(drained >= 3, $sformatf("%0d symbols drained, the 3 held expected", drained));
+      expect_that(drops == 0 && scoreboard.drop_flags == 0, $sformatf(
+                  "%0d symbols dropped during the drain", drops));
+    end
+    if (!wake) begin
+      driver.stop();
+      figures.push_back(scoreboard.mer_summary());
+      return;
+    end
+
+    // Wake one symbol before the input resumes
+    if (gap_line >= 0) begin
+      while (!(driver.in_gap && driver.resume_cycle < cycle + symbol_cycles()) &&
+             driver.sent <= gap_line && driver.running)
+      @(posedge clk);
+    end else begin
+      cycles(plusarg_int("SLEEP_SYMBOLS", 4) * symbol_cycles());
+    end
+    wake_cycle = cycle;
+    fork
+      poll_verify();
+    join_none
+    firmware.control(1, 0, power_off);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[6] && cycle - wake_cycle < 100_000);
+    expect_that(status[6], "PWR_READY not set after wake");
+    expect_that(power.all_acknowledge(PWR_ON), "not every group on after wake");
+    resume_line = gap_line >= 0 ? gap_line : int'(driver.sent);
+    while (driver.running) @(posedge clk);
+    cycles(4 * symbol_cycles());
+    pollers_stop = 1;
+
+    // First burst symbol after wake: GAP, warm-start figure, first symbols' MER
+    first = first_result_after(wake_cycle);
+    expect_that(first >= 0, "no symbol after wake");
+    if (first < 0) return;
+    expect_that(scoreboard.results[first].gap, "first symbol after wake without GAP");
+    if (stall_drain)
+      expect_that(scoreboard.results[first].drop,
+                  "first symbol after the stalled drain without DROP");
+    read_count(11, value);
+    expect_that(value == expect_warm_fail, $sformatf(
+                "WARM_FAIL count %0d, expected %0d", value, expect_warm_fail));
+    if (expect_warm_fail == 0) begin
+      real figure = warm_start_figure(resume_line, scoreboard.results[first]);
+      figures.push_back($sformatf(
+                        "warm start %.2f symbol periods from input resuming to the first data window (sent symbol %0d)",
+                        figure,
+                        scoreboard.results[first].tx_index
+                        ));
+      expect_that(figure <= warm_limit, $sformatf(
+                  "warm start took %.2f symbol periods, limit %.1f", figure, warm_limit));
+      expect_that(model.index_offset == offset_before, $sformatf(
+                  "symbol index offset %0d after wake, %0d before: the index did not count through the gap",
+                  model.index_offset,
+                  offset_before
+                  ));
+    end else begin
+      read_count(0, value);
+      expect_that(value >= 2, $sformatf("LOCK_ACQUIRED count %0d, a second lock expected", value));
+      figures.push_back($sformatf(
+                        "%0d entries into warm verify seen, WARM_FAIL raised, cold start locked again",
+                        verify_entries
+                        ));
+    end
+    check_first_after(first, 4, margin, "after wake");
+    read_count(9, value);
+    expect_that(value == 0, $sformatf("PWR_TIMEOUT count %0d", value));
+    expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
+                "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
+  // Power handshake alone: slow acknowledges, timeouts, retention and off
+  task automatic test_power();
+    longint unsigned start;
+    logic [31:0] status;
+    int value;
+    power.max_delay_ps = plusarg_int("PWR_MAX_DELAY_NS", 2000) * 1000;
+    firmware.enable();
+
+    // Sleep with group 2 acknowledging after 6,000 clocks
+    foreach (power.changes[g]) power.changes[g] = 0;
+    power.make_slow(2, 6000 * 2 * HALF_PERIOD_PS);
+    start = cycle;
+    firmware.control(1, 1, 0);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[7] && cycle - start < 40_000);
+    expect_that(status[7], "not asleep after a slow acknowledge");
+    expect_that(cycle - start >= 6000, $sformatf(
+                "ASLEEP %0d cycles after the request, before the slow acknowledge", cycle - start));
+    expect_that(power.all_acknowledge(PWR_RET), "asleep without every group in retention");
+    read_count(9, value);
+    expect_that(value == 1, $sformatf("PWR_TIMEOUT count %0d after one slow sleep", value));
+    if (status[7])
+      figures.push_back($sformatf("asleep after %0d cycles with one slow group", cycle - start));
+
+    // Wake with group 3 slow
+    power.make_slow(3, 5000 * 2 * HALF_PERIOD_PS);
+    start = cycle;
+    firmware.control(1, 0, 0);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[6] && cycle - start < 40_000);
+    expect_that(status[6] && !status[7], $sformatf("STATUS 0x%08h after a slow wake", status));
+    expect_that(power.all_acknowledge(PWR_ON), "awake without every group on");
+    read_count(9, value);
+    expect_that(value == 2, $sformatf("PWR_TIMEOUT count %0d after a slow wake", value));
+    read_register(REG_IRQ_STATUS, status);
+    expect_that(status[9], "PWR_TIMEOUT not raised in IRQ_STATUS");
+
+    // Off and on again with random delays
+    for (int round = 0; round < 3; round++) begin
+      firmware.control(1, 1, 1);
+      start = cycle;
+      do begin
+        cycles(64);
+        firmware.read_status(status);
+      end while (!status[7] && cycle - start < 40_000);
+      expect_that(status[7] && power.all_acknowledge(PWR_OFF), "not asleep with every group off");
+      firmware.control(1, 0, 1);
+      start = cycle;
+      do begin
+        cycles(64);
+        firmware.read_status(status);
+      end while (!status[6] && cycle - start < 40_000);
+      expect_that(status[6] && power.all_acknowledge(PWR_ON), "not on again after power-off");
+    end
+    read_count(9, value);
+    expect_that(value == 2, $sformatf("PWR_TIMEOUT count %0d with fast acknowledges", value));
+    // Retention, on, then three rounds of off and on
+    foreach (power.changes[g])
+      expect_that(power.changes[g] == 8, $sformatf(
+                  "power group %0d changed its request %0d times, 8 expected", g, power.changes[g]
+                  ));
+    figures.push_back($sformatf(
+                      "%0d request changes per group, %0d order errors, PWR_TIMEOUT %0d",
+                      power.changes[0],
+                      power.order_errors,
+                      value
+                      ));
+  endtask
