@@ -205,6 +205,12 @@ Checks
        from its own channel estimate with the rounded formula of the interface specification,
        and the sum over carriers where the model gives 4 to 250 is within a factor of 2 of
        CSI_GAIN times |8 N H|^2 / 2**36 of the true channel.
+   * - CSI per carrier
+     - In every symbol whose model CSI has a standard deviation over the carriers of 2 or more,
+       the correlation over the carriers between the design's CSI and the model's is at least
+       0.95, and no shift of the model by 1 to 3 carriers either way correlates better. In a
+       multipath case at least one symbol must be judged. Each test prints the lowest and the
+       mean correlation, and the highest one with the model shifted.
    * - Drops
      - No drop flag without a stall. After a stall, OUT_DROP counts exactly the indices missing
        before drop-flagged headers.

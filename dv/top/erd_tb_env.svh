@@ -74,6 +74,17 @@
     apb.read_ok(address, data);
   endtask
 
+  // Per-carrier CSI: the figure of every test with spread CSI, and in a multipath case at least
+  // one judged symbol, so the check cannot pass by never running
+  function automatic void check_csi_shape();
+    if (scoreboard == null) return;
+    if (scoreboard.csi_carrier_symbols > 0) figures.push_back(scoreboard.csi_summary());
+    if (stimulus.param.exists("delay_spread_us") && stimulus.param["delay_spread_us"] > 0.0 &&
+        scoreboard.checked > 0)
+      expect_that(scoreboard.csi_carrier_symbols > 0, $sformatf(
+                  "multipath case, %0d symbols out, none with spread CSI", scoreboard.checked));
+  endfunction
+
   // Event counters and status
   function automatic int period_1x(int mode, int guard);
     return int'(fft_n(mode_e'(mode)) + guard_len(mode_e'(mode), guard_e'(guard)));

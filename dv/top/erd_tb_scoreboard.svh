@@ -47,8 +47,99 @@
     int csi_failures;
     int wrong_mode;
 
+    // Per-carrier CSI
+    real csi_correlation_min = 0.95;
+    real csi_spread_min = 2.0;
+    int csi_carrier_symbols;
+    int csi_carrier_failures;
+    real csi_correlation_low = 1.0;
+    real csi_correlation_sum;
+    real csi_shifted_high = -1.0;
+
     function new(erd_ref_model model);
       this.model = model;
+    endfunction
+
+    // Correlation over the carriers of the design's CSI with the model's, moved by shift carriers
+    static function automatic real csi_correlation(erd_symbol symbol, erd_expectation expected,
+                                                   int shift, output real spread);
+      real design_sum = 0;
+      real model_sum = 0;
+      real design_square = 0;
+      real model_square = 0;
+      real product = 0;
+      real design_variance;
+      real model_variance;
+      int count = 0;
+      for (int k = 0; k < symbol.count; k++) begin
+        real measured;
+        real predicted;
+        if (k + shift < 0 || k + shift >= expected.csi.size()) continue;
+        measured = real'(symbol.csi[k]);
+        predicted = expected.csi[k+shift];
+        design_sum += measured;
+        model_sum += predicted;
+        design_square += measured ** 2;
+        model_square += predicted ** 2;
+        product += measured * predicted;
+        count++;
+      end
+      spread = 0;
+      if (count < 2) return 0.0;
+      design_variance = design_square / count - (design_sum / count) ** 2;
+      model_variance = model_square / count - (model_sum / count) ** 2;
+      if (model_variance > 0) spread = $sqrt(model_variance);
+      if (design_variance <= 0 || model_variance <= 0) return 0.0;
+      return (product / count - design_sum * model_sum / real'(count) ** 2) /
+          $sqrt(design_variance * model_variance);
+    endfunction
+
+    // A symbol whose model CSI is flat correlates through rounding only, so it is judged only
+    // when the model spreads by csi_spread_min units or more. The best correlation must also
+    // be at shift 0, because a smooth channel can pass the bound with CSI one carrier off.
+    function automatic void check_csi_carriers(erd_symbol symbol, erd_expectation expected);
+      real spread;
+      real aligned = csi_correlation(symbol, expected, 0, spread);
+      int best_shift = 0;
+      real best = aligned;
+      real shifted = -1.0;
+      if (spread < csi_spread_min || cycle < unmatched_allowed_until) return;
+      for (int shift = -3; shift <= 3; shift++) begin
+        real unused;
+        real moved;
+        if (shift == 0) continue;
+        moved = csi_correlation(symbol, expected, shift, unused);
+        if (moved > shifted) shifted = moved;
+        if (moved > best) begin
+          best = moved;
+          best_shift = shift;
+        end
+      end
+      csi_carrier_symbols++;
+      csi_correlation_sum += aligned;
+      if (shifted > csi_shifted_high) csi_shifted_high = shifted;
+      if (aligned < csi_correlation_low) csi_correlation_low = aligned;
+      if (aligned < csi_correlation_min || best_shift != 0) begin
+        csi_carrier_failures++;
+        tb_error($sformatf(
+                 "symbol %0d: CSI correlation %.4f with the model over the carriers, best %.4f at shift %0d",
+                 symbol.index,
+                 aligned,
+                 best,
+                 best_shift
+                 ));
+      end
+    endfunction
+
+    function automatic string csi_summary();
+      if (csi_carrier_symbols == 0) return "CSI per carrier: no symbol with spread CSI";
+      return $sformatf(
+          "CSI per carrier: correlation with the model %.4f lowest, %.4f mean over %0d symbols, at most %.4f with the model 1 to 3 carriers off",
+          csi_correlation_low,
+          csi_correlation_sum / csi_carrier_symbols,
+          csi_carrier_symbols,
+          csi_shifted_high
+      );
     endfunction
 
     // A reset or a restart starts a new sequence
@@ -189,6 +280,7 @@
           if (ratio < csi_ratio_low) csi_ratio_low = ratio;
           if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         end
+        check_csi_carriers(symbol, expected);
         if ((csi_model - csi_design > 2.0 + 0.1 * csi_design ||
              csi_design - csi_model > 2.0 + 0.1 * csi_design) &&
             cycle >= unmatched_allowed_until) begin

@@ -149,6 +149,7 @@ module erd_tb_top
       "commit_nogap": test_commit_nogap();
       default: finish_test({"unknown test ", test_name});
     endcase
+    check_csi_shape();
     finish_test("");
   end
 endmodule
