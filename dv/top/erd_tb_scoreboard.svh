@@ -49,7 +49,7 @@
 
     // Per-carrier CSI
     real csi_correlation_min = 0.95;
-    real csi_spread_min = 2.0;
+    real csi_spread_min = 8.0;
     int csi_carrier_symbols;
     int csi_carrier_failures;
     real csi_correlation_low = 1.0;
@@ -94,9 +94,10 @@
           $sqrt(design_variance * model_variance);
     endfunction
 
-    // A symbol whose model CSI is flat correlates through rounding only, so it is judged only
-    // when the model spreads by csi_spread_min units or more. The best correlation must also
-    // be at shift 0, because a smooth channel can pass the bound with CSI one carrier off.
+    // Only a symbol whose model CSI spreads by csi_spread_min units or more is judged. In AWGN
+    // the spread is estimation noise of a few units, which the design's rounding blurs (0.96 in
+    // top_dropout at 2 units). The best correlation must also be at shift 0, because a smooth
+    // channel can pass the bound with CSI one carrier off.
     function automatic void check_csi_carriers(erd_symbol symbol, erd_expectation expected);
       real spread;
       real aligned = csi_correlation(symbol, expected, 0, spread);
