@@ -57,6 +57,7 @@ class Exclusions:
 
     def __init__(self, path):
         self.lines = defaultdict(set)
+        self.bins = {}
         self.entries = []
         self.problems = []
         self.notes = []
@@ -70,6 +71,13 @@ class Exclusions:
 
     def add(self, path, number, row):
         where = f"{path}:{number}"
+        if row.startswith("cover:"):
+            name, _, reason = row[len("cover:"):].partition(" ")
+            if not name or not reason.strip():
+                self.problems.append(f"{where}: cover entry without a bin or a reason")
+            else:
+                self.bins[name] = reason.strip()
+            return
         match = re.match(r'(\S+?):(\S+)\s+(?:"([^"]*)"\s+)?(.*)$', row)
         if not match or not match.group(4).strip():
             self.problems.append(f"{where}: entry without a location or a reason")
@@ -201,6 +209,53 @@ def covergroups(points):
     return bins
 
 
+def bin_hits(files):
+    """Hits of every cover bin per data file, keyed by group.point.bin."""
+    hits = defaultdict(dict)
+    for label, path in files:
+        for group, names in covergroups(read_points(path)).items():
+            for name, count in names.items():
+                key = f"{group}.{name.split('.')[-1]}"
+                hits[key][label] = hits[key].get(label, 0) + count
+    return hits
+
+
+def cover_points(points, per_test, accepted, exclusions, failures):
+    """Every bin with its hits and the runs that hit it. An empty bin needs an exclusion."""
+    report = []
+    groups = covergroups(points)
+    if not groups:
+        failures.append("no cover points in the data")
+    for group in sorted(groups):
+        hit = sum(1 for n in groups[group].values() if n)
+        report.append(f"  {group:<30} {hit:>4}/{len(groups[group])}")
+        for name in sorted(groups[group]):
+            key = f"{group}.{name.split('.')[-1]}"
+            count = groups[group][name]
+            tests = sorted(label for label, n in per_test.get(key, {}).items() if n)
+            runs = sorted(label for label, n in accepted.get(key, {}).items() if n)
+            line = f"      {name.split('.')[-1]:<28} {count:>10}"
+            if tests:
+                shown = ", ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
+                line += f"  CI: {shown}"
+            if runs:
+                line += f"  accept: {', '.join(runs[:4])}" + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
+            if not count:
+                reason = exclusions.bins.get(key)
+                if reason:
+                    line += f"  excluded: {reason}"
+                else:
+                    failures.append(f"cover bin {key} is empty and has no exclusion")
+                    line += "  EMPTY"
+            report.append(line)
+    for key in sorted(exclusions.bins):
+        group, _, _ = key.rpartition(".")
+        if not any(f"{name_group}.{name.split('.')[-1]}" == key
+                   for name_group in groups for name in groups[name_group]):
+            failures.append(f"cover exclusion {key} names no bin in the data")
+    return report
+
+
 def merge(files, merged, failures):
     if not files:
         failures.append(f"no coverage data for {os.path.basename(merged)}")
@@ -224,6 +279,9 @@ def main():
     parser.add_argument("--skipped", nargs="*", default=[],
                         help="tests left out of the run on purpose")
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--accept-build", default=None,
+                        help="build folder of a make accept run, whose cover data is shown too")
+    parser.add_argument("--accept", nargs="*", default=[], help="acceptance tests")
     args = parser.parse_args()
 
     build = args.build
@@ -237,6 +295,7 @@ def main():
     data_files = []
     all_files = []
     left_out = []
+    labelled = []
     for test in args.tests:
         result = os.path.join(build, "results", test + ".result")
         verdict = ""
@@ -261,6 +320,7 @@ def main():
             failures.append(f"test {test} passed but wrote no coverage data")
             continue
         data_files += files
+        labelled += [(test, path) for path in files]
 
     # Merge
     merged = os.path.join(build, "merged.dat")
@@ -329,19 +389,28 @@ def main():
             what = f"{len(lines)} line" + ("s" if len(lines) > 1 else "")
         report.append(f"  {source}:{span}  {what}  {text[:70]}")
 
-    # Cover points of the top-level testbench
-    for title, source in (("passing tests", points), ("every test, failing ones too", all_points)):
-        groups = covergroups(source)
+    # Cover points of the top-level testbench, with the runs that hit each bin. Acceptance
+    # runs are shown when their data is there, and never fill a bin of the CI figure.
+    accepted = {}
+    if args.accept_build:
+        accept_files = []
+        for test in args.accept:
+            result = os.path.join(args.accept_build, "results", test + ".result")
+            path = os.path.join(args.accept_build, "top", "coverage", test + ".dat")
+            if os.path.isfile(result) and open(result).read().startswith("PASS") and os.path.isfile(path):
+                accept_files.append((test, path))
+        accepted = bin_hits(accept_files)
         report.append("")
-        report.append(f"Cover points of the top-level testbench, {title} (bins covered/total)")
-        if not groups:
-            report.append("  none in the data")
-        for group in sorted(groups):
-            hit = sum(1 for n in groups[group].values() if n)
-            report.append(f"  {group:<30} {hit:>4}/{len(groups[group])}")
-            empty = [name.split(".")[-1] for name, n in groups[group].items() if not n]
-            if empty:
-                report.append(f"      empty: {' '.join(sorted(empty))}")
+        report.append(f"Acceptance runs with cover data: {len(accept_files)} of {len(args.accept)}")
+    report.append("")
+    report.append("Cover points of the top-level testbench, passing tests (bins covered/total)")
+    report += cover_points(points, bin_hits(labelled), accepted, exclusions, failures)
+    groups = covergroups(all_points)
+    report.append("")
+    report.append("Cover points, every test, failing ones too (bins covered/total)")
+    for group in sorted(groups):
+        hit = sum(1 for n in groups[group].values() if n)
+        report.append(f"  {group:<30} {hit:>4}/{len(groups[group])}")
 
     # Exclusions and tests left out
     report.append("")

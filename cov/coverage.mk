@@ -1,6 +1,8 @@
 # Line and branch coverage of rtl/ over every simulator test
 
 COV_BUILD := build/cov
+# Where a make accept run leaves its results and cover data
+ACCEPT_BUILD ?= build
 COV_MIN := 90
 COVERAGE ?= 0
 
@@ -53,4 +55,5 @@ coverage:
 cov-report:
 	$(PYTHON) cov/cov_report.py --build $(COV_BUILD) --min $(COV_MIN) \
 		--exclusions cov/exclusions.txt --known dv/known_failures.txt \
-		$(COV_DATA_MAP) --skipped $(filter $(COV_SKIP),$(TESTS)) --tests $(COV_TESTS)
+		$(COV_DATA_MAP) --skipped $(filter $(COV_SKIP),$(TESTS)) --tests $(COV_TESTS) \
+		--accept-build $(ACCEPT_BUILD) --accept $(ACCEPT_TESTS)

@@ -206,7 +206,7 @@ Checks
        and the sum over carriers where the model gives 4 to 250 is within a factor of 2 of
        CSI_GAIN times |8 N H|^2 / 2**36 of the true channel.
    * - CSI per carrier
-     - In every symbol whose model CSI has a standard deviation over the carriers of 2 or more,
+     - In every symbol whose model CSI has a standard deviation over the carriers of 8 or more,
        the correlation over the carriers between the design's CSI and the model's is at least
        0.95, and no shift of the model by 1 to 3 carriers either way correlates better. In a
        multipath case at least one symbol must be judged. Each test prints the lowest and the
@@ -578,25 +578,67 @@ front-end sample 40 must read 31. In the latest run every failed trial read 32, 
 Cover points
 ------------
 
-The cover groups in ``erd_tb_top.sv`` are built with ``--coverage-user`` and each test writes
-``build/top/coverage/<test>.dat``. Read them with ``verilator_coverage``.
+The cover groups in ``erd_tb_cover.svh`` are built with ``--coverage-user`` and each test writes
+``build/top/coverage/<test>.dat``. The port groups sample the ports every clock. The others are
+sampled where the testbench sees the event happen, as the table says.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 20 45 35
 
    * - Group
      - Points
+     - Sampled
    * - ``cg_header``
-     - Mode, guard and their cross, gap flag, drop flag, pilot phase of the index.
+     - Mode, guard and their cross, gap flag, drop flag, pilot phase of the index
+     - Every header beat
    * - ``cg_stream``
-     - Output idle, waiting on TREADY, ready early and transfer, interrupt level.
+     - Output idle, waiting on TREADY, ready early and transfer, interrupt level
+     - Every clock
    * - ``cg_apb``
-     - Read and write, PSLVERR, address region (control, FIR, map) and their cross.
+     - Read and write, PSLVERR, address region (control, FIR, map) and their cross
+     - Every access phase
    * - ``cg_power``
-     - Request state of each of the five groups.
+     - Request state of each of the five groups
+     - Every clock
    * - ``cg_input``
-     - Input spacing at 8, 9 to 12 and above 12 clocks.
+     - Input spacing at 8, 9 to 12 and above 12 clocks
+     - Every input sample
+   * - ``cg_event``
+     - Each of the 12 counted events and COMMIT_DONE
+     - At the end of a test, from the ``COUNT`` registers and ``IRQ_STATUS``
+   * - ``cg_commit``
+     - Gain-only and restart commits, a shadow write refused while a commit is pending, a
+       ``COMMIT`` write whose access phase is in the boundary clock
+     - When the firmware model sees the commit taken, when a sequence sees the refusal, and on
+       the APB port
+   * - ``cg_config``
+     - Bandwidth, every pilot pattern ``PILOT`` accepts (spacing 4 to 28 with shift spacing/4),
+       the four corners of F and M (1 and 2, 1 and 32, 8 and 32, 64 and 2)
+     - When a commit is taken, from the configuration it brings in
+   * - ``cg_break``
+     - Dropout in acquisition and in tracking, sleep with retention and with power-off, warm
+       start success and failure, gear shift up and down
+     - A dropout when the input pauses while every group is on (in tracking once symbols have
+       come out), sleep when all five groups acknowledge, warm starts when a sequence has
+       checked them, gear shifts from two ``DETECT`` reads in a row
+   * - ``cg_scan``
+     - Restore, refused ``SCAN`` write, retune timeout, late acknowledge
+     - When a scan sequence has checked the outcome
+
+Note that ``top_regs`` commits every pilot pattern and every corner of F and M while the block
+is idle, so those bins show that each configuration is accepted and taken, and only spacing 4
+and 12 run with traffic. Slips and stuffs by size have no cover point yet, because neither the
+size nor the direction of a window shift is visible at the ports.
+
+``make cov-report`` prints every bin with its hits and the tests that hit it, from the data of a
+``make test`` run with ``BUILD=build/cov COVERAGE=1``. When a ``make accept`` run has left data
+in ``build/``, its hits are shown next to them but never fill a bin. The report fails on an
+empty bin unless ``cov/exclusions.txt`` holds an entry for it with a reason:
+
+.. code-block:: text
+
+   cover:cg_header.x_mode_guard.<bin> Hit by acc_blind_m2_g3 in make accept only.
 
 Results
 -------

@@ -134,6 +134,16 @@
     end
   endtask
 
+  // DETECT once per symbol period, for the gear cover points
+  task automatic poll_gear();
+    logic [31:0] data;
+    forever begin
+      cycles(symbol_cycles());
+      if (pollers_stop) break;
+      read_register(REG_DETECT, data);
+    end
+  endtask
+
   task automatic poll_verify();
     logic [31:0] status;
     bit in_verify = 0;

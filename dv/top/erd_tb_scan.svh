@@ -372,6 +372,7 @@
     end
     figures.push_back(
         $sformatf("restore acknowledged %0d cycles after the write", ack_cycle - restore_cycle));
+    if (late && retune_acks >= 2) cover_scan(SCAN_OUTCOME_LATE_ACK);
     expect_that(monitor.headers == headers_at_restore, $sformatf(
                 "%0d headers between RESTORE and the tuner acknowledge",
                 monitor.headers - headers_at_restore
@@ -402,6 +403,7 @@
       erd_result result = live_board.results[first];
       expect_that(result.gap, "first symbol after the restore without GAP");
       if (value == 0) begin
+        if (result.gap && model.index_offset == offset_before) cover_scan(SCAN_OUTCOME_RESTORE);
         expect_that(model.index_offset == offset_before, $sformatf(
                     "index offset %0d after the restore, %0d before: the gap was not counted",
                     model.index_offset,
@@ -464,6 +466,7 @@
     read_register(REG_IRQ_STATUS, data);
     firmware.read_status(status);
     expect_that(value == 1, $sformatf("RETUNE_TIMEOUT count %0d after the timeout", value));
+    if (value == 1) cover_scan(SCAN_OUTCOME_TIMEOUT);
     expect_that(data[EVENT_RETUNE_TIMEOUT], $sformatf("IRQ_STATUS 0x%04h after the timeout", data));
     expect_that(tb_if.irq === 1'b1, "o_irq low after the timeout");
     expect_that(
@@ -492,6 +495,7 @@
     int requests = retune_requests;
     scan_write(value, error);
     expect_that(error, $sformatf("%s: SCAN write of 0x%02h accepted", what, value));
+    if (error) cover_scan(SCAN_OUTCOME_REFUSAL);
     cycles(1024);
     expect_that(retune_requests == requests, $sformatf(
                 "%s: a retune request followed the refused write", what));

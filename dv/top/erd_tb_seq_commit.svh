@@ -65,6 +65,7 @@
       apb.write(REG_CSI, 32'h40, error);
       firmware.read_status(status);
       if (status[2]) expect_that(error, "shadow write accepted while a commit is pending");
+      if (status[2] && error) cover_commit(COMMIT_REFUSED);
       firmware.wait_commit();
     end
     while (driver.running) @(posedge clk);
@@ -177,6 +178,7 @@
         if (status[2]) begin
           refused++;
           expect_that(error, "CSI write accepted while a commit is pending");
+          if (error) cover_commit(COMMIT_REFUSED);
           expect_that(data == 32'(firmware.shadow.csi_gain), $sformatf(
                       "CSI reads 0x%0h after a refused write, expected 0x%0h",
                       data,

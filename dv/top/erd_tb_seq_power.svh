@@ -142,12 +142,14 @@
                         ));
       expect_that(figure <= warm_limit, $sformatf(
                   "warm start took %.2f symbol periods, limit %.1f", figure, warm_limit));
+      if (value == 0 && scoreboard.results[first].gap) cover_break(BREAK_WARM_SUCCESS);
       expect_that(model.index_offset == offset_before, $sformatf(
                   "symbol index offset %0d after wake, %0d before: the index did not count through the gap",
                   model.index_offset,
                   offset_before
                   ));
     end else begin
+      if (value == expect_warm_fail) cover_break(BREAK_WARM_FAILURE);
       read_count(0, value);
       expect_that(value >= 2, $sformatf("LOCK_ACQUIRED count %0d, a second lock expected", value));
       figures.push_back($sformatf(

@@ -96,6 +96,8 @@
                 "%s: 0x%03h reads 0x%08h after writing 0x%08h", what, address, data, value));
   endtask
 
+  localparam int TRK_CORNERS[4][2] = '{'{1, 2}, '{1, 32}, '{8, 32}, '{64, 2}};
+
   task automatic test_regs();
     logic [APB_AW-1:0] unmapped[$] = '{
         12'h044,
@@ -237,5 +239,21 @@
     firmware.commit();
     expect_refused(REG_FIR + 12'(4 * 24), 32'h0000_0100, "FIR set 1 in use");
     expect_accepted(REG_FIR + 12'(4 * 48), 32'h0000_0100, "FIR set 2");
+
+    // Every pilot pattern PILOT accepts and the corners of F and M, each committed while idle
+    for (int shift = 1; shift <= 7; shift++) begin
+      firmware.set_pilots(4 * shift, shift, 'h5555);
+      firmware.commit();
+      read_register(REG_PILOT, data);
+      expect_that(data == 32'(4 * shift | (shift << 8)), $sformatf(
+                  "PILOT reads 0x%08h after committing spacing %0d", data, 4 * shift));
+    end
+    firmware.set_pilots(12, 3, 'h5555);
+    foreach (TRK_CORNERS[i]) begin
+      firmware.set_trk(TRK_CORNERS[i][0], TRK_CORNERS[i][1]);
+      firmware.commit();
+    end
+    firmware.set_trk(1, 30);
+    firmware.commit();
     figures.push_back($sformatf("register map checked, %0d failures", failures.size()));
   endtask

@@ -17,6 +17,10 @@
     firmware.commit();
     firmware.enable();
     start_stream();
+    if (expect_dropouts >= 0)
+      fork
+        poll_gear();
+      join_none
 
     // Output stall longer than the buffer
     if (stall_symbols > 0) begin
@@ -30,6 +34,7 @@
     while (driver.running) @(posedge clk);
     if (expect_dropouts >= 0) read_count(3, dropouts_seen);
     cycles(4 * symbol_cycles());
+    pollers_stop = 1;
     figures.push_back(scoreboard.mer_summary());
     expect_that(scoreboard.checked >= min_symbols, $sformatf(
                 "%0d symbols out, at least %0d expected", scoreboard.checked, min_symbols));
@@ -123,6 +128,7 @@
         figures.push_back(
             $sformatf(
             "warm start %.2f symbol periods from input resuming to the first data window", figure));
+        if (scoreboard.results[first].gap) cover_break(BREAK_WARM_SUCCESS);
         expect_that(figure <= plusarg_real("WARM_LIMIT", 4.0), $sformatf(
                     "warm start after the dropout took %.2f symbol periods", figure));
         check_first_after(first, 4, margin, "after the dropout");
@@ -271,12 +277,14 @@
     wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
     expect_that(reached, "tracking never reached");
     if (!reached) return;
+    read_register(REG_DETECT, data);
 
     // Settle, then read the loop word once per symbol period. Until the first SCO update the
     // drift turns the band-edge pilots by more than a radian per symbol, so output symbols of
     // that time may match no transmitted symbol.
     scoreboard.unmatched_allowed_until = cycle + longint'(settle + 4) * symbol_cycles();
     cycles(settle * symbol_cycles());
+    read_register(REG_DETECT, data);
     for (int i = 0; i < window && driver.running; i++) begin
       real residual;
       read_register(REG_SCO_EST, data);

@@ -54,7 +54,6 @@ module erd_tb_top
   end
 
   `include "dv/top/erd_tb_port_checks.svh"
-  `include "dv/top/erd_tb_cover.svh"
 
   // Environment
   string test_name;
@@ -70,6 +69,8 @@ module erd_tb_top
   erd_scoreboard scoreboard;
   string failures[$];
   string figures[$];
+
+  `include "dv/top/erd_tb_cover.svh"
 
   `include "dv/top/erd_tb_env.svh"
 
@@ -150,6 +151,7 @@ module erd_tb_top
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();
+    cover_events();
     finish_test("");
   end
 endmodule
