@@ -317,6 +317,12 @@ it. Each unit that holds symbols reports the banks of their tags
 symbol timing, a commit is taken at once, because otherwise a block set for
 the wrong bandwidth would wait forever for a boundary.
 
+The register block is split along these lines. ``erd_cfg`` decodes APB,
+answers reads and refuses bad writes, ``erd_cfg_shadow`` holds the shadow
+registers with their field rules, ``erd_cfg_commit`` holds both committed
+banks and the commit rule, and ``erd_cfg_irq`` holds the interrupt status,
+the mask and the event counters.
+
 The carrier map has its own bank bit. Firmware writes the idle map bank,
 and a commit flips the map bank only if it was written since the last
 commit. Flipping on every commit would select a stale map after a

@@ -104,7 +104,7 @@ module erd_cfg_formal
   assert property (@(posedge i_clk) !i_rst_n || u_props.pending_r == u_dut.pending_r);
 
   a_model_map_dirty :
-  assert property (@(posedge i_clk) !i_rst_n || u_props.map_dirty_r == u_dut.map_dirty_r);
+  assert property (@(posedge i_clk) !i_rst_n || u_props.map_dirty_r == u_dut.u_commit.map_dirty_r);
 
   a_model_irq_status :
   assert property (@(posedge i_clk) !i_rst_n || u_props.irq_status_r == u_dut.irq_status_r);

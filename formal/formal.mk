@@ -10,8 +10,9 @@ FORMAL_PROOFS := erd_out_whole erd_cfg erd_sbm_pwr erd_out_stream erd_out_order_
 FORMAL_SIMS := sim_cfg sim_cfg_reset sim_sbm_pwr sim_out sim_out_reset sim_out_small
 FORMAL_CHECKS := $(FORMAL_PROOFS) $(FORMAL_SIMS)
 
-FORMAL_CFG_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/cfg/erd_cfg_coef.sv \
-	rtl/cfg/erd_cfg_map.sv rtl/cfg/erd_cfg.sv formal/erd_cfg_props.sv formal/erd_cfg_formal.sv
+FORMAL_CFG_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/cfg/erd_cfg_pkg.sv \
+	rtl/cfg/erd_cfg_coef.sv rtl/cfg/erd_cfg_map.sv rtl/cfg/erd_cfg_shadow.sv rtl/cfg/erd_cfg_commit.sv \
+	rtl/cfg/erd_cfg_irq.sv rtl/cfg/erd_cfg.sv formal/erd_cfg_props.sv formal/erd_cfg_formal.sv
 FORMAL_PWR_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/sbm/erd_sbm_pwr.sv \
 	formal/erd_sbm_pwr_props.sv formal/erd_sbm_pwr_formal.sv
 FORMAL_OUT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/out/erd_out.sv \

@@ -6,8 +6,12 @@ rtl/common/erd_cordic_vec.sv
 rtl/common/erd_cordic_rot.sv
 rtl/common/erd_sincos_rom.sv
 rtl/common/erd_sincos.sv
+rtl/cfg/erd_cfg_pkg.sv
 rtl/cfg/erd_cfg_coef.sv
 rtl/cfg/erd_cfg_map.sv
+rtl/cfg/erd_cfg_shadow.sv
+rtl/cfg/erd_cfg_commit.sv
+rtl/cfg/erd_cfg_irq.sv
 rtl/cfg/erd_cfg.sv
 rtl/rsmp/erd_rsmp_dc.sv
 rtl/rsmp/erd_rsmp_nco.sv

@@ -1,8 +1,7 @@
-// Register file of the receiver. APB writes land in a shadow bank, and a commit
-// copies the shadow into the idle one of two committed banks at a symbol
-// boundary, once no symbol in flight is still tagged with that bank. The
-// carrier map has its own pair of banks, and a commit flips it only when the
-// idle map bank was written since the previous commit.
+// APB front of the register file. We decode the address, refuse bad writes
+// with PSLVERR and assemble the read data here. The shadow registers, the
+// committed banks with their commit rule and the interrupt and counter logic
+// sit in their own submodules, as do the carrier map and the coefficient RAM.
 module erd_cfg
   import erd_pkg::*;
 (
@@ -65,164 +64,6 @@ module erd_cfg
   localparam int unsigned SET_WORDS = FIR_PHASES * FIR_TAPS;
   localparam int unsigned GAIN_REGS = 12;
 
-  // Reset contents of the shadow and of both banks
-  function automatic cfg_bank_t bank_reset();
-    cfg_bank_t bank;
-    bank = '0;
-    bank.mode = MODE_2K;
-    bank.guard = GUARD_1_32;
-    bank.bw = BW_8MHZ;
-    bank.sp_spacing = 5'd12;
-    bank.sp_shift = 5'd3;
-    bank.boost = BOOST_4_3;
-    bank.prbs_poly = 11'h005;
-    bank.prbs_seed = 11'h7FF;
-    bank.l_fine = 4'd4;
-    bank.rho = 8'hE6;
-    bank.l_det = 4'd4;
-    bank.n_loss = 4'd4;
-    bank.lock_frac = 8'h80;
-    bank.mon_periods = 4'd4;
-    bank.dc_shift = 4'd15;
-    bank.csi_gain = 8'h40;
-    bank.trk_f = 7'd1;
-    bank.trk_m = 6'd30;
-    bank.gear_symbols = 8'd16;
-    for (int b = 0; b < 3; b++) begin
-      bank.ratio[b] = RATIO_ONE;
-      bank.recip[b] = RATIO_ONE;
-    end
-    for (int m = 0; m < 3; m++) begin
-      for (int l = 0; l < 2; l++) begin
-        for (int g = 0; g < 2; g++) begin
-          bank.kp[m][l][g] = GAIN_W'(16'h1000 << m);
-          bank.ki[m][l][g] = GAIN_W'(16'h0800 << m);
-        end
-      end
-    end
-    return bank;
-  endfunction
-
-  // Register word of a shadow register
-  function automatic logic [APB_DW-1:0] shadow_word(cfg_bank_t bank, logic [APB_AW-1:0] addr);
-    logic [APB_DW-1:0] word;
-    logic [3:0] gain;
-    word = '0;
-    gain = addr[5:2];
-    case (addr[11:4])
-      8'h05: word = bank.ratio[addr[3:2]];
-      8'h06: word = bank.recip[addr[3:2]];
-      8'h08, 8'h09, 8'h0A:
-      word = {bank.ki[gain[3:2]][gain[1]][gain[0]], bank.kp[gain[3:2]][gain[1]][gain[0]]};
-      default: begin
-        case (addr)
-          REG_MODE: word[6:0] = {bank.auto_mode, bank.bw, bank.guard, bank.mode};
-          REG_PILOT: word[12:0] = {bank.sp_shift, 3'b000, bank.sp_spacing};
-          REG_BOOST: word[15:0] = bank.boost;
-          REG_PRBS: word[26:0] = {bank.prbs_seed, 5'b00000, bank.prbs_poly};
-          REG_CP_COUNT: word[24:0] = {bank.cp_count_8k, bank.cp_count_4k, 1'b0, bank.cp_count_2k};
-          REG_CPC: word[15:0] = {bank.l_det, bank.rho, bank.l_fine};
-          REG_ACQ: word[15:0] = {bank.mon_periods, bank.lock_frac, bank.n_loss};
-          REG_DC: word[3:0] = bank.dc_shift;
-          REG_CSI: word[7:0] = bank.csi_gain;
-          REG_CHE: word[1:0] = bank.fir_set;
-          REG_TRK: word[23:0] = {bank.gear_symbols, 2'b00, bank.trk_m, 1'b0, bank.trk_f};
-          default: word = '0;
-        endcase
-      end
-    endcase
-    return word;
-  endfunction
-
-  // Shadow bank after a write of a shadow register
-  function automatic cfg_bank_t shadow_write(cfg_bank_t bank, logic [APB_AW-1:0] addr,
-                                             logic [APB_DW-1:0] data);
-    cfg_bank_t next;
-    logic [3:0] gain;
-    next = bank;
-    gain = addr[5:2];
-    case (addr[11:4])
-      8'h05: next.ratio[addr[3:2]] = data;
-      8'h06: next.recip[addr[3:2]] = data;
-      8'h08, 8'h09, 8'h0A: begin
-        next.kp[gain[3:2]][gain[1]][gain[0]] = data[15:0];
-        next.ki[gain[3:2]][gain[1]][gain[0]] = data[31:16];
-      end
-      default: begin
-        case (addr)
-          REG_MODE: begin
-            next.mode  = mode_e'(data[1:0]);
-            next.guard = guard_e'(data[3:2]);
-            next.bw    = bw_e'(data[5:4]);
-            next.auto_mode = data[6];
-          end
-          REG_PILOT: begin
-            next.sp_spacing = data[4:0];
-            next.sp_shift   = data[12:8];
-          end
-          REG_BOOST: next.boost = data[15:0];
-          REG_PRBS: begin
-            next.prbs_poly = data[10:0];
-            next.prbs_seed = data[26:16];
-          end
-          REG_CP_COUNT: begin
-            next.cp_count_2k = data[6:0];
-            next.cp_count_4k = data[15:8];
-            next.cp_count_8k = data[24:16];
-          end
-          REG_CPC: begin
-            next.l_fine = data[3:0];
-            next.rho    = data[11:4];
-            next.l_det  = data[15:12];
-          end
-          REG_ACQ: begin
-            next.n_loss    = data[3:0];
-            next.lock_frac = data[11:4];
-            next.mon_periods = data[15:12];
-          end
-          REG_DC:  next.dc_shift = data[3:0];
-          REG_CSI: next.csi_gain = data[7:0];
-          REG_CHE: next.fir_set = data[1:0];
-          REG_TRK: begin
-            next.trk_f = data[6:0];
-            next.trk_m = data[13:8];
-            next.gear_symbols = data[23:16];
-          end
-          default: next = bank;
-        endcase
-      end
-    endcase
-    return next;
-  endfunction
-
-  // Values that a shadow register refuses
-  function automatic logic refused(logic [APB_AW-1:0] addr, logic [APB_DW-1:0] data);
-    logic [6:0] trk_f;
-    logic [5:0] trk_m;
-    trk_f = data[6:0];
-    trk_m = data[13:8];
-    case (addr[11:4])
-      8'h05, 8'h06: return data == '0;
-      8'h08, 8'h09, 8'h0A: return 1'b0;
-      default: begin
-        case (addr)
-          REG_MODE: return data[1:0] == 2'd3 || data[5:4] == 2'd3;
-          REG_PILOT: return data[12:8] == '0 || 7'(data[4:0]) != {data[12:8], 2'b00};
-          REG_BOOST: return data[15:0] == '0;
-          REG_PRBS: return data[26:16] == '0;
-          REG_CP_COUNT: return data[6:0] > 7'd64 || data[15:8] > 8'd128 || data[24:16] > 9'd256;
-          REG_CPC: return data[3:0] == '0 || data[15:12] == '0;
-          REG_ACQ: return data[3:0] == '0 || data[15:12] == '0;
-          REG_TRK: begin
-            return trk_f == '0 || trk_f > 7'd64 || trk_m < 6'd2 || trk_m > 6'd32 ||
-                (trk_f > 7'd8 && trk_m != 6'd2);
-          end
-          default: return 1'b0;
-        endcase
-      end
-    endcase
-  endfunction
-
   // Interpolator set of a coefficient word
   function automatic logic [1:0] coef_set_of(logic [COEF_WORD_W-1:0] word);
     if (32'(word) >= 3 * SET_WORDS) return 2'd3;
@@ -232,14 +73,13 @@ module erd_cfg
   endfunction
 
   // State
-  cfg_bank_t shadow_r;
+  cfg_bank_t shadow;
   cfg_bank_t [1:0] bank_r;
   cfg_sel_t sel_r;
   logic enable_r;
   logic sleep_r;
   logic pwr_off_r;
   logic pending_r;
-  logic map_dirty_r;
   logic restart_r;
   logic [IRQ_W-1:0] irq_status_r;
   logic [IRQ_W-1:0] irq_mask_r;
@@ -312,6 +152,7 @@ module erd_cfg
   logic coef_in_use;
   logic sleeping;
   logic scan_refused;
+  logic shadow_refused;
   logic error;
   logic write_ok;
   logic [BIN_W-1:0] map_rdata;
@@ -344,7 +185,7 @@ module erd_cfg
       if (i_pstrb != 4'hF || read_only) begin
         error = 1'b1;
       end else if (is_shadow) begin
-        error = pending_r || refused(i_paddr, i_pwdata);
+        error = pending_r || shadow_refused;
       end else if (is_map) begin
         error = pending_r || map_busy;
       end else if (is_fir) begin
@@ -359,121 +200,69 @@ module erd_cfg
   assign o_pslverr = transfer && error;
 
   // Commit
-  logic idle_bank;
-  logic commit_write;
   logic commit_take;
-  logic restart_needed;
 
-  assign idle_bank = !sel_r.bank;
-  assign commit_write = write_ok && is_commit && i_pwdata[0];
-  assign commit_take = (pending_r || commit_write) && !i_hold.bank[idle_bank] &&
-      (i_boundary || !i_timing_valid);
-  // Fields that force a restart when they differ from the active bank
-  cfg_bank_t active;
-
-  assign active = bank_r[sel_r.bank];
-
-  always_comb begin
-    restart_needed = map_dirty_r ||
-        {shadow_r.mode, shadow_r.guard, shadow_r.bw, shadow_r.auto_mode} !=
-        {active.mode, active.guard, active.bw, active.auto_mode} ||
-        {shadow_r.sp_spacing, shadow_r.sp_shift} != {active.sp_spacing, active.sp_shift} ||
-        shadow_r.boost != active.boost ||
-        {shadow_r.prbs_poly, shadow_r.prbs_seed} != {active.prbs_poly, active.prbs_seed} ||
-        {shadow_r.cp_count_2k, shadow_r.cp_count_4k, shadow_r.cp_count_8k} !=
-        {active.cp_count_2k, active.cp_count_4k, active.cp_count_8k} ||
-        {shadow_r.trk_f, shadow_r.trk_m, shadow_r.gear_symbols} !=
-        {active.trk_f, active.trk_m, active.gear_symbols} ||
-        shadow_r.ratio != active.ratio || shadow_r.recip != active.recip;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bank_r[0]   <= bank_reset();
-      bank_r[1]   <= bank_reset();
-      sel_r       <= '0;
-      pending_r   <= 1'b0;
-      map_dirty_r <= 1'b0;
-      restart_r   <= 1'b0;
-    end else begin
-      restart_r <= commit_take && restart_needed;
-      if (commit_take) begin
-        bank_r[idle_bank] <= shadow_r;
-        sel_r.bank <= idle_bank;
-        sel_r.epoch <= sel_r.epoch + 1'b1;
-        if (map_dirty_r) begin
-          sel_r.map_bank <= !sel_r.map_bank;
-        end
-        map_dirty_r <= 1'b0;
-        pending_r   <= 1'b0;
-      end else begin
-        pending_r <= pending_r || commit_write;
-        if (write_ok && is_map) begin
-          map_dirty_r <= 1'b1;
-        end
-      end
-    end
-  end
+  erd_cfg_commit u_commit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_shadow      (shadow),
+      .i_commit_write(write_ok && is_commit && i_pwdata[0]),
+      .i_map_write   (write_ok && is_map),
+      .i_boundary    (i_boundary),
+      .i_timing_valid(i_timing_valid),
+      .i_bank_held   (i_hold.bank),
+      .o_bank        (bank_r),
+      .o_sel         (sel_r),
+      .o_pending     (pending_r),
+      .o_restart     (restart_r),
+      .o_commit_take (commit_take)
+  );
 
   // Shadow and control registers
+  logic [APB_DW-1:0] shadow_rdata;
+
+  erd_cfg_shadow u_shadow (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_addr   (i_paddr),
+      .i_wdata  (i_pwdata),
+      .i_wr_en  (write_ok && is_shadow),
+      .o_refused(shadow_refused),
+      .o_rdata  (shadow_rdata),
+      .o_shadow (shadow)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shadow_r   <= bank_reset();
-      enable_r   <= 1'b0;
-      sleep_r    <= 1'b0;
-      pwr_off_r  <= 1'b0;
-      irq_mask_r <= '0;
-    end else if (write_ok) begin
-      if (is_shadow) begin
-        shadow_r <= shadow_write(shadow_r, i_paddr, i_pwdata);
-      end
-      if (is_ctrl) begin
-        enable_r  <= i_pwdata[0];
-        sleep_r   <= i_pwdata[1];
-        pwr_off_r <= i_pwdata[2];
-      end
-      if (is_irq_mask) begin
-        irq_mask_r <= i_pwdata[IRQ_W-1:0];
-      end
+      enable_r  <= 1'b0;
+      sleep_r   <= 1'b0;
+      pwr_off_r <= 1'b0;
+    end else if (write_ok && is_ctrl) begin
+      enable_r  <= i_pwdata[0];
+      sleep_r   <= i_pwdata[1];
+      pwr_off_r <= i_pwdata[2];
     end
   end
 
   // Events, interrupts and counters
-  event_t event_in;
-  logic [IRQ_W-1:0] irq_set;
-  logic [IRQ_W-1:0] irq_clear;
-
-  // The top level also feeds o_restart back as an event, and both arrive in
-  // the same cycle, so the restart is counted once.
-  always_comb begin
-    event_in = i_event;
-    event_in.restart = i_event.restart || restart_r;
-  end
-
-  assign irq_set   = {commit_take, event_in};
-  assign irq_clear = (write_ok && is_irq_status) ? i_pwdata[IRQ_W-1:0] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      irq_status_r <= '0;
-      irq_r <= 1'b0;
-    end else begin
-      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      irq_r <= |(irq_status_r & irq_mask_r);
-    end
-  end
-
-  for (genvar e = 0; e < EVENTS; e++) begin : g_count
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        count_r[e] <= '0;
-      end else if (write_ok && is_count && 32'(count_index) == e) begin
-        count_r[e] <= COUNT_W'(event_in[e]);
-      end else if (event_in[e] && count_r[e] != '1) begin
-        count_r[e] <= count_r[e] + 1'b1;
-      end
-    end
-  end
+  erd_cfg_irq #(
+      .IRQ_W(IRQ_W)
+  ) u_irq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_event       (i_event),
+      .i_restart     (restart_r),
+      .i_commit_take (commit_take),
+      .i_status_wr_en(write_ok && is_irq_status),
+      .i_mask_wr_en  (write_ok && is_irq_mask),
+      .i_count_wr_en (write_ok && is_count),
+      .i_count_index (count_index),
+      .i_wdata       (i_pwdata[IRQ_W-1:0]),
+      .o_status      (irq_status_r),
+      .o_mask        (irq_mask_r),
+      .o_count       (count_r),
+      .o_irq         (irq_r)
+  );
 
   // Carrier map
   always_ff @(posedge i_clk) begin
@@ -556,7 +345,7 @@ module erd_cfg
     end else if (is_irq_mask) begin
       read_data[IRQ_W-1:0] = irq_mask_r;
     end else if (is_shadow) begin
-      read_data = shadow_word(shadow_r, i_paddr);
+      read_data = shadow_rdata;
     end else if (is_count) begin
       read_data[COUNT_W-1:0] = count_r[count_index];
     end else if (i_paddr == REG_CFO_EST) begin
@@ -616,10 +405,9 @@ module erd_cfg
   assign o_sleep = sleep_r;
   assign o_pwr_off = pwr_off_r;
 
-  // Only the restart fields of the active bank are compared, and STATUS takes
-  // TIMING_VALID from i_timing_valid, which also gates the commit
+  // STATUS takes TIMING_VALID from i_timing_valid, which also gates the commit
   logic unused_fields;
-  assign unused_fields = ^{i_acq_status.timing_valid, active};
+  assign unused_fields = i_acq_status.timing_valid;
 
 `ifndef SYNTHESIS
   // APB protocol
@@ -652,42 +440,7 @@ module erd_cfg
   ))
   else $error("erd_cfg: address or data changed during an access");
 
-  // Commit atomicity
-  a_sel_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && !$past(
-      commit_take
-  ) |-> $stable(
-      sel_r
-  ))
-  else $error("erd_cfg: bank selection changed outside a commit");
-
-  a_bank_with_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) |-> $changed(
-      sel_r.epoch
-  ) == $changed(
-      sel_r.bank
-  ))
-  else $error("erd_cfg: bank and epoch changed apart");
-
-  a_banks_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && !$past(
-      commit_take
-  ) |-> $stable(
-      bank_r
-  ))
-  else $error("erd_cfg: committed bank written outside a commit");
-
   // Hold rule
-  a_bank_not_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_take |-> !i_hold.bank[idle_bank])
-  else $error("erd_cfg: commit into a held bank");
-
   a_map_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_ok && is_map) |-> !map_busy)
   else $error("erd_cfg: map write into a held bank");
@@ -717,19 +470,6 @@ module erd_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (transfer && i_pwrite && read_only) |->
       o_pslverr)
   else $error("erd_cfg: write to a read-only register accepted");
-
-  // Sticky interrupt bits, an event wins over its own clear
-  a_irq_set_sticks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |irq_set |=> ($past(
-      irq_set
-  ) & irq_status_r) == $past(
-      irq_set
-  ))
-  else $error("erd_cfg: event bit lost in IRQ_STATUS");
-
-  a_commit_done_bit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_take |=> irq_status_r[EVENTS])
-  else $error("erd_cfg: commit taken without COMMIT_DONE");
 
   a_unit_reads_live_map :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_rd_en |->

@@ -186,9 +186,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    per LSB of slope error.
 8. The three architecture changes made during design (rows DC-1 to DC-3 of
    the design review document) have not had a review of their own.
-9. `erd_cfg.sv` has 636 lines of logic, past the 600-line guide, and the
-   top-level testbench `dv/top/erd_tb_top.sv` is one module of about 1,650
-   lines.
+9. The top-level testbench `dv/top/erd_tb_top.sv` is one module of about
+   1,650 lines.
 10. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
     and 15 carriers, a 16-word buffer). At the real carrier counts the
     bounded run sees no output, because a symbol leaves only once it is
