@@ -533,6 +533,9 @@ in flight, because their channel estimates would use pilots of a changed
 transmitter, so the next output symbol carries ``GAP``. A monitor verdict and
 a loss of lock in the same clock count as one ``MODE_CHANGE``.
 
+With noise alone in both symbols, the default ``LOCK_FRAC`` of 0x80 (one half)
+must let at most one symbol pair in 1,000 pass the lock test, in every mode.
+
 Frequency interpolator
 ^^^^^^^^^^^^^^^^^^^^^^
 

@@ -466,6 +466,24 @@ skipped or taken-back symbol leaves. At the real carrier counts the bounded run 
 no output, because a symbol is read out only once it is whole, and checks admission, the free
 count and the bank holds of the first symbol.
 
+Pilot unit limits
+-----------------
+
+``plt_margins`` runs the sub-band rule in NumPy on the project's carrier map. In every mode it
+draws 20,000 symbol pairs of noise alone and counts the pairs whose lock metric reaches the
+default threshold of one half. That rate must stay within the false-lock bound of the Lock
+section of the interface specification. We used to ask instead for the 99th percentile of the
+noise-only metric to stay below 0.35 of the energy. With two sub-bands of about 22 pilots in 2K
+that percentile is 0.358, so the old limit failed while not one pair reached the threshold.
+
+``plt_modes`` compares every CPE of the unit with the model to 4 LSB (a full turn is 65,536
+LSB). When both symbols hold noise alone, the de-ramped sub-band sums can nearly cancel, and
+then the CPE moves by several LSB for every LSB of error in the slope. The model therefore
+writes for every pair the gain g of the CPE against the slope (the derivative of the de-ramped
+angle by the slope), and a noise-only pair is allowed 4·g LSB where g is above one. In the 8K
+noise-only case g is 4.1 and the unit is 13.6 LSB from the model, inside the 16.4 LSB allowed.
+Pairs with signal have g below 0.2 and keep the 4 LSB limit.
+
 Acceptance targets
 ------------------
 

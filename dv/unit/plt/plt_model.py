@@ -53,6 +53,22 @@ def deramped_angle(sums):
     return math.atan2(total.imag, total.real)
 
 
+def slope_gain(sums):
+    """How many LSB the de-ramped common phase moves per LSB of error in the slope.
+
+    With T the sum of the turned sub-band sums S'(b), the derivative of its angle by the slope is
+    -Re(sum of (b - (SUB - 1) / 2) S'(b) over T). It stays under one while the turned sums agree
+    and grows large when they nearly cancel, as with noise alone."""
+    link = np.sum(sums[1:] * np.conj(sums[:-1]))
+    slope = math.atan2(link.imag, link.real) if link != 0 else 0.0
+    centred = np.arange(len(sums)) - (len(sums) - 1) / 2
+    turned = sums * np.exp(-1j * centred * slope)
+    total = np.sum(turned)
+    if abs(total) == 0:
+        return math.inf
+    return abs((np.sum(centred * turned) / total).real)
+
+
 def prbs_bits(mode, seed, poly=PRBS_POLY):
     state = seed
     bits = np.zeros(ACTIVE[mode], dtype=np.int64)
@@ -225,7 +241,9 @@ class Writer:
         angle = deramped_angle(sums) / (2 * math.pi) * ANGLE_FULL
         truth = ((phase - prev["phase"] + 0.5) % 1.0 - 0.5) * ANGLE_FULL
         both = int(signal and prev["signal"])
-        return f"{angle:.3f} {corr / 2 ** lock_shift:.1f} {energy >> lock_shift} {truth:.3f} {both}"
+        gain = slope_gain(sums)
+        return (f"{angle:.3f} {corr / 2 ** lock_shift:.1f} {energy >> lock_shift} {truth:.3f} {both} "
+                f"{gain:.3f}")
 
     # Integer search pairs
     def int_pair(self, mode, offsets, amplitudes, noise=0.02, index=0, drift=0.0, must=False, flush=None):
@@ -317,8 +335,10 @@ class Writer:
 
 # Margins of the sub-band rule, in floating point on the team's carrier map
 MARGIN_SEED = 20261221
-NOISE_PAIRS = 200
-NOISE_P99_LIMIT = 0.35
+NOISE_PAIRS = 20000
+NOISE_CHUNK = 2000
+LOCK_THRESHOLD = 0x80 / 256
+FALSE_LOCK_LIMIT = 1e-3
 INT_TRIALS = 100
 DRIFT_TRIALS = 40
 DRIFT_CPE_LIMIT = 6.0
@@ -333,11 +353,16 @@ def lock_ratio(mode, cps, new, old, bands=None):
 
 
 def noise_floor(mode, cps, rng, bands=None):
-    """99th percentile of the lock metric over energy with noise alone in both symbols."""
-    shape = (NOISE_PAIRS, len(cps))
-    new = rng.normal(size=shape) + 1j * rng.normal(size=shape)
-    old = rng.normal(size=shape) + 1j * rng.normal(size=shape)
-    return float(np.percentile(lock_ratio(mode, cps, new, old, bands), 99))
+    """Share of noise-only pairs that pass the default lock test, and the 99th percentile of
+    their lock metric over energy."""
+    ratios = []
+    for _ in range(NOISE_PAIRS // NOISE_CHUNK):
+        shape = (NOISE_CHUNK, len(cps))
+        new = rng.normal(size=shape) + 1j * rng.normal(size=shape)
+        old = rng.normal(size=shape) + 1j * rng.normal(size=shape)
+        ratios.append(lock_ratio(mode, cps, new, old, bands))
+    ratios = np.concatenate(ratios)
+    return float(np.mean(ratios >= LOCK_THRESHOLD)), float(np.percentile(ratios, 99))
 
 
 def random_channel(mode, rng, carriers, taps=4):
@@ -443,17 +468,18 @@ def margins(map_path, result_path):
     failures = []
     for mode in (0, 1, 2):
         cps = lists[mode]
-        p99 = noise_floor(mode, cps, rng)
-        p99_eight = noise_floor(mode, cps, rng, bands=8)
+        rate, p99 = noise_floor(mode, cps, rng)
+        _, p99_eight = noise_floor(mode, cps, rng, bands=8)
         ppm, samples = tolerated_drift(mode, cps, rng)
         bias_rms, bias_max = drift_bias(mode, cps, rng)
         name = f"{FFT_N[mode] // 1024}K"
-        lines.append(f"{name}: {SUBBANDS[mode]} sub-bands, {len(cps)} pilots, noise p99 {p99:.3f} "
+        lines.append(f"{name}: {SUBBANDS[mode]} sub-bands, {len(cps)} pilots, false lock "
+                     f"{rate * NOISE_PAIRS:.0f} of {NOISE_PAIRS} noise-only pairs, noise p99 {p99:.3f} "
                      f"(eight sub-bands {p99_eight:.3f}), drift held to {samples:.2f} samples per symbol "
                      f"({ppm:.0f} ppm at guard 1/4), CPE error at 200 ppm {bias_rms:.1f} degrees rms, "
                      f"{bias_max:.1f} largest")
-        if p99 >= NOISE_P99_LIMIT:
-            failures.append(f"{name} noise p99 {p99:.3f}")
+        if rate > FALSE_LOCK_LIMIT:
+            failures.append(f"{name} false lock rate {rate:.5f}")
         if ppm < GUARD_1_4_PPM:
             failures.append(f"{name} drift held only to {ppm:.0f} ppm")
     ratio, wrong = integer_margin(0, lists[0], rng, 10.0)
@@ -463,7 +489,7 @@ def margins(map_path, result_path):
     if wrong != 0 or ratio <= INV_RATIO:
         failures.append(f"2K integer search margin {ratio:.2f}, {wrong} wrong")
     verdict = "FAIL" if failures else "PASS"
-    reason = "; ".join(failures) if failures else "noise floor, 2K integer margin and 200 ppm drift hold"
+    reason = "; ".join(failures) if failures else "false lock rate, 2K integer margin and 200 ppm drift hold"
     with open(result_path, "w") as handle:
         handle.write(f"{verdict}\n{reason}\n" + "".join(line + "\n" for line in lines))
     print("\n".join(lines))

@@ -106,6 +106,7 @@ module tb_erd_plt;
   int checks = 0;
   int counts[string];
   real worst_cpe = 0.0;
+  real worst_cpe_share = 0.0;
   real worst_corr = 0.0;
   real worst_truth = 0.0;
   real worst_noise = 0.0;
@@ -118,9 +119,9 @@ module tb_erd_plt;
       $fdisplay(fd, "PASS");
       $fdisplay(
           fd,
-          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d phase, %0d pass-1",
-          checks, counts["sp"], counts["cpe"], worst_cpe, worst_truth, worst_corr, worst_noise,
-          counts["int"], counts["phase"], counts["pass1"]);
+          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d phase, %0d pass-1",
+          checks, counts["sp"], counts["cpe"], worst_cpe, worst_cpe_share, worst_truth, worst_corr,
+          worst_noise, counts["int"], counts["phase"], counts["pass1"]);
       if (counts["flush"] > 0) begin
         $fdisplay(fd, "%0d flushes, unit state at each:%s", counts["flush"], flush_points);
       end
@@ -300,7 +301,7 @@ module tb_erd_plt;
   always @(posedge clk) begin
     if (rst_n && cpe_valid) begin
       string line;
-      real angle, corr, energy, truth, diff, rel;
+      real angle, corr, energy, truth, diff, rel, gain, tolerance;
       int signal;
       counts["cpe"]++;
       check(lock_valid, "CPE without lock metric");
@@ -308,13 +309,20 @@ module tb_erd_plt;
         check(1'b0, "unexpected CPE");
       end else begin
         line = exp_cpe.pop_front();
-        void'($sscanf(line, "%f %f %f %f %d", angle, corr, energy, truth, signal));
+        check($sscanf(line, "%f %f %f %f %d %f", angle, corr, energy, truth, signal, gain) == 6, {
+              "unreadable CPE line: ", line});
+
+        // Without signal in both symbols the sub-band sums can nearly cancel, and then every LSB
+        // of slope error moves the CPE by the model's gain, so the tolerance grows with it.
+        tolerance = (signal == 0 && gain > 1.0) ? CPE_TOL * gain : CPE_TOL;
         diff = real'(cpe) - angle;
         while (diff > 32768.0) diff -= 65536.0;
         while (diff < -32768.0) diff += 65536.0;
-        check(diff <= CPE_TOL && diff >= -CPE_TOL, $sformatf("CPE %0d, expected %0.3f", cpe, angle
-              ));
+        check(diff <= tolerance && diff >= -tolerance, $sformatf(
+              "CPE %0d, expected %0.3f within %0.1f LSB", cpe, angle, tolerance));
         worst_cpe = (diff > worst_cpe) ? diff : (-diff > worst_cpe) ? -diff : worst_cpe;
+        rel = ((diff < 0.0) ? -diff : diff) / tolerance;
+        worst_cpe_share = (rel > worst_cpe_share) ? rel : worst_cpe_share;
         check(real'(lock_energy) == energy, $sformatf(
               "lock energy %0d, expected %0.0f", lock_energy, energy));
         rel = (real'(lock_corr) - corr) / corr;

@@ -42,7 +42,7 @@ $(BUILD)/results/plt_modes.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.p
 	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
 	@head -n 1 $@ | sed 's/^/plt_modes: /'
 
-# Noise floor, 2K integer margin and drift held, in NumPy on the team's carrier map
+# False-lock rate, 2K integer margin and drift held, in NumPy on the team's carrier map
 TESTS += plt_margins
 
 $(BUILD)/results/plt_margins.result: $(PLT_DIR)/plt_model.py dv/tests/cases/carrier_map.json

@@ -120,6 +120,7 @@ targets are the customer's requirements.
 | FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol |
 | Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample |
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine |
+| Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 |
 | Line and branch coverage of `rtl/` over the passing tests (`make cov-report`) | 98.0 % and 97.4 % | 90 % |
 | Formal proofs (`make formal`) | 15 of 15 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the seven Verilator runs of the same properties | all pass |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, m29). Five rows whose lines the rewritten units no longer hold left the table, and five more were drawn with a second seed | every survivor explained |
@@ -177,24 +178,17 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    (59.3 dB) and 8K (55.5 dB) (`fft_sqnr_offtone_4k/8k`, known failures). A
    single rounding of the exact 8K spectrum to 16-bit mantissas with one
    exponent already gives only 58.5 dB.
-7. `plt_margins` asks the 2K noise-only lock metric to stay below 0.35 of
-   the energy at its 99th percentile. With two sub-bands of about 22 pilots
-   the true figure is 0.358 (20,000 pairs), so it cannot be met, although
-   the lock threshold of 0.5 holds. `plt_modes` fails one of 5,015 checks,
-   an 8K noise-only CPE 13.6 LSB (0.075°) from the model where 4 LSB is
-   allowed. The sub-band sums nearly cancel there, so the CPE moves 4 LSB
-   per LSB of slope error.
-8. The three architecture changes made during design (rows DC-1 to DC-3 of
+7. The three architecture changes made during design (rows DC-1 to DC-3 of
    the design review document) have not had a review of their own.
-9. The top-level testbench `dv/top/erd_tb_top.sv` is one module of about
+8. The top-level testbench `dv/top/erd_tb_top.sv` is one module of about
    1,650 lines.
-10. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
-    and 15 carriers, a 16-word buffer). At the real carrier counts the
-    bounded run sees no output, because a symbol leaves only once it is
-    whole, so order there is checked in simulation. The proof assumes at
-    most two symbols between their pass-2 start and their first beat, which
-    no assertion in `erd_top` checks.
-11. `make pnr` has not completed for any unit. Its list is `erd_out`,
+9. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
+   and 15 carriers, a 16-word buffer). At the real carrier counts the
+   bounded run sees no output, because a symbol leaves only once it is
+   whole, so order there is checked in simulation. The proof assumes at
+   most two symbols between their pass-2 start and their first beat, which
+   no assertion in `erd_top` checks.
+10. `make pnr` has not completed for any unit. Its list is `erd_out`,
     `erd_sbm`, `erd_cfg` and `erd_eqz` of the 2K-maximum build. `erd_out`
     (4,175 cells) was taken twice into detailed routing and stopped there
     with about 2,000 open violations after the first iterations. Before
@@ -206,14 +200,14 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     `make gate` runs one 2K symbol through the `erd_out` netlist, and
     `make gate-top` checks reset, an APB read and power-up of the full-build
     netlist only (Icarus needs about 100 s for 213 clocks there).
-12. The synthesis figures come from the design at the start of this
+11. The synthesis figures come from the design at the start of this
     release's last changes (restart drain, automatic-mode flush,
     store-and-forward output buffer, CFO low-pass and the scan fixes were
     not yet in).
-13. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
+12. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
     Farrow interpolator and 17 × 18 in the blind-detection decision).
     Synthesis meets timing with them.
-14. `.ci/run` is above the half-hour aim on 8 cores (50.5 minutes in the one
+13. `.ci/run` is above the half-hour aim on 8 cores (50.5 minutes in the one
     run here, about 33 minutes by a model of a quiet machine). The 300
     acquisition trials are about 40 % of its processor time, and a 2-core
     machine would need about two hours.
