@@ -3,6 +3,7 @@ rtl/common/erd_ram_sp.sv
 rtl/common/erd_ram_1r1w.sv
 rtl/common/erd_sync.sv
 rtl/common/erd_cordic_vec.sv
+rtl/common/erd_conj_mult.sv
 rtl/common/erd_cordic_rot.sv
 rtl/common/erd_sincos_rom.sv
 rtl/common/erd_sincos.sv

@@ -264,6 +264,19 @@ module erd_multi_top
                 "%s: %0d branch symbols with a mean CSI off the model", name, unit.csi_failures));
   endfunction
 
+  // Figure line of a combiner
+  function automatic string mer_line(erd_mrc_combiner unit, string label, string tail);
+    return $sformatf(
+        "%s %.2f dB, model %.2f dB, best branch %.2f dB over %0d symbols%s",
+        label,
+        unit.output_mer.db_value(),
+        unit.model_mer.db_value(),
+        unit.best_branch_db(),
+        unit.combined,
+        tail
+    );
+  endfunction
+
   function automatic string branch_line(erd_mrc_combiner unit);
     string line = "branches";
     foreach (branches[b]) begin
@@ -295,13 +308,7 @@ module erd_multi_top
 
     combiner.period_cycles = period;
     combiner.run();
-    figures.push_back($sformatf(
-                      "combined MER %.2f dB, model %.2f dB, best branch %.2f dB over %0d symbols",
-                      combiner.output_mer.db_value(),
-                      combiner.model_mer.db_value(),
-                      combiner.best_branch_db(),
-                      combiner.combined
-                      ));
+    figures.push_back(mer_line(combiner, "combined MER", ""));
     figures.push_back(branch_line(combiner));
     figures.push_back($sformatf(
                       "true-channel MRC %.2f dB, theory %.2f dB, NumPy genie MRC %.2f dB",
@@ -628,26 +635,14 @@ module erd_multi_top
     // All four where all deliver, the other three during the scan
     combiner.period_cycles = period;
     combiner.run();
-    figures.push_back($sformatf(
-                      "combined MER %.2f dB, model %.2f dB, best branch %.2f dB over %0d symbols of all four",
-                      combiner.output_mer.db_value(),
-                      combiner.model_mer.db_value(),
-                      combiner.best_branch_db(),
-                      combiner.combined
-                      ));
+    figures.push_back(mer_line(combiner, "combined MER", " of all four"));
     figures.push_back(branch_line(combiner));
     check_combiner(combiner, "all branches", min_symbols, margin, gain_floor, 1);
     if (scanning) begin
       scan_combiner.period_cycles = period;
       scan_combiner.used[scan_branch] = 0;
       scan_combiner.run();
-      figures.push_back($sformatf(
-                        "during the scan: MRC of the other three %.2f dB, model %.2f dB, best branch %.2f dB over %0d symbols",
-                        scan_combiner.output_mer.db_value(),
-                        scan_combiner.model_mer.db_value(),
-                        scan_combiner.best_branch_db(),
-                        scan_combiner.combined
-                        ));
+      figures.push_back(mer_line(scan_combiner, "during the scan: MRC of the other three", ""));
       check_combiner(scan_combiner, "during the scan", min_scan_symbols, margin, 0.0, 0);
     end
     check_final_registers(scan_branch, scanning);

@@ -50,6 +50,44 @@ module erd_acq_break
   logic unused_ctl;
   assign unused_ctl = ^i_ctl;
 
+  // Common clears
+  function automatic seq_ctl_t verify_stopped(seq_ctl_t ctl);
+    seq_ctl_t next;
+    next = ctl;
+    next.lock = 1'b0;
+    next.warm_check = 1'b0;
+    next.warm_failed = 1'b0;
+    next.freq_pending = 1'b0;
+    return next;
+  endfunction
+
+  function automatic seq_pulse_t verify_aborted(seq_pulse_t pulse);
+    seq_pulse_t next;
+    next = pulse;
+    next.verify_start = 1'b0;
+    next.verify_abort = 1'b1;
+    return next;
+  endfunction
+
+  function automatic seq_ctl_t window_stopped(seq_ctl_t ctl);
+    seq_ctl_t next;
+    next = ctl;
+    next.run = 1'b0;
+    next.timing_valid = 1'b0;
+    next.setup = 1'b0;
+    next.track_en = 1'b0;
+    next.win_plan = 1'b0;
+    return next;
+  endfunction
+
+  function automatic seq_pulse_t window_pulses_off(seq_pulse_t pulse);
+    seq_pulse_t next;
+    next = pulse;
+    next.cfo_start = 1'b0;
+    next.coast_start = 1'b0;
+    return next;
+  endfunction
+
   seq_ctl_t ctl;
   seq_pulse_t pulse;
   logic cold;
@@ -126,24 +164,15 @@ module erd_acq_break
       ctl.restart_drain = 1'b0;
       ctl.wake_cold = 1'b0;
       ctl.sleep_warm = warm_ok && !cold && i_enable;
-      pulse.verify_abort = 1'b1;
-      pulse.verify_start = 1'b0;
-      ctl.lock = 1'b0;
       ctl.gap = 1'b1;
-      ctl.warm_check = 1'b0;
-      ctl.warm_failed = 1'b0;
-      ctl.freq_pending = 1'b0;
+      ctl = verify_stopped(ctl);
+      pulse = verify_aborted(pulse);
       if (!(warm_ok && !cold && i_enable)) begin
         // Cold sleep: everything stops now
         pulse.flush = i_ctl.state != ACQ_IDLE;
         pulse.est_clear = i_ctl.state != ACQ_IDLE;
-        ctl.run = 1'b0;
-        ctl.timing_valid = 1'b0;
-        ctl.setup = 1'b0;
-        ctl.track_en = 1'b0;
-        ctl.win_plan = 1'b0;
-        pulse.cfo_start = 1'b0;
-        pulse.coast_start = 1'b0;
+        ctl = window_stopped(ctl);
+        pulse = window_pulses_off(pulse);
       end
     end else if (i_park_start) begin
       // Park: the current window finishes, then the held symbols drain. A
@@ -151,29 +180,21 @@ module erd_acq_break
       // gap flag is left to the cold start or the restore that follows.
       ctl.state = ACQ_SCAN;
       ctl.step = STEP_A;
-      pulse.verify_abort = 1'b1;
-      pulse.verify_start = 1'b0;
-      ctl.lock = 1'b0;
-      ctl.warm_check = 1'b0;
-      ctl.warm_failed = 1'b0;
-      ctl.freq_pending = 1'b0;
+      ctl = verify_stopped(ctl);
+      pulse = verify_aborted(pulse);
     end else begin
       go_cold = !i_enable || cold || drain_end;
       if (!go_cold && drain_begin) begin
         ctl.state = ACQ_DETECT;
         ctl.step = STEP_A;
         ctl.restart_drain = 1'b1;
-        ctl.lock = 1'b0;
         ctl.gap = 1'b1;
         ctl.detected = 1'b0;
-        ctl.warm_check = 1'b0;
-        ctl.warm_failed = 1'b0;
-        ctl.freq_pending = 1'b0;
         ctl.win_plan = 1'b0;
         ctl.shift = '0;
         pulse.drain_start = 1'b1;
-        pulse.verify_start = 1'b0;
-        pulse.verify_abort = 1'b1;
+        ctl = verify_stopped(ctl);
+        pulse = verify_aborted(pulse);
       end
     end
 
@@ -185,24 +206,15 @@ module erd_acq_break
       go_cold = 1'b0;
       pulse.flush = i_ctl.state != ACQ_IDLE;
       pulse.est_clear = i_ctl.state != ACQ_IDLE;
-      ctl.run = 1'b0;
       ctl.relaunch = 1'b0;
-      ctl.timing_valid = 1'b0;
-      ctl.setup = 1'b0;
-      ctl.lock = 1'b0;
-      ctl.track_en = 1'b0;
       ctl.gap = 1'b1;
-      ctl.warm_check = 1'b0;
-      ctl.warm_failed = 1'b0;
-      ctl.win_plan = 1'b0;
       ctl.shift = '0;
-      pulse.cfo_start = 1'b0;
-      ctl.freq_pending = 1'b0;
-      pulse.verify_start = 1'b0;
-      pulse.verify_abort = 1'b1;
-      pulse.coast_start = 1'b0;
       pulse.sleep_start = 1'b0;
       ctl.restart_drain = 1'b0;
+      ctl = verify_stopped(ctl);
+      pulse = verify_aborted(pulse);
+      ctl = window_stopped(ctl);
+      pulse = window_pulses_off(pulse);
     end
 
     // Launch a cold acquisition, or go idle. After a restart drain nothing is
@@ -216,30 +228,22 @@ module erd_acq_break
       ctl.step = STEP_A;
       ctl.launch = i_enable;
       ctl.relaunch = 1'b0;
-      ctl.run = 1'b0;
-      ctl.timing_valid = 1'b0;
-      ctl.setup = 1'b0;
-      ctl.lock = 1'b0;
-      ctl.track_en = 1'b0;
       ctl.gap = 1'b1;
       ctl.detected = 1'b0;
-      ctl.warm_check = 1'b0;
-      ctl.warm_failed = 1'b0;
       ctl.wake_cold = 1'b0;
       ctl.resume = 1'b0;
-      pulse.cfo_start = 1'b0;
       ctl.freq = '0;
-      ctl.freq_pending = 1'b0;
       ctl.int_ok = 1'b0;
       ctl.int_retry = 1'b0;
       ctl.int_fails = '0;
       ctl.wait_count = '0;
       ctl.index_shift = '0;
-      ctl.win_plan = 1'b0;
       ctl.shift = '0;
+      ctl = verify_stopped(ctl);
       pulse.verify_start = 1'b0;
       pulse.verify_abort = 1'b1;
-      pulse.coast_start = 1'b0;
+      ctl = window_stopped(ctl);
+      pulse = window_pulses_off(pulse);
     end else if (i_ctl.launch || i_ctl.relaunch) begin
       ctl.run = 1'b1;
     end

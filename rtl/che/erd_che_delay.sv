@@ -133,14 +133,10 @@ module erd_che_delay
   end
 
   // Stage 2: Y(m) Y*(m-1)
-  logic                     valid2_r;
-  logic                     last2_r;
-  logic                     first2_r;
-  logic signed [PROD_W-1:0] rr2_r;
-  logic signed [PROD_W-1:0] ii2_r;
-  logic signed [PROD_W-1:0] ir2_r;
-  logic signed [PROD_W-1:0] ri2_r;
-  logic                     second_r;
+  logic valid2_r;
+  logic last2_r;
+  logic first2_r;
+  logic second_r;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -158,10 +154,6 @@ module erd_che_delay
     if (valid1_r) begin
       first2_r <= second_r;
       last2_r  <= last1_r;
-      rr2_r    <= value1_r.re * prev_r.re;
-      ii2_r    <= value1_r.im * prev_r.im;
-      ir2_r    <= value1_r.im * prev_r.re;
-      ri2_r    <= value1_r.re * prev_r.im;
     end
   end
 
@@ -169,8 +161,8 @@ module erd_che_delay
   logic                    valid3_r;
   logic                    first3_r;
   logic                    last3_r;
-  logic signed [VEC_W-1:0] re3_r;
-  logic signed [VEC_W-1:0] im3_r;
+  logic signed [VEC_W-1:0] re3;
+  logic signed [VEC_W-1:0] im3;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -184,10 +176,18 @@ module erd_che_delay
     if (valid2_r) begin
       first3_r <= first2_r;
       last3_r  <= last2_r;
-      re3_r    <= VEC_W'(rr2_r) + VEC_W'(ii2_r);
-      im3_r    <= VEC_W'(ir2_r) - VEC_W'(ri2_r);
     end
   end
+
+  erd_conj_mult u_conj (
+      .i_clk       (i_clk),
+      .i_product_en(valid1_r),
+      .i_a         (value1_r),
+      .i_b         (prev_r),
+      .i_sum_en    (valid2_r),
+      .o_re        (re3),
+      .o_im        (im3)
+  );
 
   logic                      step_valid;
   logic signed [ANGLE_W-1:0] step;
@@ -203,8 +203,8 @@ module erd_che_delay
       .i_clk  (i_clk),
       .i_rst_n(run_n),
       .i_valid(valid3_r),
-      .i_re   (re3_r),
-      .i_im   (im3_r),
+      .i_re   (re3),
+      .i_im   (im3),
       .o_valid(step_valid),
       .o_angle(step),
       .o_mag  (step_mag)

@@ -35,20 +35,12 @@ module erd_trk_pair
   logic p1_first_r;
   logic p1_last_r;
   logic signed [X_W-1:0] p1_x_r;
-  logic signed [PROD_W-1:0] prod_rr_r;
-  logic signed [PROD_W-1:0] prod_ii_r;
-  logic signed [PROD_W-1:0] prod_ir_r;
-  logic signed [PROD_W-1:0] prod_ri_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       p1_first_r <= i_first;
       p1_last_r <= i_last;
       p1_x_r <= i_x;
-      prod_rr_r <= i_new.re * i_ref.re;
-      prod_ii_r <= i_new.im * i_ref.im;
-      prod_ir_r <= i_new.im * i_ref.re;
-      prod_ri_r <= i_new.re * i_ref.im;
     end
   end
 
@@ -57,18 +49,26 @@ module erd_trk_pair
   logic p2_first_r;
   logic p2_last_r;
   logic signed [X_W-1:0] p2_x_r;
-  logic signed [VEC_W-1:0] vec_re_r;
-  logic signed [VEC_W-1:0] vec_im_r;
+  logic signed [VEC_W-1:0] vec_re;
+  logic signed [VEC_W-1:0] vec_im;
 
   always_ff @(posedge i_clk) begin
     if (p1_valid_r) begin
       p2_first_r <= p1_first_r;
       p2_last_r <= p1_last_r;
       p2_x_r <= p1_x_r;
-      vec_re_r <= VEC_W'(prod_rr_r) + VEC_W'(prod_ii_r);
-      vec_im_r <= VEC_W'(prod_ir_r) - VEC_W'(prod_ri_r);
     end
   end
+
+  erd_conj_mult u_conj (
+      .i_clk       (i_clk),
+      .i_product_en(i_valid),
+      .i_a         (i_new),
+      .i_b         (i_ref),
+      .i_sum_en    (p1_valid_r),
+      .o_re        (vec_re),
+      .o_im        (vec_im)
+  );
 
   logic cordic_valid;
   logic signed [ANGLE_W-1:0] cordic_angle;
@@ -84,8 +84,8 @@ module erd_trk_pair
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(p2_valid_r),
-      .i_re   (vec_re_r),
-      .i_im   (vec_im_r),
+      .i_re   (vec_re),
+      .i_im   (vec_im),
       .o_valid(cordic_valid),
       .o_angle(cordic_angle),
       .o_mag  (magnitude)

@@ -3,7 +3,7 @@
 TESTS += che_unit_2k che_unit_8k
 
 CHE_DIR := $(BUILD)/che
-CHE_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_cordic_vec.sv $(shell cat rtl/che/files.f) dv/unit/che/tb_che.sv
+CHE_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv $(shell cat rtl/che/files.f) dv/unit/che/tb_che.sv
 CHE_MODE_2k := 0
 CHE_MODE_8k := 2
 CHE_NMAX_2k := 2048
