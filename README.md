@@ -116,7 +116,7 @@ targets are the customer's requirements.
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
-| FFT SQNR, tone between bins (`fft_sqnr_offtone_*`) | 60.4, 59.3, 55.5 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (4K and 8K missed) |
+| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 60.4, 59.2, 55.0 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (4K and 8K missed) |
 | FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol |
 | Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample |
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine |
@@ -175,10 +175,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    failure) the fine timing is 8 samples off where 6.1 is allowed, because
    the full-band timing metric is weak at that offset.
 6. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
-   (59.3 dB) and 8K (55.5 dB) (`fft_sqnr_offtone_4k/8k`, known failures).
+   (59.2 dB) and 8K (55.0 dB) (`fft_sqnr_offtone_4k/8k`, known failures).
    Rounding the exact spectrum of those windows once to 16-bit mantissas
    with the best common exponent gives 61.8 dB in 4K and 58.5 dB in 8K, so
-   no 16-bit output can pass the 8K case, and the design is 2.5 and 3.0 dB
+   no 16-bit output can pass the 8K case, and the design is 2.5 and 3.5 dB
    below that bound.
 7. The three architecture changes made during design (rows DC-1 to DC-3 of
    the design review document) have not had a review of their own.
