@@ -119,6 +119,8 @@ module erd_trk_tb;
           b.ki[mode][loop][g] = GAIN_W'(16'h0800 << mode);
         end
       end
+      set_gain(b, mode, LOOP_SCO, 0, 16'hC000, 16'h1000);
+      set_gain(b, mode, LOOP_SCO, 1, 16'h8000, 16'h1000);
     end
     return b;
   endfunction
@@ -262,6 +264,63 @@ module erd_trk_tb;
     end
     env.gen.closed_sco = 1'b1;
     notes = $sformatf("; %0d references rejected by the histogram", env.model.hist_excluded);
+  endtask
+
+  // -------------------------------------------------------- trk_sco_switch
+  task automatic test_sco_switch();
+    int fs [2] = '{1, 63};
+    int ms [2] = '{30, 2};
+    int ppm[2] = '{200, -200};
+
+    // Closed loop from a cold start with the reset gains. The loop word must
+    // stay within 2 ppm of the truth from the symbol where the fit stops,
+    // across the first batch update and for 24 symbols after it.
+    for (int c = 0; c < 2; c++) begin
+      int  length = fs[c] + 4 * ms[c];
+      int  updates_before;
+      int  checked_before;
+      real worst;
+      banks(base_bank(fs[c], ms[c], 16), base_bank(fs[c], ms[c], 16));
+      quiet_scene(MODE_2K, GUARD_1_32);
+      env.gen.scene.snr_db = 25;
+      env.gen.scene.cfo_e4 = 20;
+      env.gen.scene.sco_e2 = ppm[c] * 100;
+      env.gen.scene.taps   = c == 0 ? 1 : 3;
+      if (c == 1) for (int i = 0; i < 3; i++) env.gen.scene.doppler_e5[i] = 5 * (i + 1);
+      env.gen.shift_policy = SHIFTS_NONE;
+      env.gen.residual_limit_ppm = 2.0;
+      env.drain();
+      updates_before = env.model.sco_batch_updates;
+      checked_before = env.board.residual_checked;
+      env.board.worst_residual_ppm = 0.0;
+      episode(2 * length + 24, $sformatf("F/M %0d/%0d, %0d ppm", fs[c], ms[c], ppm[c]));
+      env.drain();
+      worst = env.board.worst_residual_ppm;
+      extra(env.model.sco_batch_updates - updates_before == 1, $sformatf(
+            "F/M %0d/%0d: %0d batch updates, one expected",
+            fs[c],
+            ms[c],
+            env.model.sco_batch_updates - updates_before
+            ));
+      extra(env.board.residual_checked - checked_before >= 24, $sformatf(
+            "F/M %0d/%0d: %0d symbols with the residual checked",
+            fs[c],
+            ms[c],
+            env.board.residual_checked - checked_before
+            ));
+      notes = {
+        notes,
+        $sformatf(
+            "; F/M %0d/%0d at %0d ppm: worst residual %0.3f ppm over %0d symbols across the first batch update",
+            fs[c],
+            ms[c],
+            ppm[c],
+            worst,
+            env.board.residual_checked - checked_before
+        )
+      };
+      env.gen.residual_limit_ppm = 0.0;
+    end
   endtask
 
   // -------------------------------------------------------------- trk_loops
@@ -493,6 +552,7 @@ module erd_trk_tb;
       "trk_fit": test_fit();
       "trk_wrap": test_wrap();
       "trk_sco_corners": test_sco_corners();
+      "trk_sco_switch": test_sco_switch();
       "trk_loops": test_loops();
       "trk_clear_freeze": test_clear_freeze();
       "trk_bounds": test_bounds();

@@ -118,6 +118,9 @@ package erd_trk_tb_pkg;
     bit abs_a_check;
     real abs_a_true;
     real abs_a_limit;
+    // Residual check of the SCO loop word once the fit has stopped
+    real sco_true_ppm;
+    real residual_limit_ppm;
   endclass
 
   // What the model expects after one step
@@ -147,6 +150,9 @@ package erd_trk_tb_pkg;
     bit abs_a_check;
     real abs_a_true;
     real abs_a_limit;
+    bit residual_check;
+    real sco_true_ppm;
+    real residual_limit_ppm;
   endclass
 
   // What the monitor saw during one step
@@ -182,6 +188,9 @@ package erd_trk_tb_pkg;
     real s_tol_prev;
     bit sco_taken;
     int sco_taken_at;
+    bit fit_drive;
+    bit batch_clean;
+    bit batch_applied;
     real tol_cfo;
     real tol_sco;
     bit gear;
@@ -240,6 +249,14 @@ package erd_trk_tb_pkg;
       sco_taken_at = 0;
       gear = 1'b0;
       lock_count = 0;
+      source_reset();
+    endfunction
+
+    // The fit drives the SCO loop again after every start and lock fall
+    function void source_reset();
+      fit_drive = 1'b1;
+      batch_clean = 1'b0;
+      batch_applied = 1'b0;
     endfunction
 
     function void flag(string what);
@@ -391,6 +408,7 @@ package erd_trk_tb_pkg;
       if (t.step != STEP_SYMBOL && !t.lock) begin
         gear = 1'b0;
         lock_count = 0;
+        source_reset();
       end
       case (t.step)
         STEP_CLEAR: begin
@@ -425,6 +443,7 @@ package erd_trk_tb_pkg;
       cfg_bank_t cfg = bank[t.tag.bank];
       bit gear_used;
       bit sco_symbol;
+      bit batch_end;
       real a4 = 0.0;
       real a4_raw = 0.0;
       real b4 = 0.0;
@@ -444,8 +463,11 @@ package erd_trk_tb_pkg;
       if (!t.lock) begin
         gear = 1'b0;
         lock_count = 0;
+        source_reset();
       end
       gear_used = gear;
+      batch_end = batch_n == f + 4 * m - 1;
+      if (batch_n == 0) batch_clean = !fit_drive;
 
       store[s] = t;
       shift_of[s] = int'(t.tag.shift);
@@ -481,10 +503,11 @@ package erd_trk_tb_pkg;
       e_cfo_prev = e_word;
       e_tol_prev = e_tol;
 
-      // SCO loop in gear 0: drift of the D = 4 fit, once its reference
-      // comes two or more symbols after the symbol of the last update
+      // SCO loop from the drift of the D = 4 fit, once its reference comes
+      // two or more symbols after the symbol of the last update. In gear 1
+      // the fit stops at the end of the first batch, which it taints.
       sco_symbol = 1'b0;
-      if (!gear_used && x.fit_valid &&
+      if (fit_drive && !(gear_used && batch_end) && x.fit_valid &&
           (!sco_taken || fault == 11 || s - 4 >= sco_taken_at + 2)) begin
         real drift;
         real word;
@@ -510,10 +533,16 @@ package erd_trk_tb_pkg;
           s_tol_prev = e_sym_tol;
           sco_taken = 1'b1;
           sco_taken_at = s;
+          batch_clean = 1'b0;
         end
         sco_symbol = 1'b1;
         sco_symbol_updates++;
       end
+
+      if (gear_used && batch_end) fit_drive = 1'b0;
+      x.residual_check = !fit_drive && t.residual_limit_ppm > 0.0;
+      x.sco_true_ppm = t.sco_true_ppm;
+      x.residual_limit_ppm = t.residual_limit_ppm;
 
       // Gear entry after the configured run of locked symbols
       if (t.lock) begin
@@ -575,17 +604,20 @@ package erd_trk_tb_pkg;
         x.sco_tol   = SCO_TOL + SCO_REL * abs_r(x.sco_est);
         batches++;
 
-        // SCO loop in gear 1: the batch estimate, when the gear is 1 as it
-        // comes out. A per-symbol error of the same symbol wins.
+        // SCO loop in gear 1: the estimate of a batch that started after the
+        // fit stopped, the first one with e(n-1) cleared
         e_sco = x.sco_est;
         kps   = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][1]);
         kis   = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][1]);
-        if (!gear_used && gear && !sco_symbol)
-          flag("gear changes at the last symbol of an SCO batch with no per-symbol error");
-        if (gear_used) begin
+        if (gear_used && !fit_drive && batch_clean) begin
+          if (!batch_applied && fault != 13) begin
+            e_sco_prev = 0.0;
+            s_tol_prev = 0.0;
+          end
           u_sco = clip(u_sco + ((fault == 1) ? 1.0 : -1.0) * (kps * e_sco + kis * e_sco_prev),
                        RATIO_ADJ_MAX);
           tol_sco += WORD_STEP_TOL + kps * x.sco_tol + kis * s_tol_prev;
+          batch_applied = 1'b1;
           e_sco_prev = e_sco;
           s_tol_prev = x.sco_tol;
           sco_taken = 1'b1;
@@ -735,6 +767,7 @@ package erd_trk_tb_pkg;
     int slip_latency_max = 2;
     real cpe_noise = 0.002;
     real abs_a_limit = 0.0;
+    real residual_limit_ppm = 0.0;
     bit shift_tag_only;
 
     int index;
@@ -970,6 +1003,10 @@ package erd_trk_tb_pkg;
         t.abs_a_true  = wrap_turn(phi - phi_of[index-4]);
         t.abs_a_limit = abs_a_limit;
       end
+      if (closed_sco) begin
+        t.sco_true_ppm = real'(scene.sco_e2) * 0.01;
+        t.residual_limit_ppm = residual_limit_ppm;
+      end
 
       prev_t_sym = t_sym;
       prev_phi = phi;
@@ -1189,6 +1226,8 @@ package erd_trk_tb_pkg;
     real worst_freq;
     real worst_ratio;
     real worst_delay;
+    int residual_checked;
+    real worst_residual_ppm;
     longint worst_latency;
     int at_bound;
     real prev_freq;
@@ -1304,6 +1343,15 @@ package erd_trk_tb_pkg;
       foreach (o.sco[i])
       check(abs_r(real'(o.sco[i])) <= SCO_EST_MAX, $sformatf(
             "%s: o_sco_est %0d past +-%0.0f", at, o.sco[i], SCO_EST_MAX));
+
+      // SCO loop word against the truth once the fit has stopped
+      if (x.residual_check) begin
+        real residual = real'(o.ratio) / TWO_30 * 1e6 + x.sco_true_ppm;
+        if (abs_r(residual) > worst_residual_ppm) worst_residual_ppm = abs_r(residual);
+        check(abs_r(residual) <= x.residual_limit_ppm, $sformatf(
+              "%s: SCO residual %0.3f ppm, limit %0.1f", at, residual, x.residual_limit_ppm));
+        residual_checked++;
+      end
 
       // Window drift
       check(o.slip.size() == (x.slip_valid ? 1 : 0), $sformatf(

@@ -8,13 +8,14 @@ TRKV_COMMON := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram
 	rtl/common/erd_cordic_vec.sv $(wildcard rtl/common/erd_recip.sv)
 TRKV_RTL := $(filter-out $(TRKV_UNIT),$(TRKV_COMMON)) $(TRKV_UNIT)
 TRKV_TB := $(TRKV_DIR)/erd_trk_tb_if.sv $(TRKV_DIR)/erd_trk_tb_pkg.sv $(TRKV_DIR)/erd_trk_tb.sv
-TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_loops trk_clear_freeze trk_bounds trk_drift
+TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_sco_switch trk_loops trk_clear_freeze trk_bounds trk_drift
 TESTS += $(TRKV_TESTS)
 
 # Fixed seeds, so a failure reproduces
 TRKV_SEED_trk_fit := 11
 TRKV_SEED_trk_wrap := 12
 TRKV_SEED_trk_sco_corners := 13
+TRKV_SEED_trk_sco_switch := 18
 TRKV_SEED_trk_loops := 14
 TRKV_SEED_trk_clear_freeze := 15
 TRKV_SEED_trk_bounds := 16
@@ -51,7 +52,8 @@ trkv-test: $(foreach t,$(TRKV_TESTS),$(BUILD)/results/$(t).result)
 # Entries: fault number, test, seed, SCO corner (-1 for all)
 TRKV_FAULTS := 1:trk_loops:14:-1 2:trk_wrap:12:-1 3:trk_loops:14:-1 4:trk_loops:14:-1 \
 	5:trk_drift:17:-1 6:trk_loops:14:-1 7:trk_wrap:12:-1 8:trk_sco_corners:13:1 9:trk_drift:17:-1 \
-	10:trk_clear_freeze:15:-1 11:trk_clear_freeze:15:-1 12:trk_sco_corners:13:2
+	10:trk_clear_freeze:15:-1 11:trk_clear_freeze:15:-1 12:trk_sco_corners:13:2 \
+	13:trk_loops:14:-1
 
 .PHONY: trkv-faults
 trkv-faults: $(TRKV_OUT)/build.stamp

@@ -1,7 +1,8 @@
 // Tracking loops. The CFO loop takes one error per data symbol, the common
 // phase error in gear 0 and a quarter of the intercept of the D = 4 pilot
-// fit in gear 1. The SCO loop takes the drift of the D = 4 fit in gear 0 and
-// the estimate of every batch of the F/M estimator in gear 1. Both are
+// fit in gear 1. The SCO loop takes the drift of the D = 4 fit until the
+// first batch of the F/M estimator that ends in gear 1, and the estimate of
+// every later batch. Both are
 // (KP + KI z^-1) / (1 - z^-1) filters with gains of the symbol's bank, and
 // the smoothed channel delay asks for window slips.
 module erd_trk
@@ -174,11 +175,14 @@ module erd_trk
     end
   end
 
+  logic fit_batch_last_r;
+
   always_ff @(posedge i_clk) begin
     if (done_valid && done_ready) begin
       fit_index_r <= done_job.tag.index;
       fit_a_r <= done_a;
       last_tag_r <= done_job.tag;
+      fit_batch_last_r <= done_job.batch_last;
     end
   end
 
@@ -311,7 +315,14 @@ module erd_trk
   logic signed [ALPHA_W-1:0] drift_shifted;
   logic signed [DRIFT_W-1:0] drift_sat;
 
-  assign sco_take = cfo_fire && !gear_r && fit_match && since_update_r >= SCO_HOLD;
+  // Error source of the SCO loop
+  logic fit_drive_r;
+  logic batch_clean_r;
+  logic batch_applied_r;
+  logic batch_end_fire;
+
+  assign batch_end_fire = cfo_fire && gear_r && fit_index_r == cpe_tag_r.index && fit_batch_last_r;
+  assign sco_take = cfo_fire && fit_drive_r && !batch_end_fire && fit_match && since_update_r >= SCO_HOLD;
   assign drift_shifted = fit_alpha_r >>> (9 + int'(cpe_tag_r.mode));
 
   always_comb begin
@@ -374,6 +385,7 @@ module erd_trk
       .i_load  (i_ctx_load),
       .i_load_u(i_ctx_freq),
       .i_valid (cfo_valid_r && !clear),
+      .i_fresh (1'b0),
       .i_err   (cfo_err_r),
       .i_kp    (cfo_kp_r),
       .i_ki    (cfo_ki_r),
@@ -393,10 +405,11 @@ module erd_trk
   logic signed [ERR_W-1:0] sco_req_err_r;
   logic [GAIN_W-1:0] sco_req_kp_r;
   logic [GAIN_W-1:0] sco_req_ki_r;
+  logic sco_req_batch_r;
   logic sco_update;
 
-  assign sco_bank   = i_bank[last_tag_r.bank];
-  assign sco_batch  = o_sco_valid && gear_r && i_track_en && !clear;
+  assign sco_bank = i_bank[last_tag_r.bank];
+  assign sco_batch = o_sco_valid && gear_r && !fit_drive_r && batch_clean_r && i_track_en && !clear;
   assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear;
 
   always_ff @(posedge i_clk) begin
@@ -406,6 +419,38 @@ module erd_trk
       sco_req_r <= 1'b1;
     end else if (sco_update) begin
       sco_req_r <= 1'b0;
+    end
+  end
+
+  // The fit drives the loop in gear 1 too, up to the last symbol of the first
+  // batch that ends in gear 1, whose estimate is dropped. The next batch then
+  // starts on a reference that already sees the last fit update, and its
+  // estimate enters with e(n-1) cleared, so the change of source leaves no step.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || i_loop_reset || !i_lock) begin
+      fit_drive_r <= 1'b1;
+      batch_clean_r <= 1'b0;
+      batch_applied_r <= 1'b0;
+    end else begin
+      if (batch_end_fire) begin
+        fit_drive_r <= 1'b0;
+      end
+      if (done_valid && done_ready && done_job.batch_first) begin
+        batch_clean_r <= !fit_drive_r;
+      end else if (sco_update && !sco_req_batch_r) begin
+        batch_clean_r <= 1'b0;
+      end
+      if (sco_update && sco_req_batch_r) begin
+        batch_applied_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_valid_r) begin
+      sco_req_batch_r <= 1'b0;
+    end else if (sco_batch) begin
+      sco_req_batch_r <= 1'b1;
     end
   end
 
@@ -445,6 +490,7 @@ module erd_trk
       .i_load  (i_ctx_load),
       .i_load_u(i_ctx_ratio),
       .i_valid (sco_update),
+      .i_fresh (sco_req_batch_r && !batch_applied_r),
       .i_err   (sco_req_err_r),
       .i_kp    (sco_req_kp_r),
       .i_ki    (sco_req_ki_r),
@@ -513,6 +559,15 @@ module erd_trk
   a_gear_zero_at_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || i_loop_reset |=> !gear_r)
   else $error("erd_trk: gear 1 after a start");
+
+  a_batch_after_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_update && sco_req_batch_r |-> !fit_drive_r
+      && batch_clean_r)
+  else $error("erd_trk: batch estimate of a batch that saw a fit update");
+
+  a_no_fit_after_batch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_update && !sco_req_batch_r |-> !batch_applied_r)
+  else $error("erd_trk: fit update after the first batch update");
 
   a_sco_done_before_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && i_sp.first && i_track_en |-> !sco_busy

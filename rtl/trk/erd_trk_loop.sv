@@ -14,6 +14,7 @@ module erd_trk_loop
     input  logic                     i_load,
     input  logic signed [      31:0] i_load_u,
     input  logic                     i_valid,
+    input  logic                     i_fresh,
     input  logic signed [ ERR_W-1:0] i_err,
     input  logic        [GAIN_W-1:0] i_kp,
     input  logic        [GAIN_W-1:0] i_ki,
@@ -53,7 +54,7 @@ module erd_trk_loop
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       err_r <= i_err;
-      err_used_prev_r <= err_prev_r;
+      err_used_prev_r <= i_fresh ? '0 : err_prev_r;
       kp_r <= i_kp;
       ki_r <= i_ki;
       negate_r <= i_negate;
