@@ -875,6 +875,8 @@ module erd_tb_top
       expect_that($signed(data) <= 322_123 && $signed(data) >= -322_123, $sformatf(
                   "SCO_EST %0d beyond the 300 ppm saturation", $signed(data)));
       residual = real'($signed(data)) / (2.0 ** 30) * 1e6 - truth;
+      if ($test$plusargs("SCO_TRACE"))
+        tb_note($sformatf("window symbol %0d: residual %.3f ppm", i, residual));
       sum += residual;
       square_sum += residual ** 2;
       if (residual > worst || -residual > worst) worst = residual < 0 ? -residual : residual;
@@ -1398,7 +1400,9 @@ module erd_tb_top
     table_values.push_back('{REG_DELAY_EST, 32'h0});
     for (int mode = 0; mode < 3; mode++)
       for (int i = 0; i < 4; i++)
-        table_values.push_back('{REG_GAIN + 12'(4 * (4 * mode + i)), 32'h0800_1000 << mode});
+        table_values.push_back(
+            '{REG_GAIN + 12'(4 * (4 * mode + i)),
+            i == 2 ? 32'h1000_C000 : i == 3 ? 32'h1000_8000 : 32'h0800_1000 << mode});
     for (int i = 0; i < EVENTS; i++) table_values.push_back('{REG_COUNT + 12'(4 * i), 32'h0});
     if (full) begin
       for (int set = 0; set < FIR_SETS; set++)
@@ -1529,7 +1533,10 @@ module erd_tb_top
 
     // Legal edges
     expect_accepted(REG_TRK, 32'h0000_0240, "TRK F 64 M 2");
-    expect_accepted(REG_TRK, 32'h0000_2008, "TRK F 8 M 32");
+    expect_refused(REG_TRK, 32'h0000_2008, "TRK F 8 M 32");
+    expect_refused(REG_TRK, 32'h0000_0305, "TRK F 5 M 3");
+    expect_accepted(REG_TRK, 32'h0000_0205, "TRK F 5 M 2");
+    expect_accepted(REG_TRK, 32'h0000_2004, "TRK F 4 M 32");
     expect_accepted(REG_TRK, 32'h0000_0201, "TRK F 1 M 2");
     expect_accepted(REG_TRK, 32'h0000_1E01, "TRK GEAR 0");
     expect_accepted(REG_TRK, 32'h00FF_1E01, "TRK GEAR 255");

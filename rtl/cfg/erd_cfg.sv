@@ -99,6 +99,10 @@ module erd_cfg
           bank.ki[m][l][g] = GAIN_W'(16'h0800 << m);
         end
       end
+      bank.kp[m][LOOP_SCO][0] = 16'hC000;
+      bank.ki[m][LOOP_SCO][0] = 16'h1000;
+      bank.kp[m][LOOP_SCO][1] = 16'h8000;
+      bank.ki[m][LOOP_SCO][1] = 16'h1000;
     end
     return bank;
   endfunction
@@ -215,7 +219,7 @@ module erd_cfg
           REG_ACQ: return data[3:0] == '0 || data[15:12] == '0;
           REG_TRK: begin
             return trk_f == '0 || trk_f > 7'd64 || trk_m < 6'd2 || trk_m > 6'd32 ||
-                (trk_f > 7'd8 && trk_m != 6'd2);
+                (trk_f > 7'd4 && trk_m != 6'd2);
           end
           default: return 1'b0;
         endcase

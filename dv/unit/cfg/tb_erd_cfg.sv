@@ -172,6 +172,8 @@ module tb_erd_cfg;
   function automatic bit [31:0] shadow_reset(int addr);
     if (addr >= 'h50 && addr <= 'h68) return 32'h4000_0000;
     if (addr >= 'h80 && addr <= 'hAC) begin
+      if ((addr & 'hC) == 'h8) return 32'h1000_C000;
+      if ((addr & 'hC) == 'hC) return 32'h1000_8000;
       case ((addr - 'h80) / 16)
         0: return 32'h0800_1000;
         1: return 32'h1000_2000;
@@ -227,7 +229,7 @@ module tb_erd_cfg;
       'h40: begin
         f = int'(d[6:0]);
         m = int'(d[13:8]);
-        return !(f >= 1 && f <= 64 && m >= 2 && m <= 32 && (f <= 8 || m == 2));
+        return !(f >= 1 && f <= 64 && m >= 2 && m <= 32 && (f <= 4 || m == 2));
       end
       default: return 1'b0;
     endcase
@@ -644,7 +646,9 @@ module tb_erd_cfg;
     expect_rd('h018, 32'h0000_0000);
     expect_rd('h030, 32'h0000_4804);
     expect_rd('h040, 32'h0010_1E01);
-    expect_rd('h0AC, 32'h2000_4000);
+    expect_rd('h0A4, 32'h2000_4000);
+    expect_rd('h0A8, 32'h1000_C000);
+    expect_rd('h0AC, 32'h1000_8000);
     expect_rd('h0EC, 32'h0000_0000);
     expect_rd('h100, 32'h0000_0000);
     expect_rd('h104, 32'h0000_0000);
@@ -694,12 +698,16 @@ module tb_erd_cfg;
     expect_wr('h040, trk_word(4, 1), 1);
     expect_wr('h040, trk_word(64, 2), 0);
     expect_rd('h040, trk_word(64, 2));
-    expect_wr('h040, trk_word(8, 32), 0);
-    expect_rd('h040, trk_word(8, 32));
+    expect_wr('h040, trk_word(8, 32), 1);
+    expect_wr('h040, trk_word(5, 3), 1);
+    expect_wr('h040, trk_word(4, 32), 0);
+    expect_rd('h040, trk_word(4, 32));
     expect_wr('h040, trk_word(1, 30), 0);
     expect_wr('h040, trk_word(63, 2), 0);
     expect_wr('h040, trk_word(9, 2), 0);
-    expect_wr('h040, trk_word(8, 3), 0);
+    expect_wr('h040, trk_word(8, 3), 1);
+    expect_wr('h040, trk_word(8, 2), 0);
+    expect_wr('h040, trk_word(5, 2), 0);
     expect_wr('h040, trk_word(1, 2), 0);
     expect_wr('h040, trk_word(1, 32), 0);
     expect_rd('h040, trk_word(1, 32));
