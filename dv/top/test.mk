@@ -45,20 +45,20 @@ $(foreach phase,0 1 2 3,$(eval $(call top_test,top_sp_phase_$(phase),2k,sp_phase
 $(eval $(call top_test,top_track_2k,2k,track_2k_100hz,+TEST=track +TRACK_SYMBOLS=100 +MAX_KCYCLES=6500))
 $(eval $(call top_test,top_track_4k,full,track_4k_100hz,+TEST=track +TRACK_SYMBOLS=50 +MAX_KCYCLES=6000))
 
-# Sampling-clock tracking: batch F = 8, M = 2 and SCO gains KP = 3/4, KI = 1/16 in both
-# gears. SCO_EST is read once per symbol over 32 symbols after 80 symbols of tracking.
-SCO_RUN := +TEST=sco +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +SETTLE_SYMBOLS=80 +WINDOW_SYMBOLS=32
+# Sampling-clock tracking with the reset SCO gains, at F/M = 1/30 (the reset TRK) in AWGN and
+# F/M = 63/2 in the fading channels. SCO_EST is read once per symbol from the fit-driven loop
+# through the first batch update, which comes about 242 symbols after tracking starts at
+# 1/30 and about 142 at 63/2.
+SCO_AWGN_RUN := +TEST=sco +SETTLE_SYMBOLS=100 +WINDOW_SYMBOLS=160
+SCO_FADING_RUN := +TEST=sco +TRK_F=63 +TRK_M=2 +SETTLE_SYMBOLS=60 +WINDOW_SYMBOLS=100
 SCO_PPM_NAMES := p10 m10 p50 m50 p200 m200
 sco_ppm = $(subst m,-,$(subst p,,$(1)))
 $(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
   $(eval $(call gen_variant,sco_2k_$(profile)_$(ppm),sco_2k_$(profile),--set sco_ppm=$(call sco_ppm,$(ppm))))))
-$(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_RUN) +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_RUN) +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_RUN) +MAX_KCYCLES=7500))
-
-# With Doppler the channel's own mean delay moves by samples between symbols four apart, so
-# the Jakes cases use the long fading batch F = 63, M = 2 (71 symbols) with KP = 1/2, KI = 1/16
-SCO_FADING_RUN := +TEST=sco +TRK_F=63 +TRK_M=2 +SCO_KP=32768 +SCO_KI=4096 +SETTLE_SYMBOLS=284 +WINDOW_SYMBOLS=142
+$(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
+$(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
+$(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
+$(eval $(call top_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
 
 # Output backpressure, stall and drop
 $(eval $(call top_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
@@ -159,10 +159,10 @@ $(eval $(call accept_test,top_track_8k,full,track_8k_100hz,+TEST=track +TRACK_SY
 $(eval $(call accept_test,top_track_8k_g4_200ppm,full,track_8k_g4_200ppm,+TEST=track +TRACK_SYMBOLS=25 +EXPECT_SLIPS=1 +MAX_KCYCLES=9000))
 
 # SCO sweep: 10, 50 and 200 ppm of both signs, AWGN, quasi-static and Jakes
-$(foreach profile,awgn static,$(foreach ppm,$(SCO_PPM_NAMES),\
-  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_RUN) +MAX_KCYCLES=7500))))
 $(foreach ppm,$(SCO_PPM_NAMES),\
-  $(eval $(call accept_test,acc_sco_2k_jakes_$(ppm),2k,sco_2k_jakes_$(ppm),$(SCO_FADING_RUN) +MAX_KCYCLES=21000)))
+  $(eval $(call accept_test,acc_sco_2k_awgn_$(ppm),2k,sco_2k_awgn_$(ppm),$(SCO_AWGN_RUN) +MAX_KCYCLES=11000)))
+$(foreach profile,static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
+  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_FADING_RUN) +MAX_KCYCLES=8500))))
 
 # MER at 200 ppm in 8K, both signs
 $(foreach ppm,p200 m200,$(eval $(call gen_variant,mer_8k_$(ppm),mer_8k_200ppm,--set sco_ppm=$(call sco_ppm,$(ppm)))))
