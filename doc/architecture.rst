@@ -143,9 +143,11 @@ The slope gives the drift of the pair, α̂ = −b·N/2π samples (the shift ram
 is already out of b, so the known shifts are not added again). The SCO
 estimator of the SCO estimation paper (section III) takes batches of
 F + 4·M data symbols. With F ≤ 4, or M = 2, the store also holds symbol s − 4
-for the gear-1 fit. With F = 5 to 8 and M > 2 the references fill the store,
-and a symbol whose s − 4 is not a reference has no fit, so gear 1 uses its
-CPE instead. For each reference i the estimator forms
+for the fit. The unit still handles F = 5 to 8 with M > 2, where the
+references fill the store and a symbol whose s − 4 is not a reference has no
+fit (gear 1 then uses its CPE), but ``TRK`` refuses that setting. At F = 8,
+M = 32 only a few symbols per batch had a fit, and the SCO loop stalled near
+12 ppm for about 125 symbols. For each reference i the estimator forms
 β̂_i = 768·(2·Σ j·α − (M + 1)·Σ α) / (M·(M² − 1)·(N + Ng)) in Q2.30, the
 least-squares slope over j = 1 to M. The estimate β̂ is the mode of the F
 values: every β̂_i counts the values within 2 ppm of it, the largest count
@@ -156,21 +158,40 @@ reference drops the batch, and the next data symbol starts a new one.
 The CFO loop takes one error per data symbol, the CPE in gear 0 and a
 quarter of the intercept a in gear 1, scaled to a frequency word by
 2^16/(N + Ng). The SCO loop drives the interpolator ratio through
-``SCO_EST`` with Δu = −(KP·e(n) + KI·e(n−1)). In gear 1 its error is the
-batch estimate β̂, once per batch. In gear 0 it takes one error per data
-symbol from the four-symbol fit, e = α̂/(4·(N + Ng)), like the CFO loop takes
-the CPE. We added the gear-0 error because with the default F = 1 and M = 30
-a batch is 121 symbols, and until the loop has pulled in, 200 ppm of drift
-(half a sample per symbol in 2K at guard 1/4) turns the pilots that the time
-interpolation combines by several radians at the band edges. A fit is used
-only if its reference symbol comes two or more data symbols after the symbol
-of the last SCO update, because pilots reach the unit about one symbol after
-capture and the next fits still see the old ratio. Updating on every symbol
-with KP = 3/4 would be unstable. With KP = 3/4 the residual goes from
-200 ppm to about 50, 12 and 3 ppm, one update every 6 symbols.
+``SCO_EST`` with Δu = −(KP·e(n) + KI·e(n−1)). It has two error sources. The
+fit error comes from the four-symbol fit of a data symbol,
+e = α̂/(4·(N + Ng)), and always uses the gear-0 SCO gains. The batch error is
+the estimate β̂, once per batch, with the gear-1 gains. We need the fit error
+because with the default F = 1 and M = 30 a batch is 121 symbols, and until
+the loop has pulled in, 200 ppm of drift (half a sample per symbol in 2K at
+guard 1/4) turns the pilots that the time interpolation combines by several
+radians at the band edges. A fit is used only if its reference symbol comes
+two or more data symbols after the symbol of the last SCO update, because
+pilots reach the unit about one symbol after capture and the next fits still
+see the old ratio. Updating on every symbol with KP = 3/4 would be unstable.
+With the reset KP = 3/4 the residual goes from 200 ppm to about 50, 12 and
+3 ppm, one update every 6 symbols.
+
+The change from the fit error to the batch error must leave no freeze and no
+step. The fit keeps driving the loop after the gear shift, up to the last
+symbol of the first batch that ends in gear 1, and the fit of that last
+symbol is not used. That batch saw fit updates, so its estimate is dropped.
+The next batch starts on a reference captured at least two symbols after the
+last fit update, so every pair of it sees the final ratio. Its estimate is
+the first batch error, and it enters the filter with e(n−1) cleared, so the
+last fit error does not leak in through KI. From then on only batch
+estimates are used, and only those of batches that no fit update touched.
+At the defaults (F/M = 1/30, ``TRK.GEAR`` = 16) a cold start takes fit
+updates up to about symbol 120 and the first batch update at about symbol
+241. At 63/2 the batches are 71 symbols, so the fit stops at about symbol 70
+and the first batch update comes at about symbol 141. Before this rule the
+loop had no error from the gear shift to the first batch, and the first
+batch update moved a converged loop by about 4 ppm.
 
 Gear 1 starts after the update of the ``TRK.GEAR``-th consecutive locked
-symbol, and every clear, loop reset or loss of lock returns to gear 0.
+symbol, and every clear, loop reset, restored context or loss of lock
+returns the SCO loop to its fit error. A restored context keeps its gear and
+loop words but starts a new first batch.
 
 Window drift management smooths the channel delay that ``erd_che`` measures
 for every data symbol, d_s += (d − d_s)/8 with 16 fraction bits, after

@@ -225,3 +225,57 @@ gives the case that showed the need, the change and the tests that cover it.
      - The grid clear is held until the running request ends
      - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
        into a request), ``top_auto_guard_2k``
+
+Review of the built design
+--------------------------
+
+A review of the built design against the requirements found the cases
+below. Rows of this review that concern other units are listed with those
+units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-R1
+     - 2K GI 1/4, +200 ppm, 25 dB AWGN at the reset F = 1, M = 30 and
+       ``TRK.GEAR`` = 16. Gear 0 made two or three SCO updates, and gear 1
+       then waited for its first batch, so ``SCO_EST`` stood still from
+       about symbol 17 to 121 (to about 71 at F/M = 63/2), at 3 to 12 ppm
+       with KP = 3/4 and about 170 ppm with the old reset gains
+     - serious
+     - The fit error keeps driving the SCO loop in gear 1 up to the last
+       symbol of the first batch that ends in gear 1. New reset SCO gains
+       (KP, KI = 3/4, 1/16 for the fit error and 1/2, 1/16 for the batch
+       error, every mode)
+     - ``trk_sco_switch``, ``top_sco_2k_awgn_p200``,
+       ``top_sco_2k_awgn_m200``, ``top_sco_2k_static_m200``,
+       ``top_sco_2k_jakes_p200``, ``acc_sco_2k_*`` (accept), all with the
+       reset gains
+   * - DC-R2
+     - Same case with KP, KI = 3/4, 1/16. The first batch update took the
+       last gear-0 error (50 ppm) as e(n−1), about 3 ppm through KI, and
+       the batch's reference came before the gear-0 ratio steps, so β̂
+       read about +1 ppm. The residual sat near −4 ppm for a whole batch
+     - serious
+     - The estimate of a batch that saw a fit update is dropped, the next
+       batch starts at least two symbols after the last fit update, and the
+       first batch estimate enters with e(n−1) cleared. Assertions
+       ``a_batch_after_fit`` and ``a_no_fit_after_batch`` in ``erd_trk``
+     - ``trk_sco_switch`` (loop word within 2 ppm of the truth on every
+       symbol from the last fit update through the first batch update, at
+       1/30 in AWGN and 63/2 with Doppler), model fault 13 of
+       ``make trkv-faults``
+   * - DC-R4
+     - F = 8, M = 32 fills all eight pilot slots with references, so a
+       four-apart fit exists for only a few symbols per batch and the loop
+       stalls near 12 ppm for about 125 symbols
+     - minor
+     - ``TRK`` refuses F > 4 unless M = 2, with PSLVERR
+     - ``cfg_unit``, ``top_regs`` (F/M 8/32, 5/3 and 8/3 refused, 4/32,
+       5/2 and 8/2 accepted)

@@ -399,7 +399,7 @@ Register map
      - shadow, restart
      - 0x0010_1E01
      - [6:0] ``F``, [13:8] ``M``. Refused unless 1 ≤ F ≤ 64, 2 ≤ M ≤ 32
-       and (F ≤ 8 or M = 2). [23:16] ``GEAR``, locked data symbols before
+       and (F ≤ 4 or M = 2). [23:16] ``GEAR``, locked data symbols before
        the loops shift to gear 1, where 0 keeps gear 0
    * - 0x050, 0x054, 0x058
      - ``RATIO_8M``, ``RATIO_7M``, ``RATIO_6M``
@@ -415,7 +415,8 @@ Register map
    * - 0x080 + 16·mode + 8·loop + 4·gear
      - ``GAIN``
      - shadow, no break
-     - 2K 0x0800_1000, 4K 0x1000_2000, 8K 0x2000_4000
+     - CFO 2K 0x0800_1000, 4K 0x1000_2000, 8K 0x2000_4000. SCO every
+       mode, gear 0 0x1000_C000, gear 1 0x1000_8000
      - [15:0] ``KP``, [31:16] ``KI``, unsigned Q0.16. Mode 0 to 2, loop 0
        (CFO) or 1 (SCO), gear 0 or 1
    * - 0x0C0 + 4·i
@@ -566,11 +567,13 @@ bank named in each symbol's tag, per mode, loop and gear.
      - Added to the derotator frequency word, saturated at ±2^31/N
        (half a carrier)
    * - SCO
-     - Gear 0, every data symbol: the delay drift over four symbols from
-       the pilot phase slope, divided by 4·(N + Ng). Gear 1, once per batch
-       of F + 4·M data symbols: the histogram mode of the F slope estimates
-       β̂ of the SCO estimation paper (section III), each the least-squares
-       slope of the delay over M symbol pairs four apart
+     - Until the first batch that ends in gear 1, every data symbol whose
+       fit is fresh: the delay drift over four symbols from the pilot phase
+       slope, divided by 4·(N + Ng), with the gear-0 gains. After it, once
+       per batch of F + 4·M data symbols: the histogram mode of the F slope
+       estimates β̂ of the SCO estimation paper (section III), each the
+       least-squares slope of the delay over M symbol pairs four apart, with
+       the gear-1 gains
      - ``SCO_EST``, added to W0 with the opposite sign of the measured
        drift, saturated at ±300 ppm (±322,123)
 
@@ -579,6 +582,17 @@ consecutive locked data symbols, and return to gear 0 when lock is lost and
 at every break of the symbol sequence (restart, sleep, dropout, drift past
 the guard, mode change). A cold start clears both loop words. A warm start
 keeps them, so the block wakes with the frequency and ratio it slept with.
+
+The SCO loop changes its error source without a freeze or a step. The fit
+error stays in use after the gear shift up to the last symbol of the first
+batch that ends in gear 1. The estimate of that batch is dropped, because
+fit updates moved the ratio under it. The next batch starts at least two
+symbols after the last fit update, and its estimate is the first batch
+error, applied with e(n−1) = 0. From then on the loop takes only batch
+estimates. At the reset ``TRK`` (F = 1, M = 30, ``GEAR`` = 16) the first
+batch update comes about 241 data symbols after tracking starts, and at
+F = 63, M = 2 about 141. A restart, a loop reset, a restored context or a
+loss of lock goes back to the fit error.
 
 The window follows the channel. The channel estimator measures the delay of
 every data symbol from the phase slope of its scattered pilots, and the
