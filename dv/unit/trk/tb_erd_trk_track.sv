@@ -295,6 +295,11 @@ module tb_erd_trk_track;
   int  sco_since = SCO_HOLD;
   int  sco_symbol_updates = 0;
   real worst_ratio = 0.0;
+  // The fit drives the SCO loop up to the end of the first batch that ends in
+  // gear 1, and only batches that started after that are used
+  bit  fit_drive = 1'b1;
+  bit  batch_clean = 1'b0;
+  bit  batch_applied = 1'b0;
 
   function automatic real gain(logic [GAIN_W-1:0] value);
     return real'(value) / 65536.0;
@@ -332,6 +337,9 @@ module tb_erd_trk_track;
     locked = 0;
     gear = 0;
     sco_since = SCO_HOLD;
+    fit_drive = 1'b1;
+    batch_clean = 1'b0;
+    batch_applied = 1'b0;
     store_re.delete();
     store_im.delete();
     store_shift.delete();
@@ -373,6 +381,7 @@ module tb_erd_trk_track;
       int   shift;
       real  design_err_angle;
       logic fit_made;
+      logic batch_end;
       shift = (l == slip_at) ? slip : 0;
       window += shift;
       alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l) + (l == outlier ? outlier_delay : 0.0);
@@ -383,6 +392,8 @@ module tb_erd_trk_track;
       // Fit of the D = 4 pair, made whenever s - 4 is in the store: with
       // M > 2 the F references are pinned and the rest is a ring
       fit_made = l >= 4 && (m_of_run == 2 || f_of_run <= 4 || l - 4 < f_of_run);
+      batch_end = l % (f_of_run + 4 * m_of_run) == f_of_run + 4 * m_of_run - 1;
+      if (l % (f_of_run + 4 * m_of_run) == 0) batch_clean = !fit_drive;
       if (fit_made) begin
         real da;
         real db;
@@ -404,18 +415,21 @@ module tb_erd_trk_track;
         check(fit_count == fits_before, $sformatf("%s symbol %0d: fit without a stored s - 4", name, l));
       end
 
-      // SCO loop in gear 0: e = alpha / (4 (N + Ng)) of the design's D = 4
+      // SCO loop from the fit: e = alpha / (4 (N + Ng)) of the design's D = 4
       // fit. The design shortens the delay to 2**-(12 - mode) samples first,
       // which costs up to scale / 2**11 (33) LSB of e per update.
-      if (gear == 0 && fit_made && sco_since >= SCO_HOLD) begin
+      if (fit_drive && !(gear == 1 && batch_end) && fit_made && sco_since >= SCO_HOLD) begin
         real alpha_fit;
         alpha_fit = -real'(fit_last_b) / TWO_32 * real'(n);
         model_sco(alpha_fit / (4.0 * real'(period)) * TWO_30, mode, 0);
+        batch_clean = 1'b0;
         sco_symbol_updates++;
         sco_tol += 33.0 * (gain(bank[0].kp[mode][LOOP_SCO][0]) + gain(bank[0].ki[mode][LOOP_SCO][0]));
       end else if (sco_since < SCO_HOLD) begin
         sco_since++;
       end
+
+      if (gear == 1 && batch_end) fit_drive = 1'b0;
 
       // CFO loop: gear 1 takes a quarter of the design's intercept
       if (gear == 1 && l >= 4) begin
@@ -436,9 +450,11 @@ module tb_erd_trk_track;
         if (abs_real(est_ppm - beta_ppm) > worst_sco_ppm) worst_sco_ppm = abs_real(est_ppm - beta_ppm);
         check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf(
               "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
-        // Gear 1 only: in gear 0 the batch estimate leaves the loop alone
-        if (gear == 1) begin
+        // Only a batch that no fit update touched, the first with e(n-1) = 0
+        if (gear == 1 && !fit_drive && batch_clean) begin
+          if (!batch_applied) sco_e_prev = 0.0;
           model_sco(real'(sco_last), mode, 1);
+          batch_applied = 1'b1;
         end
         sco_before = sco_count;
       end
