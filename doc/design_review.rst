@@ -256,7 +256,8 @@ units.
      - ``trk_sco_switch``, ``top_sco_2k_awgn_p200``,
        ``top_sco_2k_awgn_m200``, ``top_sco_2k_static_m200``,
        ``top_sco_2k_jakes_p200``, ``acc_sco_2k_*`` (accept), all with the
-       reset gains
+       reset gains. The top-level tests are known failures until they have
+       been run with the reset gains
    * - DC-R2
      - Same case with KP, KI = 3/4, 1/16. The first batch update took the
        last gear-0 error (50 ppm) as e(n−1), about 3 ppm through KI, and

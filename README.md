@@ -101,7 +101,7 @@ targets are the customer's requirements.
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials (`top_acq_4k_guard0/1/2`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.15 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept) | 2 Hz or less |
-| SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.051, quasi-static −200 ppm 0.102 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
+| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN and 63/2 in fading (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`) | not yet measured with the reset gains (known issue 15). Unit level (`trk_sco_switch`): worst 0.29 ppm at 1/30 and +200 ppm, 0.13 ppm at 63/2 and −200 ppm across the first batch update | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
 | Wake with drift beyond the guard (`top_wake_drift_2k`) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware |
 | 8K drain at sleep with a sink taking one beat per 8 clocks (`top_drain_slow_8k`) | 4 symbols drained, none dropped | no drop |
@@ -135,7 +135,8 @@ and neither were the SCO sweep and the 8K MER at 200 ppm.
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
 residual is the RMS of `SCO_EST` against the true ratio, read once per symbol
-over 32 symbols after 80 symbols of tracking, with F = 8 and M = 2 for AWGN.
+from the fit-driven loop through the first batch update (symbols 100 to 260
+of tracking at F/M = 1/30, 60 to 160 at 63/2).
 
 ## Known issues
 
@@ -218,3 +219,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     run here, about 33 minutes by a model of a quiet machine). The 300
     acquisition trials are about 40 % of its processor time, and a 2-core
     machine would need about two hours.
+15. The SCO target tests at the required settings (`top_sco_2k_awgn_p200`,
+    `top_sco_2k_awgn_m200`, `top_sco_2k_static_m200`,
+    `top_sco_2k_jakes_p200`, known failures) have not passed yet. Their
+    only run failed at 27.8, 69.4 and 45.9 ppm RMS (`awgn_m200` not run),
+    because the testbench firmware still wrote the old SCO gains of 1/16,
+    1/32 and so overrode the new reset values. The firmware now writes the
+    reset values, and the tests have not been run since. The `erd_trk`
+    testbench shows the loop within 0.29 ppm of the truth across the first
+    batch update at F/M 1/30 and 0.13 ppm at 63/2 with the reset gains
+    (`trk_sco_switch`). The `acc_sco_*` sweep has not been run.
