@@ -291,6 +291,8 @@
       expect_that($signed(data) <= 322_123 && $signed(data) >= -322_123, $sformatf(
                   "SCO_EST %0d beyond the 300 ppm saturation", $signed(data)));
       residual = real'($signed(data)) / (2.0 ** 30) * 1e6 - truth;
+      if ($test$plusargs("SCO_TRACE"))
+        tb_note($sformatf("window symbol %0d: residual %.3f ppm", i, residual));
       sum += residual;
       square_sum += residual ** 2;
       if (residual > worst || -residual > worst) worst = residual < 0 ? -residual : residual;

@@ -35,6 +35,12 @@ package erd_cfg_pkg;
           bank.ki[m][l][g] = GAIN_W'(16'h0800 << m);
         end
       end
+
+      // SCO gains, fit error then batch error
+      bank.kp[m][LOOP_SCO][0] = GAIN_W'(16'hC000);
+      bank.ki[m][LOOP_SCO][0] = GAIN_W'(16'h1000);
+      bank.kp[m][LOOP_SCO][1] = GAIN_W'(16'h8000);
+      bank.ki[m][LOOP_SCO][1] = GAIN_W'(16'h1000);
     end
     return bank;
   endfunction

@@ -125,7 +125,7 @@ module erd_cfg_shadow
           REG_ACQ: return data[3:0] == '0 || data[15:12] == '0;
           REG_TRK: begin
             return trk_f == '0 || trk_f > 7'd64 || trk_m < 6'd2 || trk_m > 6'd32 ||
-                (trk_f > 7'd8 && trk_m != 6'd2);
+                (trk_f > 7'd4 && trk_m != 6'd2);
           end
           default: return 1'b0;
         endcase
