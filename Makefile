@@ -7,6 +7,11 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
+# Every recipe line runs under a timing shell, so the CPU seconds of each target
+# land in $(BUILD)/cpu.log and dv/cpu_report.py can sum them by stage
+SHELL := $(CURDIR)/dv/cpu_shell.sh
+.SHELLFLAGS = $(abspath $(BUILD))/cpu.log $@ -c
+
 TOP := erd_top
 TOP_F := rtl/erd_top.f
 BUILDS := full 2k
