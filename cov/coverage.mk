@@ -17,24 +17,15 @@ endif
 # Tests that run no simulator
 COV_NO_SIM := gen_genie_awgn gen_genie_impaired
 
-# The timing-acquisition targets repeat one 4K case a hundred times per guard
-# for a success rate, and would take most of the run. We leave them out by
-# default, and COV_SKIP= brings them back. Each of their blocks of ten trials
-# keeps the data of its last trial only, because the trials share one plusarg.
+# The timing-acquisition targets run a hundred trials per guard on the acquisition
+# assembly, built without line coverage, so they give no data.
 #
 # The four-branch bench runs the 2K top four times over, which adds no line of
 # its own, and its simulator built with coverage took over half an hour, so it
 # is built and run without coverage.
-COV_SKIP ?= top_acq_4k_guard% big_acq_4k_guard% multi_mrc_2k
+COV_SKIP ?= top_acq_4k_guard% multi_%
 COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
-
-# Line coverage slows the full-build simulator by about a tenth, so when the trials
-# give no coverage data they run on a full build of their own without it.
-ACQ_SIM := $(if $(and $(filter 1,$(COVERAGE)),$(filter top_acq_4k_guard%,$(COV_SKIP))),full_plain,full)
-NMAX_full_plain := $(NMAX_full)
-$(BUILD)/top/sim_full_plain/stamp: VL_COV_FLAGS :=
-COV_DATA_MAP := --map 'top_acq_4k_guard(\d+)=top/acq/g\1_*.dat' \
-	--map 'big_acq_4k_guard(\d+)=big/acq/top/acq/g\1_*.dat'
+COV_DATA_MAP :=
 
 .PHONY: coverage cov-run cov-report
 
@@ -42,7 +33,7 @@ COV_DATA_MAP := --map 'top_acq_4k_guard(\d+)=top/acq/g\1_*.dat' \
 # under $(COV_BUILD) are reused when their sources have not changed.
 coverage:
 	rm -rf $(COV_BUILD)/results $(COV_BUILD)/top/coverage $(COV_BUILD)/top/acq \
-		$(COV_BUILD)/big/acq $(COV_BUILD)/merged.dat $(COV_BUILD)/merged_all.dat \
+		$(COV_BUILD)/merged.dat $(COV_BUILD)/merged_all.dat \
 		$(COV_BUILD)/merged.info $(COV_BUILD)/summary.txt $(COV_BUILD)/annotate
 	-$(MAKE) -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(shell nproc)) \
 		BUILD=$(COV_BUILD) COVERAGE=1 cov-run

@@ -13,7 +13,11 @@ module erd_tb_top
 
   erd_tb_if tb_if (.clk(clk));
 
-  erd_top #(
+  // The timing trials build this bench around the smaller erd_acq_path
+`ifndef ERD_TB_DUT
+  `define ERD_TB_DUT erd_top
+`endif
+  `ERD_TB_DUT #(
       .NMAX(NMAX)
   ) dut (
       .i_clk          (clk),

@@ -105,7 +105,7 @@ $(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k,+TEST=auto
 
 # Live reconfiguration: bandwidth under traffic, commits in and next to the boundary clock,
 # restart commits of the map and of the pilots, and commits that must not break the sequence
-$(BUILD)/top/sim_2k/stamp $(BUILD)/top/sim_full/stamp: dv/top/erd_tb_reconfig.svh
+$(BUILD)/top/sim_2k/stamp $(BUILD)/top/sim_full/stamp $(BUILD)/top/sim_acq/stamp: dv/top/erd_tb_reconfig.svh
 $(eval $(call top_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCYCLES=4800))
 $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_boundary +MAX_KCYCLES=3000))
 $(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
@@ -115,35 +115,59 @@ $(eval $(call top_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pi
 $(eval $(call top_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
 $(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
 
-# Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed
+ACCEPT_TESTS ?=
+
+# Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed.
+# The trials run on erd_acq_path, which ends each one at the timing decision for a
+# fraction of the full top's cost. The same trials on the full top are accept cases.
 ACQ_GUARDS := 0 1 2
 ACQ_BLOCKS := 0 10 20 30 40 50 60 70 80 90
+ACQ_PATH_SOURCES := dv/top/erd_acq_path.sv
 
 # The 1x count starts at resampler output 0, whose half-band centre is
 # front-end sample -22, so its origin lies 11 1x samples before the first input.
 ACQ_RSMP_ORIGIN := -11
 
-$(BUILD)/top/acq/g%.txt: $(BUILD)/top/sim_$(ACQ_SIM)/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
-	@PYTHON=$(PYTHON) SIM=$(ACQ_SIM) dv/top/acq_trials.sh $(BUILD) $(word 1,$(subst _, ,$*)) $(word 2,$(subst _, ,$*)) 10 \
-	  '$(VL_RUN_FLAGS) $(VL_COV_RUN) +RSMP_LATENCY=$(ACQ_RSMP_ORIGIN)'
+# Full build, no line coverage, because the trials add no line the other tests miss
+$(BUILD)/top/sim_acq/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(ACQ_PATH_SOURCES)
+	@mkdir -p $(@D)
+	@if $(VERILATOR) $(VL_SIM_FLAGS) $(TOP_TB_FLAGS) -GNMAX=$(NMAX_full) +define+ERD_TB_DUT=erd_acq_path \
+	    -f $(TOP_F) $(ACQ_PATH_SOURCES) $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
 
+# Blocks of ten trials as <sim>/g<guard>_<first>.txt, on the assembly (acq) or the full top
+define acq_block
+$(BUILD)/top/acq/$(1)/g%.txt: $(BUILD)/top/sim_$(1)/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
+	@PYTHON=$(PYTHON) dv/top/acq_trials.sh $(BUILD) $(1) $$(subst _, ,$$*) 10 \
+	  '$(VL_RUN_FLAGS) +RSMP_LATENCY=$(ACQ_RSMP_ORIGIN)'
+endef
+$(foreach sim,acq full,$(eval $(call acq_block,$(sim))))
+
+# $(1) test, $(2) simulator, $(3) guard, $(4) list to join
 define acq_target
-TESTS += top_acq_4k_guard$(1)
-$(BUILD)/results/top_acq_4k_guard$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BUILD)/top/acq/g$(1)_$(block).txt)
+$(4) += $(1)
+$(BUILD)/results/$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BUILD)/top/acq/$(2)/g$(3)_$(block).txt)
 	@mkdir -p $$(@D)
-	@cat $$^ > $$(@D)/top_acq_4k_guard$(1).log
+	@cat $$^ > $$(@D)/$(1).log
 	@awk '$$$$1 == "error" || $$$$2 == "error" {err++} / TRIAL success/ {ok++} END {n = NR; \
 	  if (err > 0 || n < 100) printf "FAIL %d of %d trials did not run\n%d trials, %d errors\n", err + 100 - n, 100, n, err; \
 	  else if (ok >= 90) printf "PASS %d of %d trials acquired\n%d%% success\n", ok, n, ok; \
 	  else printf "FAIL %d of %d trials acquired, 90 needed\n%d%% success\n", ok, n, ok}' \
-	  $$(@D)/top_acq_4k_guard$(1).log > $$@
+	  $$(@D)/$(1).log > $$@
 endef
-$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,$(guard))))
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard),acq,$(guard),TESTS)))
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,acc_acq_4k_guard$(guard),full,$(guard),ACCEPT_TESTS)))
+
+# The assembly against the full top on the first ten seeds of every guard
+ACQ_AGREE_BLOCKS := 0
+.PHONY: acq-agree
+acq-agree: $(foreach sim,acq full,$(foreach guard,$(ACQ_GUARDS),$(foreach block,$(ACQ_AGREE_BLOCKS),\
+    $(BUILD)/top/acq/$(sim)/g$(guard)_$(block).txt)))
+	@$(PYTHON) dv/top/acq_agree.py $(BUILD)/top/acq $(ACQ_GUARDS) --blocks $(ACQ_AGREE_BLOCKS)
 
 # Acceptance runs outside CI: the long 8K cases and the full SCO sweep.
 # Run with "make accept"; ACCEPT_JOBS sets the parallel runs.
 
-ACCEPT_TESTS :=
 ACCEPT_JOBS ?= 3
 
 # $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
@@ -191,7 +215,7 @@ accept-run: $(foreach t,$(ACCEPT_TESTS),$(BUILD)/results/$(t).result)
 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
-$(foreach sim,2k full,$(eval $(BUILD)/top/sim_$(sim)/stamp: dv/top/erd_tb_scan.svh))
+$(foreach sim,2k full acq,$(eval $(BUILD)/top/sim_$(sim)/stamp: dv/top/erd_tb_scan.svh))
 SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
