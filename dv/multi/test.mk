@@ -14,6 +14,9 @@ $(BUILD)/multi/sim/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(MULTI_TB_SOURCES)
 	    $(MULTI_TB_SOURCES) -Mdir $(@D)/obj -o erd_multi > $(@D)/build.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
+$(BUILD)/multi/sim/stamp: VL_OPT_FAST = $(VL_OPT_TOP)
+$(BUILD)/multi/sim/stamp: VL_OPT_GLOBAL = $(VL_OPT_TOP)
+
 $(BUILD)/multi/gen/%/stamp: $(GEN_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_multi.py
 	@mkdir -p $(@D)
 	@if $(PYTHON) dv/multi/gen_multi.py $< -o $(@D) > $(@D)/gen.log 2>&1; \

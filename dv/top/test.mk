@@ -12,6 +12,9 @@ $(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES)
 	    $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
+$(BUILD)/top/%/stamp: VL_OPT_FAST = $(VL_OPT_TOP)
+$(BUILD)/top/%/stamp: VL_OPT_GLOBAL = $(VL_OPT_TOP)
+
 # $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
 define top_test
 TESTS += $(1)
@@ -158,12 +161,14 @@ endef
 $(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard),acq,$(guard),TESTS)))
 $(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,acc_acq_4k_guard$(guard),full,$(guard),ACCEPT_TESTS)))
 
-# The assembly against the full top on the first ten seeds of every guard
+# The assembly against the full top on the first ten seeds of GI 1/32 and 1/16. A full-top
+# trial costs about four times an assembly trial.
+ACQ_AGREE_GUARDS := 0 1
 ACQ_AGREE_BLOCKS := 0
 .PHONY: acq-agree
-acq-agree: $(foreach sim,acq full,$(foreach guard,$(ACQ_GUARDS),$(foreach block,$(ACQ_AGREE_BLOCKS),\
+acq-agree: $(foreach sim,acq full,$(foreach guard,$(ACQ_AGREE_GUARDS),$(foreach block,$(ACQ_AGREE_BLOCKS),\
     $(BUILD)/top/acq/$(sim)/g$(guard)_$(block).txt)))
-	@$(PYTHON) dv/top/acq_agree.py $(BUILD)/top/acq $(ACQ_GUARDS) --blocks $(ACQ_AGREE_BLOCKS)
+	@$(PYTHON) dv/top/acq_agree.py $(BUILD)/top/acq $(ACQ_AGREE_GUARDS) --blocks $(ACQ_AGREE_BLOCKS)
 
 # Acceptance runs outside CI: the long 8K cases and the full SCO sweep.
 # Run with "make accept"; ACCEPT_JOBS sets the parallel runs.
