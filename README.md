@@ -62,9 +62,23 @@ CI runs the tests once, with `BUILD=build/cov COVERAGE=1`, and then
 `make cov-report` reads the coverage of that run. `make coverage` alone runs
 the tests again for coverage.
 
+The timing-acquisition trials run on a smaller assembly of the full build
+(`dv/top/erd_acq_path.sv`) that holds the resampler, synchronizer, registers
+and SRAM power control of `erd_top` and stops each trial at the timing
+decision. `make acq-agree` runs the first ten seeds of GI 1/32 and 1/16 on it and on
+the full top and compares the two (see the verification document).
+
+Every recipe line runs under `dv/cpu_shell.sh`, which appends its target and
+wall, user and system seconds to `$(BUILD)/cpu.log`. The test summary shows
+each test's CPU seconds, and `dv/cpu_report.py build/cov/cpu.log` sums a run
+by stage (lint and elaboration, simulator builds, case generation, tests,
+formal, mutants) and lists the largest targets.
+
 Outside CI, `make accept` runs the long acceptance cases (8K tracking, the
 SCO sweep, 8K MER at 200 ppm, blind starts of all twelve pairs, 8K mode
-changes, sleep and dropout), and `make synth` synthesizes the full build with
+changes, sleep and dropout, the 300 timing trials on the full top
+(`acc_acq_4k_guard0/1/2`) and the full four-branch scan (`multi_scan_2k`)),
+and `make synth` synthesizes the full build with
 the OpenROAD flow and reports timing at the slow corner. `make pnr` lays out
 the 2K-maximum build unit by unit (see `syn/README.rst`), and `make gate` and
 `make gate-top` simulate synthesized netlists in Icarus Verilog from an all-X
@@ -99,7 +113,8 @@ targets are the customer's requirements.
 | Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`) | 28.52 dB, reference 28.70 dB | within 1 dB |
 | Equalized MER at 25 dB with 200 ppm SCO, after 80 symbols of tracking (`top_slip_200ppm_slow`, `top_slip_200ppm_fast`) | −200 ppm 23.58 dB, +200 ppm 23.56 dB, reference 23.74 and 23.70 dB | within 1 dB |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
-| Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials (`top_acq_4k_guard0/1/2`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
+| Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (now `acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`) | first 10 trials of each guard all acquired, the other 270 not run yet | at least 90 % |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.15 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept) | 2 Hz or less |
 | SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.051, quasi-static −200 ppm 0.102 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
@@ -113,7 +128,7 @@ targets are the customer's requirements.
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.39 dB, combined reference 27.97 dB, best branch 14.29 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
 | Background scan on one branch (`top_scan_2k`, `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`, `top_scan_park_early_2k`) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.22 ppm (true −12.00), first restored symbol 3.85 symbol periods after input resumed (3.90 with the acknowledge 147,456 clocks late), `GAP` and the index counting the gap, nothing of the scanned channel after the restore, live MER 23.47 dB against 23.56 dB, every refusal and the timeout as specified | restored service only, correct estimates |
-| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept since the CI case was shortened) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
 | FFT SQNR, tone between bins (`fft_sqnr_offtone_*`) | 60.4, 59.3, 55.5 dB | 60 dB or better (4K and 8K missed) |
@@ -141,12 +156,14 @@ over 32 symbols after 80 symbols of tracking, with F = 8 and M = 2 for AWGN.
 
 Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 
-1. In the four-branch scan case (`multi_scan_2k`, known failure)
+1. In the four-branch scan case (`multi_scan_2k`, accept, known failure)
    `STATUS.ACQ_STATE` shows the acquisition and tracking states of the
    scanned channel, where the test reads the interface text as 11 for the
    whole time a slot is parked. The design reads 11 only while a park or a
    restore waits for the drain or the tuner. Every other check of the case
-   passes.
+   passes. Its shorter CI case (`multi_scan_short_2k`) makes the same check
+   and is listed as a known failure for the same reason. It has not been run
+   yet.
 2. A `CTRL.SLEEP` write that lands between a symbol boundary and the start
    of the window planned at it opens that window in the sleep state. The
    window gets `GAP` and the assertion `a_no_window_start_asleep` fires. The
@@ -214,7 +231,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 13. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
     Farrow interpolator and 17 × 18 in the blind-detection decision).
     Synthesis meets timing with them.
-14. `.ci/run` is above the half-hour aim on 8 cores (50.5 minutes in the one
-    run here, about 33 minutes by a model of a quiet machine). The 300
-    acquisition trials are about 40 % of its processor time, and a 2-core
-    machine would need about two hours.
+14. `.ci/run` is still above both aims. The one full run (50.5 minutes on
+    8 cores, about 380 CPU-minutes) was made before the timing trials moved
+    to the acquisition assembly, the CI scan case was shortened and the
+    top-level simulators went to -O2, and no full run has been made since.
+    From the figures per trial the trials drop from about 125 to about 32
+    CPU-minutes, but the other top-level tests (about 130 CPU-minutes) have
+    not been shortened yet. We expect about 270 CPU-minutes in all, which is
+    about 35 minutes on 8 cores and well over the 90 minutes allowed on 2.
