@@ -414,8 +414,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - See results
    * - ``top_acq_4k_guard0`` ... ``guard2``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
-       on the full build. A trial succeeds when TIMING_EST is less than one sample from the
-       true boundary.
+       on the acquisition assembly of the full build (see below). A trial succeeds when
+       TIMING_EST is less than one sample from the true boundary.
      - Timing acquisition target
      - Passes
 
@@ -444,7 +444,9 @@ which we call B. If B − 5 went out under the old epoch, symbols B − 4 to B �
 under that epoch, with the model using pilots up to B − 1 only, and no symbol from B on may
 carry the old epoch.
 
-The four-branch bench has a scan case of its own (``multi_scan_2k``). Branch 1 parks into
+The four-branch bench has a scan case of its own (``multi_scan_2k``, accept, and the shorter
+``multi_scan_short_2k`` in CI, whose 56-symbol stream ends about a dozen symbol periods after
+the restore). Branch 1 parks into
 slot 1 while the other three run on. Each branch has a tuner model that answers
 ``o_retune_req`` with the four-phase handshake, the acknowledge rising 3000 clocks and falling
 200 clocks after the request edge, and at the rising acknowledge it switches the branch between
@@ -536,6 +538,50 @@ the design's own count of 1x samples as the interface specification defines it u
 estimate". That count starts 11 1x samples before the first front-end sample, so the trials run
 with the plusarg RSMP_LATENCY = -11 (the default is 0), and a stream whose first guard starts at
 front-end sample 40 must read 31. In the latest run every failed trial read 32, one sample late.
+
+Timing trials on the acquisition assembly
+-----------------------------------------
+
+The 300 trials run on ``erd_acq_path`` (``dv/top/erd_acq_path.sv``), which the top-level
+testbench takes in place of ``erd_top`` when it is built with ``+define+ERD_TB_DUT=erd_acq_path``
+(``build/top/sim_acq``). The assembly holds ``erd_cfg``, ``erd_rsmp``, ``erd_acq`` with its
+correlator and ``erd_sbm_pwr`` of the full build, wired as in ``erd_top``. The FFT, the pilot
+and estimation units, the delay, the equalizer and the output framer are left out. None of
+them reaches the synchronizer before the timing decision, because the tracking loops hold
+their reset outputs until tracking starts and the pilot results follow the FFT of the first
+window. Firmware programs the same registers, and the trial ends when ``STATUS.TIMING_VALID``
+is set and ``TIMING_EST`` has been read over APB, as on the full top. The trials on the full top
+remain as accept cases (``acc_acq_4k_guard0`` to ``guard2``).
+
+``make acq-agree`` runs the first ten seeds of GI 1/32 and 1/16 on both and compares the verdict
+and the estimate of every trial. The last run gave these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 30 40
+
+   * - Guard
+     - Trials
+     - Same verdict and estimate
+     - Result on both
+   * - 1/32
+     - 10
+     - 10
+     - all acquired, TIMING_EST 31
+   * - 1/16
+     - 10
+     - 10
+     - all acquired, TIMING_EST 31
+   * - 1/8
+     - 1
+     - 1
+     - ``acq-4k-g2-004`` missed, TIMING_EST 32 (true 31)
+
+All twenty trials of ``make acq-agree`` acquired, so they show that the two agree on a success
+only. We therefore also ran ``acq-4k-g2-004``, the one miss among the first ten GI 1/8 trials on
+the assembly, on the full top by hand, and it read 32 there as well. A block of ten trials took
+121 to 126 CPU seconds on the assembly and 423 on the full top (built with line coverage), case
+generation included, both at -O1 on a heavily loaded machine.
 
 Cover points
 ------------
