@@ -19,7 +19,8 @@ done < <(python3 "$(dirname "$0")/cpu_report.py" --tests "$cpu_log" 2>/dev/null)
 for test in "$@"; do
   file="$results/$test.result"
   verdict=$(head -n 1 "$file" 2>/dev/null | awk '{print $1}')
-  seconds="[${cpu[$test]:-no record} s CPU]"
+  seconds="[no CPU record]"
+  [ -n "${cpu[$test]:-}" ] && seconds="[${cpu[$test]} s CPU]"
   if [ "$verdict" = "PASS" ]; then
     passed=$((passed + 1))
     echo "PASS $test $seconds"

@@ -114,7 +114,7 @@ targets are the customer's requirements.
 | Equalized MER at 25 dB with 200 ppm SCO, after 80 symbols of tracking (`top_slip_200ppm_slow`, `top_slip_200ppm_fast`) | −200 ppm 23.58 dB, +200 ppm 23.56 dB, reference 23.74 and 23.70 dB | within 1 dB |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (now `acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
-| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`) | first 10 trials of each guard all acquired, the other 270 not run yet | at least 90 % |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`) | of the first ten trials of each guard 10, 10 and 9 acquired, the other 270 not run yet | at least 90 % |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.15 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept) | 2 Hz or less |
 | SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.051, quasi-static −200 ppm 0.102 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
