@@ -2,6 +2,7 @@
 """Sums the CPU seconds of a make run by stage, from the log of dv/cpu_shell.sh."""
 import argparse
 import collections
+import os
 import re
 import sys
 
@@ -30,6 +31,9 @@ def read_log(paths):
     cpu = collections.defaultdict(float)
     wall = collections.defaultdict(float)
     for path in paths:
+        if not os.path.exists(path):
+            print(f"missing {path}")
+            return {}, {}
         with open(path) as log:
             for line in log:
                 fields = line.rstrip("\n").split("\t")

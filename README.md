@@ -72,7 +72,8 @@ Every recipe line runs under `dv/cpu_shell.sh`, which appends its target and
 wall, user and system seconds to `$(BUILD)/cpu.log`. The test summary shows
 each test's CPU seconds, and `dv/cpu_report.py build/cov/cpu.log` sums a run
 by stage (lint and elaboration, simulator builds, case generation, tests,
-formal, mutants) and lists the largest targets.
+formal, mutants) and lists the largest targets. `.ci/run` starts both logs
+afresh and ends with that table for `build/cpu.log` and `build/cov/cpu.log`.
 
 Outside CI, `make accept` runs the long acceptance cases (8K tracking, the
 SCO sweep, 8K MER at 200 ppm, blind starts of all twelve pairs, 8K mode
