@@ -13,6 +13,9 @@ $(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP
 	    $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
+$(BUILD)/top/%/stamp: VL_OPT_FAST = $(VL_OPT_TOP)
+$(BUILD)/top/%/stamp: VL_OPT_GLOBAL = $(VL_OPT_TOP)
+
 # $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
 define top_test
 TESTS += $(1)
@@ -115,35 +118,61 @@ $(eval $(call top_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pi
 $(eval $(call top_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
 $(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
 
-# Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed
+ACCEPT_TESTS ?=
+
+# Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed.
+# The trials run on erd_acq_path, which ends each one at the timing decision for a
+# fraction of the full top's cost. The same trials on the full top are accept cases.
 ACQ_GUARDS := 0 1 2
 ACQ_BLOCKS := 0 10 20 30 40 50 60 70 80 90
+ACQ_PATH_SOURCES := dv/top/erd_acq_path.sv
 
 # The 1x count starts at resampler output 0, whose half-band centre is
 # front-end sample -22, so its origin lies 11 1x samples before the first input.
 ACQ_RSMP_ORIGIN := -11
 
-$(BUILD)/top/acq/g%.txt: $(BUILD)/top/sim_$(ACQ_SIM)/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
-	@PYTHON=$(PYTHON) SIM=$(ACQ_SIM) dv/top/acq_trials.sh $(BUILD) $(word 1,$(subst _, ,$*)) $(word 2,$(subst _, ,$*)) 10 \
-	  '$(VL_RUN_FLAGS) $(VL_COV_RUN) +RSMP_LATENCY=$(ACQ_RSMP_ORIGIN)'
+# Full build, no line coverage, because the trials add no line the other tests miss
+$(BUILD)/top/sim_acq/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(ACQ_PATH_SOURCES)
+	@mkdir -p $(@D)
+	@if $(VERILATOR) $(VL_SIM_FLAGS) $(TOP_TB_FLAGS) -GNMAX=$(NMAX_full) +define+ERD_TB_DUT=erd_acq_path \
+	    -f $(TOP_F) $(ACQ_PATH_SOURCES) $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
 
+# Blocks of ten trials as <sim>/g<guard>_<first>.txt, on the assembly (acq) or the full top
+define acq_block
+$(BUILD)/top/acq/$(1)/g%.txt: $(BUILD)/top/sim_$(1)/stamp dv/tests/cases/acq_4k.json $(GEN_SOURCES) dv/top/acq_trials.sh
+	@PYTHON=$(PYTHON) dv/top/acq_trials.sh $(BUILD) $(1) $$(subst _, ,$$*) 10 \
+	  '$(VL_RUN_FLAGS) +RSMP_LATENCY=$(ACQ_RSMP_ORIGIN)'
+endef
+$(foreach sim,acq full,$(eval $(call acq_block,$(sim))))
+
+# $(1) test, $(2) simulator, $(3) guard, $(4) list to join
 define acq_target
-TESTS += top_acq_4k_guard$(1)
-$(BUILD)/results/top_acq_4k_guard$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BUILD)/top/acq/g$(1)_$(block).txt)
+$(4) += $(1)
+$(BUILD)/results/$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BUILD)/top/acq/$(2)/g$(3)_$(block).txt)
 	@mkdir -p $$(@D)
-	@cat $$^ > $$(@D)/top_acq_4k_guard$(1).log
+	@cat $$^ > $$(@D)/$(1).log
 	@awk '$$$$1 == "error" || $$$$2 == "error" {err++} / TRIAL success/ {ok++} END {n = NR; \
 	  if (err > 0 || n < 100) printf "FAIL %d of %d trials did not run\n%d trials, %d errors\n", err + 100 - n, 100, n, err; \
 	  else if (ok >= 90) printf "PASS %d of %d trials acquired\n%d%% success\n", ok, n, ok; \
 	  else printf "FAIL %d of %d trials acquired, 90 needed\n%d%% success\n", ok, n, ok}' \
-	  $$(@D)/top_acq_4k_guard$(1).log > $$@
+	  $$(@D)/$(1).log > $$@
 endef
-$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,$(guard))))
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard),acq,$(guard),TESTS)))
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,acc_acq_4k_guard$(guard),full,$(guard),ACCEPT_TESTS)))
+
+# The assembly against the full top on the first ten seeds of GI 1/32 and 1/16. A full-top
+# trial costs about four times an assembly trial.
+ACQ_AGREE_GUARDS := 0 1
+ACQ_AGREE_BLOCKS := 0
+.PHONY: acq-agree
+acq-agree: $(foreach sim,acq full,$(foreach guard,$(ACQ_AGREE_GUARDS),$(foreach block,$(ACQ_AGREE_BLOCKS),\
+    $(BUILD)/top/acq/$(sim)/g$(guard)_$(block).txt)))
+	@$(PYTHON) dv/top/acq_agree.py $(BUILD)/top/acq $(ACQ_AGREE_GUARDS) --blocks $(ACQ_AGREE_BLOCKS)
 
 # Acceptance runs outside CI: the long 8K cases and the full SCO sweep.
 # Run with "make accept"; ACCEPT_JOBS sets the parallel runs.
 
-ACCEPT_TESTS :=
 ACCEPT_JOBS ?= 3
 
 # $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
