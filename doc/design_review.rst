@@ -225,3 +225,33 @@ gives the case that showed the need, the change and the tests that cover it.
      - The grid clear is held until the running request ends
      - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
        into a request), ``top_auto_guard_2k``
+
+Review of the changes made during design
+----------------------------------------
+
+The finished design was reviewed once more. Each row gives the failing case,
+the fix and the tests that cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-R3
+     - 8K sleep with ``PWR_OFF`` behind a sink taking one beat per 8
+       clocks. The power-down walk started when the drain ended, but the
+       last drained symbol (6,818 beats) is readable only once its pass
+       ends, and reading it takes 54,544 clocks at that rate. Group 4 went
+       off with thousands of beats unread, and with retention the tail left
+       only after the wake
+     - serious
+     - ``erd_sbm_pwr`` asks group 4 to leave on only once the last symbol
+       in the output buffer has left, or once the sink has taken nothing for
+       2^17 clocks. The other groups go down as before
+     - ``top_drain_slow_8k`` (power-off), ``acc_drain_slow_ret_8k``
+       (retention, accept), ``sbm_unit``, the ``erd_sbm_pwr`` proof and
+       ``sim_sbm_pwr``

@@ -617,8 +617,13 @@ starts only when the output buffer has room for all of it, so a slow sink
 loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
 symbol go, and the output buffer drops it with ``DROP`` on the next header.
 After the drain the SRAM groups go to retention, or off with
-``CTRL.PWR_OFF``, one at a time in the order 0 to 4. ``STATUS.ASLEEP`` is
-set when all five have acknowledged. Input is ignored while asleep, and the
+``CTRL.PWR_OFF``, one at a time in the order 0 to 4. Group 4 holds the
+output buffer, and the last drained symbol can only be read once its pass
+has ended. Group 4 is therefore asked to sleep only after the last beat of
+the last symbol in the buffer has been taken, or after the sink has taken
+nothing for 2^17 clocks. For example, an 8K symbol of 6,818 beats behind a
+sink taking one beat per 8 clocks keeps group 4 on for about 54,500 clocks
+after the drain. ``STATUS.ASLEEP`` is set when all five have acknowledged. Input is ignored while asleep, and the
 loop words, the timing and the symbol timer stay in flops.
 
 Clearing ``SLEEP`` powers the groups up in the order 0 to 4 and starts a

@@ -2,12 +2,15 @@
 module erd_sbm_pwr_formal
   import erd_pkg::*;
 #(
-    parameter int unsigned PWR_TIMEOUT_CLKS = 4096
+    parameter int unsigned PWR_TIMEOUT_CLKS = 4096,
+    parameter int unsigned OUT_WAIT_CLKS    = 1 << 17
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_sleep,
     input  logic                       i_off,
+    input  logic                       i_out_empty,
+    input  logic                       i_out_taken,
     output logic [PWR_GROUPS-1:0][1:0] o_pwr_req,
     input  logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     output logic                       o_pwr_ready,
@@ -17,12 +20,15 @@ module erd_sbm_pwr_formal
 );
 
   erd_sbm_pwr #(
-      .PWR_TIMEOUT_CLKS(PWR_TIMEOUT_CLKS)
+      .PWR_TIMEOUT_CLKS(PWR_TIMEOUT_CLKS),
+      .OUT_WAIT_CLKS   (OUT_WAIT_CLKS)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_sleep         (i_sleep),
       .i_off           (i_off),
+      .i_out_empty     (i_out_empty),
+      .i_out_taken     (i_out_taken),
       .o_pwr_req       (o_pwr_req),
       .i_pwr_ack       (i_pwr_ack),
       .o_pwr_ready     (o_pwr_ready),
@@ -31,11 +37,15 @@ module erd_sbm_pwr_formal
       .o_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 
-  erd_sbm_pwr_props u_props (
+  erd_sbm_pwr_props #(
+      .OUT_WAIT_CLKS(OUT_WAIT_CLKS)
+  ) u_props (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_sleep         (i_sleep),
       .i_off           (i_off),
+      .i_out_empty     (i_out_empty),
+      .i_out_taken     (i_out_taken),
       .i_pwr_req       (o_pwr_req),
       .i_pwr_ack       (i_pwr_ack),
       .i_pwr_ready     (o_pwr_ready),
@@ -54,6 +64,10 @@ module erd_sbm_pwr_formal
 
   a_timer_range :
   assert property (@(posedge i_clk) !u_props.started_r || 32'(u_dut.timer_r) <= PWR_TIMEOUT_CLKS);
+
+  a_out_wait_range :
+  assert property (@(posedge i_clk)
+      !u_props.started_r || 32'(u_dut.out_wait_r) <= 32'(u_props.idle_r));
 
   a_group_range :
   assert property (@(posedge i_clk) !u_props.started_r || 32'(u_dut.group_r) < PWR_GROUPS);

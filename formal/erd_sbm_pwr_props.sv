@@ -4,12 +4,15 @@
 module erd_sbm_pwr_props
   import erd_pkg::*;
 #(
-    parameter int unsigned SYNC_STAGES = 2
+    parameter int unsigned SYNC_STAGES   = 2,
+    parameter int unsigned OUT_WAIT_CLKS = 1 << 17
 ) (
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic                       i_sleep,
     input logic                       i_off,
+    input logic                       i_out_empty,
+    input logic                       i_out_taken,
     input logic [PWR_GROUPS-1:0][1:0] i_pwr_req,
     input logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     input logic                       i_pwr_ready,
@@ -101,6 +104,28 @@ module erd_sbm_pwr_props
     end
   end
 
+  // Clocks since the sink last took a beat, saturating, and the buffer state
+  // the block acted on in the clock before
+  localparam int unsigned OUT_WAIT_W = $clog2(OUT_WAIT_CLKS + 1);
+
+  logic [OUT_WAIT_W-1:0] idle_r;
+  logic [OUT_WAIT_W-1:0] idle_last_r;
+  logic empty_last_r;
+  logic out_lowered_early;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_out_taken) begin
+      idle_r <= '0;
+    end else if (32'(idle_r) < OUT_WAIT_CLKS) begin
+      idle_r <= idle_r + 1'b1;
+    end
+    idle_last_r  <= idle_r;
+    empty_last_r <= i_out_empty;
+  end
+
+  assign out_lowered_early = i_pwr_req[PWR_GRP_OUT] != 2'(PWR_ON)
+      && req_r[PWR_GRP_OUT] == 2'(PWR_ON) && !empty_last_r && 32'(idle_last_r) < OUT_WAIT_CLKS;
+
   // One timeout per wait. A wait ends when a request or an acknowledge
   // moves, and the registered event of a clock belongs to the wait of the
   // clock before, so the boundary is delayed by one clock to match it.
@@ -145,6 +170,9 @@ module erd_sbm_pwr_props
   a_lower_after_previous :
   assert property (@(posedge i_clk) !after_run || lowered_early == '0);
 
+  a_out_after_buffer :
+  assert property (@(posedge i_clk) !after_run || !out_lowered_early);
+
   a_timeout_once :
   assert property (@(posedge i_clk)
       !(after_run && i_rst_n && i_ev_pwr_timeout && !wait_moved_r) || !timed_out_r);
@@ -176,6 +204,13 @@ module erd_sbm_pwr_props
   a_lower_after_previous :
   assert property (@(posedge i_clk) after_run |-> lowered_early == '0)
   else $error("erd_sbm_pwr_props: group left on before the previous one acknowledged its sleep");
+
+  a_out_after_buffer :
+  assert property (@(posedge i_clk) after_run |-> !out_lowered_early)
+  else
+    $error(
+        "erd_sbm_pwr_props: output group left on with a symbol in the buffer and an active sink"
+    );
 
   a_timeout_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

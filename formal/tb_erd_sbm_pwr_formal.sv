@@ -5,6 +5,7 @@ module tb_erd_sbm_pwr_formal;
 
   localparam int unsigned CYCLES = 200_000;
   localparam int unsigned TIMEOUT_CLKS = 64;
+  localparam int unsigned OUT_WAIT_CLKS = 48;
   localparam int unsigned RESET_EVERY = 2_000;
 
   logic clk = 1'b0;
@@ -15,18 +16,23 @@ module tb_erd_sbm_pwr_formal;
   logic pwr_down;
   logic sleep;
   logic off;
+  logic out_empty;
+  logic out_taken;
   logic sbm_on;
   logic ev_timeout;
 
   always #5 clk = ~clk;
 
   erd_sbm_pwr_formal #(
-      .PWR_TIMEOUT_CLKS(TIMEOUT_CLKS)
+      .PWR_TIMEOUT_CLKS(TIMEOUT_CLKS),
+      .OUT_WAIT_CLKS   (OUT_WAIT_CLKS)
   ) u_wrap (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
       .i_sleep         (sleep),
       .i_off           (off),
+      .i_out_empty     (out_empty),
+      .i_out_taken     (out_taken),
       .o_pwr_req       (pwr_req),
       .i_pwr_ack       (pwr_ack),
       .o_pwr_ready     (pwr_ready),
@@ -102,8 +108,45 @@ module tb_erd_sbm_pwr_formal;
     end
   end
 
+  // Output buffer: words arrive while awake, the sink takes one now and then
+  // and stalls for longer than the wait at times
+  int unsigned out_words;
+  int unsigned stall_left;
+  int unsigned empty_downs;
+  int unsigned stalled_downs;
+  logic out_on_r;
+
+  always @(posedge clk) begin
+    out_taken <= 1'b0;
+    if (!sleep && $urandom_range(0, 99) == 0) begin
+      out_words <= out_words + $urandom_range(1, 40);
+    end else if (stall_left > 0) begin
+      stall_left <= stall_left - 1;
+    end else if ($urandom_range(0, 499) == 0) begin
+      stall_left <= $urandom_range(60, 120);
+    end else if (out_words > 0 && $urandom_range(0, 3) == 0) begin
+      out_words <= out_words - 1;
+      out_taken <= 1'b1;
+    end
+    out_empty <= out_words == 0;
+    out_on_r  <= rst_n && pwr_req[PWR_GRP_OUT] == PWR_ON;
+    if (rst_n && out_on_r && pwr_req[PWR_GRP_OUT] != PWR_ON) begin
+      if (out_empty) begin
+        empty_downs <= empty_downs + 1;
+      end else begin
+        stalled_downs <= stalled_downs + 1;
+      end
+    end
+  end
+
   initial begin
     void'($urandom(7));
+    out_words = 0;
+    stall_left = 0;
+    empty_downs = 0;
+    stalled_downs = 0;
+    out_empty = 1'b1;
+    out_taken = 1'b0;
     cycle = 0;
     ready_rises = 0;
     timeouts = 0;
@@ -120,11 +163,13 @@ module tb_erd_sbm_pwr_formal;
     wait (cycle == CYCLES);
     $display("ready_rises %0d retention_downs %0d off_downs %0d timeouts %0d glitches %0d",
              ready_rises, retention_downs, off_downs, timeouts, glitches);
+    $display("output group down with the buffer empty %0d, after a stalled sink %0d", empty_downs,
+             stalled_downs);
     if (ready_rises > 20 && retention_downs > 20 && off_downs > 20 && timeouts > 20
-        && glitches > 20) begin
+        && glitches > 20 && empty_downs > 20 && stalled_downs > 5) begin
       $display("RESULT PASS");
     end else begin
-      $display("RESULT FAIL too few power-ups, sleeps, timeouts or glitches");
+      $display("RESULT FAIL too few power-ups, sleeps, timeouts, glitches or output waits");
     end
     $finish;
   end

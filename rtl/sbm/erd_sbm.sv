@@ -19,6 +19,8 @@ module erd_sbm
     input  logic                            i_drain,
     output logic                            o_drain_done,
     input  logic      [OUT_FREE_W-1:0]      i_out_free,
+    input  logic                            i_out_empty,
+    input  logic                            i_out_taken,
     // Pass 1 finished
     input  logic                            i_pass1_done,
     input  logic      [ FFT_BUF_W-1:0]      i_pass1_buf,
@@ -217,6 +219,8 @@ module erd_sbm
       .i_rst_n         (i_rst_n),
       .i_sleep         (pwr_sleep),
       .i_off           (i_pwr_off),
+      .i_out_empty     (i_out_empty),
+      .i_out_taken     (i_out_taken),
       .o_pwr_req       (o_pwr_req),
       .i_pwr_ack       (i_pwr_ack),
       .o_pwr_ready     (pwr_ready),

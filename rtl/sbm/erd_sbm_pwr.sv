@@ -3,16 +3,21 @@
 // fft, est, sbm, out), each step waiting for the acknowledge of the group
 // before. A new target restarts the walk at group 0, and a request only moves
 // while the synchronized acknowledge equals it. A wait in which nothing moves
-// for PWR_TIMEOUT_CLKS is reported once and then continues.
+// for PWR_TIMEOUT_CLKS is reported once and then continues. The output group
+// leaves on only once the last symbol has left the output buffer, or once the
+// sink has taken nothing for OUT_WAIT_CLKS.
 module erd_sbm_pwr
   import erd_pkg::*;
 #(
-    parameter int unsigned PWR_TIMEOUT_CLKS = 4096
+    parameter int unsigned PWR_TIMEOUT_CLKS = 4096,
+    parameter int unsigned OUT_WAIT_CLKS    = 1 << 17
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_sleep,
     input  logic                       i_off,
+    input  logic                       i_out_empty,
+    input  logic                       i_out_taken,
     output logic [PWR_GROUPS-1:0][1:0] o_pwr_req,
     input  logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     output logic                       o_pwr_ready,
@@ -25,6 +30,7 @@ module erd_sbm_pwr
   localparam int unsigned GROUP_W = $clog2(PWR_GROUPS);
   localparam int unsigned TIMER_W = $clog2(PWR_TIMEOUT_CLKS + 1);
   localparam int unsigned SETTLE_W = $clog2(SYNC_STAGES + 1);
+  localparam int unsigned OUT_WAIT_W = $clog2(OUT_WAIT_CLKS + 1);
 
   typedef enum logic [1:0] {
     SEQ_SETTLE,
@@ -59,6 +65,9 @@ module erd_sbm_pwr
   logic waiting;
   logic [PWR_GROUPS-1:0] group_on;
   logic [PWR_GROUPS-1:0] group_asleep;
+  logic [OUT_WAIT_W-1:0] out_wait_r;
+  logic out_due;
+  logic out_held;
 
   // Acknowledge synchronizer
   erd_sync #(
@@ -78,6 +87,19 @@ module erd_sbm_pwr
       || (req_r[group_r-1'b1] == walk_target_r && ack_sync[group_r-1'b1] == walk_target_r);
   assign last_group = 32'(group_r) == PWR_GROUPS - 1;
   assign waiting = (state_r == SEQ_REQUEST || state_r == SEQ_WAIT_ACK) && !group_settled;
+
+  // Output buffer ahead of the output group's power-down
+  assign out_due = state_r == SEQ_REQUEST && 32'(group_r) == PWR_GRP_OUT && req_group == PWR_ON
+      && walk_target_r != PWR_ON;
+  assign out_held = !i_out_empty && 32'(out_wait_r) < OUT_WAIT_CLKS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !out_due || i_out_taken) begin
+      out_wait_r <= '0;
+    end else if (32'(out_wait_r) < OUT_WAIT_CLKS) begin
+      out_wait_r <= out_wait_r + 1'b1;
+    end
+  end
 
   // Target, registered from the sleep controls
   always_ff @(posedge i_clk) begin
@@ -111,7 +133,7 @@ module erd_sbm_pwr
           if (req_group != walk_target_r) begin
             // The group ahead is checked again, because its acknowledge may
             // have moved since the walk left it.
-            if (ahead_settled) begin
+            if (ahead_settled && !(out_due && out_held)) begin
               req_nxt[group_r] = walk_target_r;
               state_nxt = SEQ_WAIT_ACK;
             end
@@ -255,6 +277,14 @@ module erd_sbm_pwr
     ))
     else $error("erd_sbm_pwr: group %0d left on before the group ahead of it was asleep", group);
   end
+
+  a_out_down_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[PWR_GRP_OUT] != PWR_ON && $past(
+      req_r[PWR_GRP_OUT] == PWR_ON
+  ) |-> $past(
+      i_out_empty || 32'(out_wait_r) == OUT_WAIT_CLKS
+  ))
+  else $error("erd_sbm_pwr: output group left on with words in the output buffer");
 
   a_timeout_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_pwr_timeout |=> !o_ev_pwr_timeout)

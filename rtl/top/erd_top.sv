@@ -402,6 +402,8 @@ module erd_top
       .i_drain          (drain),
       .o_drain_done     (drain_done),
       .i_out_free       (out_free),
+      .i_out_empty      (out_hold == '0),
+      .i_out_taken      (o_m_axis_tvalid && i_m_axis_tready),
       .i_pass1_done     (pass1_done),
       .i_pass1_buf      (pass1_buf),
       .i_pass1_tag      (pass1_tag),

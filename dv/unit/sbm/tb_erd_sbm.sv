@@ -55,6 +55,8 @@ module tb_erd_sbm;
   logic drain;
   logic drain_done;
   logic [OUT_FREE_W-1:0] out_free;
+  logic out_empty;
+  logic out_taken;
   logic ev_pwr_timeout;
   hold_t hold;
 
@@ -69,6 +71,8 @@ module tb_erd_sbm;
       .i_drain          (drain),
       .o_drain_done     (drain_done),
       .i_out_free       (out_free),
+      .i_out_empty      (out_empty),
+      .i_out_taken      (out_taken),
       .i_pass1_done     (pass1_done),
       .i_pass1_buf      (pass1_buf),
       .i_pass1_tag      (pass1_tag),
@@ -247,12 +251,14 @@ module tb_erd_sbm;
   logic [3:0][OUT_FREE_W-1:0] free_history;
 
   always @(posedge clk) begin
+    out_taken <= 1'b0;
     if (sink_period != 0) begin
       sink_count++;
       if (sink_count >= sink_period) begin
         sink_count = 0;
         if (out_used > 0) begin
           out_used--;
+          out_taken <= 1'b1;
         end
       end
     end
@@ -268,6 +274,7 @@ module tb_erd_sbm;
       end
     end
     out_free <= OUT_FREE_W'(NMAX - out_used);
+    out_empty <= out_used == 0;
     free_history <= {free_history[2:0], out_free};
   end
 
