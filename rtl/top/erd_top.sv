@@ -517,6 +517,25 @@ module erd_top
       pass1_done && restart_drained_r |-> EPOCH_W'(pass1_tag.epoch - restart_epoch_r) < EPOCH_W'(1 << (EPOCH_W - 1)))
   else $error("erd_top: pass 2 of a symbol from before the restart, after its drain");
 
+  // Pass-2 starts whose first beat has not reached erd_out yet. The order
+  // proof of erd_out assumes at most two.
+  logic out_first_r;
+  logic [2:0] out_upstream_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_first_r    <= 1'b0;
+      out_upstream_r <= '0;
+    end else begin
+      out_first_r    <= eq_valid && eq_beat.first;
+      out_upstream_r <= out_upstream_r + 3'(est_start) - 3'(out_first_r);
+    end
+  end
+
+  a_out_upstream_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_upstream_r) + 32'(est_start) <= 2)
+  else $error("erd_top: more than two symbols between their pass-2 start and erd_out");
+
   a_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_m_axis_tvalid && !o_irq)
   else $error("erd_top: output active in reset");
