@@ -611,8 +611,11 @@ Sleep and wake
 --------------
 
 Time slicing is driven by ``CTRL.SLEEP``. Setting it while the block tracks
-stops window capture at the next boundary. The three held symbols are then
-drained through pass 2 with the pilots already held, and each drained symbol
+stops window capture at the next boundary. A request that arrives after a
+boundary but before the window planned at that boundary has opened waits
+until the window has opened, so that symbol is still captured and drained.
+A request in the clock of the boundary stops capture at that boundary.
+The three held symbols are then drained through pass 2 with the pilots already held, and each drained symbol
 starts only when the output buffer has room for all of it, so a slow sink
 loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
 symbol go, and the output buffer drops it with ``DROP`` on the next header.

@@ -56,6 +56,7 @@ module erd_acq_break
   logic go_cold;
   logic drain_begin;
   logic drain_end;
+  logic sleep_wait;
 
   // A restart commit while tracking lets the held symbols of the old epoch
   // out first. Any other break at the same time restarts at once.
@@ -79,6 +80,11 @@ module erd_acq_break
     if (i_ctl.state == ACQ_IDLE) begin
       cold = i_enable;
     end
+
+    // A warm sleep waits until the window planned at the last boundary has
+    // opened, because that window would otherwise open in the sleep state. A
+    // sleep in the clock of a boundary drops the plan made there instead.
+    sleep_wait = warm_ok && !cold && i_enable && i_ctl.win_plan;
 
     // Scan, sleep, drain and wake
     if (scanning) begin
@@ -120,9 +126,10 @@ module erd_acq_break
           go_cold = 1'b1;
         end
       end
-    end else if (i_sleep) begin
+    end else if (i_sleep && !sleep_wait) begin
       ctl.state = ACQ_SLEEP;
       pulse.sleep_start = 1'b1;
+      ctl.win_plan = 1'b0;
       ctl.restart_drain = 1'b0;
       ctl.wake_cold = 1'b0;
       ctl.sleep_warm = warm_ok && !cold && i_enable;
@@ -141,7 +148,6 @@ module erd_acq_break
         ctl.timing_valid = 1'b0;
         ctl.setup = 1'b0;
         ctl.track_en = 1'b0;
-        ctl.win_plan = 1'b0;
         pulse.cfo_start = 1'b0;
         pulse.coast_start = 1'b0;
       end
