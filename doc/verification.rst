@@ -349,8 +349,28 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - See results
    * - ``top_drain_stall_2k``, ``top_drain_slow_8k``
      - Sleep with the sink stalled (timeout, then drops and the DROP flag), and an 8K sleep with
-       a sink that takes one beat per 8 clocks (no drop).
-     - SR-3
+       ``PWR_OFF`` and a sink that takes one beat per 8 clocks (no drop). In the 8K case every
+       drained symbol must have left whole before group 4 is asked to leave on, and no beat may
+       leave after that request. ``acc_drain_slow_ret_8k`` (accept) is the same with retention.
+     - SR-3, DC-R3
+     - See results
+   * - ``top_sleep_race_2k``
+     - 12 sleeps on a continuous 2K GI 1/32 stream, each ``CTRL.SLEEP`` write placed at a
+       chosen clock from a boundary: every clock from 1 before the boundary to 4 after it and
+       every clock from 4 before the window start planned at that boundary to 1 after it.
+       ``RACE_WRITES`` above 12 adds writes at random clocks in between. Each sleep must reach
+       ASLEEP and track again after the wake, every output symbol is checked, and the
+       assertions of the design (among them ``a_no_window_start_asleep``) must stay silent. The
+       offset of each write is measured from the access phase to the boundary that came.
+     - Time slicing
+     - See results
+   * - ``acc_park_race_2k``, ``acc_restore_race_2k``, ``acc_commit_race_2k`` (accept)
+     - The same placement for ``SCAN.PARK``, ``SCAN.RESTORE`` and a restart commit (``MODE.AUTO``
+       flipped), 8 writes each at the clocks 1 before to 2 after the boundary and 2 before to
+       1 after the window start. The tuner model answers without changing the input, so the
+       scanned channel is the live one. A restore is placed against the boundaries of the
+       scanned channel once it tracks.
+     - Background scan, restart commit
      - See results
    * - ``top_power_handshake``
      - Power-up with acknowledges up to 2 us late, handshake rules.
@@ -445,7 +465,9 @@ under that epoch, with the model using pilots up to B − 1 only, and no symbol 
 carry the old epoch.
 
 The four-branch bench has a scan case of its own (``multi_scan_2k``). Branch 1 parks into
-slot 1 while the other three run on. Each branch has a tuner model that answers
+slot 1 while the other three run on. While it is away, every read of ``STATUS`` must show
+``ACQ_STATE`` between 1 and 8 and ``SCAN`` the valid bit of slot 1, and the read that
+first sees ``LOCK`` must show ``ACQ_STATE`` = 8. Each branch has a tuner model that answers
 ``o_retune_req`` with the four-phase handshake, the acknowledge rising 3000 clocks and falling
 200 clocks after the request edge, and at the rising acknowledge it switches the branch between
 the live transmission and a second one (AWGN, 25 dB, CFO −4.3 carriers, 1357-sample offset, own

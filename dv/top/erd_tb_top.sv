@@ -1602,6 +1602,7 @@ module erd_tb_top
 
   `include "dv/top/erd_tb_scan.svh"
   `include "dv/top/erd_tb_reconfig.svh"
+  `include "dv/top/erd_tb_race.svh"
 
   // Main sequence
   initial begin
@@ -1656,6 +1657,11 @@ module erd_tb_top
       "sco": test_sco();
       "sco_mer": test_sco_mer();
       "sleep": test_sleep();
+      "sleep_out": test_sleep_out();
+      "sleep_race": test_sleep_race();
+      "park_race": test_control_race("park");
+      "restore_race": test_control_race("restore");
+      "commit_race": test_control_race("commit");
       "power": test_power();
       "blind": test_blind();
       "auto_change": test_auto_change();

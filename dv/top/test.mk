@@ -89,7 +89,13 @@ $(eval $(call top_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED
 # The receiver clock runs 768 samples (3 Ng) off during the gap, so both verifications fail
 $(eval $(call top_test,top_wake_drift_2k,2k,wake_drift_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=4200))
 $(eval $(call top_test,top_drain_stall_2k,2k,traffic_2k_64qam,+TEST=sleep +STALL_DRAIN=1 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +MAX_KCYCLES=3500))
-$(eval $(call top_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
+$(eval $(call top_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep_out +PWR_OFF=1 +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
+$(foreach sim,2k full,$(eval $(BUILD)/top/sim_$(sim)/stamp: dv/top/erd_tb_race.svh))
+
+# CTRL.SLEEP written at clocks around a boundary and the window start planned at it, on a
+# continuous 2K GI 1/32 stream
+$(eval $(call gen_variant,race_2k,traffic_2k_64qam,--set guard=0 --set symbols=260))
+$(eval $(call top_test,top_sleep_race_2k,2k,race_2k,+TEST=sleep_race +RACE_WRITES=12 +RACE_EDGE=4 +MAX_KCYCLES=6000))
 $(eval $(call top_test,top_power_handshake,2k,-,+TEST=power +PWR_MAX_DELAY_NS=2000 +SEED=9 +MAX_KCYCLES=400))
 
 # Blind detection on the 2K build and a guard change in automatic mode
@@ -179,6 +185,13 @@ $(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change
 
 # 8K sleep and wake, and an 8K dropout
 $(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=10000))
+$(eval $(call accept_test,acc_drain_slow_ret_8k,full,big_cold_8k,+TEST=sleep_out +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
+
+# The same placement for SCAN.PARK, SCAN.RESTORE and a restart commit
+$(eval $(call accept_test,acc_park_race_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=8 +RACE_EDGE=2 +MAX_KCYCLES=8000))
+$(eval $(call gen_variant,race_long_2k,traffic_2k_64qam,--set guard=0 --set symbols=640))
+$(eval $(call accept_test,acc_restore_race_2k,2k,race_long_2k,+TEST=restore_race +RACE_WRITES=8 +RACE_EDGE=2 +MAX_KCYCLES=12000))
+$(eval $(call accept_test,acc_commit_race_2k,2k,race_long_2k,+TEST=commit_race +RACE_WRITES=8 +RACE_EDGE=2 +MAX_KCYCLES=12000))
 $(eval $(call accept_test,acc_dropout_8k,full,dropout_8k,+MIN_SYMBOLS=12 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=10000))
 
 .PHONY: accept accept-run
