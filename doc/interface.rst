@@ -615,9 +615,9 @@ stops window capture at the next boundary. A request that arrives after a
 boundary but before the window planned at that boundary has opened waits
 until the window has opened, so that symbol is still captured and drained.
 A request in the clock of the boundary stops capture at that boundary.
-The three held symbols are then drained through pass 2 with the pilots already held, and each drained symbol
-starts only when the output buffer has room for all of it, so a slow sink
-loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
+The three held symbols are then drained through pass 2 with the pilots
+already held, and each drained symbol starts only when the output buffer has
+room for all of it, so a slow sink loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
 symbol go, and the output buffer drops it with ``DROP`` on the next header.
 After the drain the SRAM groups go to retention, or off with
 ``CTRL.PWR_OFF``, one at a time in the order 0 to 4. Group 4 holds the
@@ -660,8 +660,35 @@ retune (see
 `Tuner handshake`_) and, once the acknowledge rises, acquires the new
 channel cold, with the mode of ``MODE`` or detected blind with ``AUTO``. Its
 offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
-``INT_EST``, ``SCO_EST`` and ``DETECT``. ``STATUS.ACQ_STATE`` reads 11
-(scan) while a slot is parked or being restored.
+``INT_EST``, ``SCO_EST`` and ``DETECT``.
+
+While a park or a restore waits for its drain or for the tuner,
+``STATUS.ACQ_STATE`` reads 11 (scan). Once the tuner has acknowledged a
+park, ``ACQ_STATE`` follows the cold acquisition of the scanned channel
+(1 to 8), and ``STATUS.LOCK`` with ``ACQ_STATE`` = 8 tells firmware that the
+scanned channel has locked. Whether the branch is parked is read in
+``SCAN``. The valid bit of the slot is set when the park drain ends and
+stays set until a restore loads the slot, and ``BUSY`` is set while a park
+or restore runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - ``ACQ_STATE``
+     - ``SCAN`` valid bit of the slot
+   * - ``PARK`` written, drain and retune request
+     - 11
+     - 0, then 1 at the end of the drain
+   * - Tuner acknowledged, scanned channel acquired
+     - 1 to 8
+     - 1
+   * - ``RESTORE`` written, waiting for the tuner
+     - 11
+     - 1
+   * - Slot loaded, warm verify
+     - 9
+     - 0
 
 Writing ``SCAN.RESTORE`` stops the branch at once (symbols in flight are
 flushed, no window is captured), so nothing of the scanned channel is ever

@@ -385,6 +385,13 @@ module erd_multi_top
                 "SCAN reads 0x%02h while slot %0d is parked", data[7:0], slot));
   endtask
 
+  // Once the tuner has moved, ACQ_STATE follows the scanned channel's cold acquisition and
+  // SCAN shows the parked slot
+  function automatic bit parked_state_ok(logic [31:0] status, logic [31:0] scan_status, int slot);
+    return int'(status[11:8]) >= ACQ_DETECT && int'(status[11:8]) <= ACQ_LOCKED
+        && scan_status[1+slot] == 1'b1;
+  endfunction
+
   // Park, acquire the second channel cold, restore
   task automatic run_scan(erd_branch branch, int slot);
     int lock_periods = plusarg_int("SCAN_LOCK_PERIODS", 16);
@@ -402,6 +409,7 @@ module erd_multi_top
     longint unsigned locked_at;
     longint unsigned back;
     logic [31:0] status;
+    logic [31:0] scan_status;
     bit error;
 
     // Park, retried while the block has no measured symbol rate yet. The scan channel's guard
@@ -433,7 +441,8 @@ module erd_multi_top
     do begin
       cycles(2048);
       branch.firmware.read_status(status);
-      if (status[11:8] != ACQ_SCAN) wrong_state++;
+      read_register(branch, REG_SCAN, scan_status);
+      if (!parked_state_ok(status, scan_status, slot)) wrong_state++;
       state_reads[int'(status[11:8])]++;
       if (status[11:0] != last_status[11:0])
         tb_note($sformatf("branch %0d: STATUS 0x%08h while parked", branch.id, status));
@@ -441,6 +450,8 @@ module erd_multi_top
     end while (!status[0] && cycle - moved < lock_periods * period);
     expect_that(status[0] == 1'b1, $sformatf(
                 "no LOCK on the scan channel within %0d symbol periods", lock_periods));
+    expect_that(status[11:8] == ACQ_LOCKED, $sformatf(
+                "ACQ_STATE %0d with LOCK on the scan channel", status[11:8]));
     locked_at = cycle;
     figures.push_back($sformatf(
                       "scan channel locked %.2f symbol periods after the tuner moved, %0d refusals of PARK",
@@ -453,7 +464,8 @@ module erd_multi_top
     while (cycle - locked_at < hold_periods * period) begin
       cycles(2048);
       branch.firmware.read_status(status);
-      if (status[11:8] != ACQ_SCAN) wrong_state++;
+      read_register(branch, REG_SCAN, scan_status);
+      if (!parked_state_ok(status, scan_status, slot)) wrong_state++;
       state_reads[int'(status[11:8])]++;
       if (status[11:0] != last_status[11:0])
         tb_note($sformatf("branch %0d: STATUS 0x%08h while parked", branch.id, status));
@@ -464,7 +476,9 @@ module erd_multi_top
       line = {line, $sformatf(" %0d (%0d reads)", state, state_reads[state])};
     figures.push_back(line);
     expect_that(wrong_state == 0, $sformatf(
-                "ACQ_STATE other than scan in %0d reads while parked", wrong_state));
+                "%0d reads while parked without the slot valid or with ACQ_STATE outside 1 to 8",
+                wrong_state
+                ));
 
     // Restore
     live_before = branch.symbols.size();
