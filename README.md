@@ -104,7 +104,8 @@ targets are the customer's requirements.
 | SCO residual at 25 dB, 2K GI 1/4, F/M = 8/2 (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`) | +200 ppm 0.114, −200 ppm 0.051, quasi-static −200 ppm 0.102 ppm RMS. The 10 and 50 ppm and Jakes cases (`acc_sco_*`, accept) not run on the final design | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
 | Wake with drift beyond the guard (`top_wake_drift_2k`) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware |
-| 8K drain at sleep with a sink taking one beat per 8 clocks (`top_drain_slow_8k`) | 4 symbols drained, none dropped | no drop |
+| 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`, accept) | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps |
+| `CTRL.SLEEP` written at every clock from 1 before a 2K GI 1/32 boundary to 4 after it and from 4 before its window start to 1 after it (`top_sleep_race_2k`) | 12 sleeps at 12 distinct offsets (2 at or before the boundary, 9 inside the 896-clock interval, 1 after the window start), each asleep and tracking again, no assertion | every sleep completes, no window opened asleep |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`, accept) | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected |
 | Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_2k`, `top_auto_guard_early_2k`), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | no symbol under the wrong mode, LOCK_LOST counted, 19, 19, 15 and 9 symbols in the new mode at 23.64, 23.63, 29.50 and 23.47 dB against 23.77, 23.72, 29.65 and 23.57 dB | recovered without firmware |
 | Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`) | each epoch locks, held symbols drain under the old epoch, MER 23.40, 24.02, 24.70 dB against the model's 23.19, 23.76, 24.84 dB | every symbol correct under its epoch |
@@ -141,29 +142,18 @@ over 32 symbols after 80 symbols of tracking, with F = 8 and M = 2 for AWGN.
 
 Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 
-1. In the four-branch scan case (`multi_scan_2k`, known failure)
-   `STATUS.ACQ_STATE` shows the acquisition and tracking states of the
-   scanned channel, where the test reads the interface text as 11 for the
-   whole time a slot is parked. The design reads 11 only while a park or a
-   restore waits for the drain or the tuner. Every other check of the case
-   passes.
-2. A `CTRL.SLEEP` write that lands between a symbol boundary and the start
-   of the window planned at it opens that window in the sleep state. The
-   window gets `GAP` and the assertion `a_no_window_start_asleep` fires. The
-   synchronizer's unit test avoids that timing, and no top-level test has
-   hit it.
-3. The channel estimator and the tracking unit handle the DVB-T scattered
+1. The channel estimator and the tracking unit handle the DVB-T scattered
    pilot pattern (spacing 12, shift 3) only, while `PILOT` accepts every
    spacing of four times the shift. A cold start with spacing 4 and shift 1
    (`top_pilot_dense_2k`) and a restart commit to that pattern
    (`top_restart_pilot_2k`) stop at an estimator assertion (known failures).
-4. Cold start at 200 ppm: until the SCO loop's first update (four data
+2. Cold start at 200 ppm: until the SCO loop's first update (four data
    symbols into tracking) the uncorrected drift turns the pilots that the
    time interpolation combines by more than a radian at the band edges, so
    the first five or six output symbols match no transmitted symbol. The
    200 ppm tests measure MER and the SCO residual after 80 symbols of
    tracking.
-5. 8K guard 1/4 at +200 ppm and 10 dB from cold start
+3. 8K guard 1/4 at +200 ppm and 10 dB from cold start
    (`top_track_8k_g4_200ppm`, accept): after the low-passed CFO correlation
    and the delay measured from the nominal window start it reaches tracking
    (CFO residual 0.22 Hz) and slips 10 times, but with the reset SCO gains
@@ -173,29 +163,30 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    In the correlator's unit test at +200 ppm (`cpc_8k_g4_p200`, known
    failure) the fine timing is 8 samples off where 6.1 is allowed, because
    the full-band timing metric is weak at that offset.
-6. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
+4. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
    (59.3 dB) and 8K (55.5 dB) (`fft_sqnr_offtone_4k/8k`, known failures). A
    single rounding of the exact 8K spectrum to 16-bit mantissas with one
    exponent already gives only 58.5 dB.
-7. `plt_margins` asks the 2K noise-only lock metric to stay below 0.35 of
+5. `plt_margins` asks the 2K noise-only lock metric to stay below 0.35 of
    the energy at its 99th percentile. With two sub-bands of about 22 pilots
    the true figure is 0.358 (20,000 pairs), so it cannot be met, although
    the lock threshold of 0.5 holds. `plt_modes` fails one of 5,015 checks,
    an 8K noise-only CPE 13.6 LSB (0.075°) from the model where 4 LSB is
    allowed. The sub-band sums nearly cancel there, so the CPE moves 4 LSB
    per LSB of slope error.
-8. The three architecture changes made during design (rows DC-1 to DC-3 of
+6. The three architecture changes made during design (rows DC-1 to DC-3 of
    the design review document) have not had a review of their own.
-9. `erd_cfg.sv` has 636 lines of logic, past the 600-line guide, and the
+7. `erd_cfg.sv` has 636 lines of logic, past the 600-line guide, and the
    top-level testbench `dv/top/erd_tb_top.sv` is one module of about 1,650
    lines.
-10. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
+8. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
     and 15 carriers, a 16-word buffer). At the real carrier counts the
     bounded run sees no output, because a symbol leaves only once it is
     whole, so order there is checked in simulation. The proof assumes at
-    most two symbols between their pass-2 start and their first beat, which
-    no assertion in `erd_top` checks.
-11. `make pnr` has not completed for any unit. Its list is `erd_out`,
+    most two symbols between their pass-2 start and their first beat. The
+    assertion `a_out_upstream_bound` of `erd_top` checks that bound in every
+    top-level test, and it is not proved.
+9. `make pnr` has not completed for any unit. Its list is `erd_out`,
     `erd_sbm`, `erd_cfg` and `erd_eqz` of the 2K-maximum build. `erd_out`
     (4,175 cells) was taken twice into detailed routing and stopped there
     with about 2,000 open violations after the first iterations. Before
@@ -207,14 +198,28 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     `make gate` runs one 2K symbol through the `erd_out` netlist, and
     `make gate-top` checks reset, an APB read and power-up of the full-build
     netlist only (Icarus needs about 100 s for 213 clocks there).
-12. The synthesis figures come from the design at the start of this
+10. The synthesis figures come from the design at the start of this
     release's last changes (restart drain, automatic-mode flush,
     store-and-forward output buffer, CFO low-pass and the scan fixes were
     not yet in).
-13. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
+11. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
     Farrow interpolator and 17 × 18 in the blind-detection decision).
     Synthesis meets timing with them.
-14. `.ci/run` is above the half-hour aim on 8 cores (50.5 minutes in the one
+12. `.ci/run` is above the half-hour aim on 8 cores (50.5 minutes in the one
     run here, about 33 minutes by a model of a quiet machine). The 300
     acquisition trials are about 40 % of its processor time, and a 2-core
     machine would need about two hours.
+13. The park placement test (`acc_park_race_2k`, accept, known failure)
+    stops after its first write. A park placed in the clock of a boundary
+    drained and raised the retune request, but a second request followed
+    264 clocks after the first, and slot 0 was no longer valid when the
+    test came to restore it. No `SCAN` write of the testbench lies in
+    between, and the cause (testbench or design) has not been found. The
+    restore and restart-commit placement tests (`acc_restore_race_2k`,
+    `acc_commit_race_2k`, accept) have not been run.
+14. `top_sleep_race_2k` places `CTRL.SLEEP` at each clock from 1 before a
+    2K GI 1/32 boundary to 4 after it and from 4 before the window start to
+    1 after it, 12 of the 898 clocks from the boundary to just past the
+    window start (896 clocks apart). Every clock of that interval would need
+    about 900 sleeps of about 7 symbol periods each. The sequencer decides on
+    the registered window plan, which does not change between the two edges.
