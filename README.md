@@ -215,8 +215,17 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     264 clocks after the first, and slot 0 was no longer valid when the
     test came to restore it. No `SCAN` write of the testbench lies in
     between, and the cause (testbench or design) has not been found. The
-    restore and restart-commit placement tests (`acc_restore_race_2k`,
-    `acc_commit_race_2k`, accept) have not been run.
+    restore placement test (`acc_restore_race_2k`, accept) has not been
+    run.
+15. The restart-commit placement test (`acc_commit_race_2k`, accept, known
+    failure) places 8 commits that flip `MODE.AUTO`, each about two symbol
+    periods after the branch reached tracking. Every commit is taken and
+    the branch relocks each time, but after 2 of the 8 (access phase in the
+    boundary clock and one clock after it) the three drained symbols come
+    out at about −7 dB MER, the first with `GAP` and matching no
+    transmitted symbol. They are the first data symbols after the cold
+    start before. Whether the design or the model of the test is wrong for
+    a drain that early in tracking has not been found.
 14. `top_sleep_race_2k` places `CTRL.SLEEP` at each clock from 1 before a
     2K GI 1/32 boundary to 4 after it and from 4 before the window start to
     1 after it, 12 of the 898 clocks from the boundary to just past the
