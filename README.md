@@ -114,7 +114,7 @@ targets are the customer's requirements.
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.39 dB, combined reference 27.97 dB, best branch 14.29 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
 | Background scan on one branch (`top_scan_2k`, `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`, `top_scan_park_early_2k`) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.22 ppm (true −12.00), first restored symbol 3.85 symbol periods after input resumed (3.90 with the acknowledge 147,456 clocks late), `GAP` and the index counting the gap, nothing of the scanned channel after the restore, live MER 23.47 dB against 23.56 dB, every refusal and the timeout as specified | restored service only, correct estimates |
-| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 and the slot valid in all 565 reads while parked, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 and the slot valid in all 565 reads while parked, restored window 3.46 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
 | FFT SQNR, tone between bins (`fft_sqnr_offtone_*`) | 60.4, 59.3, 55.5 dB | 60 dB or better (4K and 8K missed) |
