@@ -226,12 +226,13 @@ gives the case that showed the need, the change and the tests that cover it.
      - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
        into a request), ``top_auto_guard_2k``
 
-Review of the built design
---------------------------
+Review of the changes made during design
+----------------------------------------
 
-A review of the built design against the requirements found the cases
-below. Rows of this review that concern other units are listed with those
-units.
+The changes made during design (DC-1 to DC-3 above) and the one-symbol
+store-and-forward output buffer were reviewed against the requirements and
+the interface and architecture documents, by reading only. Each row gives the
+failing case, its severity, the fix and the tests that cover it.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +273,20 @@ units.
        symbol from the last fit update through the first batch update, at
        1/30 in AWGN and 63/2 with Doppler), model fault 13 of
        ``make trkv-faults``
+   * - DC-R3
+     - 8K sleep with ``PWR_OFF`` behind a sink taking one beat per 8
+       clocks. The power-down walk started when the drain ended, but the
+       last drained symbol (6,818 beats) is readable only once its pass
+       ends, and reading it takes 54,544 clocks at that rate. Group 4 went
+       off with thousands of beats unread, and with retention the tail left
+       only after the wake
+     - serious
+     - ``erd_sbm_pwr`` asks group 4 to leave on only once the last symbol
+       in the output buffer has left, or once the sink has taken nothing for
+       2^17 clocks. The other groups go down as before
+     - ``top_drain_slow_8k`` (power-off), ``acc_drain_slow_ret_8k``
+       (retention, accept), ``sbm_unit``, the ``erd_sbm_pwr`` proof and
+       ``sim_sbm_pwr``
    * - DC-R4
      - F = 8, M = 32 fills all eight pilot slots with references, so a
        four-apart fit exists for only a few symbols per batch and the loop

@@ -86,6 +86,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_seq_regs.svh"
   `include "dv/top/erd_tb_scan.svh"
   `include "dv/top/erd_tb_reconfig.svh"
+  `include "dv/top/erd_tb_race.svh"
 
   // Main sequence
   initial begin
@@ -140,6 +141,11 @@ module erd_tb_top
       "sco": test_sco();
       "sco_mer": test_sco_mer();
       "sleep": test_sleep();
+      "sleep_out": test_sleep_out();
+      "sleep_race": test_sleep_race();
+      "park_race": test_control_race("park");
+      "restore_race": test_control_race("restore");
+      "commit_race": test_control_race("commit");
       "power": test_power();
       "blind": test_blind();
       "auto_change": test_auto_change();

@@ -120,7 +120,8 @@ targets are the customer's requirements.
 | SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN and 63/2 in fading (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`) | not yet measured with the reset gains (known issue 15). Unit level (`trk_sco_switch`): worst 0.29 ppm at 1/30 and +200 ppm, 0.13 ppm at 63/2 and −200 ppm across the first batch update | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
 | Wake with drift beyond the guard (`top_wake_drift_2k`) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware |
-| 8K drain at sleep with a sink taking one beat per 8 clocks (`top_drain_slow_8k`) | 4 symbols drained, none dropped | no drop |
+| 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`, accept) | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps |
+| `CTRL.SLEEP` written at every clock from 1 before a 2K GI 1/32 boundary to 4 after it and from 4 before its window start to 1 after it (`top_sleep_race_2k`) | 12 sleeps at 12 distinct offsets (2 at or before the boundary, 9 inside the 896-clock interval, 1 after the window start), each asleep and tracking again, no assertion | every sleep completes, no window opened asleep |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`, accept) | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected |
 | Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_2k`, `top_auto_guard_early_2k`), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | no symbol under the wrong mode, LOCK_LOST counted, 19, 19, 15 and 9 symbols in the new mode at 23.64, 23.63, 29.50 and 23.47 dB against 23.77, 23.72, 29.65 and 23.57 dB | recovered without firmware |
 | Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`) | each epoch locks, held symbols drain under the old epoch, MER 23.40, 24.02, 24.70 dB against the model's 23.19, 23.76, 24.84 dB | every symbol correct under its epoch |
@@ -177,13 +178,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    spacing of four times the shift. A cold start with spacing 4 and shift 1
    (`top_pilot_dense_2k`) and a restart commit to that pattern
    (`top_restart_pilot_2k`) stop at an estimator assertion (known failures).
-4. Cold start at 200 ppm: until the SCO loop's first update (four data
+2. Cold start at 200 ppm: until the SCO loop's first update (four data
    symbols into tracking) the uncorrected drift turns the pilots that the
    time interpolation combines by more than a radian at the band edges, so
    the first five or six output symbols match no transmitted symbol. The
    200 ppm tests measure MER and the SCO residual after 80 symbols of
    tracking.
-5. 8K guard 1/4 at +200 ppm and 10 dB from cold start
+3. 8K guard 1/4 at +200 ppm and 10 dB from cold start
    (`top_track_8k_g4_200ppm`, accept): after the low-passed CFO correlation
    and the delay measured from the nominal window start it reaches tracking
    (CFO residual 0.22 Hz) and slips 10 times, but with the reset SCO gains
