@@ -184,8 +184,9 @@ m(M − m) so that the sum equals the least-squares numerator. The
 denominator depends only on the pilot count, which the mode and pilot phase
 fix, so it comes from a small constant table. Before the weighted sum each
 pilot step gets back the step of the Ng/8 window back-off, 3·2^(10+g) in
-binary angle for guard 1/2^(5−g), so the delay counts from the nominal
-window start. Otherwise the 256-sample back-off of 8K guard 1/4 would
+binary angle for guard 1/2^(5−g), so the delay counts from the end of the
+guard interval and a single path at the acquired timing reads 0. Measured
+from the window start, the 256-sample back-off of 8K guard 1/4 would
 saturate the ±128-sample delay word, and no slip would ever be asked for.
 
 We use the continual-pilot correlation for the integer step rather than the

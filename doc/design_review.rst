@@ -225,3 +225,30 @@ gives the case that showed the need, the change and the tests that cover it.
      - The grid clear is held until the running request ends
      - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
        into a request), ``top_auto_guard_2k``
+
+Review of the changes made during design
+----------------------------------------
+
+The changes above and the rest of the design were reviewed in turn. Each
+row gives a finding in the same form as the rows of the plan reviews.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-R5
+     - ``DELAY_EST`` had two origins. The estimator takes out the Ng/8
+       window back-off, so a single path at the acquired timing reads 0,
+       while the register map counted from the window start. In 8K guard
+       1/4 that reading would be +256 samples, past the ±128-sample field
+     - minor
+     - One origin, the end of the guard interval, in the register map, the
+       architecture and the estimator
+     - ``che_unit_2k`` and ``che_unit_8k`` (single paths at known delays
+       behind a window Ng/8 early, every guard in 2K, 4K and 8K, within
+       1/32 sample of the true delay)

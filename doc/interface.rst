@@ -451,9 +451,8 @@ Register map
      - ``DELAY_EST``
      - read-only
      - 0
-     - [15:0] smoothed channel delay from the nominal window start (Ng/8
-       samples before the end of the guard interval), signed, in units of
-       1/256 of a 1x sample
+     - [15:0] smoothed channel delay from the end of the guard interval,
+       signed, in units of 1/256 of a 1x sample
    * - 0x108
      - ``DETECT``
      - read-only
@@ -583,10 +582,14 @@ keeps them, so the block wakes with the frequency and ratio it slept with.
 The window follows the channel. The channel estimator measures the delay of
 every data symbol from the phase slope of its scattered pilots, and the
 tracking unit smooths it with a factor of 1/8 per symbol (``DELAY_EST``).
-When the smoothed delay has moved by one 1x sample or more from its value at
-the start of tracking, the synchronizer slips (drops) or stuffs (repeats) up
-to 4 samples at the next symbol boundary, counts ``SLIP``, and the next
-symbol's window starts that much later or earlier. A window shift changes no
+The delay counts from the end of the guard interval as the current symbol
+timing places it, not from the window start, which lies Ng/8 samples
+earlier. A single path at the acquired timing reads 0 in every mode and
+guard, and a path 10.5 samples later reads 2688. The field covers ±128
+samples. When the smoothed delay has moved by one 1x sample or more from
+its value at the start of tracking, the synchronizer slips (drops) or
+stuffs (repeats) up to 4 samples at the next symbol boundary, counts
+``SLIP``, and the next symbol's window starts that much later or earlier. A window shift changes no
 output and raises no flag. When the delay moves by more than half the guard
 interval, ``DRIFT`` is raised, the symbols in flight are flushed and timing
 is found again by a warm verify (see `Recovery`_).

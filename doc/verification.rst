@@ -511,6 +511,10 @@ Corner cases
      - ``top_cold_2k``, ``big_cold_8k`` (-2.45 carriers)
    * - A slip during 200 ppm drift
      - ``top_slip_200ppm_slow``, ``_fast``, ``che_unit_2k``, ``che_unit_8k``
+   * - ``DELAY_EST`` origin in every mode and guard
+     - ``che_unit_2k`` (2K), ``che_unit_8k`` (4K and 8K). Single paths from
+       −108 to +120 samples behind a window Ng/8 early must read within
+       1/32 sample of their delay from the end of the guard interval
    * - A commit on the boundary cycle
      - ``top_commit_boundary_2k`` (directed from the internal boundary strobe),
        ``top_commit_sweep`` (random placement), ``cfg_unit`` and ``acq_2k_g32_restart``

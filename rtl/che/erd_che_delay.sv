@@ -4,7 +4,7 @@
 // m (M - m), so no absolute phase is needed. The denominator depends only on
 // the pilot count M, which the mode and pilot phase fix, so a per-mode
 // constant turns the sum into the delay in 1/256 of a 1x sample, counted from
-// the nominal window start, Ng/8 samples before the end of the guard.
+// the end of the guard interval.
 module erd_che_delay
   import erd_pkg::*;
 (
@@ -66,10 +66,10 @@ module erd_che_delay
     endcase
   end
 
-  // The window starts Ng/8 samples early, 256 samples in 8K GI 1/4, which is
-  // past the 128 samples of the output. We add back its pilot step of
-  // 3 * 2**(10 + guard) LSB, so the delay is measured from the nominal window
-  // start and the +-N/24 range of the steps is centred there.
+  // The window starts Ng/8 samples before the end of the guard, 256 samples
+  // in 8K GI 1/4, which is past the 128 samples of the output. We add back
+  // its pilot step of 3 * 2**(10 + guard) LSB, so the delay counts from the
+  // end of the guard and the +-N/24 range of the steps is centred there.
   logic signed [ANGLE_W-1:0] backoff_step;
 
   assign backoff_step = ANGLE_W'(3) <<< (10 + int'(i_sp_tag.guard));

@@ -117,8 +117,12 @@ def generate(path, coef_path, seed, mode, scenario):
     # each requested one, whose estimate must also match the true channel
     lines.append("C")
     truth = slip_section(rng, lines, mode, n_fft, n_car, kc)
+    origin = origin_section(rng, lines, mode)
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\nX\n")
+    with open(origin_path(path), "w") as f:
+        for index, delay in origin:
+            f.write(f"{index} {delay:.4f}\n")
     with open(truth_path(path), "w") as f:
         for index, values in truth:
             f.write(f"{index} " + " ".join(f"{v.real:.3f} {v.imag:.3f}" for v in values) + "\n")
@@ -136,8 +140,48 @@ SLIP_EDGE = 12
 SLIP_NMSE_DB = -30.0
 
 
+ORIGIN_FIRST = 800
+ORIGIN_TOLERANCE = 8
+
+
 def truth_path(stim_path):
     return stim_path.rsplit(".", 1)[0] + "_truth.txt"
+
+
+def origin_path(stim_path):
+    return stim_path.rsplit(".", 1)[0] + "_origin.txt"
+
+
+def origin_section(rng, lines, build_mode):
+    """Single paths at known delays from the end of the guard interval, seen
+    through a window that starts Ng/8 samples early, in every guard and in
+    each mode the build runs."""
+    origin = []
+    index = ORIGIN_FIRST
+    for mode in ((0,) if build_mode == 0 else (1, 2)):
+        n_fft = 2048 << mode
+        n_car = CARRIERS[mode]
+        # Pilot steps stay inside +-pi up to N/24 samples, and the output saturates at 128
+        limit = min(120.0, n_fft / 24 - 12)
+        for guard in range(4):
+            # Let the delay of the last symbol out before the clear
+            lines.append("W 200")
+            lines.append("C")
+            lines.append(f"G {guard}")
+            backoff = n_fft / 2 ** (5 - guard) / 8
+            for delay in (0.0, 5.3, -9.6, 0.6 * limit, -0.9 * limit, limit):
+                delay += rng.uniform(-0.5, 0.5)
+                k = np.arange(3 * (index % 4), n_car, 12)
+                gain = 2.0**rng.uniform(12.5, 14.0) * np.exp(2j * np.pi * rng.uniform())
+                h = gain * np.exp(-2j * np.pi * k * (delay + backoff) / n_fft)
+                h += rng.normal(scale=20, size=h.shape) + 1j * rng.normal(scale=20, size=h.shape)
+                lines.append(f"P {index} 0 3 {mode} {len(k)}")
+                for v in h:
+                    lines.append(f"{int(np.round(v.real))} {int(np.round(v.imag))}")
+                origin.append((index, delay))
+                index += 1
+    lines.append("G 0")
+    return origin
 
 
 def slip_section(rng, lines, mode, n_fft, n_car, kc):
@@ -171,10 +215,10 @@ def slip_section(rng, lines, mode, n_fft, n_car, kc):
 
 
 def channel_delay(values, carriers, n_fft, guard=0):
-    """Delay in 1/256 of a 1x sample from the nominal window start, from the LS
-    slope of the unwrapped pilot phase against k. Each step between neighbours
-    first gets back the step of the Ng/8 window back-off and is then taken
-    into +-pi."""
+    """Delay in 1/256 of a 1x sample from the end of the guard interval, from
+    the LS slope of the unwrapped pilot phase against k. Each step between
+    neighbours first gets back the step of the Ng/8 window back-off and is
+    then taken into +-pi."""
     values = np.asarray(values, complex)
     backoff = np.exp(2j * np.pi * 3 * 2.0 ** (guard - 6))
     steps = np.angle(values[1:] * np.conj(values[:-1]) * backoff)
@@ -272,12 +316,19 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
             truth[int(fields[0])] = values[0::2] + 1j * values[1::2]
     truth_checked = 0
     truth_worst = -np.inf
+    with open(origin_path(stim_path)) as f:
+        origin = {int(line.split()[0]): float(line.split()[1]) for line in f if line.strip()}
+    origin_checked = 0
+    origin_worst = 0.0
+    guard = 0
     n = 0
     while n < len(lines):
         cmd = lines[n]
         n += 1
         if cmd[0] == "C":
             model.clear()
+        elif cmd[0] == "G":
+            guard = int(cmd[1])
         elif cmd[0] == "P":
             index, shift, exponent, _, count = (int(v) for v in cmd[1:])
             values = [complex(int(lines[n + i][0]), int(lines[n + i][1])) for i in range(count)]
@@ -289,7 +340,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
             mode = int(cmd[4])
             n_fft = 2048 << mode
             carriers = [3 * (index % 4) + 12 * i for i in range(count)]
-            want, physical = channel_delay(values, carriers, n_fft)
+            want, physical = channel_delay(values, carriers, n_fft, guard)
             delay_range = [min(delay_range[0], physical), max(delay_range[1], physical)]
             delay_tolerance = 0.5 + 2 * n_fft / 3072
             if delays >= len(delay_lines):
@@ -301,6 +352,14 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
                     errors.append(f"delay {delays}: symbol {got_index} kind {got_kind}, expected {index}")
                 elif abs(got - want) > delay_tolerance:
                     errors.append(f"symbol {index}: delay {got}/256, reference {want}/256")
+                # Against the true delay from the end of the guard interval
+                if index in origin:
+                    true_delay = origin[index] * 256
+                    origin_checked += 1
+                    origin_worst = max(origin_worst, abs(got - true_delay))
+                    if abs(got - true_delay) > ORIGIN_TOLERANCE:
+                        errors.append(f"symbol {index} guard {guard} mode {mode}: delay {got}/256, "
+                                      f"true delay {true_delay:.1f}/256")
             delays += 1
         elif cmd[0] == "E":
             model.cpe(int(cmd[1]))
@@ -354,10 +413,14 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
         errors.append(f"{truth_checked} of {len(truth)} estimates checked against the true channel")
     if delays != len(delay_lines):
         errors.append(f"{len(delay_lines)} delays for {delays} symbols")
+    if origin_checked != len(origin):
+        errors.append(f"{origin_checked} of {len(origin)} delays checked against the true delay")
     sqnr = 10 * np.log10(sq_ref / sq_err) if sq_err > 0 else float("inf")
     summary = (f"{requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB; "
                f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
                f"worst error {delay_worst:.0f}/256; "
+               f"{origin_checked} delays in every guard at worst {origin_worst:.1f}/256 "
+               f"from the true delay; "
                f"{truth_checked} estimates across slips at worst {truth_worst:.1f} dB from the true channel")
     print(summary)
     for e in errors[:20]:

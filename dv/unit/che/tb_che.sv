@@ -124,6 +124,7 @@ module tb_che #(
     int value_im;
     int value;
     int request_bank;
+    int guard = 0;
     logic [31:0] gap_random;
 
     rst_n = 1'b0;
@@ -186,6 +187,7 @@ module tb_che #(
               sp_tag.shift = 8'(shift);
               sp_tag.exponent = 6'(exponent);
               sp_tag.mode = mode_e'(mode);
+              sp_tag.guard = guard_e'(guard);
             end else begin
               sp_tag.mode = mode_e'(mode);
             end
@@ -193,6 +195,13 @@ module tb_che #(
             sp_valid = 1'b0;
           end
           idle(4);
+        end
+        "G": begin
+          count = $fscanf(file, "%d", guard);
+        end
+        "W": begin
+          count = $fscanf(file, "%d", value);
+          idle(value);
         end
         "E": begin
           count = $fscanf(file, "%d", value);

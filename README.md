@@ -165,7 +165,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    tracking.
 5. 8K guard 1/4 at +200 ppm and 10 dB from cold start
    (`top_track_8k_g4_200ppm`, accept): after the low-passed CFO correlation
-   and the delay measured from the nominal window start it reaches tracking
+   and the delay measured from the end of the guard interval it reaches tracking
    (CFO residual 0.22 Hz) and slips 10 times, but with the reset SCO gains
    (KP 1/4, KI 1/8) the loop is still far from 200 ppm when the 25 output
    symbols are scored, and none of them matches a transmitted symbol. With
