@@ -30,7 +30,7 @@ state information. The chip carries four instances, one per antenna.
 | Feature | State |
 | --- | --- |
 | DC removal, cubic Farrow resampler with NCO (two outputs per input slot), half-band 2:1, derotator with 32-bit phase and 16-bit sine and cosine, slip/stuff | built, unit-tested |
-| Cyclic-prefix ML timing metric with recursive sums, fine timing over L symbols, fractional CFO by CORDIC on a low-passed lag-N correlation | built |
+| Cyclic-prefix ML timing metric with recursive sums on low-passed samples, fine timing over L symbols, fractional CFO by CORDIC on a low-passed lag-N correlation | built |
 | Blind detection of all twelve mode and guard pairs (four in the 2K build), tracking monitor | built |
 | Cold acquisition: timing, fractional, integer (±32 carriers, continual-pilot correlation), pilot phase, fractional again, then tracking and lock | built |
 | Symbol timer, warm verify, input dropout recovery, drift past the guard, loss of lock and mode change recovery | built |
@@ -170,9 +170,6 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    (KP 1/4, KI 1/8) the loop is still far from 200 ppm when the 25 output
    symbols are scored, and none of them matches a transmitted symbol. With
    the 2K SCO gains the symbols from the 13th on match at the genie's MER.
-   In the correlator's unit test at +200 ppm (`cpc_8k_g4_p200`, known
-   failure) the fine timing is 8 samples off where 6.1 is allowed, because
-   the full-band timing metric is weak at that offset.
 6. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
    (59.3 dB) and 8K (55.5 dB) (`fft_sqnr_offtone_4k/8k`, known failures). A
    single rounding of the exact 8K spectrum to 16-bit mantissas with one
