@@ -249,6 +249,13 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        history starts at the same symbol.
      - DR-05
      - Passes
+   * - ``top_sco_start_2k_p200``, ``_m200``
+     - Cold start in 2K GI 1/32 at +200 and -200 ppm, 25 dB AWGN, F = 8, M = 2, SCO gains 3/4
+       and 1/16. Every output symbol must match its transmitted symbol, the first must carry
+       GAP, and the MER over all of them from the first must be within 1 dB of the genie. Each
+       of the first eight output symbols is also checked on its own.
+     - Output after a cold start
+     - Known failure
    * - ``top_spacing_random``
      - Cold start with input spacing 8 to 14 clocks.
      - Input rate
@@ -485,7 +492,8 @@ Acceptance targets
        channels (accept; the Jakes cases use F = 63, M = 2, because the channel's own mean delay
        moves between symbols four apart)
    * - MER within 1 dB of the genie at 25 dB with 200 ppm SCO
-     - ``top_slip_200ppm_slow``, ``_fast`` (2K), ``acc_mer_8k_p200``, ``_m200`` (accept)
+     - ``top_slip_200ppm_slow``, ``_fast`` (2K), ``top_sco_start_2k_p200``, ``_m200`` (2K, from
+       the first output symbol, known failures), ``acc_mer_8k_p200``, ``_m200`` (accept)
    * - Warm restart back in tracking within 4 symbols
      - ``top_sleep_ret_2k``, ``top_sleep_off_2k``, ``top_dropout``, ``acc_sleep_ret_8k``,
        ``acc_dropout_8k`` (accept)
@@ -496,7 +504,8 @@ before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST``
 true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. Before the SCO
 loop has pulled in, the first output symbols after a cold start at 200 ppm match no
 transmitted symbol, so the 200 ppm tests measure after 80 symbols and tolerate unmatched
-symbols before that point.
+symbols before that point. ``top_sco_start_2k_p200`` and ``_m200`` tolerate none and fail
+for that reason (known issue).
 
 Corner cases
 ------------

@@ -1602,6 +1602,7 @@ module erd_tb_top
 
   `include "dv/top/erd_tb_scan.svh"
   `include "dv/top/erd_tb_reconfig.svh"
+  `include "dv/top/erd_tb_sco_start.svh"
 
   // Main sequence
   initial begin
@@ -1654,6 +1655,7 @@ module erd_tb_top
       "commit_pending": test_commit_pending();
       "regs": test_regs();
       "sco": test_sco();
+      "sco_start": test_sco_start();
       "sco_mer": test_sco_mer();
       "sleep": test_sleep();
       "power": test_power();

@@ -1,12 +1,13 @@
 # Top-level tests of erd_top on both builds
 
 TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_top.sv
+TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top
 TOP_RUN := dv/top/run_top.sh
 
 # One simulator per build. A failed build leaves "failed" in its stamp, so every
 # test that needs it reports FAIL instead of stopping make.
-$(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES)
+$(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES)
 	@mkdir -p $(@D)
 	@if $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(TOP_TB_FLAGS) -GNMAX=$(NMAX_$*) -f $(TOP_F) \
 	    $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
@@ -55,6 +56,13 @@ $(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
 $(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_RUN) +MAX_KCYCLES=6000))
 $(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_RUN) +MAX_KCYCLES=6000))
 $(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_RUN) +MAX_KCYCLES=7500))
+
+# Cold start at 200 ppm with the batch and SCO gains of the SCO tests: every output symbol
+# matched and within 1 dB of the genie from the first one, each of the first eight on its own
+$(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_2k_$(ppm),sco_2k_awgn,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=84)))
+$(foreach ppm,p200 m200,$(eval $(call top_test,top_sco_start_2k_$(ppm),2k,sco_start_2k_$(ppm),\
+  +TEST=sco_start +FIRST_SYMBOLS=8 +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +MAX_KCYCLES=3600)))
 
 # With Doppler the channel's own mean delay moves by samples between symbols four apart, so
 # the Jakes cases use the long fading batch F = 63, M = 2 (71 symbols) with KP = 1/2, KI = 1/16

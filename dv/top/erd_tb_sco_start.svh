@@ -1,0 +1,79 @@
+// Cold start at a large sampling clock offset, every output symbol checked
+
+task automatic test_sco_start();
+  int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
+  int first_symbols = plusarg_int("FIRST_SYMBOLS", 8);
+  real margin = plusarg_real("MER_MARGIN", 1.0);
+  real worst_first = 100.0;
+  real mer;
+  real genie_mer;
+  int count;
+  bit reached;
+  longint unsigned track_cycle;
+  logic [31:0] data;
+
+  firmware.configure(stimulus);
+  configure_tracking();
+  firmware.commit();
+  firmware.enable();
+  start_stream();
+  wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
+  expect_that(reached, "tracking never reached");
+  if (!reached) return;
+  track_cycle = cycle;
+
+  // Run to the end of the stimulus, the last symbols through pass 2
+  while (driver.running) @(posedge clk);
+  cycles(4 * symbol_cycles());
+  read_register(REG_SCO_EST, data);
+
+  // Every output symbol must match its transmitted symbol
+  expect_that(scoreboard.checked >= min_symbols, $sformatf(
+              "%0d symbols out, at least %0d expected", scoreboard.checked, min_symbols));
+  expect_that(scoreboard.unmatched == 0, $sformatf(
+              "%0d output symbols match no transmitted symbol", scoreboard.unmatched));
+  expect_that(scoreboard.gap_flags >= 1, "first output symbol without GAP");
+  if (scoreboard.checked == 0) return;
+
+  // MER over every output symbol from the first one
+  scoreboard.mer_from(0.0, mer, genie_mer, count);
+  expect_that(mer >= genie_mer - margin, $sformatf(
+              "MER %.2f dB over every output symbol, more than %.1f dB below the genie (%.2f dB)",
+              mer,
+              margin,
+              genie_mer
+              ));
+
+  // Each of the first symbols on its own
+  for (int i = 0; i < first_symbols; i++) begin
+    expect_that(i < scoreboard.symbol_mer.size(), $sformatf(
+                "only %0d output symbols, %0d checked one by one",
+                scoreboard.symbol_mer.size(),
+                first_symbols
+                ));
+    if (i >= scoreboard.symbol_mer.size()) break;
+    if (scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i] < worst_first)
+      worst_first = scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i];
+    expect_that(scoreboard.symbol_mer[i] >= scoreboard.symbol_genie_mer[i] - margin, $sformatf(
+                "output symbol %0d: MER %.2f dB, genie %.2f dB",
+                i,
+                scoreboard.symbol_mer[i],
+                scoreboard.symbol_genie_mer[i]
+                ));
+  end
+
+  figures.push_back($sformatf(
+                    "%0d symbols out, the first is sent symbol %0d, %.1f symbol periods after tracking started",
+                    scoreboard.checked,
+                    scoreboard.results[0].tx_index,
+                    real'(scoreboard.results[0].first_cycle - track_cycle) / real'(symbol_cycles())
+                    ));
+  figures.push_back($sformatf(
+                    "MER %.2f dB, genie %.2f dB over every output symbol, first %0d at worst %.2f dB from the genie",
+                    mer,
+                    genie_mer,
+                    first_symbols,
+                    worst_first
+                    ));
+  figures.push_back($sformatf("SCO_EST %.2f ppm at the end", real'($signed(data)) / 1073.741824));
+endtask

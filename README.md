@@ -162,7 +162,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    time interpolation combines by more than a radian at the band edges, so
    the first five or six output symbols match no transmitted symbol. The
    200 ppm tests measure MER and the SCO residual after 80 symbols of
-   tracking.
+   tracking. `top_sco_start_2k_p200` and `_m200` (known failures) accept no
+   unmatched symbol and check the MER over every output symbol from the
+   first one, so they fail until output after a cold start is held or the
+   loop is seeded.
 5. 8K guard 1/4 at +200 ppm and 10 dB from cold start
    (`top_track_8k_g4_200ppm`, accept): after the low-passed CFO correlation
    and the delay measured from the end of the guard interval it reaches tracking
