@@ -295,3 +295,14 @@ failing case, its severity, the fix and the tests that cover it.
      - ``TRK`` refuses F > 4 unless M = 2, with PSLVERR
      - ``cfg_unit``, ``top_regs`` (F/M 8/32, 5/3 and 8/3 refused, 4/32,
        5/2 and 8/2 accepted)
+   * - DC-R5
+     - ``DELAY_EST`` had two origins. The estimator takes out the Ng/8
+       window back-off, so a single path at the acquired timing reads 0,
+       while the register map counted from the window start. In 8K guard
+       1/4 that reading would be +256 samples, past the ±128-sample field
+     - minor
+     - One origin, the end of the guard interval, in the register map, the
+       architecture and the estimator
+     - ``che_unit_2k`` and ``che_unit_8k`` (single paths at known delays
+       behind a window Ng/8 early, every guard in 2K, 4K and 8K, within
+       1/32 sample of the true delay)

@@ -87,6 +87,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_scan.svh"
   `include "dv/top/erd_tb_reconfig.svh"
   `include "dv/top/erd_tb_race.svh"
+  `include "dv/top/erd_tb_sco_start.svh"
 
   // Main sequence
   initial begin
@@ -139,6 +140,7 @@ module erd_tb_top
       "commit_pending": test_commit_pending();
       "regs": test_regs();
       "sco": test_sco();
+      "sco_start": test_sco_start();
       "sco_mer": test_sco_mer();
       "sleep": test_sleep();
       "sleep_out": test_sleep_out();

@@ -64,6 +64,13 @@ $(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) 
 $(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
 $(eval $(call top_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
 
+# Cold start at 200 ppm with the reset loop settings: every output symbol matched and within
+# 1 dB of the genie from the first one, each of the first eight on its own
+$(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_2k_$(ppm),sco_2k_awgn,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=84)))
+$(foreach ppm,p200 m200,$(eval $(call top_test,top_sco_start_2k_$(ppm),2k,sco_start_2k_$(ppm),\
+  +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=3600)))
+
 # Output backpressure, stall and drop
 $(eval $(call top_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_stall_drop,2k,traffic_2k_64qam,+STALL_AT_SYMBOL=3 +STALL_SYMBOLS=4 +MAX_KCYCLES=3500))
