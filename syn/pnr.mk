@@ -2,10 +2,29 @@
 PNR_WORK ?= /tmp/erd_pnr
 PNR_NMAX := 2048
 
-# Laid-out units, smallest first
+# Pieces that go through the flow today, smallest first
 PNR_UNITS ?= erd_out erd_sbm erd_cfg erd_eqz
-PNR_ALL_UNITS := erd_cfg erd_rsmp erd_cpc erd_acq erd_fft erd_plt erd_trk erd_che erd_sbm \
-	erd_eqz erd_out
+
+# Every piece of the 2K-maximum build, by instance path below erd_top, as make
+# pnr-size chooses them. The pieces below a split unit and the own-logic pieces
+# are not in PNR_UNITS yet, because the flow cannot set instance parameters or
+# take a child piece as a block.
+PNR_PIECES := erd_top \
+	u_acq u_acq.u_corr u_acq.u_corr.u_cpc u_acq.u_corr.u_cpc.g_track[0].u_track \
+	u_acq.u_corr.u_cpc.u_cordic u_acq.u_corr.u_cpc.u_detect u_acq.u_corr.u_cpc.u_lowpass \
+	u_acq.u_corr.u_cpc.u_sum u_acq.u_scan u_acq.u_seq \
+	u_cfg u_eqz \
+	u_est.u_che u_est.u_che.u_delay u_est.u_che.u_fir u_est.u_che.u_time \
+	u_est.u_plt u_est.u_plt.u_cordic u_est.u_plt.u_cpe u_est.u_plt.u_cpe.u_band \
+	u_est.u_plt.u_cpe.u_rot u_est.u_plt.u_int u_est.u_plt.u_phase u_est.u_plt.u_walk \
+	u_est.u_trk u_est.u_trk.u_cfo_loop u_est.u_trk.u_fit u_est.u_trk.u_pilot \
+	u_est.u_trk.u_pilot.g_pair[0].u_pair u_est.u_trk.u_pilot.g_pair[1].u_pair \
+	u_est.u_trk.u_sco u_est.u_trk.u_sco_loop \
+	u_fft u_fft.u_engine u_fft.u_engine.g_lane[1].u_lane u_fft.u_engine.g_lane[2].u_lane \
+	u_fft.u_engine.g_lane[3].u_lane u_fft.u_engine.u_butterfly \
+	u_out \
+	u_rsmp u_rsmp.u_farrow u_rsmp.u_hb u_rsmp.u_nco u_rsmp.u_rot \
+	u_sbm
 
 PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK)/flow ERD_NMAX=$(PNR_NMAX)
@@ -26,20 +45,19 @@ $(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pn
 	rm -f $@
 	ERD_PNR_OUT=$@ $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=erd_pnr_sta
 
-# Generic gate count of every unit, to choose what is laid out whole
-PNR_SIZE_UNITS := $(PNR_ALL_UNITS) erd_rsmp_dc erd_rsmp_nco erd_rsmp_farrow erd_rsmp_hb \
-	erd_rsmp_rot erd_rsmp_slip
+# Generic gate count of every instance of the 2K-maximum build, to choose the pieces
 PNR_MACRO_LIBS = $(foreach m,fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
 	fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 fakeram7_64x21 \
 	fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
 
-pnr-size: $(foreach u,$(PNR_SIZE_UNITS),$(PNR_WORK)/size/$(u).stat)
-	$(PYTHON) syn/pnr_summary.py --work $(PNR_WORK) --nmax $(PNR_NMAX) --size $(PNR_SIZE_UNITS)
+pnr-size: $(PNR_WORK)/size/erd_top.stat
+	$(PYTHON) syn/pnr_summary.py --work $(PNR_WORK) --nmax $(PNR_NMAX) --size erd_top \
+		$(foreach piece,$(PNR_PIECES),'$(piece)')
 
-$(PNR_WORK)/size/%.stat: $(shell cat $(TOP_F)) $(TOP_F) syn/size.tcl
+$(PNR_WORK)/size/erd_top.stat: $(shell cat $(TOP_F)) $(TOP_F) syn/size.tcl
 	@mkdir -p $(@D)
-	UNIT=$* UNIT_NMAX=$(if $(filter erd_cfg erd_rsmp% erd_eqz%,$*),,$(PNR_NMAX)) TOP_F=$(TOP_F) \
-		MACRO_LIBS="$(PNR_MACRO_LIBS)" STAT_FILE=$@.tmp $(YOSYS) -q -l $(@D)/$*.log -c syn/size.tcl
+	UNIT=erd_top UNIT_NMAX=$(PNR_NMAX) TOP_F=$(TOP_F) MACRO_LIBS="$(PNR_MACRO_LIBS)" \
+		STAT_FILE=$@.tmp $(YOSYS) -q -l $(@D)/erd_top.log -c syn/size.tcl
 	mv $@.tmp $@
 
 # Gate-level reset check of one unit's synthesized netlist in Icarus

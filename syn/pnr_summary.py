@@ -1,17 +1,16 @@
 #!/usr/bin/env python3
-"""Collect the place-and-route results of every unit and fail on any violation."""
+"""Collect the place-and-route results of every piece and fail on any violation."""
 
 import argparse
-import glob
 import os
 import re
 import sys
 
 STA_LINE = re.compile(
-    r"^(WC|BC) (setup|hold) wns (-?[\d.]+|INF|-INF) tns (-?[\d.]+) failing (\d+)$"
+    r"^(WC|BC) (setup|hold) wns (-?[\d.]+|-?[Ii][Nn][Ff]) tns (-?[\d.]+) failing (\d+)$"
 )
+UNIT_WIDTH = 18
 STA_KEYS = ("cells", "macros", "cell_area", "signal_nets", "unrouted_nets", "design_is_routed")
-ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
 
 class Missing(Exception):
@@ -31,7 +30,7 @@ def read_stat(path, unit):
     area = re.search(rf"Chip area for module '\\?{unit}':\s+([\d.]+)", text)
     if not cells or not area:
         raise Missing(f"{path}: cell count or area")
-    macros = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+[\d.]+\s+fake\w+\s*$", text, re.M))
+    macros = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+[\d.E+-]+\s+fake\w+\s*$", text, re.M))
     return int(cells.group(1)) - macros, macros, float(area.group(1))
 
 
@@ -70,24 +69,13 @@ def read_drc(report, log):
     return max(listed, int(counts[-1]))
 
 
-def read_times(log_dir):
-    """Wall time of placement through routing, and of routing alone, in minutes."""
-    total = route = 0.0
-    peak = 0
-    logs = sorted(glob.glob(f"{log_dir}/[2-6]_*.log"))
-    if not any(os.path.basename(log).startswith("5_2_route") for log in logs):
-        raise Missing(f"{log_dir}/5_2_route.log")
-    for log in logs:
-        match = ELAPSED.search(read(log))
-        if not match:
-            continue
-        hours, minutes, seconds, memory = match.groups()
-        elapsed = int(hours or 0) * 60 + int(minutes) + float(seconds) / 60
-        total += elapsed
-        if os.path.basename(log).startswith("5_"):
-            route += elapsed
-        peak = max(peak, int(memory))
-    return total, route, peak / 1e6
+def read_utilization(path):
+    """Placement utilization of the core after the final report, in percent."""
+    text = read(path)
+    match = re.search(r'"finish__design__instance__utilization":\s*([\d.eE+-]+)', text)
+    if not match:
+        raise Missing(f"{path}: finish__design__instance__utilization")
+    return 100 * float(match.group(1))
 
 
 def unit_dirs(work, unit, nmax):
@@ -95,34 +83,103 @@ def unit_dirs(work, unit, nmax):
     return base % "reports", base % "logs"
 
 
-def size_line(work, unit):
-    """Generic gates, macros and flops of one unit before technology mapping."""
-    path = f"{work}/size/{unit}.stat"
+def read_hierarchy(path):
+    """Local gates, macros, flops and child instances of every module in a stat report."""
+    modules = {}
     text = read(path)
-    cells = re.search(r"^\s*(\d+)\s+cells\s*$", text, re.M)
-    if not cells:
-        raise Missing(f"{path}: cell count")
-    macros = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+fake\w+\s*$", text, re.M))
-    flops = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+\$_S?DFF\w*\s*$", text, re.M))
-    return int(cells.group(1)), macros, flops
+    hierarchy = re.search(r"^=== design hierarchy ===\n.*?^\s*(\d+)\s+cells\s*$", text, re.M | re.S)
+    if not hierarchy:
+        raise Missing(f"{path}: design hierarchy")
+    for name, body in re.findall(r"^=== (\S+) ===\n(.*?)(?=^=== |\Z)", text, re.M | re.S):
+        if name == "design":
+            continue
+        # Yosys leaves out the cell count of a module that only holds submodules
+        cells = re.search(r"^\s*(\d+)\s+cells\s*$", body, re.M)
+        if cells:
+            local = int(cells.group(1))
+        elif re.search(r"^\s*\d+\s+submodules\s*$", body, re.M):
+            local = 0
+        else:
+            raise Missing(f"{path}: cell count of {name}")
+        macros = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+fake\w+\s*$", body, re.M))
+        flops = sum(int(m) for m in re.findall(r"^\s*(\d+)\s+\$_S?DFF\w*\s*$", body, re.M))
+        children = []
+        lines = body.splitlines()
+        for index, line in enumerate(lines):
+            listed = re.match(r"^\s*(\d+)\s+submodules\s*$", line)
+            if not listed:
+                continue
+            for entry in lines[index + 1:]:
+                child = re.match(r"^\s+(\d+)\s+(\S+)\s*$", entry)
+                if not child:
+                    break
+                children += [child.group(2)] * int(child.group(1))
+            if len(children) != int(listed.group(1)):
+                raise Missing(f"{path}: submodule list of {name}")
+        modules[name] = {
+            "gates": local - macros,
+            "macros": macros,
+            "flops": flops,
+            "children": children,
+        }
+    for name, module in modules.items():
+        for child in module["children"]:
+            if child not in modules:
+                raise Missing(f"{path}: {child} below {name}")
+    return modules, int(hierarchy.group(1))
+
+
+def total(modules, name, key):
+    children = modules[name]["children"]
+    return modules[name][key] + sum(total(modules, child, key) for child in children)
+
+
+def instance_path(name, top):
+    """u_est.u_plt for erd_plt$erd_top.u_est.u_plt, and the top for the top module."""
+    return name.split("$", 1)[1].split(".", 1)[1] if "$" in name else top
+
+
+def choose_pieces(modules, name, limit, small, depth=0):
+    """An instance within the limit is one piece. A larger one is split. Its children of
+    at least the small size become pieces, and its own logic with the smaller children
+    becomes one more piece that holds the others as blocks."""
+    gates = total(modules, name, "gates")
+    if gates <= limit:
+        macros = total(modules, name, "macros")
+        return [(depth, name, gates, macros, total(modules, name, "flops"), "whole")]
+    module = modules[name]
+    children = sorted(module["children"], key=lambda child: instance_path(child, ""))
+    kept = [child for child in children if total(modules, child, "gates") < small]
+    own = [name] + kept
+    own_gates = module["gates"] + sum(total(modules, child, "gates") for child in kept)
+    own_macros = module["macros"] + sum(total(modules, child, "macros") for child in kept)
+    own_flops = module["flops"] + sum(total(modules, child, "flops") for child in kept)
+    rows = []
+    if own_gates or own_macros:
+        kind = f"own logic and {len(kept)} small" if kept else "own logic"
+        rows.append((depth, name, own_gates, own_macros, own_flops, kind))
+    for child in children:
+        if child not in own:
+            rows += choose_pieces(modules, child, limit, small, depth + 1)
+    return rows
 
 
 def unit_result(work, unit, nmax):
     reports, logs = unit_dirs(work, unit, nmax)
-    cells, macros, _ = read_stat(f"{reports}/synth_stat.txt", unit)
+    _, macros, _ = read_stat(f"{reports}/synth_stat.txt", unit)
     sta = read_sta(f"{work}/{unit}.sta")
     drc = read_drc(f"{reports}/5_route_drc.rpt", f"{logs}/5_2_route.log")
-    total, route, peak = read_times(logs)
+    utilization = read_utilization(f"{logs}/6_report.json")
 
     problems = []
     final_cells, final_macros = int(sta["cells"]), int(sta["macros"])
-    final_area = float(sta["cell_area"])
+    unrouted = int(sta["unrouted_nets"])
     if sta.get("unit") != unit:
         problems.append(f"timing report is for {sta.get('unit')}")
     if final_macros != macros:
         problems.append(f"{final_macros} macros placed, {macros} synthesized")
-    if int(sta["unrouted_nets"]) or sta["design_is_routed"] != "1":
-        problems.append(f"{sta['unrouted_nets']} unrouted nets")
+    if unrouted or sta["design_is_routed"] != "1":
+        problems.append(f"{unrouted} unrouted nets")
     if drc:
         problems.append(f"{drc} router DRC violations")
     for (corner, check), (wns, tns, failing) in sorted(
@@ -131,15 +188,11 @@ def unit_result(work, unit, nmax):
         if wns < 0 or tns < 0 or failing:
             problems.append(f"{corner} {check} wns {wns:.1f} ps, {failing} failing endpoints")
 
-    slack = []
-    for corner in ("WC", "BC"):
-        for check in ("setup", "hold"):
-            wns, tns, _ = sta[(corner, check)]
-            slack.append(f"{wns:7.1f} {tns:7.1f}")
+    setup_wc = sta[("WC", "setup")][0]
+    hold_bc = sta[("BC", "hold")][0]
     line = (
-        f"{unit:9s} {cells:7d} {macros:4d} {final_cells:7d} {final_area:9.0f} "
-        + " ".join(slack)
-        + f" {drc:4d} {int(sta['unrouted_nets']):4d} {route:6.1f} {total:6.1f} {peak:5.1f}"
+        f"{unit:{UNIT_WIDTH}s} {final_cells:7d} {final_macros:6d} {utilization:10.1f} "
+        f"{setup_wc:13.1f} {hold_bc:12.1f} {drc:5d} {unrouted:8d}"
     )
     return line, problems
 
@@ -149,34 +202,53 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--nmax", required=True)
     parser.add_argument("--out")
-    parser.add_argument("--size", action="store_true", help="cell count after synthesis only")
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--size", metavar="TOP", help="choose the pieces of TOP after synthesis")
+    parser.add_argument("--limit", type=int, default=40000, help="largest piece in generic gates")
+    parser.add_argument("--small", type=int, default=2000, help="smallest child laid out apart")
+    parser.add_argument("units", nargs="*")
     args = parser.parse_args()
 
     if args.size:
-        print(f"Generic gates before technology mapping, NMAX = {args.nmax}")
-        print("unit              gates  macros  flops")
         try:
-            sizes = {unit: size_line(args.work, unit) for unit in args.units}
+            modules, cells = read_hierarchy(f"{args.work}/size/{args.size}.stat")
         except Missing as error:
             print(f"Missing: {error}")
             return 1
-        for unit, (cells, macros, flops) in sorted(sizes.items(), key=lambda item: item[1][0]):
-            print(f"{unit:15s} {cells:8d} {macros:7d} {flops:6d}")
+        top = args.size
+        if top not in modules:
+            print(f"Missing: {top} in {args.work}/size/{top}.stat")
+            return 1
+        rows = choose_pieces(modules, top, args.limit, args.small)
+        print(f"Pieces of {top}, NMAX = {args.nmax}, generic gates before technology mapping")
+        print(f"{'instance':34s} {'module':20s} {'gates':>7s} {'macros':>6s} {'flops':>6s}  piece")
+        for depth, name, gates, macros, flops, kind in rows:
+            label = "  " * depth + instance_path(name, top)
+            print(f"{label:34s} {name.split('$')[0]:20s} {gates:7d} {macros:6d} {flops:6d}  {kind}")
+        pieces = sum(gates + macros for _, _, gates, macros, _, _ in rows)
+        print(f"\n{len(rows)} pieces, {pieces} cells with macros, {cells} in {top}")
+        listed = sorted(args.units)
+        chosen = sorted(instance_path(name, top) for _, name, _, _, _, _ in rows)
+        if listed != chosen:
+            print("FAIL: the piece list differs")
+            print("  not chosen: " + " ".join(sorted(set(listed) - set(chosen))))
+            print("  not listed: " + " ".join(sorted(set(chosen) - set(listed))))
+            return 1
+        if pieces != cells:
+            print("FAIL: the pieces do not add up to the whole build")
+            return 1
         return 0
 
     lines = [
-        f"Place and route, NMAX = {args.nmax}, ASAP7, 3125 ps clock, slack in ps, times in minutes",
+        f"Place and route, NMAX = {args.nmax}, ASAP7, 3125 ps clock, slack in ps",
         "",
-        "unit        synth macro   final  area um2  WC setup wns/tns  WC hold wns/tns"
-        "  BC setup wns/tns  BC hold wns/tns  DRC open  route  total  GB",
+        f"{'piece':{UNIT_WIDTH}s}   cells macros util (%) WNS setup WC  WNS hold BC   DRC unrouted",
     ]
     failed = []
     for unit in args.units:
         try:
             line, problems = unit_result(args.work, unit, args.nmax)
         except Missing as error:
-            line, problems = f"{unit:9s} missing", [f"missing or unparsed: {error}"]
+            line, problems = f"{unit:{UNIT_WIDTH}s} missing", [f"missing or unparsed: {error}"]
         lines.append(line)
         failed += [f"{unit}: {problem}" for problem in problems]
 

@@ -1,4 +1,4 @@
-# Generic gate count of one unit with the macro mapping on, without ABC
+# Generic gate count of every module below one unit, macro mapping on, without ABC
 yosys -import
 set files [list]
 set list [open $::env(TOP_F)]
@@ -15,7 +15,10 @@ set params [list]
 if { $::env(UNIT_NMAX) ne "" } {
   set params [list -G NMAX=$::env(UNIT_NMAX)]
 }
-yosys read_slang -D SYNTHESIS -D ERD_MACROS {*}$params --top $::env(UNIT) {*}$files
+
+# Every instance becomes a module of its own, named by its path, so the stat
+# report gives the own logic of each instance and the tree below it
+yosys read_slang --keep-hierarchy -D SYNTHESIS -D ERD_MACROS {*}$params --top $::env(UNIT) {*}$files
 yosys hierarchy -top $::env(UNIT)
-yosys synth -flatten -noabc -top $::env(UNIT)
+yosys synth -noabc -top $::env(UNIT)
 yosys tee -o $::env(STAT_FILE) stat
