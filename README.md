@@ -66,7 +66,7 @@ Outside CI, `make accept` runs the long acceptance cases (8K tracking, the
 SCO sweep, 8K MER at 200 ppm, blind starts of all twelve pairs, 8K mode
 changes, sleep and dropout), and `make synth` synthesizes the full build with
 the OpenROAD flow and reports timing at the slow corner. `make pnr` lays out
-the 2K-maximum build unit by unit (see `syn/README.rst`), and `make gate` and
+the 2K-maximum build in pieces (see `syn/README.rst`), and `make gate` and
 `make gate-top` simulate synthesized netlists in Icarus Verilog from an all-X
 start.
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 and
@@ -195,15 +195,16 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     whole, so order there is checked in simulation. The proof assumes at
     most two symbols between their pass-2 start and their first beat, which
     no assertion in `erd_top` checks.
-11. `make pnr` has not completed for any unit. Its list is `erd_out`,
-    `erd_sbm`, `erd_cfg` and `erd_eqz` of the 2K-maximum build. `erd_out`
-    (4,175 cells) was taken twice into detailed routing and stopped there
-    with about 2,000 open violations after the first iterations. Before
-    routing its worst setup slack was +1,735 ps at global route. `erd_eqz`
-    (35,796 cells) reached global routing with +1,219 ps after clock-tree
-    synthesis. `erd_cpc`, `erd_fft`, `erd_acq`, `erd_rsmp`, `erd_che`,
-    `erd_plt` and `erd_trk` are above 40,000 gates at the 2K size and need a
-    split into their submodules. No top-level test runs on a netlist.
+11. `make pnr` has not completed for any piece, so there is no routed
+    figure yet. `make pnr-size` splits the 2K-maximum build into 46 pieces
+    of at most 40,000 generic gates (listed in `syn/README.rst`). Only four
+    go through the flow today (`erd_out`, `erd_sbm`, `erd_cfg`, `erd_eqz`),
+    because the flow sets no parameters on a piece below a split unit and
+    cannot yet take child pieces as blocks for the 12 own-logic pieces.
+    `erd_out` ended the router's first iteration with 2,018 violations after
+    41 minutes and has not finished routing yet. After
+    clock-tree synthesis it had −3.8 ps hold slack at BC on five endpoints.
+    No top-level test runs on a netlist.
     `make gate` runs one 2K symbol through the `erd_out` netlist, and
     `make gate-top` checks reset, an APB read and power-up of the full-build
     netlist only (Icarus needs about 100 s for 213 clocks there).
