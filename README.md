@@ -204,6 +204,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     `erd_out` ended the router's first iteration with 2,018 violations after
     41 minutes and has not finished routing yet. After
     clock-tree synthesis it had −3.8 ps hold slack at BC on five endpoints.
+    `erd_cfg` reached global routing with +453 ps setup slack at WC.
     No top-level test runs on a netlist.
     `make gate` runs one 2K symbol through the `erd_out` netlist, and
     `make gate-top` checks reset, an APB read and power-up of the full-build
