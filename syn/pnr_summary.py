@@ -236,6 +236,10 @@ def main():
         if pieces != cells:
             print("FAIL: the pieces do not add up to the whole build")
             return 1
+        large = [instance_path(name, top) for _, name, gates, _, _, _ in rows if gates > args.limit]
+        if large:
+            print(f"FAIL: above {args.limit} gates: " + " ".join(large))
+            return 1
         return 0
 
     lines = [
