@@ -3,7 +3,8 @@ PNR_WORK ?= /tmp/erd_pnr
 PNR_NMAX := 2048
 
 # Pieces that go through the flow today, smallest first
-PNR_UNITS ?= erd_out erd_sbm erd_cfg erd_eqz
+PNR_UNITS ?= erd_out erd_sbm erd_rsmp_nco erd_cfg erd_rsmp_hb erd_rsmp_rot erd_rsmp_farrow \
+	erd_eqz
 
 # Every piece of the 2K-maximum build, by instance path below erd_top, as make
 # pnr-size chooses them. The pieces below a split unit and the own-logic pieces

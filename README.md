@@ -197,15 +197,16 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     no assertion in `erd_top` checks.
 11. `make pnr` has not completed for any piece, so there is no routed
     figure yet. `make pnr-size` splits the 2K-maximum build into 46 pieces
-    of at most 40,000 generic gates (listed in `syn/README.rst`). Only four
-    go through the flow today (`erd_out`, `erd_sbm`, `erd_cfg`, `erd_eqz`),
-    because the flow sets no parameters on a piece below a split unit and
-    cannot yet take child pieces as blocks for the 12 own-logic pieces.
-    `erd_out` ended the router's first iteration with 2,018 violations after
-    41 minutes and has not finished routing yet. After
-    clock-tree synthesis it had −3.8 ps hold slack at BC on five endpoints.
-    `erd_cfg` reached global routing with +453 ps setup slack at WC.
-    No top-level test runs on a netlist.
+    of at most 40,000 generic gates (listed in `syn/README.rst`). Eight can
+    go through the flow today (`erd_out`, `erd_sbm`, `erd_cfg`, `erd_eqz`
+    and the four large `erd_rsmp` stages), and the `erd_rsmp` stages have
+    not been started. The others must wait, because the flow sets no
+    parameters on a piece below a split unit and cannot yet take child
+    pieces as blocks for the 12 own-logic pieces. `erd_out` ended the
+    router's first iteration with 2,018 violations after 41 minutes and has
+    not finished routing yet. After clock-tree synthesis it had −3.8 ps hold
+    slack at BC on five endpoints. `erd_cfg` reached global routing with
+    +453 ps setup slack at WC. No top-level test runs on a netlist.
     `make gate` runs one 2K symbol through the `erd_out` netlist, and
     `make gate-top` checks reset, an APB read and power-up of the full-build
     netlist only (Icarus needs about 100 s for 213 clocks there).
