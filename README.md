@@ -81,7 +81,7 @@ changes, sleep and dropout, the 300 timing trials on the full top
 (`acc_acq_4k_guard0/1/2`) and the full four-branch scan (`multi_scan_2k`)),
 and `make synth` synthesizes the full build with
 the OpenROAD flow and reports timing at the slow corner. `make pnr` lays out
-the 2K-maximum build unit by unit (see `syn/README.rst`), and `make gate` and
+the 2K-maximum build in pieces (see `syn/README.rst`), and `make gate` and
 `make gate-top` simulate synthesized netlists in Icarus Verilog from an all-X
 start.
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 and
