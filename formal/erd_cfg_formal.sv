@@ -63,6 +63,7 @@ module erd_cfg_formal
       .i_map_rd_bank (i_map_rd_bank),
       .i_map_rd_addr (i_map_rd_addr),
       .o_map_rd_data (o_map_rd_data),
+      .i_coef_shift  (3'd3),
       .i_coef_set    (i_coef_set),
       .i_coef_phase  (i_coef_phase),
       .i_coef_tap    (i_coef_tap),

@@ -276,10 +276,10 @@ static inline int32_t erd_delay_est(uint32_t word)
 
 /* Frequency-interpolator coefficients, signed Q1.14; sets in use refuse writes */
 #define ERD_FIR(set, phase, tap) \
-    (0x400u + 4u * (24u * (uint32_t)(set) + 8u * (uint32_t)(phase) + (uint32_t)(tap)))
+    (0x400u + 4u * (32u * (uint32_t)(set) + 8u * (uint32_t)(phase) + (uint32_t)(tap)))
 #define ERD_FIR_COEF_MASK           0x0000FFFFu
 #define ERD_FIR_SETS                4u
-#define ERD_FIR_PHASES              3u
+#define ERD_FIR_PHASES              4u
 #define ERD_FIR_TAPS                8u
 
 /* Continual-pilot positions in the idle map bank */

@@ -35,6 +35,7 @@ module erd_cfg
     input  logic        [MAP_AW-1:0] i_map_rd_addr,
     output logic        [ BIN_W-1:0] o_map_rd_data,
     // Interpolator coefficients
+    input  logic        [       2:0] i_coef_shift,
     input  logic        [       1:0] i_coef_set,
     input  logic        [       1:0] i_coef_phase,
     input  logic        [       2:0] i_coef_tap,
@@ -207,7 +208,8 @@ module erd_cfg
       default: begin
         case (addr)
           REG_MODE: return data[1:0] == 2'd3 || data[5:4] == 2'd3;
-          REG_PILOT: return data[12:8] == '0 || 7'(data[4:0]) != {data[12:8], 2'b00};
+          REG_PILOT:
+          return data[12:8] == '0 || data[12:8] > 5'd4 || 7'(data[4:0]) != {data[12:8], 2'b00};
           REG_BOOST: return data[15:0] == '0;
           REG_PRBS: return data[26:16] == '0;
           REG_CP_COUNT: return data[6:0] > 7'd64 || data[15:8] > 8'd128 || data[24:16] > 9'd256;
@@ -510,6 +512,7 @@ module erd_cfg
       .i_word (coef_word),
       .i_wdata(i_pwdata[COEF_W-1:0]),
       .o_rdata(coef_rdata),
+      .i_shift(i_coef_shift),
       .i_set  (i_coef_set),
       .i_phase(i_coef_phase),
       .i_tap  (i_coef_tap),

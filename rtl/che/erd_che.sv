@@ -34,13 +34,14 @@ module erd_che
     output logic signed [DELAY_W-1:0] o_delay,
     output sym_tag_t                  o_delay_tag,
     // Interpolator coefficients, one clock after the address
+    output logic        [        2:0] o_coef_shift,
     output logic        [        1:0] o_coef_set,
     output logic        [        1:0] o_coef_phase,
     output logic        [        2:0] o_coef_tap,
     input  logic signed [ COEF_W-1:0] i_coef
 );
 
-  localparam int unsigned GRID_DEPTH = NMAX / 4 + NMAX / 32;
+  localparam int unsigned GRID_DEPTH = NMAX / 2 + NMAX / 4 + NMAX / 16 + NMAX / 32;
   localparam int unsigned GRID_AW = $clog2(GRID_DEPTH);
   localparam int unsigned SLOTS = 8;
   localparam int unsigned SLOT_IDX_W = 8;
@@ -64,6 +65,9 @@ module erd_che
   cplx_t       [        1:0]                 rd_data;
   logic                                      pilots_busy;
   logic                                      grid_clear;
+  logic        [        2:0]                 sp_shift;
+
+  assign sp_shift = i_bank[i_sp_tag.bank].sp_shift[2:0];
 
   erd_che_grid #(
       .NMAX(NMAX)
@@ -74,6 +78,7 @@ module erd_che
       .i_sp_valid     (i_sp_valid),
       .i_sp           (i_sp),
       .i_sp_tag       (i_sp_tag),
+      .i_sp_shift     (sp_shift),
       .i_cpe_valid    (i_cpe_valid),
       .i_cpe          (i_cpe),
       .i_rd_en        (rd_en),
@@ -91,6 +96,7 @@ module erd_che
   req_state_e                      state_r;
   mode_e                           mode_r;
   logic        [              1:0] coef_set_r;
+  logic        [              2:0] shift_r;
   logic        [      GRID_AW-1:0] last_position_r;
   logic        [        BIN_W-1:0] centre_r;
   logic        [   SLOT_IDX_W-1:0] index_r;
@@ -112,6 +118,18 @@ module erd_che
 
   assign est_slot = i_est_tag.index[2:0];
 
+  // Last grid position (K - 1) / shift
+  function automatic logic [GRID_AW-1:0] last_position(mode_e mode, logic [2:0] shift);
+    logic [GRID_AW-1:0] last_2k;
+    case (shift)
+      3'd1: last_2k = GRID_AW'(1704);
+      3'd2: last_2k = GRID_AW'(852);
+      3'd4: last_2k = GRID_AW'(426);
+      default: last_2k = GRID_AW'(568);
+    endcase
+    return last_2k << mode;
+  endfunction
+
   // Common exponent of the estimate: the largest one in the table
   always_comb begin
     exponent_max = -EXP_W'(1 << (EXP_W - 1));
@@ -125,6 +143,7 @@ module erd_che
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= REQ_IDLE;
+      shift_r      <= 3'd3;
       time_start_r <= 1'b0;
       fir_start_r  <= 1'b0;
       coef_count_r <= '0;
@@ -137,6 +156,7 @@ module erd_che
         REQ_IDLE: begin
           if (i_est_start) begin
             state_r      <= REQ_LOAD;
+            shift_r      <= i_bank[i_est_tag.bank].sp_shift[2:0];
             time_start_r <= 1'b1;
             coef_count_r <= '0;
             coef_load_r  <= 1'b1;
@@ -163,25 +183,17 @@ module erd_che
 
   always_ff @(posedge i_clk) begin
     if (state_r == REQ_IDLE && i_est_start) begin
-      mode_r     <= i_est_tag.mode;
-      coef_set_r <= i_bank[i_est_tag.bank].fir_set;
-      index_r    <= i_est_tag.index[SLOT_IDX_W-1:0];
-      window_r   <= slot_window[est_slot];
-      phase_r    <= slot_phase[est_slot];
-      exponent_r <= exponent_max;
+      mode_r          <= i_est_tag.mode;
+      coef_set_r      <= i_bank[i_est_tag.bank].fir_set;
+      index_r         <= i_est_tag.index[SLOT_IDX_W-1:0];
+      window_r        <= slot_window[est_slot];
+      phase_r         <= slot_phase[est_slot];
+      exponent_r      <= exponent_max;
+      last_position_r <= last_position(i_est_tag.mode, i_bank[i_est_tag.bank].sp_shift[2:0]);
       case (i_est_tag.mode)
-        MODE_2K: begin
-          last_position_r <= GRID_AW'(568);
-          centre_r        <= BIN_W'(852);
-        end
-        MODE_4K: begin
-          last_position_r <= GRID_AW'(1136);
-          centre_r        <= BIN_W'(1704);
-        end
-        default: begin
-          last_position_r <= GRID_AW'(2272);
-          centre_r        <= BIN_W'(3408);
-        end
+        MODE_2K: centre_r <= BIN_W'(852);
+        MODE_4K: centre_r <= BIN_W'(1704);
+        default: centre_r <= BIN_W'(3408);
       endcase
     end
   end
@@ -237,6 +249,7 @@ module erd_che
     end
   end
 
+  assign o_coef_shift = shift_r;
   assign o_coef_set   = coef_set_r;
   assign o_coef_phase = coef_phase_r;
   assign o_coef_tap   = coef_tap_r;
@@ -253,6 +266,7 @@ module erd_che
       .i_rst_n        (i_rst_n),
       .i_start        (time_start_r),
       .i_mode         (mode_r),
+      .i_shift        (shift_r),
       .i_last_position(last_position_r),
       .i_centre       (centre_r),
       .i_index        (index_r),
@@ -285,6 +299,7 @@ module erd_che
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (fir_start_r),
+      .i_shift        (shift_r),
       .i_last_position(last_position_r),
       .i_exponent     (estimate_exponent),
       .i_coef         (coef_r),
@@ -297,13 +312,45 @@ module erd_che
       .o_busy         (fir_busy)
   );
 
-  // Channel delay
+  // Channel delay. The delay unit counts on pilots twelve carriers apart, so
+  // with shift 1 we pass it every third pilot, which gives exactly the counts
+  // of the default pattern. Shifts 2 and 4 have no such subset and send it
+  // nothing, so the delay estimate holds its last value.
+  logic                  delay_sp_valid;
+  car_beat_t             delay_sp;
+  logic      [      1:0] delay_step_r;
+  logic      [      1:0] delay_step;
+  logic      [BIN_W+1:0] delay_band_end;
+  logic                  delay_pattern;
+
+  assign delay_step = i_sp.first ? 2'd0 : delay_step_r;
+  assign delay_pattern = sp_shift == 3'd3 || sp_shift == 3'd1;
+  assign delay_band_end = (BIN_W + 2)'(carriers(i_sp_tag.mode));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      delay_step_r <= '0;
+    end else if (i_sp_valid) begin
+      delay_step_r <= (delay_step == 2'd2) ? 2'd0 : delay_step + 1'b1;
+    end
+  end
+
+  always_comb begin
+    delay_sp = i_sp;
+    if (sp_shift == 3'd1) begin
+      delay_sp_valid = i_sp_valid && delay_step == 2'd0;
+      delay_sp.last  = (BIN_W + 2)'(i_sp.carrier) + (BIN_W + 2)'(12) >= delay_band_end;
+    end else begin
+      delay_sp_valid = i_sp_valid && delay_pattern;
+    end
+  end
+
   erd_che_delay u_delay (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_clear      (i_clear),
-      .i_sp_valid   (i_sp_valid),
-      .i_sp         (i_sp),
+      .i_sp_valid   (delay_sp_valid),
+      .i_sp         (delay_sp),
       .i_sp_tag     (i_sp_tag),
       .o_delay_valid(o_delay_valid),
       .o_delay      (o_delay),

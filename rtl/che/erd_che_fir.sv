@@ -1,19 +1,21 @@
 // Polyphase interpolation in frequency. A window of eight positions slides
-// along the grid, and carrier 3j + phase is the dot product of the window
-// around position j with that phase's taps, so one carrier leaves per clock.
+// along the grid, and carrier SP_SHIFT j + phase is the dot product of the
+// window around position j with that phase's taps, so one carrier leaves per
+// clock while the positions keep up.
 // The pipeline stops as a whole on a full output queue, which is decided
 // from registered state only.
 module erd_che_fir
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 8192,
-    localparam int unsigned GRID_DEPTH = NMAX / 4 + NMAX / 32,
+    localparam int unsigned GRID_DEPTH = NMAX / 2 + NMAX / 4 + NMAX / 16 + NMAX / 32,
     localparam int unsigned GRID_AW = $clog2(GRID_DEPTH)
 ) (
     input  logic                                                   i_clk,
     input  logic                                                   i_rst_n,
     // Request
     input  logic                                                   i_start,
+    input  logic        [           2:0]                           i_shift,
     input  logic        [   GRID_AW-1:0]                           i_last_position,
     input  logic signed [     EXP_W-1:0]                           i_exponent,
     input  logic signed [FIR_PHASES-1:0][FIR_TAPS-1:0][COEF_W-1:0] i_coef,
@@ -47,7 +49,7 @@ module erd_che_fir
 
   assign final_carrier = (group_r == i_last_position);
   assign produce = active_r && advance && (fill_r == ($clog2(FIR_TAPS + 1))'(FIR_TAPS));
-  assign group_end = (phase_r == 2'd2) || final_carrier;
+  assign group_end = (3'(phase_r) == i_shift - 1'b1) || final_carrier;
   assign fill = active_r && i_pos_valid && ((fill_r < ($clog2(
       FIR_TAPS + 1
   ))'(FIR_TAPS)) || (produce && group_end && !final_carrier));
@@ -104,7 +106,14 @@ module erd_che_fir
   logic                     last1_r;
   logic        [ BIN_W-1:0] carrier;
 
-  assign carrier = BIN_W'(group_r) * BIN_W'(3) + BIN_W'(phase_r);
+  always_comb begin
+    case (i_shift)
+      3'd1: carrier = BIN_W'(group_r);
+      3'd2: carrier = BIN_W'({group_r, 1'b0}) + BIN_W'(phase_r);
+      3'd4: carrier = BIN_W'({group_r, 2'b00}) + BIN_W'(phase_r);
+      default: carrier = BIN_W'(group_r) + BIN_W'({group_r, 1'b0}) + BIN_W'(phase_r);
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin

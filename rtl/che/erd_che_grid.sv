@@ -1,5 +1,5 @@
 // Pilot grid and symbol table. Symbol l puts its pilots on positions
-// p = k/3 with p mod 4 = l mod 4, into bank l[2], so a bank and a residue
+// p = k / SP_SHIFT with p mod 4 = l mod 4, into bank l[2], so a bank and a residue
 // class together name exactly one of the last eight symbols. A stored value
 // is therefore valid when its symbol's table slot is, and a clear only has to
 // drop the eight slot flags.
@@ -7,7 +7,7 @@ module erd_che_grid
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 8192,
-    localparam int unsigned GRID_DEPTH = NMAX / 4 + NMAX / 32,
+    localparam int unsigned GRID_DEPTH = NMAX / 2 + NMAX / 4 + NMAX / 16 + NMAX / 32,
     localparam int unsigned GRID_AW = $clog2(GRID_DEPTH),
     localparam int unsigned SLOTS = 8,
     localparam int unsigned SLOT_IDX_W = 8,
@@ -23,6 +23,7 @@ module erd_che_grid
     /* verilator lint_off UNUSEDSIGNAL */
     input  sym_tag_t                                  i_sp_tag,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [        2:0]                 i_sp_shift,
     input  logic                                      i_cpe_valid,
     input  logic signed [ANGLE_W-1:0]                 i_cpe,
     // Grid read, both banks at one position
@@ -96,7 +97,7 @@ module erd_che_grid
   assign o_slot_phase    = slot_phase_r;
   assign o_busy          = in_symbol_r;
 
-  // Position counter, so that no division by three is needed
+  // Position counter, so that no division by the shift is needed
   logic  [GRID_AW-1:0] position_r;
   logic  [GRID_AW-1:0] position;
   logic                bank_r;
@@ -136,10 +137,22 @@ module erd_che_grid
   end
 
 `ifndef SYNTHESIS
-  // The grid assumes the default pattern, twelve and three
   logic [BIN_W+1:0] expected_carrier;
+  logic [      2:0] shift_r;
+  logic [      2:0] shift;
 
-  assign expected_carrier = (BIN_W + 2)'(position) * 3;
+  assign shift = i_sp.first ? i_sp_shift : shift_r;
+  assign expected_carrier = (BIN_W + 2)'(position) * (BIN_W + 2)'(shift);
+
+  always_ff @(posedge i_clk) begin
+    if (i_sp_valid) begin
+      shift_r <= shift;
+    end
+  end
+
+  a_pilot_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid |-> shift >= 3'd1 && shift <= 3'd4)
+  else $error("erd_che: pilot shift %0d", shift);
 
   a_pilot_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -162,7 +175,7 @@ module erd_che_grid
   // cover stale values
   a_pilot_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_sp_valid && i_sp.last |-> 32'(i_sp.carrier) + 12 >= carriers(
+      i_sp_valid && i_sp.last |-> 32'(i_sp.carrier) + 4 * 32'(shift) >= carriers(
       mode
   ))
   else $error("erd_che: pilot symbol ends early at carrier %0d", i_sp.carrier);

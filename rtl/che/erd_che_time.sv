@@ -7,7 +7,7 @@ module erd_che_time
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 8192,
-    localparam int unsigned GRID_DEPTH = NMAX / 4 + NMAX / 32,
+    localparam int unsigned GRID_DEPTH = NMAX / 2 + NMAX / 4 + NMAX / 16 + NMAX / 32,
     localparam int unsigned GRID_AW = $clog2(GRID_DEPTH),
     localparam int unsigned SLOTS = 8,
     localparam int unsigned SLOT_IDX_W = 8,
@@ -18,6 +18,7 @@ module erd_che_time
     // Request
     input  logic                                         i_start,
     input  mode_e                                        i_mode,
+    input  logic        [           2:0]                 i_shift,
     input  logic        [   GRID_AW-1:0]                 i_last_position,
     input  logic        [     BIN_W-1:0]                 i_centre,
     input  logic        [SLOT_IDX_W-1:0]                 i_index,
@@ -179,6 +180,17 @@ module erd_che_time
   logic        [ ANGLE_W-1:0] phase2_r;
   logic signed [     BIN_W:0] bin2_r;
   logic signed [     EXP_W:0] exp_gap;
+  logic        [     BIN_W:0] carrier1;
+
+  // Carrier of the position, shift times the position
+  always_comb begin
+    case (i_shift)
+      3'd1: carrier1 = (BIN_W + 1)'(position1_r);
+      3'd2: carrier1 = (BIN_W + 1)'({position1_r, 1'b0});
+      3'd4: carrier1 = (BIN_W + 1)'({position1_r, 2'b00});
+      default: carrier1 = (BIN_W + 1)'(position1_r) + (BIN_W + 1)'({position1_r, 1'b0});
+    endcase
+  end
 
   assign exp_gap = (EXP_W + 1)'(i_exponent) - (EXP_W + 1)'($signed(i_slot_exponent[slot]));
 
@@ -203,7 +215,7 @@ module erd_che_time
     end
     delta2_r <= i_window - i_slot_window[slot];
     phase2_r <= i_phase - i_slot_phase[slot];
-    bin2_r   <= (BIN_W + 1)'(position1_r) + (BIN_W + 1)'({position1_r, 1'b0}) - (BIN_W + 1)'(i_centre);
+    bin2_r   <= carrier1 - (BIN_W + 1)'(i_centre);
   end
 
   // Stage 3: weight and gain, window ramp

@@ -24,7 +24,7 @@ package erd_pkg;
   localparam int unsigned MAP_DEPTH = 512;
   localparam int unsigned MAP_AW = 9;
   localparam int unsigned FIR_SETS = 4;
-  localparam int unsigned FIR_PHASES = 3;
+  localparam int unsigned FIR_PHASES = 4;
   localparam int unsigned FIR_TAPS = 8;
   localparam int unsigned COEF_W = 16;
   localparam int unsigned FFT_BUFS = 3;

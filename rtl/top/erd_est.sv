@@ -21,6 +21,7 @@ module erd_est
     output logic        [      MAP_AW-1:0]                o_map_rd_addr,
     input  logic        [       BIN_W-1:0]                i_map_rd_data,
     // Interpolator coefficients, one clock after the address
+    output logic        [             2:0]                o_coef_shift,
     output logic        [             1:0]                o_coef_set,
     output logic        [             1:0]                o_coef_phase,
     output logic        [             2:0]                o_coef_tap,
@@ -186,6 +187,7 @@ module erd_est
       .o_delay_valid(delay_valid),
       .o_delay      (delay),
       .o_delay_tag  (delay_tag),
+      .o_coef_shift (o_coef_shift),
       .o_coef_set   (o_coef_set),
       .o_coef_phase (o_coef_phase),
       .o_coef_tap   (o_coef_tap),

@@ -117,6 +117,7 @@ module erd_top
   logic map_rd_bank;
   logic [MAP_AW-1:0] map_rd_addr;
   logic [BIN_W-1:0] map_rd_data;
+  logic [2:0] coef_shift;
   logic [1:0] coef_set;
   logic [1:0] coef_phase;
   logic [2:0] coef_tap;
@@ -206,6 +207,7 @@ module erd_top
       .i_map_rd_bank   (map_rd_bank),
       .i_map_rd_addr   (map_rd_addr),
       .o_map_rd_data   (map_rd_data),
+      .i_coef_shift    (coef_shift),
       .i_coef_set      (coef_set),
       .i_coef_phase    (coef_phase),
       .i_coef_tap      (coef_tap),
@@ -354,6 +356,7 @@ module erd_top
       .o_map_rd_bank    (map_rd_bank),
       .o_map_rd_addr    (map_rd_addr),
       .i_map_rd_data    (map_rd_data),
+      .o_coef_shift     (coef_shift),
       .o_coef_set       (coef_set),
       .o_coef_phase     (coef_phase),
       .o_coef_tap       (coef_tap),
