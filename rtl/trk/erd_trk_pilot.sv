@@ -33,6 +33,42 @@ module erd_trk_pilot
     endcase
   endfunction
 
+  // Thinning of dense patterns. The store is sized for spacing 12, so with
+  // shift 1 we keep every third pilot and with shift 2 every second one, plus
+  // the last. Symbols four apart carry the same carriers, so both sides of
+  // every pair keep the same subset.
+  logic [1:0] thin_step_r;
+  logic [1:0] thin_step;
+  logic [1:0] thin_last_r;
+  logic [1:0] thin_last;
+  logic thin;
+
+  assign thin_step = i_sp.first ? 2'd0 : thin_step_r;
+
+  always_comb begin
+    if (!i_sp.first) begin
+      thin_last = thin_last_r;
+    end else begin
+      case (i_bank[i_sp_tag.bank].sp_shift)
+        5'd1: thin_last = 2'd2;
+        5'd2: thin_last = 2'd1;
+        default: thin_last = 2'd0;
+      endcase
+    end
+  end
+
+  assign thin = !i_sp.first && !i_sp.last && thin_step != 2'd0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      thin_step_r <= '0;
+      thin_last_r <= '0;
+    end else if (i_sp_valid) begin
+      thin_step_r <= (thin_step == thin_last) ? 2'd0 : thin_step + 1'b1;
+      thin_last_r <= thin_last;
+    end
+  end
+
   // Input acceptance
   logic open_r;
   logic accept;
@@ -40,9 +76,9 @@ module erd_trk_pilot
   logic [COUNT_PILOT_W-1:0] ord_r;
   logic [COUNT_PILOT_W-1:0] ord;
 
-  assign accept = i_sp_valid && i_track_en && !i_clear && i_sp_tag.kind == KIND_DATA && (i_sp.first || open_r)
-      && (i_sp.first || 32'(ord_r) < DEPTH - 1);
-  assign drop_open = i_sp_valid && !accept;
+  assign accept = i_sp_valid && !thin && i_track_en && !i_clear && i_sp_tag.kind == KIND_DATA
+      && (i_sp.first || open_r) && (i_sp.first || 32'(ord_r) < DEPTH - 1);
+  assign drop_open = i_sp_valid && !thin && !accept;
   assign ord = i_sp.first ? '0 : ord_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -578,8 +614,8 @@ module erd_trk_pilot
   else $error("erd_trk_pilot: pilots not in ascending carrier order");
 
   a_store_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && open_r && i_track_en && !i_clear
-      && !i_sp.first |-> 32'(ord_r) < DEPTH - 1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && !thin && open_r && i_track_en
+      && !i_clear && !i_sp.first |-> 32'(ord_r) < DEPTH - 1)
   else $error("erd_trk_pilot: more pilots than the store holds");
 
   a_one_symbol_at_a_time :
