@@ -76,6 +76,7 @@ module tb_erd_cfg;
       .i_map_rd_bank   (map_rd_bank),
       .i_map_rd_addr   (map_rd_addr),
       .o_map_rd_data   (map_rd_data),
+      .i_coef_shift    (3'd3),
       .i_coef_set      (coef_set),
       .i_coef_phase    (coef_phase),
       .i_coef_tap      (coef_tap),
@@ -135,7 +136,7 @@ module tb_erd_cfg;
   bit [12:0] m_irq_mask;
   bit m_irq;
   int unsigned m_count[12];
-  bit [15:0] m_fir[96];
+  bit [15:0] m_fir[128];
   bit [12:0] m_map[2][512];
   bit m_map_known[2][512];
   int m_commits;
@@ -194,7 +195,7 @@ module tb_erd_cfg;
   function automatic kind_e kind_of(int addr);
     if (addr[1:0] != 0) return K_NONE;
     if (addr >= 'h800) return K_MAP;
-    if (addr >= 'h400 && addr <= 'h57C) return K_FIR;
+    if (addr >= 'h400 && addr <= 'h5FC) return K_FIR;
     if (addr >= 'hC0 && addr <= 'hEC) return K_COUNT;
     if (addr inside {'hF0, 'hF4, 'hF8, 'h100, 'h104, 'h108}) return K_EST;
     if (addr >= 'h18 && addr <= 'h40) return K_SHADOW;
@@ -218,7 +219,7 @@ module tb_erd_cfg;
     if (addr >= 'h50 && addr <= 'h68) return d == 0;
     case (addr)
       'h18: return d[1:0] == 3 || d[5:4] == 3;
-      'h1C: return !(d[12:8] >= 1 && int'(d[4:0]) == 4 * int'(d[12:8]));
+      'h1C: return !(d[12:8] >= 1 && d[12:8] <= 4 && int'(d[4:0]) == 4 * int'(d[12:8]));
       'h20: return d[15:0] == 0;
       'h24: return d[26:16] == 0;
       'h28: return d[6:0] > 64 || d[15:8] > 128 || d[24:16] > 256;
@@ -393,7 +394,7 @@ module tb_erd_cfg;
     exp_map_known = m_map_known[map_rd_bank][map_rd_addr];
     exp_map = m_map[map_rd_bank][map_rd_addr];
     exp_coef_valid = 1;
-    exp_coef = (coef_phase < 3) ? m_fir[24*coef_set+8*coef_phase+coef_tap] : 16'h0;
+    exp_coef = m_fir[32*coef_set+8*coef_phase+coef_tap];
 
     shadow_next = m_shadow;
     if (transfer) begin
@@ -403,8 +404,8 @@ module tb_erd_cfg;
         else if (k inside {K_ID, K_STATUS, K_EST}) err = 1;
         else if (k == K_SHADOW && (m_pending || is_refused(addr, pwdata))) err = 1;
         else if (k == K_MAP && (m_pending || hold.map_bank[!m_map_sel])) err = 1;
-        else if (k == K_FIR && ((addr - 'h400) / 4 / 24 == m_bank[0]['h3C][1:0] ||
-                                (addr - 'h400) / 4 / 24 == m_bank[1]['h3C][1:0]))
+        else if (k == K_FIR && ((addr - 'h400) / 4 / 32 == m_bank[0]['h3C][1:0] ||
+                                (addr - 'h400) / 4 / 32 == m_bank[1]['h3C][1:0]))
           err = 1;
         else if (k == K_SCAN && ((pwdata[0] && pwdata[1]) || (pwdata[0] && !scan_ready)
                                  || (pwdata[1] && (scan_busy || !scan_valid[pwdata[4]]
@@ -658,7 +659,7 @@ module tb_erd_cfg;
     if (!last_err) fail("unmapped read accepted");
     rd('h10C, d);
     if (!last_err) fail("read past DETECT accepted");
-    rd('h580, d);
+    rd('h600, d);
     if (!last_err) fail("read past the coefficient store accepted");
   endtask
 
@@ -674,7 +675,7 @@ module tb_erd_cfg;
     expect_wr('h044, 32'h1, 1);
     expect_wr('h0FC, 32'h1, 1);
     expect_wr('h10C, 32'h1, 1);
-    expect_wr('h5FC, 32'h1, 1);
+    expect_wr('h600, 32'h1, 1);
     // PSTRB
     wr('h034, 32'h3, 4'h7);
     if (!last_err) fail("PSTRB 7 accepted");
@@ -721,6 +722,8 @@ module tb_erd_cfg;
     expect_wr('h01C, 32'h0000_0000, 1);
     expect_wr('h01C, 32'h0000_0410, 0);
     expect_wr('h01C, 32'h0000_0411, 1);
+    expect_wr('h01C, 32'h0000_0514, 1);
+    expect_wr('h01C, 32'h0000_0104, 0);
     expect_wr('h020, 32'h0000_0000, 1);
     expect_wr('h024, 32'h0000_0005, 1);
     expect_wr('h028, {7'b0, 9'd256, 8'd128, 1'b0, 7'd64}, 0);
@@ -742,8 +745,8 @@ module tb_erd_cfg;
     expect_wr('h068, 32'h5555_5555, 0);
     // The committed banks both select set 0 after reset
     expect_wr('h404, 32'h0000_1234, 1);
-    expect_wr('h460, 32'h0000_1234, 0);
-    expect_rd('h460, 32'h0000_1234);
+    expect_wr('h480, 32'h0000_1234, 0);
+    expect_rd('h480, 32'h0000_1234);
   endtask
 
   task automatic test_commits();
@@ -885,8 +888,8 @@ module tb_erd_cfg;
     expect_wr('h008, 32'h1, 0);
     pulse_boundary();
     idle(1);
-    expect_wr('h400 + 4 * 48, 32'h7, 1);
-    expect_wr('h400 + 4 * 24, 32'h7, 0);
+    expect_wr('h400 + 4 * 64, 32'h7, 1);
+    expect_wr('h400 + 4 * 32, 32'h7, 0);
     timing_valid = 0;
   endtask
 
@@ -1101,9 +1104,9 @@ module tb_erd_cfg;
     int a;
     bit [31:0] d;
     for (int i = 0; i < 'h110; i += 4) addrs.push_back(i);
-    for (int i = 0; i < 12; i++) addrs.push_back('h400 + 4 * $urandom_range(0, 95));
+    for (int i = 0; i < 12; i++) addrs.push_back('h400 + 4 * $urandom_range(0, 127));
     for (int i = 0; i < 12; i++) addrs.push_back('h800 + 4 * $urandom_range(0, 15));
-    addrs.push_back('h5FC);
+    addrs.push_back('h600);
     addrs.push_back('h7FC);
     addrs.push_back('h013);
     for (int i = 0; i < n; i++) begin
