@@ -10,13 +10,19 @@ FIR_SET_OF_BANK = {0: 1, 1: 2}
 COEF_ONE = 2**14
 
 
-def coefficient_sets():
-    """Four windowed-sinc polyphase sets, eight taps, phases 0..2 (Q2.14)."""
+FIR_PHASES = 4
+
+
+def coefficient_sets(shift):
+    """Four windowed-sinc polyphase sets, eight taps, one phase per carrier of a grid step (Q2.14)."""
     sets = []
     for width in (2.0, 3.0, 4.0, 6.0):
         phases = []
-        for ph in range(3):
-            t = np.arange(8) - 3 - ph / 3.0
+        for ph in range(FIR_PHASES):
+            if ph >= shift:
+                phases.append([0] * 8)
+                continue
+            t = np.arange(8) - 3 - ph / shift
             taps = np.sinc(t) * np.exp(-((t / width) ** 2))
             taps = taps / taps.sum()
             phases.append([int(v) for v in np.round(taps * COEF_ONE)])
@@ -31,7 +37,7 @@ def channel(rng, k, n_fft, taps):
     return h
 
 
-def generate(path, coef_path, seed, mode, scenario):
+def generate(path, coef_path, seed, mode, scenario, sp_shift):
     rng = np.random.default_rng(seed)
     n_fft = 2048 << mode
     n_car = CARRIERS[mode]
@@ -44,7 +50,7 @@ def generate(path, coef_path, seed, mode, scenario):
     def pilots(index, shift, exponent):
         nonlocal window
         window += shift
-        k = np.arange(3 * (index % 4), n_car, 12)
+        k = np.arange(sp_shift * (index % 4), n_car, 4 * sp_shift)
         # Slowly moving channel, seen through the window and common phase
         for i in range(len(taps)):
             taps[i] = (taps[i][0] * np.exp(0.05j * rng.normal()), taps[i][1])
@@ -116,14 +122,14 @@ def generate(path, coef_path, seed, mode, scenario):
     # Static channel with slips and stuffs on the symbols on either side of
     # each requested one, whose estimate must also match the true channel
     lines.append("C")
-    truth = slip_section(rng, lines, mode, n_fft, n_car, kc)
+    truth = slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift)
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\nX\n")
     with open(truth_path(path), "w") as f:
         for index, values in truth:
             f.write(f"{index} " + " ".join(f"{v.real:.3f} {v.imag:.3f}" for v in values) + "\n")
     with open(coef_path, "w") as f:
-        for s in coefficient_sets():
+        for s in coefficient_sets(sp_shift):
             for ph in s:
                 f.write(" ".join(str(c) for c in ph) + "\n")
 
@@ -140,7 +146,7 @@ def truth_path(stim_path):
     return stim_path.rsplit(".", 1)[0] + "_truth.txt"
 
 
-def slip_section(rng, lines, mode, n_fft, n_car, kc):
+def slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift):
     """Pilots of a static channel through shifted windows and common phase
     steps, and the true channel of every requested symbol in its own window."""
     taps = [(rng.normal() + 1j * rng.normal(), rng.uniform(0, 8)) for _ in range(3)]
@@ -158,7 +164,7 @@ def slip_section(rng, lines, mode, n_fft, n_car, kc):
         turn = np.exp(2j * np.pi * (k_all - kc) * window / n_fft + 1j * phase)
         h = channel(rng, k_all, n_fft, taps) * scale * turn
         held[index] = h
-        k = np.arange(3 * (index % 4), n_car, 12)
+        k = np.arange(sp_shift * (index % 4), n_car, 4 * sp_shift)
         lines.append(f"P {index} {shift} {SLIP_EXPONENT} {mode} {len(k)}")
         for v in h[k] / 2**SLIP_EXPONENT:
             lines.append(f"{int(np.round(v.real))} {int(np.round(v.imag))}")
@@ -187,7 +193,8 @@ def channel_delay(values, carriers, n_fft, guard=0):
 class Model:
     """Grid, symbol table and interpolation as the estimator is specified."""
 
-    def __init__(self):
+    def __init__(self, shift):
+        self.shift = shift
         self.clear()
 
     def clear(self):
@@ -213,7 +220,8 @@ class Model:
         n_fft = 2048 << mode
         n_car = CARRIERS[mode]
         kc = (n_car - 1) // 2
-        last_pos = (n_car - 1) // 3
+        shift = self.shift
+        last_pos = (n_car - 1) // shift
         d = self.slots[index % 8]
         exp_out = max(s["exponent"] for s in self.slots.values())
         positions = np.zeros(last_pos + 1, complex)
@@ -231,26 +239,29 @@ class Model:
                 weights = [1.0] * len(held)
             for w, s in zip(weights, held):
                 delta = d["window"] - s["window"]
-                angle = 2 * np.pi * ((3 * p - kc) * delta / n_fft + (d["phase"] - s["phase"]) / 2**16)
+                angle = 2 * np.pi * ((shift * p - kc) * delta / n_fft + (d["phase"] - s["phase"]) / 2**16)
                 positions[p] += w * s["value"] * 2.0**s["exponent"] * np.exp(1j * angle)
         estimate = np.zeros(n_car, complex)
         for k in range(n_car):
-            j, ph = divmod(k, 3)
+            j, ph = divmod(k, shift)
             for t in range(8):
                 q = min(max(j - 3 + t, 0), last_pos)
                 estimate[k] += coefs[ph][t] / COEF_ONE * positions[q]
         return estimate, exp_out + 1
 
 
-def check(stim_path, coef_path, out_path, result_path, delay_path):
+def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
     sets = []
     with open(coef_path) as f:
         rows = [[int(v) for v in line.split()] for line in f]
     for s in range(4):
-        sets.append(rows[3 * s:3 * s + 3])
+        sets.append(rows[FIR_PHASES * s:FIR_PHASES * (s + 1)])
+    # The delay unit takes every third pilot with shift 1 and nothing with
+    # shifts 2 and 4, where no subset twelve carriers apart exists
+    delay_stride = {1: 3, 3: 1}.get(shift)
     with open(out_path) as f:
         out_lines = [line.split() for line in f if line.strip()]
-    model = Model()
+    model = Model(shift)
     errors = []
     requests = 0
     worst = 0.0
@@ -279,17 +290,19 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
         if cmd[0] == "C":
             model.clear()
         elif cmd[0] == "P":
-            index, shift, exponent, _, count = (int(v) for v in cmd[1:])
+            index, window_shift, exponent, _, count = (int(v) for v in cmd[1:])
             values = [complex(int(lines[n + i][0]), int(lines[n + i][1])) for i in range(count)]
             n += count
-            model.pilots(index, shift, exponent, values)
+            model.pilots(index, window_shift, exponent, values)
             # Delay: each step angle is within about two binary-angle LSBs,
             # which moves the delay by at most 2 N / 3072 of 1/256 sample, and
             # the output rounding adds half an LSB
+            if delay_stride is None:
+                continue
             mode = int(cmd[4])
             n_fft = 2048 << mode
-            carriers = [3 * (index % 4) + 12 * i for i in range(count)]
-            want, physical = channel_delay(values, carriers, n_fft)
+            carriers = [shift * (index % 4) + 4 * shift * i for i in range(count)]
+            want, physical = channel_delay(values[::delay_stride], carriers[::delay_stride], n_fft)
             delay_range = [min(delay_range[0], physical), max(delay_range[1], physical)]
             delay_tolerance = 0.5 + 2 * n_fft / 3072
             if delays >= len(delay_lines):
@@ -311,7 +324,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
             # a few hundredths of truncation, so below one LSB in complex
             # magnitude. The FIR scales that by its tap sum and adds its own
             # rounding of 0.71 LSB.
-            tolerance = [0.71 + sum(abs(c) for c in ph) / COEF_ONE for ph in coefs]
+            tolerance = [0.71 + sum(abs(c) for c in ph) / COEF_ONE for ph in coefs[:shift]]
             reference, exponent = model.estimate(index, mode, coefs)
             requests += 1
             beats = out_lines[cursor:cursor + len(reference)]
@@ -331,7 +344,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
                 worst = max(worst, error)
                 sq_err += error**2
                 sq_ref += abs(reference[k] / 2.0**exp) ** 2
-                if error > tolerance[k % 3]:
+                if error > tolerance[k % shift]:
                     errors.append(f"request {index} carrier {k}: ({re},{im})*2^{exp}, "
                                   f"reference {reference[k] / 2.0**exp:.2f}*2^{exp}, error {error:.2f} LSB")
             # Against the true channel in the symbol's own window, which no
@@ -355,15 +368,19 @@ def check(stim_path, coef_path, out_path, result_path, delay_path):
     if delays != len(delay_lines):
         errors.append(f"{len(delay_lines)} delays for {delays} symbols")
     sqnr = 10 * np.log10(sq_ref / sq_err) if sq_err > 0 else float("inf")
-    summary = (f"{requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB; "
-               f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
-               f"worst error {delay_worst:.0f}/256; "
+    if delay_stride is None:
+        delay_text = "no delays, as the delay unit takes none with this shift; "
+    else:
+        delay_text = (f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
+                      f"worst error {delay_worst:.0f}/256; ")
+    summary = (f"shift {shift}: {requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB; "
+               + delay_text +
                f"{truth_checked} estimates across slips at worst {truth_worst:.1f} dB from the true channel")
     print(summary)
     for e in errors[:20]:
         print(e)
     with open(result_path, "w") as f:
-        if errors or requests == 0 or delays == 0:
+        if errors or requests == 0 or (delays == 0 and delay_stride is not None):
             f.write(f"FAIL\n{errors[0] if errors else 'no requests or no delays'}\n")
         else:
             f.write(f"PASS\n{summary}\n")
@@ -378,17 +395,19 @@ def main():
     g.add_argument("--seed", type=int, default=1)
     g.add_argument("--mode", type=int, default=0)
     g.add_argument("--scenario", default="full")
+    g.add_argument("--shift", type=int, default=3)
     c = sub.add_parser("check")
     c.add_argument("stim")
     c.add_argument("coef")
     c.add_argument("out")
     c.add_argument("result")
     c.add_argument("delay")
+    c.add_argument("--shift", type=int, default=3)
     args = parser.parse_args()
     if args.cmd == "gen":
-        generate(args.stim, args.coef, args.seed, args.mode, args.scenario)
+        generate(args.stim, args.coef, args.seed, args.mode, args.scenario, args.shift)
     else:
-        check(args.stim, args.coef, args.out, args.result, args.delay)
+        check(args.stim, args.coef, args.out, args.result, args.delay, args.shift)
     return 0
 
 

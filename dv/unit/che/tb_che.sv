@@ -1,6 +1,7 @@
 // Unit testbench of erd_che: runs a command file and dumps every estimate for the model
 module tb_che #(
-    parameter int unsigned NMAX = 2048
+    parameter int unsigned NMAX = 2048,
+    parameter int unsigned SP_SHIFT = 3
 );
   import erd_pkg::*;
 
@@ -20,6 +21,7 @@ module tb_che #(
   logic               h_valid;
   logic               h_ready;
   car_beat_t          h;
+  logic        [ 2:0] coef_shift;
   logic        [ 1:0] coef_set;
   logic        [ 1:0] coef_phase;
   logic        [ 2:0] coef_tap;
@@ -50,6 +52,7 @@ module tb_che #(
       .o_delay_valid(delay_valid),
       .o_delay      (delay),
       .o_delay_tag  (delay_tag),
+      .o_coef_shift (coef_shift),
       .o_coef_set   (coef_set),
       .o_coef_phase (coef_phase),
       .o_coef_tap   (coef_tap),
@@ -57,14 +60,22 @@ module tb_che #(
   );
 
   // Coefficient RAM as erd_cfg presents it
-  logic signed [15:0] coef_table[4][3][8];
+  logic signed [15:0] coef_table[4][4][8];
 
   always_ff @(posedge clk) coef <= coef_table[coef_set][coef_phase][coef_tap];
+
+  a_coef_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) h_valid |-> coef_shift == 3'(SP_SHIFT))
+  else $error("tb_che: coefficient shift %0d", coef_shift);
 
   always_comb begin
     bank = '0;
     bank[0].fir_set = 2'd1;
     bank[1].fir_set = 2'd2;
+    for (int b = 0; b < 2; b++) begin
+      bank[b].sp_shift   = 5'(SP_SHIFT);
+      bank[b].sp_spacing = 5'(4 * SP_SHIFT);
+    end
   end
 
   // Fixed-seed xorshift for gaps and ready
@@ -143,7 +154,7 @@ module tb_che #(
     delay_file = $fopen("che_delay.txt", "w");
     if (coef_file == 0 || file == 0 || delay_file == 0) $fatal(1, "tb_che: missing input files");
     for (int s = 0; s < 4; s++) begin
-      for (int p = 0; p < 3; p++) begin
+      for (int p = 0; p < 4; p++) begin
         for (int t = 0; t < 8; t++) begin
           count = $fscanf(coef_file, "%d", value);
           coef_table[s][p][t] = 16'(value);
@@ -177,7 +188,7 @@ module tb_che #(
             sp.value.re = 16'(value_re);
             sp.value.im = 16'(value_im);
             sp.exponent = 6'(exponent);
-            sp.carrier = 13'(3 * (index % 4) + 12 * i);
+            sp.carrier = 13'(SP_SHIFT * (index % 4) + 4 * SP_SHIFT * i);
             sp.first = i == 0;
             sp.last = i == pilots - 1;
             sp_tag = '0;
