@@ -49,7 +49,7 @@ DEFAULTS = {
 }
 
 # Frequency-interpolator set that firmware programs: the reset set 0, or set 1 loaded
-FIR_CHOICES = {"linear": (0, genie.LINEAR_SET), "sinc": (1, None)}
+FIR_CHOICES = {"linear": 0, "sinc": 1}
 
 
 def seed_value(name):
@@ -413,8 +413,11 @@ def generate(case, out_dir, map_dir):
     with open(out_dir / "params.txt", "w") as handle:
         for key, value in params.items():
             handle.write(f"{key} {float(value)!r}\n" if isinstance(value, float) else f"{key} {value}\n")
-    fir_set, rows = FIR_CHOICES[case["fir"]]
-    rows = rows or genie.sinc_set()
+    fir_set = FIR_CHOICES[case["fir"]]
+    if fir_set == 0:
+        rows = genie.linear_set(case["sp_shift"])
+    else:
+        rows = genie.sinc_set(shift=case["sp_shift"])
     with open(out_dir / "fir.txt", "w") as handle:
         for phase, row in enumerate(rows):
             for tap, value in enumerate(row):

@@ -9,25 +9,39 @@ import sys
 import numpy as np
 
 FFT_SIZE = {0: 2048, 1: 4096, 2: 8192}
-FIR_PHASES = 3
+FIR_PHASES = 4
 FIR_TAPS = 8
 FIR_ONE = 1 << 14
-LINEAR_SET = [[0, 0, 0, 0x4000, 0, 0, 0, 0],
-              [0, 0, 0, 0x2AAB, 0x1555, 0, 0, 0],
-              [0, 0, 0, 0x1555, 0x2AAB, 0, 0, 0]]
 
 
-def sinc_set(bandwidth=1.0, beta=4.0):
+def linear_set(shift=3):
+    """Reset set 0 for a pilot shift: linear interpolation between the two nearest positions."""
+    rows = [[0] * FIR_TAPS for _ in range(FIR_PHASES)]
+    for phase in range(shift):
+        rows[phase][3] = int(round((shift - phase) * FIR_ONE / shift))
+        if phase:
+            rows[phase][4] = int(round(phase * FIR_ONE / shift))
+    return rows
+
+
+LINEAR_SET = linear_set(3)
+
+
+def sinc_set(bandwidth=1.0, beta=4.0, shift=3):
     """Windowed-sinc frequency interpolator in Q1.14, one row per phase.
 
-    Phase p estimates carrier 3j + p from grid positions 3(j - 3 + tap), which sit
-    d = tap - 3 - p/3 grid steps away. Each tap is bandwidth * sinc(bandwidth * d) times a
-    Kaiser window of half-width 4 steps, the row is scaled to unit DC gain, rounded, and the
-    rounding residue goes to the largest tap so that every row sums to exactly 1.0.
+    Phase p estimates carrier Sj + p from grid positions S(j - 3 + tap), which sit
+    d = tap - 3 - p/S grid steps away for shift S. Each tap is bandwidth * sinc(bandwidth * d)
+    times a Kaiser window of half-width 4 steps, the row is scaled to unit DC gain, rounded,
+    and the rounding residue goes to the largest tap so that every row sums to exactly 1.0.
+    Phases from S on are not used and stay zero.
     """
     rows = []
     for phase in range(FIR_PHASES):
-        distance = np.arange(FIR_TAPS) - 3 - phase / FIR_PHASES
+        if phase >= shift:
+            rows.append([0] * FIR_TAPS)
+            continue
+        distance = np.arange(FIR_TAPS) - 3 - phase / shift
         window = np.i0(beta * np.sqrt(np.clip(1.0 - (distance / 4.0) ** 2, 0.0, None))) / np.i0(beta)
         taps = bandwidth * np.sinc(bandwidth * distance) * window
         taps = np.round(taps / taps.sum() * FIR_ONE).astype(int)
@@ -157,48 +171,48 @@ def pilot_grid(received, params, symbol, boost):
             for position in k[scattered]}
 
 
-def estimate_channel(grids, index, first, count, coefficients):
+def estimate_channel(grids, index, first, count, coefficients, shift=3):
     """Channel estimate of symbol index from the pilot grids of symbols first..index+3.
 
-    Every grid position 3m takes the two latest pilots four symbols apart, weighted by
-    distance in time, or the latest alone until two exist. The polyphase FIR then fills
-    carrier 3j + phase from positions 3(j - 3 + tap), clamped to the band.
+    Every grid position Sm (S the pilot shift) takes the two latest pilots four symbols
+    apart, weighted by distance in time, or the latest alone until two exist. The polyphase
+    FIR then fills carrier Sj + phase from positions S(j - 3 + tap), clamped to the band.
     """
-    positions = (count - 1) // 3 + 1
+    positions = (count - 1) // shift + 1
     grid = np.zeros(positions, dtype=complex)
     missing = 0
     for m in range(positions):
         latest = [symbol for symbol in range(index + 3, first - 1, -1)
-                  if symbol in grids and 3 * m in grids[symbol]][:2]
+                  if symbol in grids and shift * m in grids[symbol]][:2]
         if not latest:
             missing += 1
             continue
         if len(latest) == 1 or latest[0] - latest[1] != 4:
-            grid[m] = grids[latest[0]][3 * m]
+            grid[m] = grids[latest[0]][shift * m]
         else:
             older = (latest[0] - index) / 4.0
-            grid[m] = older * grids[latest[1]][3 * m] + (1.0 - older) * grids[latest[0]][3 * m]
+            grid[m] = older * grids[latest[1]][shift * m] + (1.0 - older) * grids[latest[0]][shift * m]
     carrier = np.arange(count)
     estimate = np.zeros(count, dtype=complex)
     for tap in range(FIR_TAPS):
-        source = np.clip(carrier // 3 - 3 + tap, 0, positions - 1)
-        estimate += coefficients[carrier % 3, tap] * grid[source]
+        source = np.clip(carrier // shift - 3 + tap, 0, positions - 1)
+        estimate += coefficients[carrier % shift, tap] * grid[source]
     return estimate, missing
 
 
-def estimate_noise_gain(index, first, count, coefficients, grids):
+def estimate_noise_gain(index, first, count, coefficients, grids, shift=3):
     """Variance of the channel estimate per unit pilot-grid noise, carrier by carrier."""
-    positions = (count - 1) // 3 + 1
+    positions = (count - 1) // shift + 1
     variance = np.ones(positions)
     for m in range(positions):
         latest = [symbol for symbol in range(index + 3, first - 1, -1)
-                  if symbol in grids and 3 * m in grids[symbol]][:2]
+                  if symbol in grids and shift * m in grids[symbol]][:2]
         if len(latest) == 2 and latest[0] - latest[1] == 4:
             older = (latest[0] - index) / 4.0
             variance[m] = older ** 2 + (1.0 - older) ** 2
     carrier = np.arange(count)
-    sources = np.stack([np.clip(carrier // 3 - 3 + tap, 0, positions - 1) for tap in range(FIR_TAPS)], 1)
-    weights = coefficients[carrier % 3]
+    sources = np.stack([np.clip(carrier // shift - 3 + tap, 0, positions - 1) for tap in range(FIR_TAPS)], 1)
+    weights = coefficients[carrier % shift]
     gain = np.zeros(count)
     for tap in range(FIR_TAPS):
         for other in range(FIR_TAPS):
@@ -215,7 +229,7 @@ def run(case_dir):
     # The genie knows the front-end DC offset and takes it off
     stream = read_stream(case_dir) - params.get("dc_offset", 0.0) * (1 + 1j)
     boost = params["boost_q14"] / 16384.0
-    _, coefficients = read_fir(case_dir)
+    fir_set, programmed = read_fir(case_dir)
     noise = 10 ** (-params["snr_db"] / 10)
 
     # Received carriers and scattered-pilot grids; history restarts when the mode or segment changes
@@ -245,7 +259,11 @@ def run(case_dir):
         for position, symbol in enumerate(symbols):
             count = len(symbol["values"])
             channel = symbol["channel"] / params["amplitude"]
-            estimate, missing = estimate_channel(grids, symbol["index"], first[position], count, coefficients)
+            # Set 0 that firmware leaves alone follows the shift of the symbol
+            shift = int(symbol["sp_shift"])
+            coefficients = np.array(linear_set(shift)) / FIR_ONE if fir_set == 0 else programmed
+            estimate, missing = estimate_channel(grids, symbol["index"], first[position], count, coefficients,
+                                                 shift)
             missing_pilots += missing
             if missing:
                 estimate = np.where(estimate == 0, channel, estimate)
@@ -262,7 +280,7 @@ def run(case_dir):
             # Zero forcing adds 1 / |H|^2 of noise, and the pilot-based estimate its own share
             enhancement = noise / np.abs(channel[data]) ** 2
             expected_error += np.sum(enhancement)
-            gain = estimate_noise_gain(symbol["index"], first[position], count, coefficients, grids)
+            gain = estimate_noise_gain(symbol["index"], first[position], count, coefficients, grids, shift)
             expected_pilot_error += np.sum(enhancement * (1.0 + gain[data] / boost ** 2))
             data_carriers += int(np.sum(data))
 

@@ -355,11 +355,7 @@ package erd_tb_pkg;
       this.apb = apb;
       shadow = new();
       shadow.csi_gain = 'h40;
-      fir_table[0][0][3] = 'h4000;
-      fir_table[0][1][3] = 'h2AAB;
-      fir_table[0][1][4] = 'h1555;
-      fir_table[0][2][3] = 'h1555;
-      fir_table[0][2][4] = 'h2AAB;
+      foreach (fir_table[0][phase, tap]) fir_table[0][phase][tap] = linear_coefficient(3, phase, tap);
       shadow.gain = '{
           32'h0800_1000,
           32'h0800_1000,
@@ -436,14 +432,24 @@ package erd_tb_pkg;
 
     // Coefficients of every set as loaded, for the model
     int fir_table[4][FIR_PHASES][FIR_TAPS];
+    bit fir_written[4];
 
     task automatic set_fir(int set, int coefficient[FIR_PHASES][FIR_TAPS]);
       for (int phase = 0; phase < FIR_PHASES; phase++)
         for (int tap = 0; tap < FIR_TAPS; tap++)
-          apb.write_ok(REG_FIR + 12'(4 * (24 * set + 8 * phase + tap)),
+          apb.write_ok(REG_FIR + 12'(4 * (32 * set + 8 * phase + tap)),
                        32'(coefficient[phase][tap] & 'hFFFF));
       fir_table[set] = coefficient;
+      fir_written[set] = 1;
     endtask
+
+    // Reset set 0: linear interpolation for the pilot shift of the symbol
+    static function int linear_coefficient(int shift, int phase, int tap);
+      if (phase >= shift) return 0;
+      if (tap == 3) return ((shift - phase) * 16384 + shift / 2) / shift;
+      if (tap == 4 && phase > 0) return (phase * 16384 + shift / 2) / shift;
+      return 0;
+    endfunction
 
     task automatic select_fir(int set);
       shadow.fir_set = set;
@@ -457,7 +463,7 @@ package erd_tb_pkg;
       if (stimulus.fir_set == 0) return;
       for (int phase = 0; phase < FIR_PHASES; phase++)
         for (int tap = 0; tap < FIR_TAPS; tap++)
-          apb.write_ok(REG_FIR + 12'(4 * (24 * stimulus.fir_set + 8 * phase + tap)),
+          apb.write_ok(REG_FIR + 12'(4 * (32 * stimulus.fir_set + 8 * phase + tap)),
                        32'(stimulus.fir_coefficient[phase][tap] & 'hFFFF));
       apb.write_ok(REG_CHE, 32'(stimulus.fir_set));
     endtask
@@ -878,13 +884,17 @@ package erd_tb_pkg;
     function automatic void genie_equalize(int position, int first, int set = -1);
       erd_tx_symbol tx = stimulus.symbols[position];
       int count = tx.kind.size();
-      int grid_size = (count - 1) / 3 + 1;
+      int shift = tx.shift;
+      int grid_size = (count - 1) / shift + 1;
       int last = tx.index + 3 < history_last ? tx.index + 3 : history_last;
       int coefficient[FIR_PHASES][FIR_TAPS];
       real grid_re[] = new[grid_size];
       real grid_im[] = new[grid_size];
       if (set < 0) set = stimulus.fir_set;
-      if (set == stimulus.fir_set) coefficient = stimulus.fir_coefficient;
+      if (set == 0 && !firmware.fir_written[0]) begin
+        foreach (coefficient[phase, tap])
+          coefficient[phase][tap] = erd_firmware::linear_coefficient(shift, phase, tap);
+      end else if (set == stimulus.fir_set) coefficient = stimulus.fir_coefficient;
       else coefficient = firmware.fir_table[set];
       if (tx.model_first == first && tx.model_last == last && tx.model_set == set) return;
       if (!prbs_sign.exists(tx.mode)) make_prbs(tx.mode);
@@ -900,14 +910,14 @@ package erd_tb_pkg;
           erd_tx_symbol pilot_symbol;
           if (source < 0) continue;
           pilot_symbol = stimulus.symbols[source];
-          if ((3 * m) % pilot_symbol.spacing != pilot_symbol.shift * (((l % 4) + 4) % 4)) continue;
+          if ((shift * m) % pilot_symbol.spacing != pilot_symbol.shift * (((l % 4) + 4) % 4)) continue;
           latest[found]   = l;
-          value_re[found] = pilot_symbol.rx_re[3*m] * prbs_sign[tx.mode][3*m] / pilot_symbol.boost;
-          value_im[found] = pilot_symbol.rx_im[3*m] * prbs_sign[tx.mode][3*m] / pilot_symbol.boost;
+          value_re[found] = pilot_symbol.rx_re[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
+          value_im[found] = pilot_symbol.rx_im[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
           found++;
         end
         if (found == 0) begin
-          tb_error($sformatf("model: no pilot for carrier %0d of symbol %0d", 3 * m, tx.index));
+          tb_error($sformatf("model: no pilot for carrier %0d of symbol %0d", shift * m, tx.index));
         end else if (found == 1 || latest[0] - latest[1] != 4) begin
           grid_re[m] = value_re[0];
           grid_im[m] = value_im[0];
@@ -928,8 +938,8 @@ package erd_tb_pkg;
         real estimate_im = 0;
         real power;
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          int  m = c / 3 - 3 + tap;
-          real weight = real'(coefficient[c%3][tap]) / 16384.0;
+          int  m = c / shift - 3 + tap;
+          real weight = real'(coefficient[c%shift][tap]) / 16384.0;
           if (m < 0) m = 0;
           if (m > grid_size - 1) m = grid_size - 1;
           estimate_re += weight * grid_re[m];

@@ -481,11 +481,11 @@
       epochs.push_back(firmware.epoch);
       boundary_symbol.push_back(symbol_near(taken_sent));
       if (step == 1) begin
-        apb.write(REG_FIR + 12'(4 * (24 * 2 + 3)), 32'h0000_1000, error);
+        apb.write(REG_FIR + 12'(4 * (32 * 2 + 3)), 32'h0000_1000, error);
         expect_that(error, "FIR set 2 written while the active bank selects it");
         apb.write(REG_FIR + 12'(4 * 3), 32'h0000_1000, error);
         expect_that(error, "FIR set 0 written while the idle bank selects it");
-        apb.write(REG_FIR + 12'(4 * (24 * 3 + 3)), 32'h0000_0000, error);
+        apb.write(REG_FIR + 12'(4 * (32 * 3 + 3)), 32'h0000_0000, error);
         expect_that(!error, "FIR set 3 refused while no bank selects it");
       end
       wait_symbols(scoreboard.checked + 3, 10 * symbol_cycles());

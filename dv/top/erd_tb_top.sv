@@ -1405,12 +1405,8 @@ module erd_tb_top
       for (int phase = 0; phase < FIR_PHASES; phase++)
       for (int tap = 0; tap < FIR_TAPS; tap++) begin
         logic [31:0] value = 0;
-        if (set == 0 && phase == 0 && tap == 3) value = 32'h4000;
-        if (set == 0 && phase == 1 && tap == 3) value = 32'h2AAB;
-        if (set == 0 && phase == 1 && tap == 4) value = 32'h1555;
-        if (set == 0 && phase == 2 && tap == 3) value = 32'h1555;
-        if (set == 0 && phase == 2 && tap == 4) value = 32'h2AAB;
-        table_values.push_back('{REG_FIR + 12'(4 * (24 * set + 8 * phase + tap)), value});
+        if (set == 0) value = 32'(erd_firmware::linear_coefficient(3, phase, tap));
+        table_values.push_back('{REG_FIR + 12'(4 * (32 * set + 8 * phase + tap)), value});
       end
     end
     foreach (table_values[i]) begin
@@ -1472,7 +1468,7 @@ module erd_tb_top
         12'h180,
         12'h1FC,
         12'h3FC,
-        12'h580,
+        12'h600,
         12'h7FC
     };
     logic [31:0] data;

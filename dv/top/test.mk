@@ -111,8 +111,10 @@ $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_b
 $(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
 $(eval $(call top_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
 $(eval $(call top_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
-# Cold start with the densest scattered-pilot pattern the PILOT register takes
+# Cold starts with the densest, a middle and the sparsest scattered-pilot pattern
 $(eval $(call top_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
+$(eval $(call top_test,top_pilot_8_2_2k,2k,pilot_8_2_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
+$(eval $(call top_test,top_pilot_16_4_2k,2k,pilot_16_4_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
 $(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
 
 # Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed
@@ -180,6 +182,7 @@ $(eval $(call accept_test,acc_auto_guard_8k,full,auto_guard_8k,+TEST=auto_change
 # 8K sleep and wake, and an 8K dropout
 $(eval $(call accept_test,acc_sleep_ret_8k,full,sleep_8k,+TEST=sleep +MAX_KCYCLES=10000))
 $(eval $(call accept_test,acc_dropout_8k,full,dropout_8k,+MIN_SYMBOLS=12 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=10000))
+$(eval $(call accept_test,acc_pilot_dense_8k,full,pilot_dense_8k,+MIN_SYMBOLS=8 +MAX_KCYCLES=10000))
 
 .PHONY: accept accept-run
 accept:
