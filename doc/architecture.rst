@@ -127,7 +127,13 @@ The tracking unit keeps the scattered pilots of the last eight data symbols
 in eight slots of ``erd_ram_1r1w``, 576 words each in the full build. A
 pilot of symbol r is read one clock before the same slot address is written
 with symbol s, so pilots are taken at one per clock during pass 1. For each
-pair (s, r) four symbols apart the pilot positions coincide. Two pair units
+pair (s, r) four symbols apart the pilot positions coincide. The store is
+sized for spacing 12, so denser patterns are thinned on the way in: with
+``SP_SHIFT`` 1 we keep every third pilot of a symbol and with ``SP_SHIFT`` 2
+every second one, always with the first and the last. The kept pilots lie
+on a grid of 12 or 16 carriers, and both symbols of a pair keep the same
+carriers, so the fits see an ordinary sparser pattern. ``SP_SHIFT`` 3 and 4
+keep every pilot. Two pair units
 share a vectoring CORDIC for the angle of Y(s,k)·Y*(r,k), unwrap it along k
 (each step taken into ±π), remove the ramp 2π(k − kc)·Δ/N of the net tagged
 shift Δ between the symbols, and add up Σp and Σx·p with x = k − kc.
@@ -187,6 +193,21 @@ pilot step gets back the step of the Ng/8 window back-off, 3·2^(10+g) in
 binary angle for guard 1/2^(5−g), so the delay counts from the nominal
 window start. Otherwise the 256-sample back-off of 8K guard 1/4 would
 saturate the ±128-sample delay word, and no slip would ever be asked for.
+
+The channel estimator keeps the scattered pilots in a grid of two values per
+position. Position p stands for carrier S·p with S = ``SP_SHIFT``, and
+symbol l writes the positions with p mod 4 = l mod 4 into bank l[2], so the
+same addressing serves every pattern and only the carrier of a position
+depends on S. The grid is sized for S = 1, which is 6,817 positions in 8K.
+A request reads every position from both banks, one read per clock, so with
+S = 1 the estimate leaves at one carrier every two clocks. The frequency FIR
+has one phase per carrier between two grid positions, S in all, and loads
+all four phases of the selected set for every request.
+
+The delay measurement expects pilots twelve carriers apart with the counts of
+the default pattern. With S = 1 we pass it every third pilot, which meets
+both. With S = 2 or 4 no such subset exists, so the estimator passes it no
+pilots and the smoothed delay holds.
 
 We use the continual-pilot correlation for the integer step rather than the
 thesis's pilot energy. With a boost of 4/3 a wrong offset still collects at
@@ -353,8 +374,8 @@ full build:
      - scattered-pilot store, 8 slots
      - 8 × 576 × 32
    * - che
-     - pilot grid, two values
-     - 2 × 2304 × 32
+     - pilot grid, two values, sized for ``SP_SHIFT`` 1
+     - 2 × 6912 × 32
    * - plt
      - previous continual pilots
      - 256 × 32
@@ -381,7 +402,7 @@ Budgets
    * - FFT
      - 2K: 6 × 512. 4K: 6 × 1,024. 8K: 7 × 2,048, plus stage latency
    * - Pass 1 and pass 2
-     - K plus latency each
+     - K plus latency each, pass 2 2·K with ``SP_SHIFT`` 1
    * - Integer search
      - 65 × continual pilots (8K: 11,505)
 

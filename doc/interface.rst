@@ -344,7 +344,7 @@ Register map
      - shadow, restart
      - 0x0000_030C
      - [4:0] ``SP_SPACING``, [12:8] ``SP_SHIFT``. Refused unless
-       ``SP_SHIFT`` ≥ 1 and ``SP_SPACING`` = 4 · ``SP_SHIFT``
+       ``SP_SHIFT`` is 1 to 4 and ``SP_SPACING`` = 4 · ``SP_SHIFT``
    * - 0x020
      - ``BOOST``
      - shadow, restart
@@ -467,12 +467,12 @@ Register map
      - Write: [0] ``PARK``, [1] ``RESTORE``, [4] ``SLOT``. Read: [0]
        ``BUSY``, [2:1] valid bit per slot, [4] slot of the last park. See
        `Background scan`_ for the refused writes
-   * - 0x400 + 4·(24·set + 8·phase + tap)
+   * - 0x400 + 4·(32·set + 8·phase + tap)
      - ``FIR``
      - direct
      - see below
      - [15:0] frequency-interpolator coefficient, signed Q1.14. Set 0 to 3,
-       phase 0 to 2, tap 0 to 7
+       phase 0 to 3, tap 0 to 7
    * - 0x800 + 4·i
      - ``MAP``
      - direct, idle map bank
@@ -536,12 +536,49 @@ a loss of lock in the same clock count as one ``MODE_CHANGE``.
 Frequency interpolator
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The channel estimate at carrier 3j + phase is formed from the pilot-grid
-positions 3(j − 3 + tap), tap 0 to 7, with coefficient (set, phase, tap).
-At the band edges a position outside 0 to K − 1 takes the value of the
-nearest position inside. Set 0 resets to linear interpolation (phase 0: tap
-3 = 0x4000; phase 1: tap 3 = 0x2AAB, tap 4 = 0x1555; phase 2: tap 3 =
-0x1555, tap 4 = 0x2AAB) and every other coefficient resets to zero.
+Over four symbols the scattered pilots of a pattern fill every carrier that
+is a multiple of S = ``SP_SHIFT``, so these carriers form the pilot grid.
+The channel estimate at carrier S·j + phase (phase 0 to S − 1) is formed
+from the grid positions S·(j − 3 + tap), tap 0 to 7, with coefficient
+(set, phase, tap). For example, with 8/2 carrier 11 is phase 1 of j = 5 and
+uses the grid carriers 4, 6, 8 to 18. At the band edges a position outside
+0 to K − 1 takes the value of the nearest position inside. Phases from S on
+are not used.
+
+Sets 1 to 3 reset to zero. Set 0 resets to linear interpolation between the
+two nearest grid carriers for the shift of each symbol. Every word of set 0
+that firmware has not written since reset reads as the value below for the
+shift of the latest estimate (3 after reset), and the word stops following
+the shift once it is written. Words not listed are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SP_SHIFT``
+     - Phase 0
+     - Phase 1
+     - Phase 2
+     - Phase 3
+   * - 1
+     - tap 3 = 0x4000
+     -
+     -
+     -
+   * - 2
+     - tap 3 = 0x4000
+     - taps 3, 4 = 0x2000
+     -
+     -
+   * - 3
+     - tap 3 = 0x4000
+     - tap 3 = 0x2AAB, tap 4 = 0x1555
+     - tap 3 = 0x1555, tap 4 = 0x2AAB
+     -
+   * - 4
+     - tap 3 = 0x4000
+     - tap 3 = 0x3000, tap 4 = 0x1000
+     - taps 3, 4 = 0x2000
+     - tap 3 = 0x1000, tap 4 = 0x3000
 
 Tracking
 --------
@@ -587,7 +624,10 @@ When the smoothed delay has moved by one 1x sample or more from its value at
 the start of tracking, the synchronizer slips (drops) or stuffs (repeats) up
 to 4 samples at the next symbol boundary, counts ``SLIP``, and the next
 symbol's window starts that much later or earlier. A window shift changes no
-output and raises no flag. When the delay moves by more than half the guard
+output and raises no flag. With ``SP_SHIFT`` 1 the delay is measured on every
+third scattered pilot, twelve carriers apart as in the default pattern. With
+``SP_SHIFT`` 2 or 4 the current design measures no delay, so ``DELAY_EST``
+holds and the window neither slips nor raises ``DRIFT``. When the delay moves by more than half the guard
 interval, ``DRIFT`` is raised, the symbols in flight are flushed and timing
 is found again by a warm verify (see `Recovery`_).
 

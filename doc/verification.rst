@@ -73,15 +73,17 @@ Frequency interpolator
 ^^^^^^^^^^^^^^^^^^^^^^
 
 Firmware loads a windowed-sinc set into FIR set 1 and selects it with ``CHE.FIR_SET`` = 1 in
-its first commit. For phase p and tap t the grid position lies d = t - 3 - p/3 steps from the
-carrier, and
+its first commit. For phase p and tap t the grid position lies d = t - 3 - p/S steps from the
+carrier, where S is the case's ``SP_SHIFT`` (3 unless the case sets another pattern), and
 
 .. math::
 
    c_{p,t} = \operatorname{sinc}(d) \cdot \frac{I_0\left(4\sqrt{1 - (d/4)^2}\right)}{I_0(4)},
 
 scaled per phase to a sum of 1.0, rounded to Q1.14, with the rounding residue added to the
-largest tap. Phase 0 is then the identity (tap 3 = 16384). The set passes delays up to N/6 on
+largest tap. Phases from S on are zero. Phase 0 is then the identity (tap 3 = 16384). A case
+with ``"fir": "linear"`` keeps the reset set 0, which the model takes as linear interpolation for
+the shift of each symbol. The set passes delays up to N/6 on
 either side of the window start, and on the 5.2 us exponential profile in 2K its bias is 44 dB
 below the channel power, where the linear set 0 gives 25 dB. Its noise gain is 0.92 against
 0.70 for set 0, so in AWGN the genie with set 1 is about 0.3 dB below the genie with set 0 (23.56 dB
@@ -399,13 +401,26 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        clock after it, timed from the internal boundary strobe.
      - A commit on the boundary cycle
      - See results
-   * - ``top_restart_map_2k``, ``top_restart_boost_2k``, ``top_restart_pilot_2k``,
-       ``top_pilot_dense_2k``
+   * - ``top_restart_map_2k``, ``top_restart_boost_2k``, ``top_restart_pilot_2k``
      - Restart commits of the carrier map, the boost and the scattered-pilot pattern
        mid-stream: drain under the old bank, MAP_BUSY and a refused MAP write during the drain,
        GAP, relock and output under the new bank, then a gain-only commit that keeps the new
-       map. A cold start with pilot spacing 4 and shift 1.
+       map.
      - DR-07, DR-08
+     - See results
+   * - ``top_pilot_dense_2k``, ``top_pilot_8_2_2k``, ``top_pilot_16_4_2k``,
+       ``acc_pilot_dense_8k`` (accept)
+     - Cold starts with the scattered-pilot patterns 4/1, 8/2 and 16/4 in 2K, 16/4 on the reset
+       FIR set 0, and 4/1 in 8K. At least 8 output symbols, with an MER within 1 dB of the
+       reference model's.
+     - Every scattered-pilot pattern
+     - See results
+   * - ``che_unit_2k_shift1``, ``_shift2``, ``_shift4``, ``che_unit_8k_shift1``
+     - The estimator unit bench of ``che_unit_2k`` and ``che_unit_8k`` with pilots of the
+       given shift and coefficient sets of as many phases, against its model. With shift 1 the
+       delay is checked on every third pilot. With shifts 2 and 4 the bench checks that no delay
+       comes out.
+     - Every scattered-pilot pattern, 8K grid depth
      - See results
    * - ``top_commit_nogap_2k``
      - Four commits of FIR set, loop gains and CSI gain under traffic. No GAP or DROP after the

@@ -39,7 +39,7 @@ state information. The chip carries four instances, one per antenna.
 | Memory-based 2K/4K/8K FFT, radix-4 with a final radix-2 stage, block floating point, three rotating buffers, 2K window deferral after a size change | built, own testbench |
 | Pilot extraction, PRBS reference, CPE with window-shift ramp, sub-band continual-pilot correlation | built |
 | Least-squares pilot-phase fits, SCO estimator with programmable F and M and histogram mode, CFO and SCO PI loops with two gears, window drift management | built, own testbench |
-| LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate | built |
+| LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate, every scattered-pilot pattern with shift 1 to 4 | built (delay estimate with shift 1 and 3 only, see known issues) |
 | Zero forcing by Newton-Raphson reciprocal, rounded 8-bit CSI | built |
 | Three-symbol parity-banked delay, output framing, one-symbol store-and-forward buffer, whole-symbol drop with flag | built |
 | APB4 registers, shadow and committed banks, double-banked carrier map, epochs, restart commits that drain under the old bank, W1C interrupts, twelve event counters | built |
@@ -152,11 +152,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    window gets `GAP` and the assertion `a_no_window_start_asleep` fires. The
    synchronizer's unit test avoids that timing, and no top-level test has
    hit it.
-3. The channel estimator and the tracking unit handle the DVB-T scattered
-   pilot pattern (spacing 12, shift 3) only, while `PILOT` accepts every
-   spacing of four times the shift. A cold start with spacing 4 and shift 1
-   (`top_pilot_dense_2k`) and a restart commit to that pattern
-   (`top_restart_pilot_2k`) stop at an estimator assertion (known failures).
+3. With `SP_SHIFT` 2 or 4 the channel estimator measures no channel delay,
+   because its delay unit expects pilots twelve carriers apart with the
+   counts of the default pattern. `DELAY_EST` then holds, and the window
+   neither slips nor raises `DRIFT`, so with these two patterns the window
+   does not follow a moving channel delay. The cold starts with 8/2 and 16/4
+   (`top_pilot_8_2_2k`, `top_pilot_16_4_2k`) have a static delay.
 4. Cold start at 200 ppm: until the SCO loop's first update (four data
    symbols into tracking) the uncorrected drift turns the pilots that the
    time interpolation combines by more than a radian at the band edges, so
