@@ -32,6 +32,7 @@ module tb_erd_cfg;
   logic map_rd_bank = 1'b0;
   logic [MAP_AW-1:0] map_rd_addr = '0;
   logic [BIN_W-1:0] map_rd_data;
+  logic [2:0] coef_shift = 3'd3;
   logic [1:0] coef_set = '0;
   logic [1:0] coef_phase = '0;
   logic [2:0] coef_tap = '0;
@@ -76,7 +77,7 @@ module tb_erd_cfg;
       .i_map_rd_bank   (map_rd_bank),
       .i_map_rd_addr   (map_rd_addr),
       .o_map_rd_data   (map_rd_data),
-      .i_coef_shift    (3'd3),
+      .i_coef_shift    (coef_shift),
       .i_coef_set      (coef_set),
       .i_coef_phase    (coef_phase),
       .i_coef_tap      (coef_tap),
@@ -137,6 +138,18 @@ module tb_erd_cfg;
   bit m_irq;
   int unsigned m_count[12];
   bit [15:0] m_fir[128];
+  bit m_fir_written[32];
+
+  // Set 0 words not yet written read as linear interpolation for the shift
+  function automatic bit [15:0] m_coef(int word, int shift);
+    int phase = (word / 8) % 4;
+    int tap = word % 8;
+    if (word >= 32 || m_fir_written[word]) return m_fir[word];
+    if (phase >= shift) return 0;
+    if (tap == 3) return 16'(((shift - phase) * 16384 + shift / 2) / shift);
+    if (tap == 4 && phase > 0) return 16'((phase * 16384 + shift / 2) / shift);
+    return 0;
+  endfunction
   bit [12:0] m_map[2][512];
   bit m_map_known[2][512];
   int m_commits;
@@ -252,11 +265,7 @@ module tb_erd_cfg;
     m_irq = 0;
     foreach (m_count[i]) m_count[i] = 0;
     foreach (m_fir[i]) m_fir[i] = 0;
-    m_fir[3] = 16'h4000;
-    m_fir[8+3] = 16'h2AAB;
-    m_fir[8+4] = 16'h1555;
-    m_fir[16+3] = 16'h1555;
-    m_fir[16+4] = 16'h2AAB;
+    foreach (m_fir_written[i]) m_fir_written[i] = 0;
     exp_map_valid = 0;
     exp_coef_valid = 0;
   endfunction
@@ -394,7 +403,7 @@ module tb_erd_cfg;
     exp_map_known = m_map_known[map_rd_bank][map_rd_addr];
     exp_map = m_map[map_rd_bank][map_rd_addr];
     exp_coef_valid = 1;
-    exp_coef = m_fir[32*coef_set+8*coef_phase+coef_tap];
+    exp_coef = m_coef(32 * coef_set + 8 * coef_phase + coef_tap, coef_shift);
 
     shadow_next = m_shadow;
     if (transfer) begin
@@ -431,7 +440,7 @@ module tb_erd_cfg;
                 26'b0, acq_status.detected, trk_status.gear, acq_status.guard, acq_status.mode
               };
           end
-          K_FIR: rdata = {16'b0, m_fir[(addr-'h400)/4]};
+          K_FIR: rdata = {16'b0, m_coef((addr - 'h400) / 4, coef_shift)};
           K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
           K_SCAN: rdata = {27'b0, scan_last_slot, 1'b0, scan_valid, scan_busy};
           default: rdata = 0;
@@ -455,7 +464,10 @@ module tb_erd_cfg;
           K_IRQ_MASK: ;
           K_SHADOW: shadow_next[addr] = pwdata & field_mask(addr);
           K_COUNT: count_clear = (addr - 'hC0) / 4;
-          K_FIR: m_fir[(addr-'h400)/4] = pwdata[15:0];
+          K_FIR: begin
+            m_fir[(addr-'h400)/4] = pwdata[15:0];
+            if ((addr - 'h400) / 4 < 32) m_fir_written[(addr-'h400)/4] = 1;
+          end
           K_MAP: map_write = 1;
           default: ;
         endcase
@@ -1133,6 +1145,7 @@ module tb_erd_cfg;
 
   // Environment noise during the random phase
   bit env_on = 0;
+  int coef_seed = 20261221;
 
   always @(posedge clk) begin
     if (env_on) begin
@@ -1144,8 +1157,11 @@ module tb_erd_cfg;
       acq_status <= acq_status_t'({$urandom(), $urandom(), $urandom()});
       trk_status <= trk_status_t'({$urandom(), $urandom()});
       pwr_ready <= 1'($urandom());
+      // The shift and phase draw from their own seed, so the rest of the
+      // environment sees the same random stream as before they were added
+      coef_shift <= 3'(1 + ($random(coef_seed) & 3));
       coef_set <= 2'($urandom());
-      coef_phase <= 2'($urandom_range(0, 2));
+      coef_phase <= 2'($urandom_range(0, 2)) + 2'($random(coef_seed) & 1);
       coef_tap <= 3'($urandom());
       // Unit reads only from banks that are live
       map_rd_addr <= MAP_AW'($urandom_range(0, 15));
@@ -1159,6 +1175,7 @@ module tb_erd_cfg;
     env_on = 0;
     boundary = 0;
     map_rd_en = 0;
+    coef_shift = 3'd3;
     events = '0;
   endtask
 
