@@ -1545,8 +1545,8 @@ module erd_tb_top
 
     // Interpolator sets: set 0 is selected by both banks, set 1 is free
     expect_refused(REG_FIR + 12'h00C, 32'h1000, "FIR set in use");
-    expect_accepted(REG_FIR + 12'(4 * 24 + 4 * 3), 32'h0000_4000, "FIR set 1");
-    expect_accepted(REG_FIR + 12'(4 * 24 + 4 * 7), 32'h0000_C000, "FIR set 1 negative");
+    expect_accepted(REG_FIR + 12'(4 * 32 + 4 * 3), 32'h0000_4000, "FIR set 1");
+    expect_accepted(REG_FIR + 12'(4 * 32 + 4 * 7), 32'h0000_C000, "FIR set 1 negative");
 
     // Map window addresses the idle map bank
     expect_accepted(REG_MAP + 12'h004, 32'h0000_0123, "MAP entry 1");
@@ -1591,8 +1591,8 @@ module erd_tb_top
     // Set 1 is now free in both banks; after selecting it, it is in use
     apb.write_ok(REG_CHE, 32'h1);
     firmware.commit();
-    expect_refused(REG_FIR + 12'(4 * 24), 32'h0000_0100, "FIR set 1 in use");
-    expect_accepted(REG_FIR + 12'(4 * 48), 32'h0000_0100, "FIR set 2");
+    expect_refused(REG_FIR + 12'(4 * 32), 32'h0000_0100, "FIR set 1 in use");
+    expect_accepted(REG_FIR + 12'(4 * 64), 32'h0000_0100, "FIR set 2");
     figures.push_back($sformatf("register map checked, %0d failures", failures.size()));
   endtask
 
