@@ -97,11 +97,7 @@
       this.apb = apb;
       shadow = new();
       shadow.csi_gain = 'h40;
-      fir_table[0][0][3] = 'h4000;
-      fir_table[0][1][3] = 'h2AAB;
-      fir_table[0][1][4] = 'h1555;
-      fir_table[0][2][3] = 'h1555;
-      fir_table[0][2][4] = 'h2AAB;
+      foreach (fir_table[0][phase, tap]) fir_table[0][phase][tap] = linear_coefficient(3, phase, tap);
       shadow.gain = '{
           32'h0800_1000,
           32'h0800_1000,
@@ -178,14 +174,24 @@
 
     // Coefficients of every set as loaded, for the model
     int fir_table[4][FIR_PHASES][FIR_TAPS];
+    bit fir_written[4];
 
     task automatic set_fir(int set, int coefficient[FIR_PHASES][FIR_TAPS]);
       for (int phase = 0; phase < FIR_PHASES; phase++)
         for (int tap = 0; tap < FIR_TAPS; tap++)
-          apb.write_ok(REG_FIR + 12'(4 * (24 * set + 8 * phase + tap)),
+          apb.write_ok(REG_FIR + 12'(4 * (32 * set + 8 * phase + tap)),
                        32'(coefficient[phase][tap] & 'hFFFF));
       fir_table[set] = coefficient;
+      fir_written[set] = 1;
     endtask
+
+    // Reset set 0: linear interpolation for the pilot shift of the symbol
+    static function int linear_coefficient(int shift, int phase, int tap);
+      if (phase >= shift) return 0;
+      if (tap == 3) return ((shift - phase) * 16384 + shift / 2) / shift;
+      if (tap == 4 && phase > 0) return (phase * 16384 + shift / 2) / shift;
+      return 0;
+    endfunction
 
     task automatic select_fir(int set);
       shadow.fir_set = set;
@@ -199,7 +205,7 @@
       if (stimulus.fir_set == 0) return;
       for (int phase = 0; phase < FIR_PHASES; phase++)
         for (int tap = 0; tap < FIR_TAPS; tap++)
-          apb.write_ok(REG_FIR + 12'(4 * (24 * stimulus.fir_set + 8 * phase + tap)),
+          apb.write_ok(REG_FIR + 12'(4 * (32 * stimulus.fir_set + 8 * phase + tap)),
                        32'(stimulus.fir_coefficient[phase][tap] & 'hFFFF));
       apb.write_ok(REG_CHE, 32'(stimulus.fir_set));
     endtask

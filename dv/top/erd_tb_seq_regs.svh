@@ -47,12 +47,8 @@
       for (int phase = 0; phase < FIR_PHASES; phase++)
       for (int tap = 0; tap < FIR_TAPS; tap++) begin
         logic [31:0] value = 0;
-        if (set == 0 && phase == 0 && tap == 3) value = 32'h4000;
-        if (set == 0 && phase == 1 && tap == 3) value = 32'h2AAB;
-        if (set == 0 && phase == 1 && tap == 4) value = 32'h1555;
-        if (set == 0 && phase == 2 && tap == 3) value = 32'h1555;
-        if (set == 0 && phase == 2 && tap == 4) value = 32'h2AAB;
-        table_values.push_back('{REG_FIR + 12'(4 * (24 * set + 8 * phase + tap)), value});
+        if (set == 0) value = 32'(erd_firmware::linear_coefficient(3, phase, tap));
+        table_values.push_back('{REG_FIR + 12'(4 * (32 * set + 8 * phase + tap)), value});
       end
     end
     foreach (table_values[i]) begin
@@ -116,7 +112,7 @@
         12'h180,
         12'h1FC,
         12'h3FC,
-        12'h580,
+        12'h600,
         12'h7FC
     };
     logic [31:0] data;
@@ -196,8 +192,8 @@
 
     // Interpolator sets: set 0 is selected by both banks, set 1 is free
     expect_refused(REG_FIR + 12'h00C, 32'h1000, "FIR set in use");
-    expect_accepted(REG_FIR + 12'(4 * 24 + 4 * 3), 32'h0000_4000, "FIR set 1");
-    expect_accepted(REG_FIR + 12'(4 * 24 + 4 * 7), 32'h0000_C000, "FIR set 1 negative");
+    expect_accepted(REG_FIR + 12'(4 * 32 + 4 * 3), 32'h0000_4000, "FIR set 1");
+    expect_accepted(REG_FIR + 12'(4 * 32 + 4 * 7), 32'h0000_C000, "FIR set 1 negative");
 
     // Map window addresses the idle map bank
     expect_accepted(REG_MAP + 12'h004, 32'h0000_0123, "MAP entry 1");
@@ -242,8 +238,8 @@
     // Set 1 is now free in both banks; after selecting it, it is in use
     apb.write_ok(REG_CHE, 32'h1);
     firmware.commit();
-    expect_refused(REG_FIR + 12'(4 * 24), 32'h0000_0100, "FIR set 1 in use");
-    expect_accepted(REG_FIR + 12'(4 * 48), 32'h0000_0100, "FIR set 2");
+    expect_refused(REG_FIR + 12'(4 * 32), 32'h0000_0100, "FIR set 1 in use");
+    expect_accepted(REG_FIR + 12'(4 * 64), 32'h0000_0100, "FIR set 2");
 
     // Every pilot pattern PILOT accepts and the corners of F and M, each committed while idle
     for (int shift = 1; shift <= 7; shift++) begin

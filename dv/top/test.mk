@@ -127,8 +127,10 @@ $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_b
 $(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
 $(eval $(call top_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
 $(eval $(call top_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
-# Cold start with the densest scattered-pilot pattern the PILOT register takes
+# Cold starts with the densest, a middle and the sparsest scattered-pilot pattern
 $(eval $(call top_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
+$(eval $(call top_test,top_pilot_8_2_2k,2k,pilot_8_2_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
+$(eval $(call top_test,top_pilot_16_4_2k,2k,pilot_16_4_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
 $(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
 
 ACCEPT_TESTS ?=
@@ -229,6 +231,7 @@ $(eval $(call gen_variant,race_long_2k,traffic_2k_64qam,--set guard=0 --set symb
 $(eval $(call accept_test,acc_restore_race_2k,2k,race_long_2k,+TEST=restore_race +RACE_WRITES=8 +RACE_EDGE=2 +MAX_KCYCLES=12000))
 $(eval $(call accept_test,acc_commit_race_2k,2k,race_long_2k,+TEST=commit_race +RACE_WRITES=8 +RACE_EDGE=2 +MAX_KCYCLES=12000))
 $(eval $(call accept_test,acc_dropout_8k,full,dropout_8k,+MIN_SYMBOLS=12 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=10000))
+$(eval $(call accept_test,acc_pilot_dense_8k,full,pilot_dense_8k,+MIN_SYMBOLS=8 +MAX_KCYCLES=10000))
 
 .PHONY: accept accept-run
 accept:

@@ -34,6 +34,7 @@ module erd_cfg
     input  logic        [MAP_AW-1:0] i_map_rd_addr,
     output logic        [ BIN_W-1:0] o_map_rd_data,
     // Interpolator coefficients
+    input  logic        [       2:0] i_coef_shift,
     input  logic        [       1:0] i_coef_set,
     input  logic        [       1:0] i_coef_phase,
     input  logic        [       2:0] i_coef_tap,
@@ -299,6 +300,7 @@ module erd_cfg
       .i_word (coef_word),
       .i_wdata(i_pwdata[COEF_W-1:0]),
       .o_rdata(coef_rdata),
+      .i_shift(i_coef_shift),
       .i_set  (i_coef_set),
       .i_phase(i_coef_phase),
       .i_tap  (i_coef_tap),

@@ -117,7 +117,8 @@ module erd_cfg_shadow
       default: begin
         case (addr)
           REG_MODE: return data[1:0] == 2'd3 || data[5:4] == 2'd3;
-          REG_PILOT: return data[12:8] == '0 || 7'(data[4:0]) != {data[12:8], 2'b00};
+          REG_PILOT:
+          return data[12:8] == '0 || data[12:8] > 5'd4 || 7'(data[4:0]) != {data[12:8], 2'b00};
           REG_BOOST: return data[15:0] == '0;
           REG_PRBS: return data[26:16] == '0;
           REG_CP_COUNT: return data[6:0] > 7'd64 || data[15:8] > 8'd128 || data[24:16] > 9'd256;

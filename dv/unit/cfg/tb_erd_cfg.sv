@@ -32,6 +32,7 @@ module tb_erd_cfg;
   logic map_rd_bank = 1'b0;
   logic [MAP_AW-1:0] map_rd_addr = '0;
   logic [BIN_W-1:0] map_rd_data;
+  logic [2:0] coef_shift = 3'd3;
   logic [1:0] coef_set = '0;
   logic [1:0] coef_phase = '0;
   logic [2:0] coef_tap = '0;
@@ -76,6 +77,7 @@ module tb_erd_cfg;
       .i_map_rd_bank   (map_rd_bank),
       .i_map_rd_addr   (map_rd_addr),
       .o_map_rd_data   (map_rd_data),
+      .i_coef_shift    (coef_shift),
       .i_coef_set      (coef_set),
       .i_coef_phase    (coef_phase),
       .i_coef_tap      (coef_tap),
@@ -135,7 +137,19 @@ module tb_erd_cfg;
   bit [12:0] m_irq_mask;
   bit m_irq;
   int unsigned m_count[12];
-  bit [15:0] m_fir[96];
+  bit [15:0] m_fir[128];
+  bit m_fir_written[32];
+
+  // Set 0 words not yet written read as linear interpolation for the shift
+  function automatic bit [15:0] m_coef(int word, int shift);
+    int phase = (word / 8) % 4;
+    int tap = word % 8;
+    if (word >= 32 || m_fir_written[word]) return m_fir[word];
+    if (phase >= shift) return 0;
+    if (tap == 3) return 16'(((shift - phase) * 16384 + shift / 2) / shift);
+    if (tap == 4 && phase > 0) return 16'((phase * 16384 + shift / 2) / shift);
+    return 0;
+  endfunction
   bit [12:0] m_map[2][512];
   bit m_map_known[2][512];
   int m_commits;
@@ -196,7 +210,7 @@ module tb_erd_cfg;
   function automatic kind_e kind_of(int addr);
     if (addr[1:0] != 0) return K_NONE;
     if (addr >= 'h800) return K_MAP;
-    if (addr >= 'h400 && addr <= 'h57C) return K_FIR;
+    if (addr >= 'h400 && addr <= 'h5FC) return K_FIR;
     if (addr >= 'hC0 && addr <= 'hEC) return K_COUNT;
     if (addr inside {'hF0, 'hF4, 'hF8, 'h100, 'h104, 'h108}) return K_EST;
     if (addr >= 'h18 && addr <= 'h40) return K_SHADOW;
@@ -220,7 +234,7 @@ module tb_erd_cfg;
     if (addr >= 'h50 && addr <= 'h68) return d == 0;
     case (addr)
       'h18: return d[1:0] == 3 || d[5:4] == 3;
-      'h1C: return !(d[12:8] >= 1 && int'(d[4:0]) == 4 * int'(d[12:8]));
+      'h1C: return !(d[12:8] >= 1 && d[12:8] <= 4 && int'(d[4:0]) == 4 * int'(d[12:8]));
       'h20: return d[15:0] == 0;
       'h24: return d[26:16] == 0;
       'h28: return d[6:0] > 64 || d[15:8] > 128 || d[24:16] > 256;
@@ -253,11 +267,7 @@ module tb_erd_cfg;
     m_irq = 0;
     foreach (m_count[i]) m_count[i] = 0;
     foreach (m_fir[i]) m_fir[i] = 0;
-    m_fir[3] = 16'h4000;
-    m_fir[8+3] = 16'h2AAB;
-    m_fir[8+4] = 16'h1555;
-    m_fir[16+3] = 16'h1555;
-    m_fir[16+4] = 16'h2AAB;
+    foreach (m_fir_written[i]) m_fir_written[i] = 0;
     exp_map_valid = 0;
     exp_coef_valid = 0;
   endfunction
@@ -395,7 +405,7 @@ module tb_erd_cfg;
     exp_map_known = m_map_known[map_rd_bank][map_rd_addr];
     exp_map = m_map[map_rd_bank][map_rd_addr];
     exp_coef_valid = 1;
-    exp_coef = (coef_phase < 3) ? m_fir[24*coef_set+8*coef_phase+coef_tap] : 16'h0;
+    exp_coef = m_coef(32 * coef_set + 8 * coef_phase + coef_tap, coef_shift);
 
     shadow_next = m_shadow;
     if (transfer) begin
@@ -405,8 +415,8 @@ module tb_erd_cfg;
         else if (k inside {K_ID, K_STATUS, K_EST}) err = 1;
         else if (k == K_SHADOW && (m_pending || is_refused(addr, pwdata))) err = 1;
         else if (k == K_MAP && (m_pending || hold.map_bank[!m_map_sel])) err = 1;
-        else if (k == K_FIR && ((addr - 'h400) / 4 / 24 == m_bank[0]['h3C][1:0] ||
-                                (addr - 'h400) / 4 / 24 == m_bank[1]['h3C][1:0]))
+        else if (k == K_FIR && ((addr - 'h400) / 4 / 32 == m_bank[0]['h3C][1:0] ||
+                                (addr - 'h400) / 4 / 32 == m_bank[1]['h3C][1:0]))
           err = 1;
         else if (k == K_SCAN && ((pwdata[0] && pwdata[1]) || (pwdata[0] && !scan_ready)
                                  || (pwdata[1] && (scan_busy || !scan_valid[pwdata[4]]
@@ -432,7 +442,7 @@ module tb_erd_cfg;
                 26'b0, acq_status.detected, trk_status.gear, acq_status.guard, acq_status.mode
               };
           end
-          K_FIR: rdata = {16'b0, m_fir[(addr-'h400)/4]};
+          K_FIR: rdata = {16'b0, m_coef((addr - 'h400) / 4, coef_shift)};
           K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
           K_SCAN: rdata = {27'b0, scan_last_slot, 1'b0, scan_valid, scan_busy};
           default: rdata = 0;
@@ -456,7 +466,10 @@ module tb_erd_cfg;
           K_IRQ_MASK: ;
           K_SHADOW: shadow_next[addr] = pwdata & field_mask(addr);
           K_COUNT: count_clear = (addr - 'hC0) / 4;
-          K_FIR: m_fir[(addr-'h400)/4] = pwdata[15:0];
+          K_FIR: begin
+            m_fir[(addr-'h400)/4] = pwdata[15:0];
+            if ((addr - 'h400) / 4 < 32) m_fir_written[(addr-'h400)/4] = 1;
+          end
           K_MAP: map_write = 1;
           default: ;
         endcase
@@ -662,7 +675,7 @@ module tb_erd_cfg;
     if (!last_err) fail("unmapped read accepted");
     rd('h10C, d);
     if (!last_err) fail("read past DETECT accepted");
-    rd('h580, d);
+    rd('h600, d);
     if (!last_err) fail("read past the coefficient store accepted");
   endtask
 
@@ -678,7 +691,7 @@ module tb_erd_cfg;
     expect_wr('h044, 32'h1, 1);
     expect_wr('h0FC, 32'h1, 1);
     expect_wr('h10C, 32'h1, 1);
-    expect_wr('h5FC, 32'h1, 1);
+    expect_wr('h600, 32'h1, 1);
     // PSTRB
     wr('h034, 32'h3, 4'h7);
     if (!last_err) fail("PSTRB 7 accepted");
@@ -729,6 +742,8 @@ module tb_erd_cfg;
     expect_wr('h01C, 32'h0000_0000, 1);
     expect_wr('h01C, 32'h0000_0410, 0);
     expect_wr('h01C, 32'h0000_0411, 1);
+    expect_wr('h01C, 32'h0000_0514, 1);
+    expect_wr('h01C, 32'h0000_0104, 0);
     expect_wr('h020, 32'h0000_0000, 1);
     expect_wr('h024, 32'h0000_0005, 1);
     expect_wr('h028, {7'b0, 9'd256, 8'd128, 1'b0, 7'd64}, 0);
@@ -750,8 +765,8 @@ module tb_erd_cfg;
     expect_wr('h068, 32'h5555_5555, 0);
     // The committed banks both select set 0 after reset
     expect_wr('h404, 32'h0000_1234, 1);
-    expect_wr('h460, 32'h0000_1234, 0);
-    expect_rd('h460, 32'h0000_1234);
+    expect_wr('h480, 32'h0000_1234, 0);
+    expect_rd('h480, 32'h0000_1234);
   endtask
 
   task automatic test_commits();
@@ -893,8 +908,8 @@ module tb_erd_cfg;
     expect_wr('h008, 32'h1, 0);
     pulse_boundary();
     idle(1);
-    expect_wr('h400 + 4 * 48, 32'h7, 1);
-    expect_wr('h400 + 4 * 24, 32'h7, 0);
+    expect_wr('h400 + 4 * 64, 32'h7, 1);
+    expect_wr('h400 + 4 * 32, 32'h7, 0);
     timing_valid = 0;
   endtask
 
@@ -1109,9 +1124,9 @@ module tb_erd_cfg;
     int a;
     bit [31:0] d;
     for (int i = 0; i < 'h110; i += 4) addrs.push_back(i);
-    for (int i = 0; i < 12; i++) addrs.push_back('h400 + 4 * $urandom_range(0, 95));
+    for (int i = 0; i < 12; i++) addrs.push_back('h400 + 4 * $urandom_range(0, 127));
     for (int i = 0; i < 12; i++) addrs.push_back('h800 + 4 * $urandom_range(0, 15));
-    addrs.push_back('h5FC);
+    addrs.push_back('h600);
     addrs.push_back('h7FC);
     addrs.push_back('h013);
     for (int i = 0; i < n; i++) begin
@@ -1138,6 +1153,7 @@ module tb_erd_cfg;
 
   // Environment noise during the random phase
   bit env_on = 0;
+  int coef_seed = 20261221;
 
   always @(posedge clk) begin
     if (env_on) begin
@@ -1149,8 +1165,11 @@ module tb_erd_cfg;
       acq_status <= acq_status_t'({$urandom(), $urandom(), $urandom()});
       trk_status <= trk_status_t'({$urandom(), $urandom()});
       pwr_ready <= 1'($urandom());
+      // The shift and phase draw from their own seed, so the rest of the
+      // environment sees the same random stream as before they were added
+      coef_shift <= 3'(1 + ($random(coef_seed) & 3));
       coef_set <= 2'($urandom());
-      coef_phase <= 2'($urandom_range(0, 2));
+      coef_phase <= 2'($urandom_range(0, 2)) + 2'($random(coef_seed) & 1);
       coef_tap <= 3'($urandom());
       // Unit reads only from banks that are live
       map_rd_addr <= MAP_AW'($urandom_range(0, 15));
@@ -1164,6 +1183,7 @@ module tb_erd_cfg;
     env_on = 0;
     boundary = 0;
     map_rd_en = 0;
+    coef_shift = 3'd3;
     events = '0;
   endtask
 
