@@ -18,13 +18,15 @@ BUILDS := full 2k
 NMAX_full := 8192
 NMAX_2k := 2048
 
-# C++ build of the simulators. Each generated file is compiled on its own, so that a
-# large bench spreads over the cores, and the code that runs once at start-up is
-# compiled without optimization.
+# C++ build of the simulators. The generated files are joined into a few groups,
+# because every compile of a single file parses the same Verilator headers again
+# (the 2K top took about 30 % less CPU with six groups than with one file each). The
+# code that runs once at start-up is compiled without optimization.
 VL_BUILD_JOBS ?= 4
+VL_OUTPUT_GROUPS ?= 6
 VL_OPT_FAST ?= -O1
 VL_OPT_GLOBAL ?= -O1
-VL_BUILD_FLAGS = --build-jobs $(VL_BUILD_JOBS) --output-groups 0 -MAKEFLAGS OPT_SLOW=-O0 \
+VL_BUILD_FLAGS = --build-jobs $(VL_BUILD_JOBS) --output-groups $(VL_OUTPUT_GROUPS) -MAKEFLAGS OPT_SLOW=-O0 \
 	-MAKEFLAGS OPT_FAST=$(VL_OPT_FAST) -MAKEFLAGS OPT_GLOBAL=$(VL_OPT_GLOBAL)
 
 # The top-level simulators take most of the CPU time of a test run. At -O2 a timing
