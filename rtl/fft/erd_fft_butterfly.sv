@@ -1,9 +1,10 @@
 // Radix-4 butterfly, or two radix-2 butterflies, with convergent rounding
-// of the two extra fraction bits and saturation to 16 bits, two clocks
+// of the FRAC_W extra fraction bits and saturation to 16 bits, two clocks
 module erd_fft_butterfly
   import erd_pkg::*;
 #(
-    parameter int unsigned LANE_W = 18
+    parameter int unsigned FRAC_W = 3,
+    parameter int unsigned LANE_W = MANT_W + FRAC_W
 ) (
     input  logic                          i_clk,
     input  logic                          i_radix2,
@@ -73,8 +74,8 @@ module erd_fft_butterfly
   function automatic mant_t round_even(logic signed [SUM_W-1:0] value);
     logic signed [SUM_W-2:0] whole;
     logic                    up;
-    whole = (SUM_W - 1)'($signed(value[SUM_W-1:2]));
-    up = value[1] & (value[0] | whole[0]);
+    whole = (SUM_W - 1)'($signed(value[SUM_W-1:FRAC_W]));
+    up = value[FRAC_W-1] & ((|value[FRAC_W-2:0]) | whole[0]);
     whole = whole + (SUM_W - 1)'(up);
     if (whole > MANT_MAX) begin
       return MANT_MAX[MANT_W-1:0];

@@ -40,7 +40,8 @@ module erd_fft_engine
     output logic signed [    EXP_W-1:0]         o_done_exponent
 );
 
-  localparam int unsigned LANE_W = 18;
+  localparam int unsigned FRAC_W = 3;
+  localparam int unsigned LANE_W = MANT_W + FRAC_W;
   localparam int unsigned EXP_ACC_W = 8;
   // Pipeline steps after issue: address 1, RAM 2, lanes 3..5, butterfly
   // 6..7, write 8, magnitude estimate 8..11
@@ -316,6 +317,7 @@ module erd_fft_engine
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
     erd_fft_lane #(
         .MULTIPLY(lane != 0),
+        .FRAC_W  (FRAC_W),
         .LANE_W  (LANE_W)
     ) u_lane (
         .i_clk    (i_clk),
@@ -334,6 +336,7 @@ module erd_fft_engine
   cplx_t [3:0] result;
 
   erd_fft_butterfly #(
+      .FRAC_W(FRAC_W),
       .LANE_W(LANE_W)
   ) u_butterfly (
       .i_clk   (i_clk),

@@ -114,9 +114,9 @@ targets are the customer's requirements.
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.39 dB, combined reference 27.97 dB, best branch 14.29 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
 | Background scan on one branch (`top_scan_2k`, `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`, `top_scan_park_early_2k`) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.22 ppm (true −12.00), first restored symbol 3.85 symbol periods after input resumed (3.90 with the acknowledge 147,456 clocks late), `GAP` and the index counting the gap, nothing of the scanned channel after the restore, live MER 23.47 dB against 23.56 dB, every refusal and the timeout as specified | restored service only, correct estimates |
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
-| FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
-| FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
-| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 60.4, 59.2, 55.0 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (4K and 8K missed) |
+| FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better |
+| FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better |
+| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 61.1, 60.1, 55.8 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (8K missed) |
 | FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol |
 | Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample |
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine |
@@ -174,12 +174,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    In the correlator's unit test at +200 ppm (`cpc_8k_g4_p200`, known
    failure) the fine timing is 8 samples off where 6.1 is allowed, because
    the full-band timing metric is weak at that offset.
-6. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 4K
-   (59.2 dB) and 8K (55.0 dB) (`fft_sqnr_offtone_4k/8k`, known failures).
-   Rounding the exact spectrum of those windows once to 16-bit mantissas
-   with the best common exponent gives 61.8 dB in 4K and 58.5 dB in 8K, so
-   no 16-bit output can pass the 8K case, and the design is 2.5 and 3.5 dB
-   below that bound.
+6. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
+   (55.8 dB) (`fft_sqnr_offtone_8k`, known failure). Rounding the exact
+   spectrum of those windows once to 16-bit mantissas with the best common
+   exponent gives 58.5 dB, so no 16-bit output can pass this case, and the
+   design is 2.7 dB below that bound. The 4K case passes with 60.1 dB
+   against a bound of 61.8 dB.
 7. The three architecture changes made during design (rows DC-1 to DC-3 of
    the design review document) have not had a review of their own.
 8. The top-level testbench `dv/top/erd_tb_top.sv` is one module of about
