@@ -9,6 +9,7 @@ import sys
 import zlib
 
 import numpy as np
+from scipy.special import i0
 
 sys.dont_write_bytecode = True
 import genie  # noqa: E402
@@ -199,12 +200,12 @@ def interpolate(signal, positions, half=32, cutoff=0.4, beta=9.0):
     out = np.zeros(len(positions), dtype=complex)
     offsets = np.arange(-half + 1, half + 1)
     padded = np.concatenate([np.zeros(half), signal, np.zeros(half + 1)])
-    norm = np.i0(beta)
+    norm = i0(beta)
     for start in range(0, len(positions), 65536):
         pos = positions[start:start + 65536]
         base = np.floor(pos).astype(np.int64)
         distance = (pos - base)[:, None] - offsets[None, :]
-        window = np.i0(beta * np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))) / norm
+        window = i0(beta * np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))) / norm
         kernel = 2 * cutoff * np.sinc(2 * cutoff * distance) * window
         out[start:start + len(pos)] = (padded[base[:, None] + offsets[None, :] + half] * kernel).sum(axis=1)
     return out

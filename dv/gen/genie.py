@@ -7,6 +7,7 @@ import pathlib
 import sys
 
 import numpy as np
+from scipy.special import i0
 
 FFT_SIZE = {0: 2048, 1: 4096, 2: 8192}
 FIR_PHASES = 4
@@ -42,7 +43,7 @@ def sinc_set(bandwidth=1.0, beta=4.0, shift=3):
             rows.append([0] * FIR_TAPS)
             continue
         distance = np.arange(FIR_TAPS) - 3 - phase / shift
-        window = np.i0(beta * np.sqrt(np.clip(1.0 - (distance / 4.0) ** 2, 0.0, None))) / np.i0(beta)
+        window = i0(beta * np.sqrt(np.clip(1.0 - (distance / 4.0) ** 2, 0.0, None))) / i0(beta)
         taps = bandwidth * np.sinc(bandwidth * distance) * window
         taps = np.round(taps / taps.sum() * FIR_ONE).astype(int)
         taps[np.argmax(np.abs(taps))] += FIR_ONE - taps.sum()
@@ -124,7 +125,7 @@ def sample_at(stream, positions, half=32, cutoff=0.4, beta=9.0):
     taps = np.arange(-half + 1, half + 1)
     base = np.floor(positions).astype(np.int64)
     distance = (positions - base)[:, None] - taps[None, :]
-    window = np.i0(beta * np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))) / np.i0(beta)
+    window = i0(beta * np.sqrt(np.clip(1.0 - (distance / half) ** 2, 0.0, None))) / i0(beta)
     kernel = 2 * cutoff * np.sinc(2 * cutoff * distance) * window
     index = np.clip(base[:, None] + taps[None, :], 0, len(stream) - 1)
     return (stream[index] * kernel).sum(axis=1)
@@ -171,6 +172,17 @@ def pilot_grid(received, params, symbol, boost):
             for position in k[scattered]}
 
 
+def latest_pilots(grids, index, first, carrier):
+    """The two latest symbols from index + 3 back to first with a pilot on carrier."""
+    found = []
+    for symbol in range(index + 3, first - 1, -1):
+        if symbol in grids and carrier in grids[symbol]:
+            found.append(symbol)
+            if len(found) == 2:
+                break
+    return found
+
+
 def estimate_channel(grids, index, first, count, coefficients, shift=3):
     """Channel estimate of symbol index from the pilot grids of symbols first..index+3.
 
@@ -182,8 +194,7 @@ def estimate_channel(grids, index, first, count, coefficients, shift=3):
     grid = np.zeros(positions, dtype=complex)
     missing = 0
     for m in range(positions):
-        latest = [symbol for symbol in range(index + 3, first - 1, -1)
-                  if symbol in grids and shift * m in grids[symbol]][:2]
+        latest = latest_pilots(grids, index, first, shift * m)
         if not latest:
             missing += 1
             continue
@@ -205,8 +216,7 @@ def estimate_noise_gain(index, first, count, coefficients, grids, shift=3):
     positions = (count - 1) // shift + 1
     variance = np.ones(positions)
     for m in range(positions):
-        latest = [symbol for symbol in range(index + 3, first - 1, -1)
-                  if symbol in grids and shift * m in grids[symbol]][:2]
+        latest = latest_pilots(grids, index, first, shift * m)
         if len(latest) == 2 and latest[0] - latest[1] == 4:
             older = (latest[0] - index) / 4.0
             variance[m] = older ** 2 + (1.0 - older) ** 2
