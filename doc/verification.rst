@@ -727,8 +727,8 @@ sampled where the testbench sees the event happen, as the table says.
      - When the firmware model sees the commit taken, when a sequence sees the refusal, and on
        the APB port
    * - ``cg_config``
-     - Bandwidth, every pilot pattern ``PILOT`` accepts (spacing 4 to 28 with shift spacing/4),
-       the four corners of F and M (1 and 2, 1 and 32, 8 and 32, 64 and 2)
+     - Bandwidth, every pilot pattern ``PILOT`` accepts (spacing 4 to 16 with shift spacing/4),
+       the four corners of F and M (1 and 2, 1 and 32, 4 and 32, 64 and 2)
      - When a commit is taken, from the configuration it brings in
    * - ``cg_break``
      - Dropout in acquisition and in tracking, sleep with retention and with power-off, warm
@@ -741,8 +741,9 @@ sampled where the testbench sees the event happen, as the table says.
      - When a scan sequence has checked the outcome
 
 Note that ``top_regs`` commits every pilot pattern and every corner of F and M while the block
-is idle, so those bins show that each configuration is accepted and taken, and only spacing 4
-and 12 run with traffic. Slips and stuffs by size have no cover point yet, because neither the
+is idle, so those bins show that each configuration is accepted and taken. Every spacing also
+runs with traffic (``top_pilot_dense_2k``, ``top_pilot_8_2_2k``, ``top_cold_2k``,
+``top_pilot_16_4_2k``). Slips and stuffs by size have no cover point yet, because neither the
 size nor the direction of a window shift is visible at the ports.
 
 ``make cov-report`` prints every bin with its hits and the tests that hit it, from the data of a

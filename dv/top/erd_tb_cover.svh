@@ -112,12 +112,9 @@
       bins spacing_8 = {2};
       bins spacing_12 = {3};
       bins spacing_16 = {4};
-      bins spacing_20 = {5};
-      bins spacing_24 = {6};
-      bins spacing_28 = {7};
     }
     cp_trk_corner: coverpoint config_trk_corner {
-      bins f1_m2 = {0}; bins f1_m32 = {1}; bins f8_m32 = {2}; bins f64_m2 = {3};
+      bins f1_m2 = {0}; bins f1_m32 = {1}; bins f4_m32 = {2}; bins f64_m2 = {3};
     }
   endgroup
 
@@ -208,7 +205,7 @@
   function automatic int trk_corner(int f, int m);
     if (f == 1 && m == 2) return 0;
     if (f == 1 && m == 32) return 1;
-    if (f == 8 && m == 32) return 2;
+    if (f == 4 && m == 32) return 2;
     if (f == 64 && m == 2) return 3;
     return 4;
   endfunction

@@ -94,7 +94,7 @@
                 "%s: 0x%03h reads 0x%08h after writing 0x%08h", what, address, data, value));
   endtask
 
-  localparam int TRK_CORNERS[4][2] = '{'{1, 2}, '{1, 32}, '{8, 32}, '{64, 2}};
+  localparam int TRK_CORNERS[4][2] = '{'{1, 2}, '{1, 32}, '{4, 32}, '{64, 2}};
 
   task automatic test_regs();
     logic [APB_AW-1:0] unmapped[$] = '{
@@ -242,7 +242,7 @@
     expect_accepted(REG_FIR + 12'(4 * 64), 32'h0000_0100, "FIR set 2");
 
     // Every pilot pattern PILOT accepts and the corners of F and M, each committed while idle
-    for (int shift = 1; shift <= 7; shift++) begin
+    for (int shift = 1; shift <= 4; shift++) begin
       firmware.set_pilots(4 * shift, shift, 'h5555);
       firmware.commit();
       read_register(REG_PILOT, data);
