@@ -17,9 +17,14 @@
   assert property (p_out_stable)
   else tb_error("output beat changed or withdrawn before it was accepted");
 
-  // Outputs settle during the first reset cycle, so idle is checked from the second on
+  // Outputs settle during the first reset cycle, so idle is checked from the second on. On the
+  // very first edge $past reads an uninitialized value, so that edge is left out explicitly.
+  bit clocked = 1'b0;
+
+  always @(posedge clk) clocked <= 1'b1;
+
   a_reset_idle :
-  assert property (@(posedge clk) !rst_n && $past(
+  assert property (@(posedge clk) !rst_n && clocked && $past(
       !rst_n
   ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == '0 && !tb_if.retune_req)
   else tb_error("an output is not idle in reset");
