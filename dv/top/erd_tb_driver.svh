@@ -377,6 +377,7 @@
     erd_case stimulus;
     int unsigned spacing = 8;
     int unsigned extra = 0;
+    int unsigned period_ps;
     int unsigned sent;
     int unsigned limit;
     bit running;
@@ -412,7 +413,7 @@
         @(posedge vif.clk);
         vif.s_tvalid <= 1'b0;
         vif.s_tdata  <= 24'($urandom);
-        repeat (gap - 1) @(posedge vif.clk);
+        skip_edges(gap - 1);
       end
       running = 0;
     endtask
@@ -420,4 +421,13 @@
     function automatic void stop();
       running = 0;
     endfunction
+
+    // Same as repeat (count) @(posedge vif.clk) from a clock edge, with one delay to the middle
+    // of the last cycle. The last edge is still taken as an event, so the caller resumes in the
+    // edge's time slot and never a delay tick ahead of the clock.
+    task automatic skip_edges(int unsigned count);
+      if (count == 0) return;
+      if (count > 1) #(longint'(count) * period_ps - period_ps / 2);
+      @(posedge vif.clk);
+    endtask
   endclass

@@ -112,6 +112,7 @@ module erd_tb_top
     driver = new(tb_if, stimulus);
     driver.spacing = plusarg_int("SPACING", 8);
     driver.extra = plusarg_int("SPACING_EXTRA", 0);
+    driver.period_ps = 2 * HALF_PERIOD_PS;
     model = new(stimulus, firmware);
     scoreboard = new(model);
     fork
