@@ -305,70 +305,53 @@
       slow_count = count;
     endfunction
 
-    task automatic follow(int group);
-      forever begin
-        logic [1:0] request;
-        @(posedge vif.clk);
-        request = vif.pwr_req[group];
-        if (request !== vif.pwr_ack[group] && !$isunknown(request)) begin
-          if (group == slow_group && slow_count > 0) begin
-            slow_count--;
-            #(slow_delay_ps);
-          end else begin
-            #(urange(100, max_delay_ps));
-          end
-          vif.pwr_ack[group] = request;
+    // Answers a request seen on this clock edge after a random delay, off the edge
+    task automatic follow_edge(int group);
+      logic [1:0] request = vif.pwr_req[group];
+      if (request !== vif.pwr_ack[group] && !$isunknown(request)) begin
+        if (group == slow_group && slow_count > 0) begin
+          slow_count--;
+          #(slow_delay_ps);
+        end else begin
+          #(urange(100, max_delay_ps));
         end
+        vif.pwr_ack[group] = request;
       end
     endtask
 
     // Groups move one at a time in order 0 to 4: a request of group g changes to a state only
     // once group g - 1 acknowledges that state
-    task automatic check_order();
-      logic [PWR_GROUPS-1:0][1:0] last_request = '0;
-      bit was_reset = 1;
-      forever begin
-        @(posedge vif.clk);
-        if (vif.rst_n !== 1'b1) begin
-          was_reset = 1;
-        end else begin
-          for (int g = 0; g < PWR_GROUPS; g++) begin
-            if (!was_reset && vif.pwr_req[g] != last_request[g]) begin
-              changes[g]++;
-              if (g > 0 && vif.pwr_ack[g-1] != vif.pwr_req[g]) begin
-                order_errors++;
-                tb_error($sformatf(
-                         "power group %0d requests state %0d before group %0d acknowledges it",
-                         g,
-                         vif.pwr_req[g],
-                         g - 1
-                         ));
-              end
+    logic [PWR_GROUPS-1:0][1:0] last_request = '0;
+    bit was_reset = 1;
+
+    function automatic void check_edge();
+      if (vif.rst_n !== 1'b1) begin
+        was_reset = 1;
+      end else begin
+        for (int g = 0; g < PWR_GROUPS; g++) begin
+          if (!was_reset && vif.pwr_req[g] != last_request[g]) begin
+            changes[g]++;
+            if (g > 0 && vif.pwr_ack[g-1] != vif.pwr_req[g]) begin
+              order_errors++;
+              tb_error($sformatf(
+                       "power group %0d requests state %0d before group %0d acknowledges it",
+                       g,
+                       vif.pwr_req[g],
+                       g - 1
+                       ));
             end
           end
-          was_reset = 0;
         end
-        last_request = vif.pwr_req;
+        was_reset = 0;
       end
-    endtask
+      last_request = vif.pwr_req;
+    endfunction
 
     function automatic bit all_acknowledge(pwr_state_e state);
       for (int g = 0; g < PWR_GROUPS; g++)
       if (vif.pwr_req[g] != state || vif.pwr_ack[g] != state) return 0;
       return 1;
     endfunction
-
-    task automatic run();
-      for (int g = 0; g < PWR_GROUPS; g++) begin
-        automatic int group = g;
-        fork
-          follow(group);
-        join_none
-      end
-      fork
-        check_order();
-      join_none
-    endtask
   endclass
 
   // Front-end input: one sample every SPACING clocks, or a random spacing of at least 8

@@ -49,6 +49,42 @@
     end
   endtask
 
+  // Power model loops. They live here rather than in the class because a wait on the interface
+  // instance is a static trigger, while one on a virtual interface is polled on every scheduler
+  // pass. Each loop sleeps while nothing can happen and then acts on the next clock edge, exactly
+  // where the per-clock loop acted.
+  task automatic power_follow(int group);
+    forever begin
+      while (tb_if.pwr_req[group] === tb_if.pwr_ack[group] || $isunknown(tb_if.pwr_req[group]))
+        @(tb_if.pwr_req or tb_if.pwr_ack);
+      @(posedge clk);
+      power.follow_edge(group);
+    end
+  endtask
+
+  task automatic power_order();
+    forever begin
+      logic [PWR_GROUPS-1:0][1:0] seen;
+      @(posedge clk);
+      power.check_edge();
+      seen = tb_if.pwr_req;
+      if (!power.was_reset)
+        while (tb_if.rst_n === 1'b1 && tb_if.pwr_req === seen) @(tb_if.pwr_req or tb_if.rst_n);
+    end
+  endtask
+
+  task automatic start_power_model();
+    for (int g = 0; g < PWR_GROUPS; g++) begin
+      automatic int group = g;
+      fork
+        power_follow(group);
+      join_none
+    end
+    fork
+      power_order();
+    join_none
+  endtask
+
   task automatic wait_symbols(int count, longint unsigned timeout_cycles);
     longint unsigned start = cycle;
     while (scoreboard.checked < count && cycle - start < timeout_cycles) @(posedge clk);

@@ -101,7 +101,7 @@ module erd_tb_top
     firmware = new(apb);
     power = new(tb_if);
     monitor = new(tb_if);
-    power.run();
+    start_power_model();
     if (case_dir != "") begin
       stimulus = new(case_dir);
       stimulus.genie_optional = test_name == "acq_trial";
