@@ -178,6 +178,25 @@ transmitted symbols of the same pilot phase and mode, and the one with the best 
 it is above 3 dB. Every later symbol must then be the transmitted symbol at the same index
 distance. A wrong pilot phase or a skipped index shows up as a symbol near 0 dB.
 
+Simulation speed
+^^^^^^^^^^^^^^^^
+
+In Verilator an event control inside a class method, such as ``@(posedge vif.clk)`` on a
+virtual interface, is checked again on every pass of the scheduler, which is several times per
+clock. The same wait written in ``erd_tb_top`` on ``clk`` or on ``tb_if`` is a static trigger
+and costs one resume per edge, and a timed delay costs nothing until it expires. Long waits are
+written in one of these two forms. The input driver covers the gap between two samples with one
+delay to the middle of the cycle before the next sample and then waits for that edge, and the
+power order check sleeps in ``erd_tb_top`` until a request or the reset changes.
+
+Every random choice of the testbench comes from the one ``$urandom`` generator, and the draws
+within one clock edge happen in the order in which the waiting processes resume. The output
+monitor therefore draws its TREADY value on every edge, even at 100 % ready. A change that
+moves a process which draws to another kind of wait can reorder the draws, and then the power
+acknowledge delays and the input filler data change although every check stays the same. Such a
+change must be compared against the old testbench by its logs, which give the cycle of every
+output symbol.
+
 Checks
 ------
 
