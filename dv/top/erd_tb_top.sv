@@ -107,7 +107,7 @@ module erd_tb_top
     firmware = new(apb);
     power = new(tb_if);
     monitor = new(tb_if);
-    power.run();
+    start_power_model();
     if (case_dir != "") begin
       stimulus = new(case_dir);
       stimulus.genie_optional = test_name == "acq_trial";
@@ -118,6 +118,7 @@ module erd_tb_top
     driver = new(tb_if, stimulus);
     driver.spacing = plusarg_int("SPACING", 8);
     driver.extra = plusarg_int("SPACING_EXTRA", 0);
+    driver.period_ps = 2 * HALF_PERIOD_PS;
     model = new(stimulus, firmware);
     scoreboard = new(model);
     fork
