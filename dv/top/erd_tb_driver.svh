@@ -353,6 +353,25 @@
       last_request = vif.pwr_req;
     endfunction
 
+    // Per-clock loops, for a bench that does not call the edge tasks from its own module
+    task automatic run();
+      for (int g = 0; g < PWR_GROUPS; g++) begin
+        automatic int group = g;
+        fork
+          forever begin
+            @(posedge vif.clk);
+            follow_edge(group);
+          end
+        join_none
+      end
+      fork
+        forever begin
+          @(posedge vif.clk);
+          check_edge();
+        end
+      join_none
+    endtask
+
     function automatic bit all_acknowledge(pwr_state_e state);
       for (int g = 0; g < PWR_GROUPS; g++)
       if (vif.pwr_req[g] != state || vif.pwr_ack[g] != state) return 0;
