@@ -312,19 +312,19 @@ module erd_che
       .o_busy         (fir_busy)
   );
 
-  // Channel delay. The delay unit counts on pilots twelve carriers apart, so
-  // with shift 1 we pass it every third pilot, which gives exactly the counts
-  // of the default pattern. Shifts 2 and 4 have no such subset and send it
-  // nothing, so the delay estimate holds its last value.
+  // Channel delay. With shift 1 we pass the delay unit every third pilot,
+  // twelve carriers apart as in the default pattern, because the 1,705
+  // pilots of an 8K symbol at spacing 4 would overflow its weights. Every
+  // other shift passes all of its pilots.
   logic                  delay_sp_valid;
   car_beat_t             delay_sp;
+  logic      [      2:0] delay_shift;
   logic      [      1:0] delay_step_r;
   logic      [      1:0] delay_step;
   logic      [BIN_W+1:0] delay_band_end;
-  logic                  delay_pattern;
 
   assign delay_step = i_sp.first ? 2'd0 : delay_step_r;
-  assign delay_pattern = sp_shift == 3'd3 || sp_shift == 3'd1;
+  assign delay_shift = sp_shift == 3'd1 ? 3'd3 : sp_shift;
   assign delay_band_end = (BIN_W + 2)'(carriers(i_sp_tag.mode));
 
   always_ff @(posedge i_clk) begin
@@ -337,11 +337,10 @@ module erd_che
 
   always_comb begin
     delay_sp = i_sp;
+    delay_sp_valid = i_sp_valid;
     if (sp_shift == 3'd1) begin
       delay_sp_valid = i_sp_valid && delay_step == 2'd0;
       delay_sp.last  = (BIN_W + 2)'(i_sp.carrier) + (BIN_W + 2)'(12) >= delay_band_end;
-    end else begin
-      delay_sp_valid = i_sp_valid && delay_pattern;
     end
   end
 
@@ -352,6 +351,7 @@ module erd_che
       .i_sp_valid   (delay_sp_valid),
       .i_sp         (delay_sp),
       .i_sp_tag     (i_sp_tag),
+      .i_shift      (delay_shift),
       .o_delay_valid(o_delay_valid),
       .o_delay      (o_delay),
       .o_delay_tag  (o_delay_tag)

@@ -2,9 +2,9 @@
 // of Y(m) Y*(m-1) between neighbouring pilots is the unwrapped phase step,
 // and the least-squares slope over the symbol is the sum of step m weighted by
 // m (M - m), so no absolute phase is needed. The denominator depends only on
-// the pilot count M, which the mode and pilot phase fix, so a per-mode
-// constant turns the sum into the delay in 1/256 of a 1x sample, counted from
-// the end of the guard interval.
+// the pilot count M and the spacing, which the mode, pilot shift and phase
+// fix, so a constant from a small table turns the sum into the delay in 1/256
+// of a 1x sample, counted from the end of the guard interval.
 module erd_che_delay
   import erd_pkg::*;
 (
@@ -17,6 +17,7 @@ module erd_che_delay
     input  car_beat_t                 i_sp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  sym_tag_t                  i_sp_tag,
+    input  logic        [        2:0] i_shift,
     output logic                      o_delay_valid,
     output logic signed [DELAY_W-1:0] o_delay,
     output sym_tag_t                  o_delay_tag
@@ -27,52 +28,100 @@ module erd_che_delay
   localparam int unsigned VEC_STAGES = 16;
   localparam int unsigned VEC_LAT = VEC_STAGES + 1;
   localparam int unsigned PILOTS_W = 10;
-  localparam int unsigned WEIGHT_W = 18;
+  localparam int unsigned WEIGHT_W = 19;
   localparam int unsigned TERM_W = ANGLE_W + WEIGHT_W;
   localparam int unsigned ACC_W = 44;
   localparam int unsigned SCALED_W = 32;
   localparam int unsigned HALF_W = SCALED_W / 2;
   localparam int unsigned RECIP_W = 16;
   localparam int unsigned TOTAL_W = SCALED_W + RECIP_W + 1;
-  // The delay is -sum * RECIP * 2**-(35 + 2 * mode), a shift by 4 + 2 * mode and then by 31
+  localparam int unsigned SCALE_W = 4;
+  // The delay is -sum * RECIP * 2**-(31 + scale), a shift by scale and then by 31
   localparam int unsigned OUT_SHIFT = 31;
 
   logic run_n;
 
   assign run_n = i_rst_n && !i_clear;
 
-  // Pilot count and reciprocal of the symbol, for the default pilot pattern.
-  // RECIP is round(N / (512 M (M**2 - 1)) * 2**(35 + 2 * mode)).
+  // Pilot count, reciprocal and scale of the symbol. With spacing D = 4 S the
+  // scale is 4 + 2 mode, one more for S = 2 and one less for S = 4, which keeps
+  // RECIP = round(6 N / (256 D M (M**2 - 1)) * 2**(31 + scale)) above 2**15.
+  // Shift 4 in 2K is the one pattern whose short pilot phase is the last.
   logic [PILOTS_W-1:0] count;
   logic [ RECIP_W-1:0] recip;
-  logic                full_phase;
+  logic [ SCALE_W-1:0] scale;
+  logic [         1:0] phase;
+  logic                long_phase;
 
-  assign full_phase = i_sp_tag.index[1:0] == 2'd0;
+  assign phase = i_sp_tag.index[1:0];
+  assign long_phase = (i_shift == 3'd4 && i_sp_tag.mode == MODE_2K) ? phase != 2'd3 : phase == 2'd0;
 
   always_comb begin
-    case (i_sp_tag.mode)
-      MODE_2K: begin
-        count = full_phase ? PILOTS_W'(143) : PILOTS_W'(142);
-        recip = full_phase ? 16'd47003 : 16'd48003;
+    case (i_shift)
+      3'd2: begin
+        scale = SCALE_W'(5 + 2 * 32'(i_sp_tag.mode));
+        case (i_sp_tag.mode)
+          MODE_2K: begin
+            count = long_phase ? PILOTS_W'(214) : PILOTS_W'(213);
+            recip = long_phase ? 16'd42073 : 16'd42668;
+          end
+          MODE_4K: begin
+            count = long_phase ? PILOTS_W'(427) : PILOTS_W'(426);
+            recip = long_phase ? 16'd42368 : 16'd42667;
+          end
+          default: begin
+            count = long_phase ? PILOTS_W'(853) : PILOTS_W'(852);
+            recip = long_phase ? 16'd42517 : 16'd42667;
+          end
+        endcase
       end
-      MODE_4K: begin
-        count = full_phase ? PILOTS_W'(285) : PILOTS_W'(284);
-        recip = full_phase ? 16'd47497 : 16'd48001;
+      3'd4: begin
+        scale = SCALE_W'(3 + 2 * 32'(i_sp_tag.mode));
+        case (i_sp_tag.mode)
+          MODE_2K: begin
+            count = long_phase ? PILOTS_W'(107) : PILOTS_W'(106);
+            recip = long_phase ? 16'd42075 : 16'd43278;
+          end
+          MODE_4K: begin
+            count = long_phase ? PILOTS_W'(214) : PILOTS_W'(213);
+            recip = long_phase ? 16'd42073 : 16'd42668;
+          end
+          default: begin
+            count = long_phase ? PILOTS_W'(427) : PILOTS_W'(426);
+            recip = long_phase ? 16'd42368 : 16'd42667;
+          end
+        endcase
       end
       default: begin
-        count = full_phase ? PILOTS_W'(569) : PILOTS_W'(568);
-        recip = full_phase ? 16'd47748 : 16'd48001;
+        scale = SCALE_W'(4 + 2 * 32'(i_sp_tag.mode));
+        case (i_sp_tag.mode)
+          MODE_2K: begin
+            count = long_phase ? PILOTS_W'(143) : PILOTS_W'(142);
+            recip = long_phase ? 16'd47003 : 16'd48003;
+          end
+          MODE_4K: begin
+            count = long_phase ? PILOTS_W'(285) : PILOTS_W'(284);
+            recip = long_phase ? 16'd47497 : 16'd48001;
+          end
+          default: begin
+            count = long_phase ? PILOTS_W'(569) : PILOTS_W'(568);
+            recip = long_phase ? 16'd47748 : 16'd48001;
+          end
+        endcase
       end
     endcase
   end
 
   // The window starts Ng/8 samples before the end of the guard, 256 samples
   // in 8K GI 1/4, which is past the 128 samples of the output. We add back
-  // its pilot step of 3 * 2**(10 + guard) LSB, so the delay counts from the
-  // end of the guard and the +-N/24 range of the steps is centred there.
+  // its pilot step of D 2**(8 + guard) LSB, so the delay counts from the end
+  // of the guard and the +-N/(2 D) range of the steps is centred there. With
+  // D = 16 in GI 1/4 that step is half a turn, which wraps to -2**15.
+  logic        [        4:0] spacing;
   logic signed [ANGLE_W-1:0] backoff_step;
 
-  assign backoff_step = ANGLE_W'(3) <<< (10 + int'(i_sp_tag.guard));
+  assign spacing = (i_shift == 3'd2 || i_shift == 3'd4) ? {i_shift, 2'b00} : 5'd12;
+  assign backoff_step = ANGLE_W'(spacing) <<< (8 + int'(i_sp_tag.guard));
 
   // Symbol being received
   logic                       data_r;
@@ -80,6 +129,7 @@ module erd_che_delay
   logic        [PILOTS_W-1:0] count_r;
   logic        [PILOTS_W-1:0] seen_r;
   logic        [ RECIP_W-1:0] recip_r;
+  logic        [ SCALE_W-1:0] scale_r;
   logic signed [ ANGLE_W-1:0] backoff_step_r;
 
   always_ff @(posedge i_clk) begin
@@ -95,6 +145,7 @@ module erd_che_delay
       tag_r <= i_sp_tag;
       count_r <= count;
       recip_r <= recip;
+      scale_r <= scale;
       backoff_step_r <= backoff_step;
       seen_r <= PILOTS_W'(1);
     end else if (i_sp_valid) begin
@@ -230,6 +281,7 @@ module erd_che_delay
   sym_tag_t                done_tag_r;
   logic     [PILOTS_W-1:0] done_count_r;
   logic     [ RECIP_W-1:0] done_recip_r;
+  logic     [ SCALE_W-1:0] done_scale_r;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -246,6 +298,7 @@ module erd_che_delay
       done_tag_r   <= tag_r;
       done_count_r <= count_r;
       done_recip_r <= recip_r;
+      done_scale_r <= scale_r;
     end
   end
 
@@ -299,14 +352,14 @@ module erd_che_delay
     end
   end
 
-  // Finish 1: mode scaling, clipped where the delay saturates anyway
+  // Finish 1: scaling, clipped where the delay saturates anyway
   localparam logic signed [ACC_W-1:0] SCALED_MAX = ACC_W'((64'sd1 <<< (SCALED_W - 1)) - 1);
 
   logic signed [   ACC_W-1:0] sum_scaled;
   logic                       fin1_r;
   logic signed [SCALED_W-1:0] scaled1_r;
 
-  assign sum_scaled = sum_r >>> (4 + 2 * 32'(done_tag_r.mode));
+  assign sum_scaled = sum_r >>> done_scale_r;
 
   always_ff @(posedge i_clk) begin
     if (!run_n) begin
@@ -408,6 +461,10 @@ module erd_che_delay
   assert property (@(posedge i_clk) disable iff (!run_n) take && i_sp.last && !i_sp.first |-> seen_r + 1'b1 == count_r)
   else
     $error("erd_che: %0d pilots in symbol %0d, %0d expected", seen_r + 1'b1, tag_r.index, count_r);
+
+  a_known_shift :
+  assert property (@(posedge i_clk) disable iff (!run_n) take && i_sp.first |-> i_shift inside {3'd2, 3'd3, 3'd4})
+  else $error("erd_che: delay pilots with shift %0d", i_shift);
 
   a_single_pilot :
   assert property (@(posedge i_clk) disable iff (!run_n) take |-> !(i_sp.first && i_sp.last))

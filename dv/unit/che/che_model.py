@@ -123,8 +123,7 @@ def generate(path, coef_path, seed, mode, scenario, sp_shift):
     # each requested one, whose estimate must also match the true channel
     lines.append("C")
     truth = slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift)
-    # Origin cases use the default pattern, whose pilots the delay unit takes whole
-    origin = origin_section(rng, lines, mode) if sp_shift == 3 else []
+    origin = origin_section(rng, lines, mode, sp_shift)
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\nX\n")
     with open(origin_path(path), "w") as f:
@@ -159,7 +158,12 @@ def origin_path(stim_path):
     return stim_path.rsplit(".", 1)[0] + "_origin.txt"
 
 
-def origin_section(rng, lines, build_mode):
+def delay_spacing(sp_shift):
+    """Carrier spacing of the pilots the delay unit takes: every third with shift 1, all otherwise."""
+    return 12 if sp_shift == 1 else 4 * sp_shift
+
+
+def origin_section(rng, lines, build_mode, sp_shift):
     """Single paths at known delays from the end of the guard interval, seen
     through a window that starts Ng/8 samples early, in every guard and in
     each mode the build runs."""
@@ -168,8 +172,8 @@ def origin_section(rng, lines, build_mode):
     for mode in ((0,) if build_mode == 0 else (1, 2)):
         n_fft = 2048 << mode
         n_car = CARRIERS[mode]
-        # Pilot steps stay inside +-pi up to N/24 samples, and the output saturates at 128
-        limit = min(120.0, n_fft / 24 - 12)
+        # Pilot steps stay inside +-pi up to N/(2 D) samples, and the output saturates at 128
+        limit = min(120.0, n_fft / (2 * delay_spacing(sp_shift)) - 12)
         for guard in range(4):
             # Let the delay of the last symbol out before the clear
             lines.append("W 200")
@@ -178,7 +182,7 @@ def origin_section(rng, lines, build_mode):
             backoff = n_fft / 2 ** (5 - guard) / 8
             for delay in (0.0, 5.3, -9.6, 0.6 * limit, -0.9 * limit, limit):
                 delay += rng.uniform(-0.5, 0.5)
-                k = np.arange(3 * (index % 4), n_car, 12)
+                k = np.arange(sp_shift * (index % 4), n_car, 4 * sp_shift)
                 gain = 2.0**rng.uniform(12.5, 14.0) * np.exp(2j * np.pi * rng.uniform())
                 h = gain * np.exp(-2j * np.pi * k * (delay + backoff) / n_fft)
                 h += rng.normal(scale=20, size=h.shape) + 1j * rng.normal(scale=20, size=h.shape)
@@ -227,7 +231,8 @@ def channel_delay(values, carriers, n_fft, guard=0):
     neighbours first gets back the step of the Ng/8 window back-off and is
     then taken into +-pi."""
     values = np.asarray(values, complex)
-    backoff = np.exp(2j * np.pi * 3 * 2.0 ** (guard - 6))
+    spacing = carriers[1] - carriers[0]
+    backoff = np.exp(2j * np.pi * spacing * 2.0 ** (guard - 8))
     steps = np.angle(values[1:] * np.conj(values[:-1]) * backoff)
     phase = np.concatenate([[0.0], np.cumsum(steps)])
     slope = np.polyfit(np.asarray(carriers, float), phase, 1)[0]
@@ -301,9 +306,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
         rows = [[int(v) for v in line.split()] for line in f]
     for s in range(4):
         sets.append(rows[FIR_PHASES * s:FIR_PHASES * (s + 1)])
-    # The delay unit takes every third pilot with shift 1 and nothing with
-    # shifts 2 and 4, where no subset twelve carriers apart exists
-    delay_stride = {1: 3, 3: 1}.get(shift)
+    delay_stride = delay_spacing(shift) // (4 * shift)
     with open(out_path) as f:
         out_lines = [line.split() for line in f if line.strip()]
     model = Model(shift)
@@ -347,17 +350,15 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
             n += count
             model.pilots(index, window_shift, exponent, values)
             # Delay: each step angle is within about two binary-angle LSBs,
-            # which moves the delay by at most 2 N / 3072 of 1/256 sample, and
-            # the output rounding adds half an LSB
-            if delay_stride is None:
-                continue
+            # which moves the delay by at most 2 N / (256 D) of 1/256 sample,
+            # and the output rounding adds half an LSB
             mode = int(cmd[4])
             n_fft = 2048 << mode
             carriers = [shift * (index % 4) + 4 * shift * i for i in range(count)]
             want, physical = channel_delay(values[::delay_stride], carriers[::delay_stride], n_fft,
                                            guard)
             delay_range = [min(delay_range[0], physical), max(delay_range[1], physical)]
-            delay_tolerance = 0.5 + 2 * n_fft / 3072
+            delay_tolerance = 0.5 + 2 * n_fft / (256 * delay_spacing(shift))
             if delays >= len(delay_lines):
                 errors.append(f"symbol {index}: no delay")
             else:
@@ -431,13 +432,10 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
     if origin_checked != len(origin):
         errors.append(f"{origin_checked} of {len(origin)} delays checked against the true delay")
     sqnr = 10 * np.log10(sq_ref / sq_err) if sq_err > 0 else float("inf")
-    if delay_stride is None:
-        delay_text = "no delays, as the delay unit takes none with this shift; "
-    else:
-        delay_text = (f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
-                      f"worst error {delay_worst:.0f}/256; "
-                      f"{origin_checked} delays in every guard at worst {origin_worst:.1f}/256 "
-                      f"from the true delay; ")
+    delay_text = (f"{delays} delays from {delay_range[0]:.1f} to {delay_range[1]:.1f} samples, "
+                  f"worst error {delay_worst:.0f}/256; "
+                  f"{origin_checked} delays in every guard at worst {origin_worst:.1f}/256 "
+                  f"from the true delay; ")
     summary = (f"shift {shift}: {requests} requests, worst error {worst:.2f} LSB, SQNR {sqnr:.1f} dB; "
                + delay_text +
                f"{truth_checked} estimates across slips at worst {truth_worst:.1f} dB from the true channel")
@@ -445,7 +443,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
     for e in errors[:20]:
         print(e)
     with open(result_path, "w") as f:
-        if errors or requests == 0 or (delays == 0 and delay_stride is not None):
+        if errors or requests == 0 or delays == 0 or origin_checked == 0:
             f.write(f"FAIL\n{errors[0] if errors else 'no requests or no delays'}\n")
         else:
             f.write(f"PASS\n{summary}\n")
