@@ -1,7 +1,8 @@
 # Channel estimator unit tests: 2K on the 2K-maximum build, 8K on the full build, and
-# every other pilot shift in 2K with the 8K grid depth checked at shift 1
+# every other pilot shift in both
 
 TESTS += che_unit_2k che_unit_8k che_unit_2k_shift1 che_unit_2k_shift2 che_unit_2k_shift4 che_unit_8k_shift1
+TESTS += che_unit_8k_shift2 che_unit_8k_shift4
 
 CHE_DIR := $(BUILD)/che
 CHE_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv $(shell cat rtl/che/files.f) dv/unit/che/tb_che.sv
@@ -29,6 +30,14 @@ CHE_MODE_8k_shift1 := 2
 CHE_NMAX_8k_shift1 := 8192
 CHE_SCENARIO_8k_shift1 := short
 CHE_SHIFT_8k_shift1 := 1
+CHE_MODE_8k_shift2 := 2
+CHE_NMAX_8k_shift2 := 8192
+CHE_SCENARIO_8k_shift2 := short
+CHE_SHIFT_8k_shift2 := 2
+CHE_MODE_8k_shift4 := 2
+CHE_NMAX_8k_shift4 := 8192
+CHE_SCENARIO_8k_shift4 := short
+CHE_SHIFT_8k_shift4 := 4
 
 $(BUILD)/results/che_unit_%.result: $(CHE_SRC) rtl/che/files.f dv/unit/che/che_model.py
 	@mkdir -p $(CHE_DIR)/$* $(@D)
