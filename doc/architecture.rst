@@ -211,13 +211,17 @@ floor(E + 0.5) samples, clipped to ±4. Past Ng/2 it reports drift past the
 guard. The channel estimator measures the delay from the phase step between
 neighbouring scattered pilots of the symbol, Y(m)·Y*(m−1), weighted by
 m(M − m) so that the sum equals the least-squares numerator. The
-denominator depends only on the pilot count, which the mode and pilot phase
-fix, so it comes from a small constant table. Before the weighted sum each
-pilot step gets back the step of the Ng/8 window back-off, 3·2^(10+g) in
-binary angle for guard 1/2^(5−g), so the delay counts from the end of the
-guard interval and a single path at the acquired timing reads 0. Measured
-from the window start, the 256-sample back-off of 8K guard 1/4 would
-saturate the ±128-sample delay word, and no slip would ever be asked for.
+denominator depends only on the pilot count M and the pilot spacing D,
+which the mode, ``SP_SHIFT`` and pilot phase fix, so it comes from a small
+constant table. The sum is shifted right by 4 + 2·mode before the multiply
+by that constant, one bit more for D = 8 and one less for D = 16, so every
+constant lies between 2^15 and 2^16 and keeps its precision. Before the
+weighted sum each pilot step gets back the step of the Ng/8 window
+back-off, D·2^(8+g) in binary angle for guard 1/2^(5−g), so the delay
+counts from the end of the guard interval and a single path at the
+acquired timing reads 0. Measured from the window start, the 256-sample
+back-off of 8K guard 1/4 would saturate the ±128-sample delay word, and no
+slip would ever be asked for.
 
 The channel estimator keeps the scattered pilots in a grid of two values per
 position. Position p stands for carrier S·p with S = ``SP_SHIFT``, and
@@ -229,10 +233,13 @@ S = 1 the estimate leaves at one carrier every two clocks. The frequency FIR
 has one phase per carrier between two grid positions, S in all, and loads
 all four phases of the selected set for every request.
 
-The delay measurement expects pilots twelve carriers apart with the counts of
-the default pattern. With S = 1 we pass it every third pilot, which meets
-both. With S = 2 or 4 no such subset exists, so the estimator passes it no
-pilots and the smoothed delay holds.
+With S = 2, 3 and 4 the delay measurement takes every pilot, so D is 8, 12
+or 16. With S = 1 we pass it every third pilot, which gives D = 12 and the
+counts of the default pattern, because the 1,705 pilots of an 8K symbol at
+D = 4 would overflow the 19-bit weights. The weights reach M²/4, which is
+181,902 for D = 8 in 8K. A path is measured correctly within ±N/(2·D)
+samples of the end of the guard, so D = 16 in 2K gives the narrowest range,
+±64 samples.
 
 We use the continual-pilot correlation for the integer step rather than the
 thesis's pilot energy. With a boost of 4/3 a wrong offset still collects at

@@ -644,13 +644,45 @@ samples. When the smoothed delay has moved by one 1x sample or more from
 its value at the start of tracking, the synchronizer slips (drops) or
 stuffs (repeats) up to 4 samples at the next symbol boundary, counts
 ``SLIP``, and the next symbol's window starts that much later or earlier. A
-window shift changes no output and raises no flag. With ``SP_SHIFT`` 1 the
-delay is measured on every third scattered pilot, twelve carriers apart as in
-the default pattern. With ``SP_SHIFT`` 2 or 4 the current design measures no
-delay, so ``DELAY_EST`` holds and the window neither slips nor raises
-``DRIFT``. When the delay moves by more than half the guard
-interval, ``DRIFT`` is raised, the symbols in flight are flushed and timing
-is found again by a warm verify (see `Recovery`_).
+window shift changes no output and raises no flag. When the delay moves by
+more than half the guard interval, ``DRIFT`` is raised, the symbols in
+flight are flushed and timing is found again by a warm verify (see
+`Recovery`_).
+
+The delay is measured on every scattered pilot of the symbol with
+``SP_SHIFT`` 2, 3 and 4, and on every third one with ``SP_SHIFT`` 1, so the
+pilots used lie D carriers apart. A path is measured correctly only while
+its phase step between neighbouring pilots stays within half a turn, which
+holds for delays within ±N/(2·D) samples of the end of the guard interval.
+A path beyond that range wraps by N/D samples to the other end (a path 90
+samples late in 2K with D = 12 reads about −80.7 samples).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``SP_SHIFT``
+     - D (carriers)
+     - 2K (samples)
+     - 4K (samples)
+     - 8K (samples)
+   * - 1, 3
+     - 12
+     - ±85.3
+     - ±170.7
+     - ±341.3
+   * - 2
+     - 8
+     - ±128
+     - ±256
+     - ±512
+   * - 4
+     - 16
+     - ±64
+     - ±128
+     - ±256
+
+The field itself saturates at ±128 samples, and a delay between that and
+the edge of the range reads as the saturated value.
 
 Blind detection
 ---------------

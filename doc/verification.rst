@@ -480,11 +480,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        reference model's.
      - Every scattered-pilot pattern
      - See results
-   * - ``che_unit_2k_shift1``, ``_shift2``, ``_shift4``, ``che_unit_8k_shift1``
+   * - ``che_unit_2k_shift1``, ``_shift2``, ``_shift4``, ``che_unit_8k_shift1``, ``_shift2``,
+       ``_shift4``
      - The estimator unit bench of ``che_unit_2k`` and ``che_unit_8k`` with pilots of the
-       given shift and coefficient sets of as many phases, against its model. With shift 1 the
-       delay is checked on every third pilot. With shifts 2 and 4 the bench checks that no delay
-       comes out.
+       given shift and coefficient sets of as many phases, against its model. The delay is
+       checked on every pilot with shifts 2 and 4 and on every third pilot with shift 1, and
+       against the true delay of single paths in every guard.
      - Every scattered-pilot pattern, 8K grid depth
      - See results
    * - ``top_commit_nogap_2k``
@@ -615,10 +616,12 @@ Corner cases
      - ``top_cold_2k``, ``big_cold_8k`` (-2.45 carriers)
    * - A slip during 200 ppm drift
      - ``top_slip_200ppm_slow``, ``_fast``, ``che_unit_2k``, ``che_unit_8k``
-   * - ``DELAY_EST`` origin in every mode and guard
-     - ``che_unit_2k`` (2K), ``che_unit_8k`` (4K and 8K). Single paths from
-       −108 to +120 samples behind a window Ng/8 early must read within
-       1/32 sample of their delay from the end of the guard interval
+   * - ``DELAY_EST`` origin in every mode, guard and pilot shift
+     - ``che_unit_2k`` and its shift tests (2K), ``che_unit_8k`` and its shift
+       tests (4K and 8K). Single paths behind a window Ng/8
+       early, out to 120 samples or to 12 samples inside the range of the
+       pilot spacing if that is less, must read within 1/32 sample of their
+       delay from the end of the guard interval
    * - A commit on the boundary cycle
      - ``top_commit_boundary_2k`` (directed from the internal boundary strobe),
        ``top_commit_sweep`` (random placement), ``cfg_unit`` and ``acq_2k_g32_restart``

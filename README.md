@@ -39,7 +39,7 @@ state information. The chip carries four instances, one per antenna.
 | Memory-based 2K/4K/8K FFT, radix-4 with a final radix-2 stage, block floating point, three rotating buffers, 2K window deferral after a size change | built, own testbench |
 | Pilot extraction, PRBS reference, CPE with window-shift ramp, sub-band continual-pilot correlation | built |
 | Least-squares pilot-phase fits, SCO estimator with programmable F and M and histogram mode, CFO and SCO PI loops with two gears, window drift management | built, own testbench |
-| LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate, every scattered-pilot pattern with shift 1 to 4 | built (delay estimate with shift 1 and 3 only, see known issues) |
+| LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate, every scattered-pilot pattern with shift 1 to 4 | built |
 | Zero forcing by Newton-Raphson reciprocal, rounded 8-bit CSI | built |
 | Three-symbol parity-banked delay, output framing, one-symbol store-and-forward buffer, whole-symbol drop with flag | built |
 | APB4 registers, shadow and committed banks, double-banked carrier map, epochs, restart commits that drain under the old bank, W1C interrupts, twelve event counters | built |
