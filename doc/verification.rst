@@ -369,6 +369,11 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        more than 1 dB further below the genie than the symbols 4 to 8 away.
      - MER target at 200 ppm, slip during drift, DR-04
      - See results
+   * - ``top_slip_pilot_8_2_2k``, ``top_slip_pilot_16_4_2k``
+     - The checks of ``top_slip_200ppm_slow`` and ``_fast`` with scattered pilots at spacing 8
+       (shift 2) and 16 (shift 4). At least one slip must be seen with output on both sides.
+     - Slip during drift with every scattered-pilot pattern
+     - See results
    * - ``top_dropout``
      - Input dropout of 1.5 symbol periods in the middle of a window. At least 24 symbols out,
        DROPOUT counted, warm-start figure of 4 symbol periods or less.
@@ -615,7 +620,8 @@ Corner cases
    * - Fractional CFO near half a carrier (2.45 carriers)
      - ``top_cold_2k``, ``big_cold_8k`` (-2.45 carriers)
    * - A slip during 200 ppm drift
-     - ``top_slip_200ppm_slow``, ``_fast``, ``che_unit_2k``, ``che_unit_8k``
+     - ``top_slip_200ppm_slow``, ``_fast``, ``top_slip_pilot_8_2_2k``, ``_16_4_2k``,
+       ``che_unit_2k``, ``che_unit_8k``
    * - ``DELAY_EST`` origin in every mode, guard and pilot shift
      - ``che_unit_2k`` and its shift tests (2K), ``che_unit_8k`` and its shift
        tests (4K and 8K). Single paths behind a window Ng/8

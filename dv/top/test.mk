@@ -90,6 +90,8 @@ $(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCY
 SCO_MER_RUN := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +SETTLE_SYMBOLS=80
 $(eval $(call top_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call top_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_slip_pilot_8_2_2k,2k,slip_pilot_8_2_2k,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_slip_pilot_16_4_2k,2k,slip_pilot_16_4_2k,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 
 # Front-end DC offset: MER from five time constants of the DC-removal pole (5 x 2^15 inputs)
 $(eval $(call top_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840 +MIN_SYMBOLS=20 +MAX_KCYCLES=2500))
