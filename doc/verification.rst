@@ -388,6 +388,11 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        more than 1 dB further below the genie than the symbols 4 to 8 away.
      - MER target at 200 ppm, slip during drift, DR-04
      - See results
+   * - ``top_slip_pilot_8_2_2k``, ``top_slip_pilot_16_4_2k``
+     - The checks of ``top_slip_200ppm_slow`` and ``_fast`` with scattered pilots at spacing 8
+       (shift 2) and 16 (shift 4). At least one slip must be seen with output on both sides.
+     - Slip during drift with every scattered-pilot pattern
+     - See results
    * - ``top_dropout``
      - Input dropout of 1.5 symbol periods in the middle of a window. At least 24 symbols out,
        DROPOUT counted, warm-start figure of 4 symbol periods or less.
@@ -499,11 +504,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        reference model's.
      - Every scattered-pilot pattern
      - See results
-   * - ``che_unit_2k_shift1``, ``_shift2``, ``_shift4``, ``che_unit_8k_shift1``
+   * - ``che_unit_2k_shift1``, ``_shift2``, ``_shift4``, ``che_unit_8k_shift1``, ``_shift2``,
+       ``_shift4``
      - The estimator unit bench of ``che_unit_2k`` and ``che_unit_8k`` with pilots of the
-       given shift and coefficient sets of as many phases, against its model. With shift 1 the
-       delay is checked on every third pilot. With shifts 2 and 4 the bench checks that no delay
-       comes out.
+       given shift and coefficient sets of as many phases, against its model. The delay is
+       checked on every pilot with shifts 2 and 4 and on every third pilot with shift 1, and
+       against the true delay of single paths in every guard.
      - Every scattered-pilot pattern, 8K grid depth
      - See results
    * - ``top_commit_nogap_2k``
@@ -633,11 +639,14 @@ Corner cases
    * - Fractional CFO near half a carrier (2.45 carriers)
      - ``top_cold_2k``, ``big_cold_8k`` (-2.45 carriers)
    * - A slip during 200 ppm drift
-     - ``top_slip_200ppm_slow``, ``_fast``, ``che_unit_2k``, ``che_unit_8k``
-   * - ``DELAY_EST`` origin in every mode and guard
-     - ``che_unit_2k`` (2K), ``che_unit_8k`` (4K and 8K). Single paths from
-       −108 to +120 samples behind a window Ng/8 early must read within
-       1/32 sample of their delay from the end of the guard interval
+     - ``top_slip_200ppm_slow``, ``_fast``, ``top_slip_pilot_8_2_2k``, ``_16_4_2k``,
+       ``che_unit_2k``, ``che_unit_8k``
+   * - ``DELAY_EST`` origin in every mode, guard and pilot shift
+     - ``che_unit_2k`` and its shift tests (2K), ``che_unit_8k`` and its shift
+       tests (4K and 8K). Single paths behind a window Ng/8
+       early, out to 120 samples or to 12 samples inside the range of the
+       pilot spacing if that is less, must read within 1/32 sample of their
+       delay from the end of the guard interval
    * - A commit on the boundary cycle
      - ``top_commit_boundary_2k`` (directed from the internal boundary strobe),
        ``top_commit_sweep`` (random placement), ``cfg_unit`` and ``acq_2k_g32_restart``
