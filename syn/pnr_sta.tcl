@@ -1,6 +1,7 @@
 # Routed timing of one unit at both corners, with the extracted parasitics
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+# The flow writes no 6_final.sdc, so the constraints of the fill step are read
+load_design 6_final.odb 6_1_fill.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
