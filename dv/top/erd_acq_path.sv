@@ -136,6 +136,7 @@ module erd_acq_path
       .i_map_rd_bank   (1'b0),
       .i_map_rd_addr   ('0),
       .o_map_rd_data   (),
+      .i_coef_shift    (3'd3),
       .i_coef_set      ('0),
       .i_coef_phase    ('0),
       .i_coef_tap      ('0),

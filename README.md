@@ -35,7 +35,7 @@ state information. The chip carries four instances, one per antenna.
 | Cold acquisition: timing, fractional, integer (±32 carriers, continual-pilot correlation), pilot phase, fractional again, then tracking and lock | built |
 | Symbol timer, warm verify, input dropout recovery, drift past the guard, loss of lock and mode change recovery | built |
 | Sleep and wake with drain passes, SRAM retention or power-off in pipeline order | built |
-| Two scan context slots, park and restore, tuner handshake with timeout | built, top-level and four-branch tests (see known issues) |
+| Two scan context slots, park and restore, tuner handshake with timeout | built, top-level and four-branch tests |
 | Memory-based 2K/4K/8K FFT, radix-4 with a final radix-2 stage, block floating point, three rotating buffers, 2K window deferral after a size change | built, own testbench |
 | Pilot extraction, PRBS reference, CPE with window-shift ramp, sub-band continual-pilot correlation | built |
 | Least-squares pilot-phase fits, SCO estimator with programmable F and M and histogram mode, CFO and SCO PI loops with two gears, window drift management | built, own testbench |
@@ -130,14 +130,19 @@ targets are the customer's requirements.
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.39 dB, combined reference 27.97 dB, best branch 14.29 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
 | Background scan on one branch (`top_scan_2k`, `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`, `top_scan_park_early_2k`) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.22 ppm (true −12.00), first restored symbol 3.85 symbol periods after input resumed (3.90 with the acknowledge 147,456 clocks late), `GAP` and the index counting the gap, nothing of the scanned channel after the restore, live MER 23.47 dB against 23.56 dB, every refusal and the timeout as specified | restored service only, correct estimates |
-| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept since the CI case was shortened) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.44 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
-| FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 68.5, 67.7, 67.8 dB | 60 dB or better |
-| FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 73.1, 71.4, 73.7 dB | 60 dB or better |
-| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 60.4, 59.2, 55.0 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (4K and 8K missed) |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept, run with `make test` before it moved there) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 and the slot valid in all 565 reads while parked, restored window 3.46 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
+| FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better |
+| FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better |
+| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 61.1, 60.1, 55.8 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (8K missed) |
 | FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol |
 | Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample |
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine |
 | Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 |
+| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`, accept, one run) | PILOT_ROW | within 1 dB |
+| Slips at 200 ppm with pilot spacings 8 and 16 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm) | SLIPPILOT_ROW | within 1 dB, slips with output on both sides |
+| `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | DELAY_ROW | the specification's origin at the end of the guard |
+| Correlator fine timing, 8K GI 1/4 at +200 ppm, 10 dB (`cpc_8k_g4_p200`) | CPC_ROW | within 6.1 samples |
+| CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`) | CSI_ROW | correlation 0.95, best at no carrier shift |
 | Line and branch coverage of `rtl/` over the passing tests (`make cov-report`) | 98.0 % and 97.4 % | 90 % |
 | Formal proofs (`make formal`) | 15 of 15 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the seven Verilator runs of the same properties | all pass |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, m29). Five rows whose lines the rewritten units no longer hold left the table, and five more were drawn with a second seed | every survivor explained |
