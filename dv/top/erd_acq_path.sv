@@ -240,6 +240,8 @@ module erd_acq_path
       .o_pwr_ready     (pwr_ready),
       .o_pwr_down      (pwr_down),
       .o_sbm_on        (sbm_on),
+      .i_out_empty     (1'b1),
+      .i_out_taken     (1'b0),
       .o_ev_pwr_timeout(ev_pwr_timeout)
   );
 
