@@ -87,27 +87,24 @@ blind detection of the mode and guard (see `Blind detection`_).
 1. Coarse timing. ``erd_cpc`` computes the maximum-likelihood metric
    |γ(m)| − ρ·Φ(m) of the synchronization thesis (section 2.1, equations
    2.10 to 2.14) with its recursive sums, and takes the running argmax over
-   one symbol period. Both samples of every lag-N pair first pass a 17-tap
-   third-band low-pass (``erd_cpc_lowpass``, Q10 taps 342, 273, 123, 0,
-   −39, −22, 0, 5, 1 from the centre out), and the products are labelled by
-   their centre tap, so the window does not move. We filter because under a
-   sampling clock offset the receiver's copy of the prefix sits N·ε samples
-   after the lag (1.64 samples at +200 ppm in 8K), where the full-band
-   autocorrelation is −0.21. After the filter it is +0.64 at that distance.
+   one symbol period.
 2. Fine timing. The metric is accumulated over ``L_FINE`` symbols for the
    N + 1 candidate positions centred on the coarse estimate, and the argmax
-   of the sum is the start of a symbol's guard interval. A sampling clock
-   offset moves the peak by (N + Ng)·ε per period, 2.05 samples at 200 ppm
-   in 8K guard 1/4, so the estimate is the boundary at the middle of the
-   ``L_FINE`` periods. On the full band the flattened peak of that case
-   gave an estimate 8 samples off, against 1 sample with the filter.
-3. Fractional CFO. The angle of the low-pass lag-N correlation summed over
-   the guard window at that position over ``L_FINE`` symbols gives −2π·ε,
-   and the derotator takes it from the next symbol boundary. On the full
-   band the angle of the 8K guard 1/4 case at +200 ppm turns by half a
-   carrier (−0.40 carriers where the truth is +0.09) and the integer
-   search fails. With the filter it reads +0.089 carriers. Blind detection
-   still uses the full band.
+   of the sum is the start of a symbol's guard interval.
+3. Fractional CFO. The angle of a lag-N correlation summed over the guard
+   window at that position over ``L_FINE`` symbols gives −2π·ε, and the
+   derotator takes it from the next symbol boundary. Unlike γ, both samples
+   of every pair first pass a 17-tap third-band low-pass
+   (``erd_cpc_lowpass``, Q10 taps 342, 273, 123, 0, −39, −22, 0, 5, 1 from
+   the centre out), and the products are labelled by their centre tap, so
+   the window does not move. We filter because under a sampling clock
+   offset the receiver's copy of the prefix sits N·ε samples after the lag
+   (1.64 samples at +200 ppm in 8K), where the full-band autocorrelation is
+   −0.21. The angle then turns by half a carrier (−0.40 carriers on an 8K
+   guard 1/4 case whose truth is +0.09) and the integer search fails.
+   After the filter the correlation at that distance is +0.64 and the same
+   case gives +0.089 carriers. The timing metric and blind detection still
+   use the full band.
 4. Integer CFO. Two consecutive windows are captured and the third is
    skipped, so the FFT holds both. ``erd_plt`` forms the continual-pilot
    correlation W(i) = |Σ Y(l, k+i)·Y*(l−1, k+i)| for i from −32 to 32 and
@@ -455,9 +452,6 @@ Where the design departs from the plan
   entry 192 has room for 320.
 * The fine-timing accumulator of ``erd_cpc`` is NMAX × 32, not × 24,
   because it sums up to 15 periods of 28-bit metrics.
-* The timing metric runs on the low-pass products, so ``erd_cpc`` has a
-  second product lag line (``erd_cpc_lpsum``, NMAX/4 × 48 bits) next to
-  the full-band lines of the blind detection.
 * The pilot store of ``erd_trk`` uses one-read one-write RAMs, about 1.36
   times the area of single-port RAMs, so the pilot of the reference can be
   read while the new symbol's pilot is written.

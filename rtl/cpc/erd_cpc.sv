@@ -1,13 +1,13 @@
 // Cyclic-prefix correlator. It forms the maximum-likelihood metric
-// |gamma(m)| - rho*Phi(m) of the synchronization thesis (section 2.1) on the
-// third-band low-pass samples for every 1x sample, finds coarse and then fine
-// timing in the metric, and on request sums the low-pass correlation over the
-// guard window at the fine position for L_FINE periods and turns it into the
-// fractional frequency offset. One CORDIC serves both the metric magnitude
-// and the final angle, since samples leave at least seven idle clocks between
-// them. With i_auto the full-band sums of every (N, guard) hypothesis feed
-// per-size peak trackers, which detect mode and guard blind and then keep
-// reporting each round's winner.
+// |gamma(m)| - rho*Phi(m) of the synchronization thesis (section 2.1) for
+// every 1x sample, finds coarse and then fine timing in the metric, and on
+// request sums the low-pass correlation over the guard window at the fine
+// position for L_FINE periods and turns it into the fractional frequency
+// offset. One CORDIC serves both the metric magnitude and the final angle,
+// since samples leave at least seven idle clocks between them. With i_auto
+// the sums of every (N, guard) hypothesis also feed per-size peak trackers,
+// which detect mode and guard blind and then keep reporting each round's
+// winner.
 module erd_cpc
   import erd_pkg::*;
 #(
@@ -110,12 +110,18 @@ module erd_cpc
   end
 
   // Correlator sums
+  logic sum_valid;
+  logic [POS_W-1:0] sum_pos;
   logic pair_valid;
   logic signed [7:0] pair_old_re;
   logic signed [7:0] pair_old_im;
   logic signed [7:0] pair_new_re;
   logic signed [7:0] pair_new_im;
   logic [POS_W-1:0] pair_pos;
+  logic signed [GAMMA_W-1:0] gamma_re;
+  logic signed [GAMMA_W-1:0] gamma_im;
+  logic [PHI_W-1:0] phi;
+  logic fixed_valid;
   logic [MODES-1:0] hyp_valid;
   logic [MODES-1:0][1:0] hyp_guard;
   logic [MODES-1:0][GAMMA_W-1:0] hyp_gamma_re;
@@ -140,6 +146,11 @@ module erd_cpc
       .o_pair_new_re (pair_new_re),
       .o_pair_new_im (pair_new_im),
       .o_pair_pos    (pair_pos),
+      .o_valid       (fixed_valid),
+      .o_pos         (sum_pos),
+      .o_gamma_re    (gamma_re),
+      .o_gamma_im    (gamma_im),
+      .o_phi         (phi),
       .o_hyp_valid   (hyp_valid),
       .o_hyp_guard   (hyp_guard),
       .o_hyp_gamma_re(hyp_gamma_re),
@@ -147,64 +158,34 @@ module erd_cpc
       .o_hyp_phi     (hyp_phi)
   );
 
-  // Low-pass products for timing and frequency. The sums above keep the
-  // full band for the blind detection.
+  assign sum_valid = fixed_valid && fixed_run;
+
+  // Low-pass products for the frequency estimate. The sums above keep the
+  // full band because the timing metric and the blind detection need it.
   logic lp_valid;
   logic [POS_W-1:0] lp_pos;
   logic signed [15:0] lp_prod_re;
   logic signed [15:0] lp_prod_im;
-  logic [15:0] lp_prod_energy;
 
   erd_cpc_lowpass #(
       .NMAX(NMAX)
   ) u_lowpass (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (fixed_run),
-      .i_mode       (i_mode),
-      .i_guard      (i_guard),
-      .i_valid      (pair_valid && fixed_run),
-      .i_old_re     (pair_old_re),
-      .i_old_im     (pair_old_im),
-      .i_new_re     (pair_new_re),
-      .i_new_im     (pair_new_im),
-      .i_pos        (pair_pos),
-      .o_valid      (lp_valid),
-      .o_pos        (lp_pos),
-      .o_prod_re    (lp_prod_re),
-      .o_prod_im    (lp_prod_im),
-      .o_prod_energy(lp_prod_energy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_run    (fixed_run),
+      .i_mode   (i_mode),
+      .i_guard  (i_guard),
+      .i_valid  (pair_valid && fixed_run),
+      .i_old_re (pair_old_re),
+      .i_old_im (pair_old_im),
+      .i_new_re (pair_new_re),
+      .i_new_im (pair_new_im),
+      .i_pos    (pair_pos),
+      .o_valid  (lp_valid),
+      .o_pos    (lp_pos),
+      .o_prod_re(lp_prod_re),
+      .o_prod_im(lp_prod_im)
   );
-
-  // Guard-window sums for the metric
-  logic lpsum_valid;
-  logic sum_valid;
-  logic [POS_W-1:0] sum_pos;
-  logic signed [GAMMA_W-1:0] gamma_re;
-  logic signed [GAMMA_W-1:0] gamma_im;
-  logic [PHI_W-1:0] phi;
-
-  erd_cpc_lpsum #(
-      .NMAX(NMAX)
-  ) u_lpsum (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (fixed_run),
-      .i_mode       (i_mode),
-      .i_guard      (i_guard),
-      .i_valid      (lp_valid),
-      .i_pos        (lp_pos),
-      .i_prod_re    (lp_prod_re),
-      .i_prod_im    (lp_prod_im),
-      .i_prod_energy(lp_prod_energy),
-      .o_valid      (lpsum_valid),
-      .o_pos        (sum_pos),
-      .o_gamma_re   (gamma_re),
-      .o_gamma_im   (gamma_im),
-      .o_phi        (phi)
-  );
-
-  assign sum_valid = lpsum_valid && fixed_run;
 
   // Window of the guard at the fine position, by centre label. The window of
   // theta holds the copies at theta - G to theta - 1, and the pass starts at

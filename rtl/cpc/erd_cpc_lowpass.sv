@@ -28,8 +28,7 @@ module erd_cpc_lowpass
     output logic                     o_valid,
     output logic        [ POS_W-1:0] o_pos,
     output logic signed [PROD_W-1:0] o_prod_re,
-    output logic signed [PROD_W-1:0] o_prod_im,
-    output logic        [PROD_W-1:0] o_prod_energy
+    output logic signed [PROD_W-1:0] o_prod_im
 );
 
   localparam int unsigned TAPS = 17;
@@ -223,7 +222,7 @@ module erd_cpc_lowpass
     end
   end
 
-  // Product old * conj(new) and the energy of both, as in the unfiltered sums
+  // Product old * conj(new), as in the unfiltered sums
   function automatic logic signed [PROD_W-1:0] mul(logic signed [SMP_W-1:0] a,
                                                    logic signed [SMP_W-1:0] b);
     return PROD_W'(a) * PROD_W'(b);
@@ -243,16 +242,7 @@ module erd_cpc_lowpass
     if (filtered_valid_r) begin
       o_prod_re <= mul(filtered_r[0], filtered_r[2]) + mul(filtered_r[1], filtered_r[3]);
       o_prod_im <= mul(filtered_r[1], filtered_r[2]) - mul(filtered_r[0], filtered_r[3]);
-      o_prod_energy <= mul(
-          filtered_r[0], filtered_r[0]
-      ) + mul(
-          filtered_r[1], filtered_r[1]
-      ) + mul(
-          filtered_r[2], filtered_r[2]
-      ) + mul(
-          filtered_r[3], filtered_r[3]
-      );
-      o_pos <= filtered_pos_r;
+      o_pos     <= filtered_pos_r;
     end
   end
 

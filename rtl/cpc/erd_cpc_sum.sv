@@ -3,8 +3,9 @@
 // written into one sample lag line of NMAX words, from which the sample N
 // earlier is read for every FFT size in turn. One shared multiplier set
 // forms t and l per size, and a product lag line per size keeps the sums of
-// its four guard windows (erd_cpc_lag). The sample pairs of i_mode leave raw
-// for the low-pass timing and frequency path.
+// its four guard windows (erd_cpc_lag). The sums of i_mode and i_guard also
+// leave on the fixed stream, labelled with the position of the window start,
+// and the sample pairs of i_mode leave raw for the low-pass frequency path.
 module erd_cpc_sum
   import erd_pkg::*;
 #(
@@ -15,28 +16,34 @@ module erd_cpc_sum
     localparam int unsigned GAMMA_W = 17 + $clog2(NMAX / 4),
     localparam int unsigned PHI_W = 16 + $clog2(NMAX / 4)
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_run,
-    input  mode_e                                i_mode,
-    input  guard_e                               i_guard,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_run,
+    input  mode_e                                  i_mode,
+    input  guard_e                                 i_guard,
     // Samples and their position in the symbol period
-    input  logic                                 i_valid,
-    input  cplx_t                                i_data,
-    input  logic        [POS_W-1:0]              i_pos,
+    input  logic                                   i_valid,
+    input  cplx_t                                  i_data,
+    input  logic        [  POS_W-1:0]              i_pos,
     // Lag-N pair of i_mode, old = r(n) and new = r(n+N) at the position of new
-    output logic                                 o_pair_valid,
-    output logic signed [      7:0]              o_pair_old_re,
-    output logic signed [      7:0]              o_pair_old_im,
-    output logic signed [      7:0]              o_pair_new_re,
-    output logic signed [      7:0]              o_pair_new_im,
-    output logic        [POS_W-1:0]              o_pair_pos,
+    output logic                                   o_pair_valid,
+    output logic signed [        7:0]              o_pair_old_re,
+    output logic signed [        7:0]              o_pair_old_im,
+    output logic signed [        7:0]              o_pair_new_re,
+    output logic signed [        7:0]              o_pair_new_im,
+    output logic        [  POS_W-1:0]              o_pair_pos,
+    // Sums of i_mode and i_guard for the window that starts at o_pos
+    output logic                                   o_valid,
+    output logic        [  POS_W-1:0]              o_pos,
+    output logic signed [GAMMA_W-1:0]              o_gamma_re,
+    output logic signed [GAMMA_W-1:0]              o_gamma_im,
+    output logic        [  PHI_W-1:0]              o_phi,
     // Sums of every hypothesis, one guard per clock for each FFT size
-    output logic        [MODES-1:0]              o_hyp_valid,
-    output logic        [MODES-1:0][        1:0] o_hyp_guard,
-    output logic signed [MODES-1:0][GAMMA_W-1:0] o_hyp_gamma_re,
-    output logic signed [MODES-1:0][GAMMA_W-1:0] o_hyp_gamma_im,
-    output logic        [MODES-1:0][  PHI_W-1:0] o_hyp_phi
+    output logic        [  MODES-1:0]              o_hyp_valid,
+    output logic        [  MODES-1:0][        1:0] o_hyp_guard,
+    output logic signed [  MODES-1:0][GAMMA_W-1:0] o_hyp_gamma_re,
+    output logic signed [  MODES-1:0][GAMMA_W-1:0] o_hyp_gamma_im,
+    output logic        [  MODES-1:0][  PHI_W-1:0] o_hyp_phi
 );
 
   localparam int unsigned SMP_W = 8;
@@ -87,14 +94,16 @@ module erd_cpc_sum
     end
   end
 
-  // Pair label
+  // Fixed stream label
   logic [POS_W-1:0] period_last;
+  logic [POS_W-1:0] pos_r;
   logic [POS_W-1:0] pair_pos_r;
 
   assign period_last = POS_W'(fft_n(i_mode) + guard_len(i_mode, i_guard) - 1);
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
+      pos_r      <= (i_pos == period_last) ? '0 : i_pos + 1'b1;
       pair_pos_r <= i_pos;
     end
   end
@@ -212,9 +221,32 @@ module erd_cpc_sum
     );
   end
 
+  // Fixed stream
   logic [MODE_IW-1:0] mode_index;
+  logic tap;
+  logic valid_r;
 
   assign mode_index = MODE_IW'(i_mode);
+  assign tap = 32'(i_mode) < MODES && o_hyp_valid[mode_index] && o_hyp_guard[mode_index] == 2'(i_guard);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= tap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tap) begin
+      o_pos      <= pos_r;
+      o_gamma_re <= o_hyp_gamma_re[mode_index];
+      o_gamma_im <= o_hyp_gamma_im[mode_index];
+      o_phi      <= o_hyp_phi[mode_index];
+    end
+  end
+
+  assign o_valid = valid_r;
 
   // Raw pair of i_mode, read in the slot after its lag read
   logic [MODES-1:0] pair_slot;

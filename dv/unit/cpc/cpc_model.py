@@ -102,44 +102,36 @@ def lowpass(values):
 
 
 class Model:
-    """Thesis estimator on the same 8-bit samples, in exact integers and floats.
-    The timing metric and the frequency sum both use the low-pass samples."""
-
-    # The first low-pass product is centred on the ninth pair
-    FIRST = len(LOWPASS) - 1
+    """Thesis estimator on the same 8-bit samples, in exact integers and floats."""
 
     def __init__(self, re, im, mode, guard, rho):
         self.n, self.ng = sizes(mode, guard)
         self.period = self.n + self.ng
         self.rho = rho
         n, ng = self.n, self.ng
-        qf = lowpass(cut(re)) + 1j * lowpass(cut(im))
-        self.t_lowpass = qf[:-n] * np.conj(qf[n:])
-        energy = np.abs(qf[:-n]) ** 2 + np.abs(qf[n:]) ** 2
-        csum_t = np.concatenate([[0], np.cumsum(self.t_lowpass)])
+        q = cut(re) + 1j * cut(im)
+        t = q[:-n] * np.conj(q[n:])
+        energy = np.abs(q[:-n]) ** 2 + np.abs(q[n:]) ** 2
+        csum_t = np.concatenate([[0], np.cumsum(t)])
         csum_l = np.concatenate([[0], np.cumsum(energy)])
-        count = len(self.t_lowpass) - ng + 1
+        count = len(t) - ng + 1
         self.gamma = csum_t[ng:ng + count] - csum_t[:count]
         self.phi = (csum_l[ng:ng + count] - csum_l[:count]) / 2
         self.metric = np.abs(self.gamma) - rho / 256 * self.phi
+        qf = lowpass(cut(re)) + 1j * lowpass(cut(im))
+        self.t_lowpass = qf[:-n] * np.conj(qf[n:])
 
     def coarse(self):
-        return (self.FIRST + int(np.argmax(self.metric[self.FIRST:self.FIRST + self.period]))) % self.period
+        return int(np.argmax(self.metric[: self.period]))
 
     def window_start(self, coarse):
         return (coarse - self.n // 2) % self.period
-
-    def fine_first(self, start):
-        """Stream index of the first fine pass, the first window start after
-        the coarse period."""
-        after = self.FIRST + self.period
-        return after + (start - after) % self.period
 
     def fine_sum(self, coarse, passes):
         start = self.window_start(coarse)
         acc = np.zeros(self.n + 1)
         for k in range(passes):
-            first = self.fine_first(start) + k * self.period
+            first = self.period + start + k * self.period
             acc += self.metric[first: first + self.n + 1]
         return start, acc
 
@@ -192,12 +184,11 @@ def check(args):
     # Metric stream: positions in order, values against the model at CORDIC scale
     worst = 0.0
     for i, (pos, value) in enumerate(metrics):
-        index = model.FIRST + i
-        if pos != index % model.period:
+        if pos != i % model.period:
             errors.append(f"metric {i} at position {pos}")
             break
-        expected = CORDIC_GAIN * model.metric[index]
-        tolerance = 48 + 3e-5 * CORDIC_GAIN * model.rho / 256 * model.phi[index]
+        expected = CORDIC_GAIN * model.metric[i]
+        tolerance = 48 + 3e-5 * CORDIC_GAIN * model.rho / 256 * model.phi[i]
         worst = max(worst, abs(value - expected) / tolerance)
         if abs(value - expected) > tolerance:
             errors.append(f"metric {i}: {value} against {expected:.1f}")
@@ -207,9 +198,7 @@ def check(args):
     # Coarse timing
     expected_coarse = model.coarse()
     distance = wrap(coarse[0] - expected_coarse, model.period)
-    coarse_index = model.FIRST + (coarse[0] - model.FIRST) % model.period
-    expected_index = model.FIRST + (expected_coarse - model.FIRST) % model.period
-    if abs(distance) > 1 or model.metric[coarse_index] < model.metric[expected_index] - tie:
+    if abs(distance) > 1 or model.metric[coarse[0]] < model.metric[expected_coarse] - tie:
         errors.append(f"coarse {coarse[0]} against {expected_coarse}")
 
     # Fine timing, tie tolerance scaled with the number of passes
@@ -223,7 +212,7 @@ def check(args):
     # With a sampling clock offset the boundary moves during the fine passes, so
     # the truth is taken at their middle and the tolerance grows by half their drift
     ratio = float(truth.get("sco", 0.0)) * 1e-6
-    middle = model.fine_first(start) + model.period * passes / 2
+    middle = model.period * (1 + passes / 2) + start
     theta_true = int(truth["theta"]) + int(np.round(ratio * middle))
     if abs(wrap(expected_fine - theta_true, model.period)) > 2 + abs(ratio) * model.period * passes / 2:
         errors.append(f"model fine timing {expected_fine} far from the true boundary {theta_true}")
