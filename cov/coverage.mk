@@ -17,7 +17,7 @@ VL_COV_RUN =
 endif
 
 # Tests that run no simulator
-COV_NO_SIM := gen_genie_awgn gen_genie_impaired
+COV_NO_SIM := gen_genie_awgn gen_genie_impaired plt_margins
 
 # The timing-acquisition targets run a hundred trials per guard on the acquisition
 # assembly, built without line coverage, so they give no data.
