@@ -115,7 +115,7 @@ targets are the customer's requirements.
 | Equalized MER at 25 dB with 200 ppm SCO, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_slow`, `top_slip_200ppm_fast`) | −200 ppm 23.60 dB, +200 ppm 23.56 dB, reference 23.74 and 23.70 dB | within 1 dB |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept, measured when the trials ran on the full top in `make test`, on the design before the low-passed timing metric) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
-| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`) | ACQ_ROW | at least 90 % |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), run on the final design outside `.ci/run` with the same make targets | at least 90 % |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.14 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept, on an earlier design) | 2 Hz or less |
 | SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`) | +200 ppm 0.212, −200 ppm 0.084 ppm RMS in AWGN, quasi-static −200 ppm 0.679 ppm RMS. Jakes at fmTU = 0.015 +200 ppm 114.8 ppm RMS (known failure). In the `erd_trk` testbench (`trk_sco_switch`) worst 0.29 ppm at 1/30 and 0.13 ppm at 63/2 across the first batch update | 2 ppm RMS or less |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
@@ -142,11 +142,11 @@ targets are the customer's requirements.
 | Slips at 200 ppm with pilot spacings 8 and 16 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm) | −200 ppm with 8/2 23.69 dB against 23.82 dB, +200 ppm with 16/4 23.54 dB against 23.66 dB, 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (4K and 8K) sample with spacing 12, 0.6/256 with spacing 8 and 0.5/256 with spacing 16 | the specification's origin at the end of the guard |
 | CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`) | lowest symbol 0.9988, mean 0.9993 over 96 symbols, at most 0.9796 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift |
-| Line and branch coverage of `rtl/` over the passing tests (`make cov-report`) | 98.0 % and 97.4 % | 90 % |
-| Formal proofs (`make formal`) | 15 of 15 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the seven Verilator runs of the same properties | all pass |
-| Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, m29). Five rows whose lines the rewritten units no longer hold left the table, and five more were drawn with a second seed | every survivor explained |
+| Line and branch coverage of `rtl/` over the passing tests (`make cov-report` on the data of the `.ci/run` above) | 98.0 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % |
+| Formal proofs (`make formal`) | 15 of 15 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout and the output group held until the output buffer is empty (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the seven Verilator runs of the same properties | all pass |
+| Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25 proved by eqy in the small build, m29). Rows whose lines moved follow their text, and the two coefficient-store rows whose lines were rewritten were drawn again | every survivor explained |
 | Synthesis, full build, slow corner before placement (`make synth`, on the design before this release's last changes, see the known issues) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns | no negative slack |
-| `.ci/run` on this 8-core machine (one run, with a synthesis job alongside for its first half) | 50.5 minutes: 138 tests pass and 8 known failures, 15 of 15 formal checks, 28 mutants killed and 2 waived | half an hour |
+| `.ci/run` on this 8-core machine, clean clone, before the last fixes of the acquisition assembly, the timing metric and the coverage exclusions (one run, a layout and other runs alongside) | 60 minutes, 400 CPU-minutes: 157 tests pass, 4 known failures, 4 failures since fixed or listed (the 300 trials, which stopped at an unconnected assembly port, and the shortened scan case), 15 of 15 formal checks, 28 mutants killed and 2 waived | half an hour, and 90 minutes on 2 cores |
 
 The accept figures (marked accept) were measured on earlier designs, as
 their rows say, and `make accept` has not been run on this one.
@@ -258,8 +258,21 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     in the channel-delay weights). The last has not been timed.
 14. The cover points have no bin for slips and stuffs by size, because
     neither the size nor the direction of a window shift is visible at the
-    ports. COVER_PLACEHOLDER
+    ports. No test raises `DRIFT`, `INT_FAIL` or `MODE_CHANGE`, so those
+    three event bins are excluded with that reason in `cov/exclusions.txt`.
 15. The acceptance run (`make accept`) has not been made on this design.
     The accept figures in the table above come from earlier designs or
     from the test runs named beside them.
-16. CI_PLACEHOLDER
+16. `.ci/run` is above both time aims. Its one run on the final design
+    before the last fixes (a clean clone on this 8-core machine, with a
+    layout on two of the cores and other test runs alongside for part of
+    it) took 60 minutes and 400 CPU-minutes: tests 290, simulator builds
+    43, mutants 27, case generation 21, formal 8 and the rest 12. The run
+    has not been made pinned to two cores, where that much work would take
+    more than three hours. What was cut (the timing trials on the
+    acquisition assembly, the shorter four-branch scan case, six output
+    groups per simulator build, SciPy's Bessel function in the generator,
+    module-level waits in the testbench) was more than taken up by the new
+    SCO, pilot, slip and race tests. The largest items left are the
+    top-level tests, whose profile shows Verilator's assertion control at
+    about 15 % and the three twiddle ROMs of the FFT at about 7 % each.
