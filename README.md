@@ -276,3 +276,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     SCO, pilot, slip and race tests. The largest items left are the
     top-level tests, whose profile shows Verilator's assertion control at
     about 15 % and the three twiddle ROMs of the FFT at about 7 % each.
+17. The shortened four-branch scan case (`multi_scan_short_2k`, known
+    failure) runs out of stimulus. The scanned channel locks 32.01 symbol
+    periods after the retune, just past the test's bound of 32, the read
+    that first sees `LOCK` shows `ACQ_STATE` 9 where the test expects 8, and
+    the 56-symbol stream ends before the restore completes, so the watchdog
+    expires. The other three branches stay bit-identical to the run without
+    the scan. The 80-symbol case (`multi_scan_2k`, accept) passed on the
+    design before the SCO and pilot changes and has not been run since.
