@@ -12,41 +12,19 @@ CHE_NMAX_2k := 2048
 CHE_NMAX_8k := 8192
 CHE_SCENARIO_2k := full
 CHE_SCENARIO_8k := short
-CHE_SHIFT_2k := 3
-CHE_SHIFT_8k := 3
-CHE_MODE_2k_shift1 := 0
-CHE_NMAX_2k_shift1 := 2048
-CHE_SCENARIO_2k_shift1 := full
-CHE_SHIFT_2k_shift1 := 1
-CHE_MODE_2k_shift2 := 0
-CHE_NMAX_2k_shift2 := 2048
-CHE_SCENARIO_2k_shift2 := full
-CHE_SHIFT_2k_shift2 := 2
-CHE_MODE_2k_shift4 := 0
-CHE_NMAX_2k_shift4 := 2048
-CHE_SCENARIO_2k_shift4 := full
-CHE_SHIFT_2k_shift4 := 4
-CHE_MODE_8k_shift1 := 2
-CHE_NMAX_8k_shift1 := 8192
-CHE_SCENARIO_8k_shift1 := short
-CHE_SHIFT_8k_shift1 := 1
-CHE_MODE_8k_shift2 := 2
-CHE_NMAX_8k_shift2 := 8192
-CHE_SCENARIO_8k_shift2 := short
-CHE_SHIFT_8k_shift2 := 2
-CHE_MODE_8k_shift4 := 2
-CHE_NMAX_8k_shift4 := 8192
-CHE_SCENARIO_8k_shift4 := short
-CHE_SHIFT_8k_shift4 := 4
+
+# A test name is the build size, then an optional pilot shift (3 when absent)
+che_size = $(word 1,$(subst _shift, ,$(1)))
+che_shift = $(or $(word 2,$(subst _shift, ,$(1))),3)
 
 $(BUILD)/results/che_unit_%.result: $(CHE_SRC) rtl/che/files.f dv/unit/che/che_model.py
 	@mkdir -p $(CHE_DIR)/$* $(@D)
 	@rm -f $@ $(CHE_DIR)/$*/che_out.txt $(CHE_DIR)/$*/che_delay.txt
 	@( $(PYTHON) dv/unit/che/che_model.py gen $(CHE_DIR)/$*/che_stim.txt $(CHE_DIR)/$*/che_coef.txt \
-	    --seed 11 --mode $(CHE_MODE_$*) --scenario $(CHE_SCENARIO_$*) --shift $(CHE_SHIFT_$*) && \
-	  $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --top-module tb_che -GNMAX=$(CHE_NMAX_$*) \
-	    -GSP_SHIFT=$(CHE_SHIFT_$*) --Mdir $(CHE_DIR)/$*/obj -o tb_che $(CHE_SRC) && \
+	    --seed 11 --mode $(CHE_MODE_$(call che_size,$*)) --scenario $(CHE_SCENARIO_$(call che_size,$*)) --shift $(call che_shift,$*) && \
+	  $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) --top-module tb_che -GNMAX=$(CHE_NMAX_$(call che_size,$*)) \
+	    -GSP_SHIFT=$(call che_shift,$*) --Mdir $(CHE_DIR)/$*/obj -o tb_che $(CHE_SRC) && \
 	  cd $(CHE_DIR)/$* && ./obj/tb_che $(VL_RUN_FLAGS) $(VL_COV_RUN) ) > $(BUILD)/results/che_unit_$*.log 2>&1 \
 	  && $(PYTHON) dv/unit/che/che_model.py check $(CHE_DIR)/$*/che_stim.txt $(CHE_DIR)/$*/che_coef.txt \
-	    $(CHE_DIR)/$*/che_out.txt $@ $(CHE_DIR)/$*/che_delay.txt --shift $(CHE_SHIFT_$*) >> $(BUILD)/results/che_unit_$*.log 2>&1 ; \
+	    $(CHE_DIR)/$*/che_out.txt $@ $(CHE_DIR)/$*/che_delay.txt --shift $(call che_shift,$*) >> $(BUILD)/results/che_unit_$*.log 2>&1 ; \
 	  test -s $@ || printf 'FAIL\nbuild or simulation failed\n' > $@
