@@ -240,6 +240,7 @@ def segment_settings(case, carrier_map, map_dir):
                          "sp_shift": seg.get("sp_shift", case["sp_shift"]),
                          "boost_q14": seg.get("boost_q14", case["boost_q14"]),
                          "boost": seg.get("boost_q14", case["boost_q14"]) / 16384.0,
+                         "delay": seg.get("delay", 0),
                          "map_name": map_name,
                          "map": carrier_map if map_name == case["carrier_map"]
                          else load_carrier_map(map_dir / map_name)})
@@ -290,21 +291,33 @@ def generate(case, out_dir, map_dir):
     stretches = []
     records = []
     index = case["first_index"] - lead
+    # A segment delay is a channel delay that steps at the segment's first symbol. That symbol
+    # takes the extra samples as a longer prefix, and the truth stays on the transmitter's grid.
+    delay_now = 0
     for mode, guard, kept, number in plan:
         setting = settings[number]
         values, kinds = transmitter.carriers(mode, index, setting)
         wave = transmitter.waveform(mode, guard, values)
+        step = 2 * (setting["delay"] - delay_now)
+        if step < 0 or step > len(wave) - 2 * CARRIERS[mode]:
+            raise ValueError(f"segment {number}: a delay may only grow, by at most one guard")
+        if setting["delay"] and setting["bw"] != case["bw"]:
+            raise ValueError(f"segment {number}: a delay needs the case's own bandwidth")
+        if step > 0:
+            wave = np.concatenate([wave[-2 * CARRIERS[mode] - step:-2 * CARRIERS[mode]], wave])
         if kept:
             records.append({"index": index, "mode": mode, "guard": guard, "segment": number,
                             "stretch": PERIOD_US[setting["bw"]] / period_us,
+                            "delay": setting["delay"], "lead": step,
                             "values": values, "kinds": kinds})
+        delay_now = setting["delay"]
         pieces.append(wave)
         stretches.append(PERIOD_US[setting["bw"]] / period_us)
         index += 1
     tx, starts = to_front_end(pieces, stretches)
     kept_starts = [start for start, step in zip(starts, plan) if step[2]]
     for rec, start in zip(records, kept_starts):
-        rec["start"] = start
+        rec["start"] = start + rec["lead"] - 2 * rec["delay"]
     origin = int(records[0]["start"]) - 2 * case["timing_offset"]
 
     # Tone amplitude that gives unit mean power for the first mode
@@ -380,7 +393,8 @@ def generate(case, out_dir, map_dir):
             taps = doppler.gains_at(origin + useful + size)[:, 0]
         else:
             taps = gains
-        response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps))) / (2 * size * stretch)) @ taps
+        response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps)) + 2 * rec["delay"])
+                          / (2 * size * stretch)) @ taps
         if truth and not switch_sample and (mode, guard) != (truth[-1]["mode"], truth[-1]["guard"]):
             switch_sample = int(start * rate)
         if truth and rec["segment"] != truth[-1]["segment"]:
