@@ -241,6 +241,7 @@ def segment_settings(case, carrier_map, map_dir):
                          "boost_q14": seg.get("boost_q14", case["boost_q14"]),
                          "boost": seg.get("boost_q14", case["boost_q14"]) / 16384.0,
                          "delay": seg.get("delay", 0),
+                         "late": seg.get("late", 0),
                          "map_name": map_name,
                          "map": carrier_map if map_name == case["carrier_map"]
                          else load_carrier_map(map_dir / map_name)})
@@ -291,26 +292,34 @@ def generate(case, out_dir, map_dir):
     stretches = []
     records = []
     index = case["first_index"] - lead
-    # A segment delay is a channel delay that steps at the segment's first symbol. That symbol
-    # takes the extra samples as a longer prefix, and the truth stays on the transmitter's grid.
+    # A segment delay is a channel delay that steps at the segment's first symbol, and a
+    # segment's late is a step of the transmitter's own timing. Either way that symbol takes the
+    # extra samples as a longer prefix. The truth stays on the transmitter's grid, so it follows
+    # a late step but not a delay step.
     delay_now = 0
+    late_now = 0
     for mode, guard, kept, number in plan:
         setting = settings[number]
         values, kinds = transmitter.carriers(mode, index, setting)
         wave = transmitter.waveform(mode, guard, values)
-        step = 2 * (setting["delay"] - delay_now)
-        if step < 0 or step > len(wave) - 2 * CARRIERS[mode]:
-            raise ValueError(f"segment {number}: a delay may only grow, by at most one guard")
-        if setting["delay"] and setting["bw"] != case["bw"]:
+        step = 2 * (setting["delay"] - delay_now + setting["late"] - late_now)
+        if setting["delay"] < delay_now or setting["late"] < late_now:
+            raise ValueError(f"segment {number}: a delay or a late step may only grow")
+        if 2 * (setting["delay"] - delay_now) > len(wave) - 2 * CARRIERS[mode]:
+            raise ValueError(f"segment {number}: a delay may grow by at most one guard")
+        if (setting["delay"] or setting["late"]) and setting["bw"] != case["bw"]:
             raise ValueError(f"segment {number}: a delay needs the case's own bandwidth")
         if step > 0:
-            wave = np.concatenate([wave[-2 * CARRIERS[mode] - step:-2 * CARRIERS[mode]], wave])
+            useful = wave[-2 * CARRIERS[mode]:]
+            prefix = np.arange(len(useful) - len(wave) - step, 0) % len(useful)
+            wave = np.concatenate([useful[prefix], useful])
         if kept:
             records.append({"index": index, "mode": mode, "guard": guard, "segment": number,
                             "stretch": PERIOD_US[setting["bw"]] / period_us,
                             "delay": setting["delay"], "lead": step,
                             "values": values, "kinds": kinds})
         delay_now = setting["delay"]
+        late_now = setting["late"]
         pieces.append(wave)
         stretches.append(PERIOD_US[setting["bw"]] / period_us)
         index += 1
