@@ -42,6 +42,24 @@
     figures.push_back(scoreboard.mer_summary());
   endtask
 
+  // Detected pair, read twice per symbol period, and how often it changed
+  int pair_changes;
+
+  task automatic poll_detect();
+    int last_pair = -1;
+    pair_changes = 0;
+    forever begin
+      logic [31:0] data;
+      cycles(symbol_cycles() / 2);
+      if (pollers_stop) break;
+      read_register(REG_DETECT, data);
+      if (data[5]) begin
+        if (last_pair >= 0 && int'(data[3:0]) != last_pair) pair_changes++;
+        last_pair = int'(data[3:0]);
+      end
+    end
+  endtask
+
   // Transmitter mode change in automatic mode: no firmware action
   task automatic test_auto_change();
     real margin = plusarg_real("MER_MARGIN", 1.0);
@@ -51,6 +69,7 @@
     int  earlier = 0;
     int  lost;
     int  value;
+    logic [31:0] sticky;
     real signal = 0;
     real error = 0;
     real genie = 0;
@@ -60,8 +79,12 @@
     firmware.commit();
     firmware.enable();
     start_stream();
+    fork
+      poll_detect();
+    join_none
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
+    pollers_stop = 1;
     final_mode  = stimulus.symbols[stimulus.symbols.size()-1].mode;
     final_guard = stimulus.symbols[stimulus.symbols.size()-1].guard;
     foreach (scoreboard.results[i]) begin
@@ -96,6 +119,22 @@
                       ) : 0.0
                       ));
     expect_that(value + lost >= 1, "neither MODE_CHANGE nor LOCK_LOST counted");
+
+    // MODE_CHANGE once for every acquisition that ended in another pair than the one lost
+    read_register(REG_IRQ_STATUS, sticky);
+    figures.push_back($sformatf(
+                      "MODE_CHANGE %0d, IRQ_STATUS.MODE_CHANGE %0d, %0d changes of the detected pair",
+                      value,
+                      sticky[5],
+                      pair_changes
+                      ));
+    expect_that(pair_changes >= 1, "DETECT never showed another pair");
+    expect_that(value == pair_changes && sticky[5] == (pair_changes > 0), $sformatf(
+                "MODE_CHANGE %0d and its status bit %0d for %0d changes of the detected pair",
+                value,
+                sticky[5],
+                pair_changes
+                ));
     // One GAP for the first output of each acquisition that delivered symbols
     expect_that(scoreboard.gap_flags >= (earlier > 0 ? 2 : 1), $sformatf(
                 "%0d gap flags, %0d symbols out before the change", scoreboard.gap_flags, earlier));
