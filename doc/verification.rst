@@ -34,6 +34,16 @@ The channel is applied in this order:
    rails counted;
 #. dropouts, given in 1x samples, which remove samples from the stream.
 
+A segment can also step the timing, in whole 1x samples and only later. The first symbol of
+the segment takes the extra samples as a longer cyclic prefix, so every symbol stays a clean OFDM
+symbol. A ``late`` step moves the transmitter's own timing, and the ground truth follows it. A
+``delay`` step, at most one guard interval, is a channel delay. The truth then stays on the
+transmitter's grid and the true channel carries the delay as a phase ramp, so the genie's window
+lies that many samples early inside the prefix and its pilots see the same step as the design's.
+Symbols whose time interpolation mixes pilots from both sides of a delay step are poor in the
+genie as well. In ``delay_step_2k`` (48 samples) the NumPy genie gives 11.5, -15.1 and -8.7 dB on
+the three symbols before the step.
+
 The carrier map was drawn once with a fixed seed: carriers 0 and K-1 plus 43, 87 and 175 further
 positions for 2K, 4K and 8K, uniform without replacement. The rule is stored in the file, and
 ``erd_gen.py --write-carrier-map`` reproduces it. Firmware loads the three lists at map
@@ -455,7 +465,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
    * - ``top_auto_guard_2k``, ``top_auto_guard_early_2k``
      - In automatic mode the transmitter switches from GI 1/32 to GI 1/8, after the first output
        and early. MODE_CHANGE or LOCK_LOST counted, GAP, output in the new guard, no symbol
-       output under the wrong guard.
+       output under the wrong guard. DETECT is read twice per symbol period, and MODE_CHANGE
+       must count once, with its status bit set, for every change of the detected pair.
      - A mode change mid-stream, without firmware
      - See results
    * - ``top_scan_2k``, ``top_scan_late_ack_2k``
@@ -517,6 +528,31 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        first symbol, every symbol checked against its epoch's set and gain.
      - Commits with no break
      - See results
+   * - ``top_drift_2k``
+     - The transmitter's timing steps 80 samples late (2.5 guards) after 30 symbols of a 2K
+       GI 1/32 stream. DRIFT counted once and its status bit set, the first symbol out after the
+       event with GAP, nothing sent before the event out after it, at least four symbols after
+       it. MER within 1 dB of the model over the symbols before the step and over those after
+       the event, and for each of the first four after it. The symbols in between see part of the
+       previous symbol in their window, so their MER is only reported and their CSI is not
+       judged. The branch may come back by a warm verify or, after WARM_FAIL, by a cold start.
+     - Drift past the guard
+     - See results
+   * - ``top_delay_step_2k``
+     - The channel delay steps by 48 samples (3/4 of the guard) after 30 symbols of a 2K GI 1/32
+       stream, which keeps every window inside the cyclic prefix. No LOCK_LOST, slips counted,
+       DELAY_EST back within 1.5 samples of 0 at the end, and MER within 1 dB of the model over
+       the symbols whose model estimate uses pilots from one side of the step only. The CSI of
+       the other symbols is not judged.
+     - Window following a delay step
+     - See results
+   * - ``top_int_fail_2k``
+     - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
+       INT_FAIL must count twice within 40 symbol periods, with its status bit set, while LOCK
+       stays clear, tracking is never reached and no symbol is output. A restart commit of the
+       right map then leads to output with INT_EST exact and MER within 1 dB of the model.
+     - Integer search failure
+     - See results
    * - ``top_acq_4k_guard0`` ... ``guard2``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -541,7 +577,7 @@ restore therefore matches nothing and fails the test. Outside the scan tests
 ``o_retune_req`` must stay low.
 
 For live reconfiguration a case can be split into segments, each with its own bandwidth,
-continual-pilot list, pilot pattern and boost. The front end keeps the rate of the case's
+continual-pilot list, pilot pattern, boost and channel delay. The front end keeps the rate of the case's
 first bandwidth, so the generator resamples a 7 MHz segment by 8/7 and a 6 MHz segment by
 4/3. Firmware follows the transmitter and asks for the restart commit 0.6 of a symbol before
 the switch, so the commit is taken at the boundary of the first symbol of the new segment,
@@ -657,6 +693,18 @@ Corner cases
      - ``top_stall_drop``, ``top_drain_stall_2k``
    * - A wake with drift beyond the guard
      - ``top_wake_drift_2k``
+   * - A timing step past half the guard while tracking, and a channel delay step within it
+     - ``top_drift_2k``, ``top_delay_step_2k``
+   * - An integer search that fails its reliability test
+     - ``top_int_fail_2k``
+
+The interface specification does not say whether the Ng/2 limit of DRIFT applies to the
+movement of the channel or to the smoothed delay after the slips, which is what DELAY_EST shows.
+We assume the latter. Slips follow a 48-sample step in GI 1/32 before the smoothed delay reaches
+32 samples, so ``top_delay_step_2k`` does not ask for DRIFT, and ``top_drift_2k`` uses an
+80-sample step instead. A warm verify looks for the peak within Ng/2 of the predicted boundary,
+which an 80-sample step leaves far behind, so that test accepts a cold start after two failed
+verifications.
 
 The boundary cycle cannot be seen at the ports. ``top_commit_sweep`` places its commits at
 random and hits it only by chance, so ``top_commit_boundary_2k`` times its writes from the

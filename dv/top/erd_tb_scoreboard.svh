@@ -28,6 +28,9 @@
     // Until this cycle a symbol may match nothing and its CSI may miss the model, for a test
     // that measures a loop only after it settles
     longint unsigned unmatched_allowed_until;
+    // Transmitted symbols whose CSI is not judged, for a test whose channel steps
+    int csi_skip_first = 1;
+    int csi_skip_last = 0;
     int last_index;
     int last_epoch;
     bit have_last;
@@ -242,6 +245,7 @@
         real p;
         real csi_design = 0;
         real csi_model = 0;
+        bit csi_judged;
         erd_ref_model::error_vector(symbol, expected.tx, s, e);
         erd_ref_model::reference_errors(expected.tx, g, p);
         signal += s;
@@ -281,10 +285,11 @@
           if (ratio < csi_ratio_low) csi_ratio_low = ratio;
           if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         end
-        check_csi_carriers(symbol, expected);
+        csi_judged = expected.tx.index < csi_skip_first || expected.tx.index > csi_skip_last;
+        if (csi_judged) check_csi_carriers(symbol, expected);
         if ((csi_model - csi_design > 2.0 + 0.1 * csi_design ||
              csi_design - csi_model > 2.0 + 0.1 * csi_design) &&
-            cycle >= unmatched_allowed_until) begin
+            cycle >= unmatched_allowed_until && csi_judged) begin
           csi_failures++;
           tb_error($sformatf(
                    "symbol %0d: CSI average %.2f, model %.2f", symbol.index, csi_design, csi_model

@@ -88,6 +88,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_reconfig.svh"
   `include "dv/top/erd_tb_race.svh"
   `include "dv/top/erd_tb_sco_start.svh"
+  `include "dv/top/erd_tb_seq_events.svh"
 
   // Main sequence
   initial begin
@@ -161,6 +162,9 @@ module erd_tb_top
       "restart_map": test_restart(1);
       "restart_pilot": test_restart(0);
       "commit_nogap": test_commit_nogap();
+      "drift": test_drift();
+      "delay_step": test_delay_step();
+      "int_fail": test_int_fail();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

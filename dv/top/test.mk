@@ -258,3 +258,9 @@ $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set sym
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
 $(eval $(call top_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
+
+# Recovery events: a timing step past half the guard, a channel delay step that the window
+# follows, and integer searches against a carrier map the transmitter does not use
+$(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3100))
+$(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=2900))
+$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +MAX_KCYCLES=3000))

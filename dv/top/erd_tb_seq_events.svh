@@ -1,0 +1,365 @@
+  // Drift past the guard and integer search failure, included in erd_tb_top
+
+  // Event counter watch: the cycle and input line of the first rise of one counter, the
+  // highest DELAY_EST before it and the largest SCO_EST, with the estimates logged once per
+  // symbol period
+  longint unsigned event_seen_cycle;
+  int unsigned event_seen_line;
+  real delay_est_high;
+  real delay_est_last;
+  real sco_ppm_peak;
+
+  task automatic watch_event(int event_index);
+    int last = 0;
+    int polls = 0;
+    event_seen_cycle = 0;
+    delay_est_high   = -1000.0;
+    sco_ppm_peak     = 0.0;
+    forever begin
+      int value;
+      logic [31:0] delay;
+      logic [31:0] sco;
+      logic [31:0] cfo;
+      real sco_ppm;
+      cycles(symbol_cycles() / 16);
+      if (pollers_stop) break;
+      read_count(event_index, value);
+      if (value > last && event_seen_cycle == 0) begin
+        event_seen_cycle = cycle;
+        event_seen_line  = driver.sent;
+      end
+      last = value;
+      read_register(REG_DELAY_EST, delay);
+      read_register(REG_SCO_EST, sco);
+      delay_est_last = real'($signed(delay[15:0])) / 256.0;
+      sco_ppm = real'($signed(sco)) / 1073.741824;
+      if (event_seen_cycle == 0 && delay_est_last > delay_est_high)
+        delay_est_high = delay_est_last;
+      if (sco_ppm > sco_ppm_peak || -sco_ppm > sco_ppm_peak)
+        sco_ppm_peak = sco_ppm < 0 ? -sco_ppm : sco_ppm;
+      if (polls++ % 16 == 0) begin
+        read_register(REG_CFO_EST, cfo);
+        tb_note($sformatf(
+                "input line %0d: DELAY_EST %.2f samples, SCO_EST %.1f ppm, CFO_EST 0x%08h, event count %0d",
+                driver.sent,
+                delay_est_last,
+                sco_ppm,
+                cfo,
+                value
+                ));
+      end
+    end
+  endtask
+
+  // Aggregate MER of the design and of the model over a range of results
+  function automatic string mer_of(int first, int last, output real mer, output real genie_mer);
+    real signal_sum = 0;
+    real error_sum = 0;
+    real genie_sum = 0;
+    for (int i = first; i <= last; i++) begin
+      signal_sum += scoreboard.results[i].signal;
+      error_sum += scoreboard.results[i].error;
+      genie_sum += scoreboard.results[i].genie_error;
+    end
+    mer = error_sum > 0 ? db(signal_sum / error_sum) : 0.0;
+    genie_mer = genie_sum > 0 ? db(signal_sum / genie_sum) : 0.0;
+    return $sformatf("MER %.2f dB, model %.2f dB over %0d symbols", mer, genie_mer, last - first + 1);
+  endfunction
+
+  // Aggregate over the results sent before the step whose estimate uses no pilot after it,
+  // or over those sent far enough after it that the model's estimate uses no pilot before it
+  function automatic string mer_side(int step_index, bit after_step, output real mer,
+                                     output real genie_mer, output int count);
+    real signal_sum = 0;
+    real error_sum = 0;
+    real genie_sum = 0;
+    count = 0;
+    foreach (scoreboard.results[i]) begin
+      int sent = scoreboard.results[i].tx_index;
+      if (after_step ? sent < step_index + 3 : sent + 3 >= step_index) continue;
+      signal_sum += scoreboard.results[i].signal;
+      error_sum += scoreboard.results[i].error;
+      genie_sum += scoreboard.results[i].genie_error;
+      count++;
+    end
+    mer = error_sum > 0 ? db(signal_sum / error_sum) : 0.0;
+    genie_mer = genie_sum > 0 ? db(signal_sum / genie_sum) : 0.0;
+    return $sformatf("MER %.2f dB, model %.2f dB over %0d symbols", mer, genie_mer, count);
+  endfunction
+
+  // The channel delay steps by less than the guard while tracking. Slips move the window after
+  // it, and the loops must not take the step as a frequency or sampling error.
+  task automatic test_delay_step();
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    int step_index = stimulus.segment_first[1];
+    int drifts;
+    int losses;
+    int slips;
+    int count;
+    int poor = 0;
+    real mer;
+    real genie_mer;
+    string summary;
+
+    scoreboard.csi_skip_first = step_index - 3;
+    scoreboard.csi_skip_last = step_index + 2;
+    firmware.configure(stimulus);
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    fork
+      watch_event(4);
+    join_none
+    while (driver.running) @(posedge clk);
+    cycles(4 * symbol_cycles());
+    pollers_stop = 1;
+
+    read_count(4, drifts);
+    read_count(1, losses);
+    read_count(8, slips);
+    foreach (scoreboard.results[i])
+    if (scoreboard.results[i].tx_index >= step_index + 3 &&
+        scoreboard.results[i].mer < scoreboard.results[i].genie_mer - 3.0)
+      poor++;
+    figures.push_back($sformatf(
+                      "SLIP %0d, DELAY_EST up to %.2f samples and %.2f at the end, SCO_EST up to %.1f ppm, DRIFT %0d, LOCK_LOST %0d",
+                      slips,
+                      delay_est_high,
+                      delay_est_last,
+                      sco_ppm_peak,
+                      drifts,
+                      losses
+                      ));
+    expect_that(losses == 0, $sformatf("LOCK_LOST %0d after a delay step", losses));
+    expect_that(slips > 0, "no slip after a delay step");
+    expect_that(delay_est_last <= 1.5 && delay_est_last >= -1.5, $sformatf(
+                "DELAY_EST %.2f samples at the end, the window did not follow", delay_est_last));
+
+    summary = mer_side(step_index, 0, mer, genie_mer, count);
+    figures.push_back({"before the step: ", summary});
+    expect_that(count >= 4 && mer >= genie_mer - margin, {"before the step: ", summary});
+    summary = mer_side(step_index, 1, mer, genie_mer, count);
+    figures.push_back($sformatf("after the step: %s, %0d of them more than 3 dB below the model",
+                                summary, poor));
+    expect_that(count >= 8 && mer >= genie_mer - margin, {"after the step: ", summary});
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
+  // The transmitter's timing steps later by more than the guard while tracking, at the first
+  // symbol of the case's second segment. The symbols between the step and the event see the
+  // previous symbol in their window, so only those before and after are judged.
+  task automatic test_drift();
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    int min_after = plusarg_int("MIN_AFTER", 4);
+    int step_index = stimulus.segment_first[1];
+    real step_1x = real'(stimulus.segment_sample[1]) / 2.0;
+    int period = int'(fft_n(mode_e'(int'(stimulus.param["mode"])))) +
+        int'(stimulus.param["guard_length"]);
+    int drifts;
+    int warm_fails;
+    int losses;
+    int slips;
+    int after_first = -1;
+    int before_last = -1;
+    real event_1x;
+    real mer;
+    real genie_mer;
+    string summary;
+    logic [31:0] sticky;
+
+    scoreboard.csi_skip_first = step_index - 3;
+    scoreboard.csi_skip_last = 32'h7FFF_FFFF;
+    firmware.configure(stimulus);
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    fork
+      poll_verify();
+      watch_event(4);
+    join_none
+    fork
+      begin
+        int position;
+        while (event_seen_cycle == 0 && driver.running) cycles(256);
+        position = stimulus.symbol_at(real'(stimulus.timeline(event_seen_line)) / 2.0);
+        if (event_seen_cycle > 0 && position >= 0)
+          scoreboard.csi_skip_last = stimulus.symbols[position].index;
+      end
+    join_none
+    while (driver.running) @(posedge clk);
+    cycles(4 * symbol_cycles());
+    pollers_stop = 1;
+
+    // Event, counters and the way back
+    read_count(4, drifts);
+    read_count(11, warm_fails);
+    read_count(1, losses);
+    read_count(8, slips);
+    read_register(REG_IRQ_STATUS, sticky);
+    event_1x = real'(stimulus.timeline(event_seen_line)) / 2.0;
+    figures.push_back($sformatf(
+                      "DRIFT %0d, seen %.2f symbol periods after the step, DELAY_EST up to %.2f samples before it, SLIP %0d, SCO_EST up to %.1f ppm, warm verifies %0d, WARM_FAIL %0d, LOCK_LOST %0d",
+                      drifts,
+                      event_seen_cycle > 0 ? (event_1x - step_1x) / real'(period) : -1.0,
+                      delay_est_high,
+                      slips,
+                      sco_ppm_peak,
+                      verify_entries,
+                      warm_fails,
+                      losses
+                      ));
+    expect_that(drifts == 1, $sformatf("DRIFT counted %0d times for one step", drifts));
+    expect_that(sticky[4], "IRQ_STATUS.DRIFT not set");
+    expect_that(event_seen_cycle == 0 || event_1x > step_1x, "DRIFT raised before the step");
+
+    // The first symbol out after the event starts the recovered sequence
+    foreach (scoreboard.results[i]) begin
+      if (event_seen_cycle > 0 && scoreboard.results[i].first_cycle > event_seen_cycle &&
+          after_first < 0)
+        after_first = i;
+      if (scoreboard.results[i].tx_index + 3 < step_index) before_last = i;
+    end
+    expect_that(after_first >= 0, "no symbol out after DRIFT");
+    if (after_first >= 0) begin
+      erd_result first = scoreboard.results[after_first];
+      erd_tx_symbol tx = stimulus.symbols[stimulus.find(first.tx_index)];
+      int guard_samples = int'(guard_len(mode_e'(tx.mode), guard_e'(tx.guard)));
+      real lead = guard_samples < 64 ? 8.0 : real'(guard_samples / 8);
+      figures.push_back($sformatf(
+                        "first symbol after DRIFT sent as %0d, its window %.2f symbol periods after the event",
+                        first.tx_index,
+                        (tx.useful - lead - event_1x) / real'(period)
+                        ));
+      expect_that(first.gap, $sformatf("symbol %0d, first after DRIFT, without GAP", first.index));
+
+      // A symbol in flight at the event is flushed, so nothing captured before it follows
+      for (int i = after_first; i < scoreboard.results.size(); i++) begin
+        erd_tx_symbol later = stimulus.symbols[stimulus.find(scoreboard.results[i].tx_index)];
+        expect_that(later.boundary > event_1x - real'(period) / 8.0, $sformatf(
+                    "symbol %0d sent at 1x sample %.0f, before the DRIFT at %.0f, is out after it",
+                    scoreboard.results[i].index,
+                    later.boundary,
+                    event_1x
+                    ));
+      end
+
+      // Good symbols after the recovery
+      expect_that(scoreboard.results.size() - after_first >= min_after, $sformatf(
+                  "%0d symbols out after DRIFT, %0d needed",
+                  scoreboard.results.size() - after_first,
+                  min_after
+                  ));
+      summary = mer_of(after_first, scoreboard.results.size() - 1, mer, genie_mer);
+      figures.push_back({"after DRIFT: ", summary});
+      expect_that(mer >= genie_mer - margin, {"after DRIFT: ", summary});
+      check_first_after(after_first, 4, margin, "after DRIFT");
+    end
+
+    // Good symbols before the step, and the ones whose estimate spans it
+    expect_that(before_last >= 3, $sformatf(
+                "%0d symbols out before the step reached the estimate", before_last + 1));
+    if (before_last >= 0) begin
+      summary = mer_of(0, before_last, mer, genie_mer);
+      figures.push_back({"before the step: ", summary});
+      expect_that(mer >= genie_mer - margin, {"before the step: ", summary});
+    end
+    if (after_first > before_last + 1) begin
+      summary = mer_of(before_last + 1, after_first - 1, mer, genie_mer);
+      figures.push_back({"between the step and the event (not judged): ", summary});
+    end
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
+  // Integer search against a carrier map that the transmitter does not use, then a restart
+  // commit of the right map
+  task automatic test_int_fail();
+    int fails_wanted = plusarg_int("INT_FAILS", 2);
+    int fail_periods = plusarg_int("FAIL_PERIODS", 40);
+    int min_symbols = plusarg_int("MIN_SYMBOLS", 6);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    int count = int'(stimulus.param["carriers"]);
+    int fails = 0;
+    int locks;
+    longint unsigned fail_cycles[$];
+    longint unsigned start;
+    bit [15:0] states_seen = '0;
+    bit lock_seen = 0;
+    logic [31:0] status;
+    logic [31:0] sticky;
+    logic [31:0] data;
+
+    // Evenly spaced list clear of both band edges, which every map of the case holds
+    firmware.configure(stimulus);
+    for (int i = 0; i < 45; i++)
+      apb.write_ok(REG_MAP + 12'(4 * i), 32'(19 + (i * (count - 39)) / 44));
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+
+    // Failed searches while nothing leaves
+    start = cycle;
+    while (fails < fails_wanted && cycle - start < longint'(fail_periods) * symbol_cycles()) begin
+      int value;
+      cycles(symbol_cycles() / 8);
+      firmware.read_status(status);
+      states_seen[status[11:8]] = 1'b1;
+      lock_seen |= status[0];
+      read_count(7, value);
+      if (value > fails) fail_cycles.push_back(cycle);
+      fails = value;
+    end
+    read_register(REG_IRQ_STATUS, sticky);
+    read_count(0, locks);
+    begin
+      string states = "";
+      for (int s = 0; s < 16; s++) if (states_seen[s]) states = {states, $sformatf(" %0d", s)};
+      figures.push_back($sformatf(
+                        "INT_FAIL %0d in %.1f symbol periods with the wrong map, %s apart, ACQ_STATE seen%s, LOCK_ACQUIRED %0d, %0d symbols out",
+                        fails,
+                        real'(cycle - start) / real'(symbol_cycles()),
+                        fail_cycles.size() > 1 ? $sformatf(
+                            "%.2f periods",
+                            real'(fail_cycles[1] - fail_cycles[0]) / real'(symbol_cycles())
+                        ) : "not twice",
+                        states,
+                        locks,
+                        scoreboard.checked
+                        ));
+    end
+    expect_that(fails >= fails_wanted, $sformatf(
+                "INT_FAIL %0d within %0d symbol periods, %0d expected",
+                fails,
+                fail_periods,
+                fails_wanted
+                ));
+    expect_that(sticky[7], "IRQ_STATUS.INT_FAIL not set");
+    expect_that(!lock_seen && locks == 0, "LOCK set with a carrier map the transmitter does not use");
+    expect_that(!states_seen[ACQ_TRACK] && !states_seen[ACQ_LOCKED],
+                "tracking reached with a carrier map the transmitter does not use");
+    expect_that(scoreboard.checked == 0, $sformatf(
+                "%0d symbols out after a failed integer search", scoreboard.checked));
+
+    // The right map, and acquisition to output
+    firmware.load_map(stimulus);
+    firmware.commit();
+    wait_symbols(min_symbols, longint'(fail_periods) * symbol_cycles());
+    driver.stop();
+    read_register(REG_INT_EST, data);
+    figures.push_back($sformatf(
+                      "after the map commit: %0d symbols out, INT_EST %0d (sent %.2f carriers), %s",
+                      scoreboard.checked,
+                      $signed(data[6:0]),
+                      stimulus.param["cfo_carriers"],
+                      scoreboard.mer_summary()
+                      ));
+    expect_that(scoreboard.checked >= min_symbols, $sformatf(
+                "%0d symbols out after the map commit, %0d expected",
+                scoreboard.checked,
+                min_symbols
+                ));
+    expect_that(int'($signed(data[6:0])) == $rtoi($floor(stimulus.param["cfo_carriers"] + 0.5)),
+                $sformatf("INT_EST %0d", $signed(data[6:0])));
+    if (scoreboard.checked > 0)
+      expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
+                  "MER %.2f dB, model %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
+  endtask
