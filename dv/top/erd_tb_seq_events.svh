@@ -1,4 +1,4 @@
-  // Drift past the guard and integer search failure, included in erd_tb_top
+  // Timing and delay steps and a failed integer search, included in erd_tb_top
 
   // Event counter watch: the cycle and input line of the first rise of one counter, the
   // highest DELAY_EST before it and the largest SCO_EST, with the estimates logged once per
