@@ -240,6 +240,8 @@ def segment_settings(case, carrier_map, map_dir):
                          "sp_shift": seg.get("sp_shift", case["sp_shift"]),
                          "boost_q14": seg.get("boost_q14", case["boost_q14"]),
                          "boost": seg.get("boost_q14", case["boost_q14"]) / 16384.0,
+                         "delay": seg.get("delay", 0),
+                         "late": seg.get("late", 0),
                          "map_name": map_name,
                          "map": carrier_map if map_name == case["carrier_map"]
                          else load_carrier_map(map_dir / map_name)})
@@ -290,21 +292,41 @@ def generate(case, out_dir, map_dir):
     stretches = []
     records = []
     index = case["first_index"] - lead
+    # A segment delay is a channel delay that steps at the segment's first symbol, and a
+    # segment's late is a step of the transmitter's own timing. Either way that symbol takes the
+    # extra samples as a longer prefix. The truth stays on the transmitter's grid, so it follows
+    # a late step but not a delay step.
+    delay_now = 0
+    late_now = 0
     for mode, guard, kept, number in plan:
         setting = settings[number]
         values, kinds = transmitter.carriers(mode, index, setting)
         wave = transmitter.waveform(mode, guard, values)
+        step = 2 * (setting["delay"] - delay_now + setting["late"] - late_now)
+        if setting["delay"] < delay_now or setting["late"] < late_now:
+            raise ValueError(f"segment {number}: a delay or a late step may only grow")
+        if 2 * (setting["delay"] - delay_now) > len(wave) - 2 * CARRIERS[mode]:
+            raise ValueError(f"segment {number}: a delay may grow by at most one guard")
+        if (setting["delay"] or setting["late"]) and setting["bw"] != case["bw"]:
+            raise ValueError(f"segment {number}: a delay needs the case's own bandwidth")
+        if step > 0:
+            useful = wave[-2 * CARRIERS[mode]:]
+            prefix = np.arange(len(useful) - len(wave) - step, 0) % len(useful)
+            wave = np.concatenate([useful[prefix], useful])
         if kept:
             records.append({"index": index, "mode": mode, "guard": guard, "segment": number,
                             "stretch": PERIOD_US[setting["bw"]] / period_us,
+                            "delay": setting["delay"], "lead": step,
                             "values": values, "kinds": kinds})
+        delay_now = setting["delay"]
+        late_now = setting["late"]
         pieces.append(wave)
         stretches.append(PERIOD_US[setting["bw"]] / period_us)
         index += 1
     tx, starts = to_front_end(pieces, stretches)
     kept_starts = [start for start, step in zip(starts, plan) if step[2]]
     for rec, start in zip(records, kept_starts):
-        rec["start"] = start
+        rec["start"] = start + rec["lead"] - 2 * rec["delay"]
     origin = int(records[0]["start"]) - 2 * case["timing_offset"]
 
     # Tone amplitude that gives unit mean power for the first mode
@@ -380,7 +402,8 @@ def generate(case, out_dir, map_dir):
             taps = doppler.gains_at(origin + useful + size)[:, 0]
         else:
             taps = gains
-        response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps))) / (2 * size * stretch)) @ taps
+        response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps)) + 2 * rec["delay"])
+                          / (2 * size * stretch)) @ taps
         if truth and not switch_sample and (mode, guard) != (truth[-1]["mode"], truth[-1]["guard"]):
             switch_sample = int(start * rate)
         if truth and rec["segment"] != truth[-1]["segment"]:
