@@ -530,8 +530,7 @@ while tracking, whether ``LOCK`` was yet set or not, clear it, raise
 ``LOCK_LOST``, flush the symbols in flight and restart cold acquisition with
 the mode kept. With ``AUTO`` every failed lock test also flushes the symbols
 in flight, because their channel estimates would use pilots of a changed
-transmitter, so the next output symbol carries ``GAP``. A monitor verdict and
-a loss of lock in the same clock count as one ``MODE_CHANGE``.
+transmitter, so the next output symbol carries ``GAP``.
 
 With noise alone in both symbols, the default ``LOCK_FRAC`` of 0x80 (one half)
 must let at most one symbol pair in 1,000 pass the lock test, in every mode.
@@ -700,6 +699,24 @@ raised, the symbols in flight are flushed and cold acquisition runs again.
 The next header carries ``GAP`` and the new mode. With ``AUTO`` clear the
 monitor is off and mode and guard come from ``MODE``.
 
+A transmitter change often fails the lock test before the monitor has seen
+enough rounds. The branch then raises ``LOCK_LOST`` and detects again. To
+count the change all the same, the branch keeps the pair it tracked last.
+When a cold acquisition with ``AUTO`` starts tracking in another pair,
+``MODE_CHANGE`` is raised as tracking starts. So every change of mode or guard
+raises ``MODE_CHANGE`` exactly once, from the monitor or from the
+re-acquisition, whichever comes first. A monitor verdict and a loss of lock
+in the same clock count as one ``MODE_CHANGE`` and no ``LOCK_LOST``.
+
+The kept pair is dropped by a monitor verdict, because that change has been
+counted, and by a restart commit, by clearing ``ENABLE``, by a park and by a
+restore, because the next acquisition then follows firmware. Sleep, a
+dropout, drift, failed warm starts and an FFT overrun keep it. For example,
+a 2K transmitter moving from GI 1/32 to GI 1/8 fails ``N_LOSS`` lock tests
+(``LOCK_LOST``), and ``MODE_CHANGE`` follows when the cold acquisition tracks
+at GI 1/8. Had the detection found GI 1/32 again, nothing more would be
+raised.
+
 Sleep and wake
 --------------
 
@@ -819,8 +836,10 @@ without firmware.
      - Flush, cold acquisition with the mode kept (or detected again with
        ``AUTO``), ``GAP``
    * - ``MODE_CHANGE``
-     - The monitor, with ``AUTO``
-     - Flush, cold acquisition with detection, ``GAP``
+     - With ``AUTO``, the monitor, or a cold acquisition that tracks in
+       another pair than the one last tracked (see `Blind detection`_)
+     - After a monitor verdict flush, cold acquisition with detection,
+       ``GAP``. After a re-acquisition nothing more
    * - ``DRIFT``
      - Smoothed delay beyond ±Ng/2
      - Flush, warm verify, ``GAP``

@@ -490,6 +490,8 @@ module erd_acq
       .i_restart        (i_restart),
       .i_fft_overrun    (i_fft_overrun),
       .i_auto_mode      (current.auto_mode && !scan_restored),
+      .i_mode           (mode_r),
+      .i_guard          (guard_r),
       .i_mon_periods    (current.mon_periods),
       .i_n_loss         (current.n_loss),
       .i_lock_frac      (current.lock_frac),

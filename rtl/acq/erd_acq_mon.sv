@@ -3,31 +3,42 @@
 // against N_LOSS, and with blind detection every monitor round that names
 // another mode or guard counts against MON_PERIODS. The first pilot check of
 // a warm start is judged on its own, since one failure there fails the verify.
-module erd_acq_mon (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_tracking,
-    input  logic        i_locked,
-    input  logic        i_warm_check,
-    input  logic        i_clear,
+// We also keep the pair last tracked, so that a change which only showed up
+// as a loss of lock is counted when cold acquisition tracks in another pair.
+module erd_acq_mon
+  import erd_pkg::*;
+(
+    input  logic          i_clk,
+    input  logic          i_rst_n,
+    input  logic          i_tracking,
+    input  logic          i_locked,
+    input  logic          i_warm_check,
+    input  logic          i_clear,
     // Bank fields
-    input  logic [ 3:0] i_n_loss,
-    input  logic [ 3:0] i_mon_periods,
-    input  logic        i_auto,
+    input  logic   [ 3:0] i_n_loss,
+    input  logic   [ 3:0] i_mon_periods,
+    input  logic          i_auto,
     // Reports
-    input  logic        i_track_en,
-    input  logic [ 7:0] i_lock_frac,
-    input  logic        i_lock_valid,
-    input  logic [31:0] i_lock_corr,
-    input  logic [31:0] i_lock_energy,
-    input  logic        i_round_valid,
-    input  logic        i_round_differs,
+    input  logic          i_track_en,
+    input  logic   [ 7:0] i_lock_frac,
+    input  logic          i_lock_valid,
+    input  logic   [31:0] i_lock_corr,
+    input  logic   [31:0] i_lock_energy,
+    input  logic          i_round_valid,
+    input  logic          i_round_differs,
+    // Pair in use
+    input  mode_e         i_mode,
+    input  guard_e        i_guard,
+    input  logic          i_tracking_start,
+    input  logic          i_cold_tracking,
+    input  logic          i_forget,
     // Verdicts
-    output logic        o_lock_gained,
-    output logic        o_check_failed,
-    output logic        o_lock_fail,
-    output logic        o_lock_lost,
-    output logic        o_mode_change
+    output logic          o_lock_gained,
+    output logic          o_check_failed,
+    output logic          o_lock_fail,
+    output logic          o_lock_lost,
+    output logic          o_mode_change,
+    output logic          o_pair_changed
 );
 
   localparam int unsigned LOCK_W = 40;
@@ -95,11 +106,49 @@ module erd_acq_mon (
     end
   end
 
+  // Pair last tracked. Firmware breaks and a monitor verdict drop it, the
+  // latter because that change has been counted already.
+  mode_e  kept_mode_r;
+  guard_e kept_guard_r;
+  logic   kept_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_forget || o_mode_change) begin
+      kept_valid_r <= 1'b0;
+    end else if (i_tracking_start) begin
+      kept_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tracking_start) begin
+      kept_mode_r  <= i_mode;
+      kept_guard_r <= i_guard;
+    end
+  end
+
+  assign o_pair_changed = i_tracking_start && i_cold_tracking && i_auto && kept_valid_r
+      && (i_mode != kept_mode_r || i_guard != kept_guard_r);
+
 `ifndef SYNTHESIS
   a_one_verdict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(o_lock_gained && (o_check_failed || o_lock_lost)))
   else $error("erd_acq_mon: lock gained and lost in one report");
+
+  a_pair_change_counted_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pair_changed && !i_forget |=> kept_valid_r && kept_mode_r == $past(
+      i_mode
+  ) && kept_guard_r == $past(
+      i_guard
+  ))
+  else $error("erd_acq_mon: mode change not taken as the new pair");
+
+  a_pair_change_from_cold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pair_changed |-> i_tracking_start && !i_tracking && !o_mode_change)
+  else $error("erd_acq_mon: pair change outside the start of tracking");
 `endif
 
 endmodule

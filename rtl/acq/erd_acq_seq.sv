@@ -15,6 +15,8 @@ module erd_acq_seq
     input  logic                        i_fft_overrun,
     // Bank fields
     input  logic                        i_auto_mode,
+    input  mode_e                       i_mode,
+    input  guard_e                      i_guard,
     input  logic        [          3:0] i_mon_periods,
     input  logic        [          3:0] i_n_loss,
     input  logic        [          7:0] i_lock_frac,
@@ -162,29 +164,36 @@ module erd_acq_seq
   logic lock_fail;
   logic lock_loss;
   logic mode_change;
+  logic pair_changed;
 
   erd_acq_mon u_mon (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_tracking     (tracking),
-      .i_locked       (ctl_r.state == ACQ_LOCKED),
-      .i_warm_check   (ctl_r.warm_check),
-      .i_clear        (tracking_start || go_cold),
-      .i_n_loss       (i_n_loss),
-      .i_mon_periods  (i_mon_periods),
-      .i_auto         (auto_r),
-      .i_track_en     (ctl_r.track_en),
-      .i_lock_frac    (i_lock_frac),
-      .i_lock_valid   (i_lock_valid),
-      .i_lock_corr    (i_lock_corr),
-      .i_lock_energy  (i_lock_energy),
-      .i_round_valid  (i_round_valid),
-      .i_round_differs(i_round_differs),
-      .o_lock_gained  (lock_gained),
-      .o_check_failed (check_failed),
-      .o_lock_fail    (lock_fail),
-      .o_lock_lost    (lock_loss),
-      .o_mode_change  (mode_change)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tracking      (tracking),
+      .i_locked        (ctl_r.state == ACQ_LOCKED),
+      .i_warm_check    (ctl_r.warm_check),
+      .i_clear         (tracking_start || go_cold),
+      .i_n_loss        (i_n_loss),
+      .i_mon_periods   (i_mon_periods),
+      .i_auto          (auto_r),
+      .i_track_en      (ctl_r.track_en),
+      .i_lock_frac     (i_lock_frac),
+      .i_lock_valid    (i_lock_valid),
+      .i_lock_corr     (i_lock_corr),
+      .i_lock_energy   (i_lock_energy),
+      .i_round_valid   (i_round_valid),
+      .i_round_differs (i_round_differs),
+      .i_mode          (i_mode),
+      .i_guard         (i_guard),
+      .i_tracking_start(tracking_start),
+      .i_cold_tracking (ctl_r.state == ACQ_FRAC2),
+      .i_forget        (i_restart || !i_enable || i_park_start || i_restore_start),
+      .o_lock_gained   (lock_gained),
+      .o_check_failed  (check_failed),
+      .o_lock_fail     (lock_fail),
+      .o_lock_lost     (lock_loss),
+      .o_mode_change   (mode_change),
+      .o_pair_changed  (pair_changed)
   );
 
   // Acquisition steps, lock and warm gaps
@@ -309,6 +318,7 @@ module erd_acq_seq
       pulse_r              <= pulse_nxt;
       pulse_r.verify_abort <= pulse_nxt.verify_abort && !pulse_nxt.verify_start;
       events_r             <= events_nxt;
+      events_r.mode_change <= events_nxt.mode_change || pair_changed;
       events_r.slip        <= slip_issue;
       slip_valid_r         <= slip_issue;
     end
@@ -408,6 +418,10 @@ module erd_acq_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(events_r.lock_lost && events_r.mode_change))
   else $error("erd_acq_seq: one restart counted twice");
+
+  a_mode_change_auto :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) events_r.mode_change |-> $past(auto_r))
+  else $error("erd_acq_seq: mode change counted without blind detection");
 
   a_drain_before_launch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ctl_r.restart_drain |-> !ctl_r.launch)
