@@ -50,7 +50,9 @@ module erd_acq_win
 
   assign start_sum = (POS_W + 1)'(i_theta) + (POS_W + 1)'(i_guard_size)
       - (POS_W + 1)'(i_guard_size >> BACKOFF_SHIFT);
-  assign start = i_valid && i_plan && i_pos == start_pos_r;
+  // A flush in automatic mode keeps the plan, so it can meet the start. We
+  // hold the start back then, and the window of that period is not captured.
+  assign start = i_valid && i_plan && !i_abort && i_pos == start_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (i_setup) begin
