@@ -287,7 +287,8 @@ module erd_acq_flow
       ctl.warm_failed = 1'b0;
     end
 
-    // Dropout, and the input coming back
+    // Dropout, and the input coming back. A verify that drift started in
+    // the same clock waits for the input as well.
     if (i_dropout) begin
       events.dropout = 1'b1;
       if (warm_ok) begin
@@ -295,6 +296,7 @@ module erd_acq_flow
         ctl.state = ACQ_VERIFY;
         ctl.step = STEP_A;
         pulse.coast_start = 1'b1;
+        pulse.verify_start = 1'b0;
         pulse.verify_abort = 1'b1;
         ctl.resume = 1'b0;
         if (tracking) begin
@@ -313,7 +315,8 @@ module erd_acq_flow
       ctl.resume = 1'b0;
     end
 
-    // A failed verify retries once, the second falls back to cold
+    // A failed verify retries once, the second falls back to cold. A dropout
+    // in the same clock has started a coast, so the retry waits for input.
     if (verify_fail) begin
       if (i_ctl.warm_failed) begin
         events.warm_fail = 1'b1;
@@ -321,8 +324,10 @@ module erd_acq_flow
       end else begin
         ctl.warm_failed = 1'b1;
         ctl.state = ACQ_VERIFY;
-        ctl.step = STEP_B;
-        pulse.verify_start = 1'b1;
+        if (!pulse.coast_start) begin
+          ctl.step = STEP_B;
+          pulse.verify_start = 1'b1;
+        end
       end
     end
 
