@@ -137,6 +137,8 @@ module erd_acq_sleep (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> !o_pwr_sleep)
   else $error("erd_acq_sleep: SRAM sleep requested for a restart drain");
 
+  // A cold sleep that cuts a restart drain short comes with a flush of the
+  // held symbols, so it powers down at once like any other cold sleep
   a_power_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_pwr_sleep
@@ -144,7 +146,9 @@ module erd_acq_sleep (
       state_r
   ) == SLP_DRAIN || $past(
       state_r
-  ) == SLP_IDLE)
+  ) == SLP_IDLE || $past(
+      restart_r && i_start && !i_warm
+  ))
   else $error("erd_acq_sleep: power down before the drain ended");
 
   a_drain_once :
