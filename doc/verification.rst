@@ -575,6 +575,106 @@ skipped or taken-back symbol leaves. At the real carrier counts the bounded run 
 no output, because a symbol is read out only once it is whole, and checks admission, the free
 count and the bank holds of the first symbol.
 
+Sleep at any clock
+^^^^^^^^^^^^^^^^^^
+
+``top_sleep_race_2k`` places ``CTRL.SLEEP`` at 12 clocks around one boundary. The proof
+``erd_acq_sleep`` covers every clock. It runs on a small build of the sequencing part of
+``erd_acq``: ``erd_acq_seq`` with its flow, break, monitor and slip parts, ``erd_acq_sleep``
+and ``erd_acq_win``, all read unchanged. The harness (``formal/erd_acq_sleep_formal.sv``)
+changes the following:
+
+* The symbol timer is a model with a period of 6 ticks (FFT size 4, guard 2). It follows
+  ``erd_acq_timer`` for the tick, the coast, the boundary at the timing estimate and the
+  verify jump. The position after a relaunch, the position of a jump, the measured rate and
+  the dropout verdict are free. The timing estimate is free but fixed after reset.
+* Correlator results, pilot answers, warm-verify results, slip requests, drift, ``ENABLE``,
+  restart commits, FFT overruns and the bank fields are free inputs. The lock energy is tied
+  to 1, so the free correlation and ``LOCK_FRAC`` decide each lock test.
+* Park and restore are tied off. The scan context has its own proof.
+
+The surroundings must keep these rules, which the Verilator run checks as assertions:
+
+* while the timer runs, a tick (a sample, or a virtual sample while coasting) comes at least
+  every 2 clocks;
+* a lock report comes only for a data window that opened and was not flushed since, as the
+  pilot unit reports one per symbol;
+* a drain ends at most 4 clocks after it starts, and no drain ends that was not started;
+* the SRAM groups report asleep at most 4 clocks after the request, and ready at most 4
+  clocks after the wake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Meaning
+   * - ``a_sleep_woken``
+     - A wake that is still running when ``CTRL.SLEEP`` is set again ends within 8 clocks
+   * - ``a_sleep_taken``
+     - A held request puts the sequencer into its sleep state within 30 clocks
+   * - ``a_sleep_settled``
+     - From there the block is asleep within 40 clocks
+   * - ``a_sleep_forward``
+     - A held request never goes back to an earlier of these three legs, and asleep stays
+       asleep
+   * - ``a_no_window_start_asleep``
+     - No window opens while the sequencer is in the sleep state
+   * - ``a_no_window_asleep``
+     - No window sample leaves while ``STATUS.ASLEEP`` is set
+   * - ``a_verify_with_input``
+     - A warm verify never starts while the timer coasts or starts to coast
+   * - ``a_gap_after_skip``
+     - A window whose index does not follow the last one carries ``GAP`` (low four index
+       bits compared)
+
+Together the first four give the bound. A sleep written at any clock, and held, is asleep
+within 8 + 30 + 40 = 78 clocks. We prove the legs one by one because ``abc pdr`` had not
+closed a single 60-clock count after 4.7 CPU-minutes, when we stopped it. The
+Verilator run checks the whole count as ``a_sleep_completes``. The proof is unbounded
+(``abc pdr``). The limits come from the worst case of each leg. Taking the sleep waits for a
+pending data window to open, which can take a second period when a flush holds the start back.
+Settling waits for two boundaries, the drain and the power-down.
+
+The Verilator run ``sim_acq_sleep`` drives the same harness for 400,000 clocks with random
+answers, about one sample per two clocks and the unit assertions on. Every sleep write is
+placed at a random clock from 0 to 23 after a boundary while tracking, or at any clock, or a few
+clocks after a wake. It passes only with more than 200 warm and 50 cold sleeps, 50 written
+while a window plan was pending, 5 in the clock of a boundary, 5 during a wake, all 24 offsets
+and 1,000 windows.
+
+The proof and the Verilator run found three faults, now fixed in the RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Fix and check
+   * - In automatic mode a failed lock test flushes and keeps the window plan. A flush in
+       the clock of the window start lost that window, while the sequencer took it as opened
+       and cleared ``GAP``, so the next window skipped an index without ``GAP``.
+     - ``erd_acq_win`` holds the start back during a flush. Found by ``a_no_start_on_abort``
+       in the Verilator run, now checked by ``a_gap_after_skip``.
+   * - A dropout in the clock of a failed verify started the verify retry while the timer
+       began to coast, so a coasting verify could pass and plan windows without input.
+     - The retry waits for the input. Found by ``a_no_plan_asleep`` in the Verilator run,
+       checked by ``a_verify_with_input``.
+   * - A dropout in the clock of drift past the guard left the verify start of the drift
+       standing.
+     - The dropout cancels it. Found by ``a_verify_with_input`` in the proof.
+
+The run also showed that a cold sleep during a restart drain asks for SRAM sleep straight from
+the wait for the drain. This is intended, since the cold sleep flushes the held symbols, and
+``a_power_after_drain`` of ``erd_acq_sleep`` now allows it.
+
+Two cases lie outside the proof. A sleep written while a park waits for its drain or for the
+tuner is held until the park has reached the scanned channel, so with a tuner that never
+answers it never completes. A warm sleep waits for two boundaries of real samples, because the
+coast starts only after the drain. If the input stops right after ``CTRL.SLEEP`` is written,
+no boundary comes, the dropout watch is off in the sleep state, and the block waits for the
+input. The specification does not say how long the input must run after the write.
+
 Pilot unit limits
 -----------------
 

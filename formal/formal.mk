@@ -107,3 +107,14 @@ $(eval $(call formal_proof,erd_acq_ctx,erd_acq_ctx,,$(FORMAL_CTX_SRC)))
 $(eval $(call formal_sim,sim_acq_ctx,tb_erd_acq_ctx_formal,$(FORMAL_CTX_SRC),))
 formal: $(FORMAL_DIR)/results/erd_acq_ctx.result $(FORMAL_DIR)/results/sim_acq_ctx.result
 
+
+# Sleep sequencing: a sleep written at any clock completes, no window asleep
+FORMAL_SLEEP_SRC := rtl/common/erd_pkg.sv rtl/acq/erd_acq_pkg.sv rtl/acq/erd_acq_slip.sv \
+	rtl/acq/erd_acq_mon.sv rtl/acq/erd_acq_flow.sv rtl/acq/erd_acq_break.sv rtl/acq/erd_acq_seq.sv \
+	rtl/acq/erd_acq_sleep.sv rtl/acq/erd_acq_win.sv formal/erd_acq_sleep_props.sv \
+	formal/erd_acq_sleep_formal.sv
+FORMAL_CHECKS += erd_acq_sleep sim_acq_sleep
+
+$(eval $(call formal_proof,erd_acq_sleep,erd_acq_sleep,prove,$(FORMAL_SLEEP_SRC)))
+$(eval $(call formal_sim,sim_acq_sleep,tb_erd_acq_sleep_formal,$(FORMAL_SLEEP_SRC),))
+formal: $(FORMAL_DIR)/results/erd_acq_sleep.result $(FORMAL_DIR)/results/sim_acq_sleep.result

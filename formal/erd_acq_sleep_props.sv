@@ -1,0 +1,282 @@
+// Sleep completion and no window while asleep, with the surroundings that
+// the small build of the sequencer relies on
+module erd_acq_sleep_props
+  import erd_pkg::*;
+#(
+    parameter int unsigned TICK_GAP = 2,
+    parameter int unsigned DRAIN_MAX = 4,
+    parameter int unsigned PWR_MAX = 4,
+    parameter int unsigned WAKE_MAX = 8,
+    parameter int unsigned TAKE_MAX = 30,
+    parameter int unsigned SETTLE_MAX = 40
+) (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_sleep,
+    input logic                       i_run,
+    input logic                       i_tick,
+    input logic                       i_data_start,
+    input logic                       i_flush,
+    input logic                       i_lock_valid,
+    input logic                       i_drain,
+    input logic                       i_drain_done,
+    input logic                       i_pwr_sleep,
+    input logic                       i_pwr_down,
+    input logic                       i_pwr_ready,
+    input acq_state_e                 i_state,
+    input logic                       i_asleep,
+    input logic                       i_waking,
+    input logic                       i_coasting,
+    input logic                       i_coast_start,
+    input logic                       i_verify_start,
+    input logic                       i_win_start,
+    input logic                       i_win_valid,
+    input logic       [SYM_IDX_W-1:0] i_win_index,
+    input logic                       i_win_gap
+);
+
+  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned BOUND = WAKE_MAX + TAKE_MAX + SETTLE_MAX;
+  localparam int unsigned BOUND_W = $clog2(BOUND + 1);
+
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  // Clocks since the last tick while the timer runs
+  logic [WAIT_W-1:0] tick_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_tick) begin
+      tick_wait_r <= '0;
+    end else if (tick_wait_r != '1) begin
+      tick_wait_r <= tick_wait_r + 1'b1;
+    end
+  end
+
+  // Data windows whose lock report is still to come. A flush drops them
+  // from the pipeline, and their reports with them.
+  localparam int unsigned OWED_W = 3;
+
+  logic [OWED_W-1:0] reports_owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      reports_owed_r <= '0;
+    end else if (i_data_start && !i_lock_valid && reports_owed_r != '1) begin
+      reports_owed_r <= reports_owed_r + 1'b1;
+    end else if (i_lock_valid && !i_data_start && reports_owed_r != '0) begin
+      reports_owed_r <= reports_owed_r - 1'b1;
+    end
+  end
+
+  // Drain in progress and its age
+  logic draining_r;
+  logic [WAIT_W-1:0] drain_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_drain_done) begin
+      draining_r   <= 1'b0;
+      drain_wait_r <= '0;
+    end else begin
+      if (i_drain) begin
+        draining_r <= 1'b1;
+      end
+      if (draining_r && drain_wait_r != '1) begin
+        drain_wait_r <= drain_wait_r + 1'b1;
+      end
+    end
+  end
+
+  // Clocks the SRAM power request has stayed where it is
+  logic pwr_sleep_r;
+  logic [WAIT_W-1:0] pwr_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    pwr_sleep_r <= i_pwr_sleep;
+    if (!i_rst_n || i_pwr_sleep != pwr_sleep_r) begin
+      pwr_wait_r <= '0;
+    end else if (pwr_wait_r != '1) begin
+      pwr_wait_r <= pwr_wait_r + 1'b1;
+    end
+  end
+
+  // Clocks since the sleep request, saturating at the bound
+  logic [BOUND_W-1:0] sleep_clocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_sleep) begin
+      sleep_clocks_r <= '0;
+    end else if (sleep_clocks_r != BOUND_W'(BOUND)) begin
+      sleep_clocks_r <= sleep_clocks_r + 1'b1;
+    end
+  end
+
+  // Legs of a held request: a wake that was still running, the sequencer
+  // taking the sleep, and the drain and power-down up to asleep
+  localparam int unsigned LEG_W = 8;
+
+  logic waking;
+  logic taking;
+  logic settling;
+  logic [LEG_W-1:0] waking_r;
+  logic [LEG_W-1:0] taking_r;
+  logic [LEG_W-1:0] settling_r;
+  logic taking_last_r;
+  logic settling_last_r;
+  logic asleep_last_r;
+  logic leg_back;
+
+  assign waking   = i_rst_n && i_sleep && i_state == ACQ_SLEEP && i_waking;
+  assign taking   = i_rst_n && i_sleep && i_state != ACQ_SLEEP;
+  assign settling = i_rst_n && i_sleep && i_state == ACQ_SLEEP && !i_waking && !i_asleep;
+
+  always_ff @(posedge i_clk) begin
+    waking_r <= (waking && waking_r != '1) ? waking_r + 1'b1 : waking ? waking_r : '0;
+    taking_r <= (taking && taking_r != '1) ? taking_r + 1'b1 : taking ? taking_r : '0;
+    settling_r <= (settling && settling_r != '1) ? settling_r + 1'b1 : settling ? settling_r : '0;
+    taking_last_r <= taking;
+    settling_last_r <= settling;
+    asleep_last_r <= i_rst_n && i_sleep && i_asleep;
+  end
+
+  // A held request never goes back to an earlier leg
+  assign leg_back = i_rst_n && i_sleep && ((taking_last_r && waking)
+      || (settling_last_r && (waking || taking)) || (asleep_last_r && !i_asleep));
+
+  // Index of the last window, for the gap flag. The low four bits are
+  // enough to see a skipped window and keep the proof quick.
+  localparam int unsigned INDEX_BITS = 4;
+
+  logic index_seen_r;
+  logic [INDEX_BITS-1:0] index_last_r;
+  logic index_skipped;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      index_seen_r <= 1'b0;
+    end else if (i_win_start) begin
+      index_seen_r <= 1'b1;
+      index_last_r <= i_win_index[INDEX_BITS-1:0];
+    end
+  end
+
+  assign index_skipped = i_win_start && index_seen_r
+      && i_win_index[INDEX_BITS-1:0] != index_last_r + 1'b1 && !i_win_gap;
+
+  // Rules of the surroundings
+  logic report_stray;
+  logic tick_late;
+  logic drain_late;
+  logic drain_stray;
+  logic down_late;
+  logic ready_late;
+
+  assign report_stray = i_rst_n && i_lock_valid && reports_owed_r == '0;
+  assign tick_late = i_rst_n && i_run && 32'(tick_wait_r) >= TICK_GAP - 1 && !i_tick;
+  assign drain_late = i_rst_n && draining_r && 32'(drain_wait_r) >= DRAIN_MAX - 1 && !i_drain_done;
+  assign drain_stray = i_rst_n && i_drain_done && !draining_r;
+  assign down_late = i_rst_n && i_pwr_sleep && pwr_sleep_r && 32'(pwr_wait_r) >= PWR_MAX - 1
+      && !i_pwr_down;
+  assign ready_late = i_rst_n && !i_pwr_sleep && !pwr_sleep_r && 32'(pwr_wait_r) >= PWR_MAX - 1
+      && !(i_pwr_ready && !i_pwr_down);
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+    assume (!report_stray);
+    assume (!tick_late);
+    assume (!drain_late);
+    assume (!drain_stray);
+    assume (!down_late);
+    assume (!ready_late);
+  end
+
+  a_sleep_woken :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(waking_r) < WAKE_MAX);
+
+  a_sleep_taken :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(taking_r) < TAKE_MAX);
+
+  a_sleep_settled :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(settling_r) < SETTLE_MAX);
+
+  a_sleep_forward :
+  assert property (@(posedge i_clk) !leg_back);
+
+  a_no_window_start_asleep :
+  assert property (@(posedge i_clk) !(i_rst_n && i_state == ACQ_SLEEP && i_win_start));
+
+  a_no_window_asleep :
+  assert property (@(posedge i_clk) !(i_rst_n && i_asleep && i_win_valid));
+
+  a_verify_with_input :
+  assert property (@(posedge i_clk) !(i_rst_n && i_verify_start && (i_coasting || i_coast_start)));
+
+  a_gap_after_skip :
+  assert property (@(posedge i_clk) !(i_rst_n && index_skipped));
+`else
+  a_env_report :
+  assert property (@(posedge i_clk) !report_stray)
+  else $error("erd_acq_sleep_props: lock report without a data window");
+
+  a_env_tick :
+  assert property (@(posedge i_clk) !tick_late)
+  else $error("erd_acq_sleep_props: no tick for %0d clocks", TICK_GAP);
+
+  a_env_drain :
+  assert property (@(posedge i_clk) !drain_late && !drain_stray)
+  else $error("erd_acq_sleep_props: drain late or ended without a start");
+
+  a_env_power :
+  assert property (@(posedge i_clk) !down_late && !ready_late)
+  else $error("erd_acq_sleep_props: power acknowledge later than %0d clocks", PWR_MAX);
+
+  a_sleep_woken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(waking_r) < WAKE_MAX)
+  else $error("erd_acq_sleep_props: wake under a sleep request longer than %0d clocks", WAKE_MAX);
+
+  a_sleep_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(taking_r) < TAKE_MAX)
+  else $error("erd_acq_sleep_props: sleep not taken within %0d clocks", TAKE_MAX);
+
+  a_sleep_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(settling_r) < SETTLE_MAX)
+  else $error("erd_acq_sleep_props: not asleep %0d clocks after the sleep was taken", SETTLE_MAX);
+
+  a_sleep_forward :
+  assert property (@(posedge i_clk) !leg_back)
+  else $error("erd_acq_sleep_props: held sleep request went back a leg");
+
+  a_sleep_completes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sleep_clocks_r == BOUND_W'(BOUND) |-> i_asleep)
+  else $error("erd_acq_sleep_props: not asleep %0d clocks after the sleep request", BOUND);
+
+  a_no_window_start_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_state == ACQ_SLEEP |-> !i_win_start)
+  else $error("erd_acq_sleep_props: window opened in the sleep state");
+
+  a_no_window_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_asleep |-> !i_win_valid)
+  else $error("erd_acq_sleep_props: window sample while asleep");
+
+  a_verify_with_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_verify_start |-> !i_coasting && !i_coast_start)
+  else $error("erd_acq_sleep_props: warm verify started while the timer coasts");
+
+  a_gap_after_skip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_win_start && index_seen_r
+      && i_win_index[INDEX_BITS-1:0] != index_last_r + 1'b1 |-> i_win_gap)
+  else
+    $error(
+        "erd_acq_sleep_props: window index %0d after %0d without the gap flag",
+        i_win_index,
+        index_last_r
+    );
+`endif
+
+endmodule
