@@ -506,7 +506,9 @@ Each map bank holds the continual-pilot carrier indices of all three modes
 in ascending order: the 2K list from entry 0, the 4K list from entry 64 and
 the 8K list from entry 192. ``CP_COUNT`` gives the length of each list.
 Firmware writes the idle map bank through the ``MAP`` window, and the next
-commit makes it active (see `Commit`_).
+commit makes it active (see `Commit`_). A read of the ``MAP`` window returns
+the entry of the bank that is idle in its access phase (see `Requests that
+meet`_ for a commit during the read).
 
 The reference sequence comes from an 11-bit register s[10:0] that is loaded
 with ``SEED`` at carrier 0 of every symbol. For each carrier k from 0 to
@@ -910,6 +912,10 @@ Requests that meet
      - Cannot happen, every event is one pulse from one place
    * - ``MAP`` write and a unit read of the other map bank
      - Independent, because they address different banks
+   * - Commit that flips the map bank in the setup phase of a ``MAP`` read
+     - The read returns the new idle map bank
+   * - Commit that flips the map bank in the access phase of a ``MAP`` read
+     - The read returns the idle map bank before the commit
 
 Interrupt
 ---------

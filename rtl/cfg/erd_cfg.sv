@@ -202,6 +202,7 @@ module erd_cfg
 
   // Commit
   logic commit_take;
+  logic map_flip;
 
   erd_cfg_commit u_commit (
       .i_clk         (i_clk),
@@ -216,7 +217,8 @@ module erd_cfg
       .o_sel         (sel_r),
       .o_pending     (pending_r),
       .o_restart     (restart_r),
-      .o_commit_take (commit_take)
+      .o_commit_take (commit_take),
+      .o_map_flip    (map_flip)
   );
 
   // Shadow and control registers
@@ -266,6 +268,13 @@ module erd_cfg
   );
 
   // Carrier map
+  // APB accesses go to the bank that is idle after this clock, so that a read
+  // started in a commit clock that flips the map bank still returns the idle
+  // bank of its access phase.
+  logic apb_map_bank;
+
+  assign apb_map_bank = !(sel_r.map_bank ^ map_flip);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       map_data_ok_r <= 1'b0;
@@ -279,7 +288,7 @@ module erd_cfg
   erd_cfg_map u_map (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_apb_bank    (!sel_r.map_bank),
+      .i_apb_bank    (apb_map_bank),
       .i_apb_addr    (map_addr),
       .i_apb_wr_en   (write_ok && is_map),
       .i_apb_wdata   (i_pwdata[BIN_W-1:0]),
@@ -441,6 +450,10 @@ module erd_cfg
       i_pstrb
   ))
   else $error("erd_cfg: address or data changed during an access");
+
+  a_map_write_no_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (write_ok && is_map) |-> !map_flip)
+  else $error("erd_cfg: map write in a clock that flips the map bank");
 
   // Hold rule
   a_map_not_held :

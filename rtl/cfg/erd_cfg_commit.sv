@@ -19,7 +19,8 @@ module erd_cfg_commit
     output cfg_sel_t        o_sel,
     output logic            o_pending,
     output logic            o_restart,
-    output logic            o_commit_take
+    output logic            o_commit_take,
+    output logic            o_map_flip
 );
 
   cfg_bank_t [1:0] bank_r;
@@ -89,6 +90,7 @@ module erd_cfg_commit
   assign o_pending = pending_r;
   assign o_restart = restart_r;
   assign o_commit_take = commit_take;
+  assign o_map_flip = commit_take && map_dirty_r;
 
   // Only the restart fields of the active bank are compared
   logic unused_fields;

@@ -5,7 +5,7 @@ module tb_erd_cfg;
   import erd_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-  localparam int unsigned SEED = 20261220;
+  localparam int unsigned DEFAULT_SEED = 20261220;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -398,7 +398,6 @@ module tb_erd_cfg;
       if (!(k == K_MAP && !pwrite && (unit_idle_read || prev_unit_idle_read)))
         fail($sformatf("unexpected wait state at %h", addr));
     end
-    prev_unit_idle_read = unit_idle_read;
 
     // Unit ports read the state before this edge
     exp_map_valid = map_rd_en;
@@ -504,6 +503,8 @@ module tb_erd_cfg;
     if (transfer && pwrite && !err && k == K_IRQ_MASK) m_irq_mask = pwdata[12:0];
 
     // Commit
+    // A map read started in this clock goes to the bank that is idle after it
+    prev_unit_idle_read = map_rd_en && map_rd_bank == !(m_map_sel ^ (take && m_dirty));
     m_restart = take && (m_dirty || restart_differs());
     if (take) begin
       m_bank[!m_bank_sel] = m_shadow;
@@ -1006,11 +1007,14 @@ module tb_erd_cfg;
   int   scan_restores = 0;
   logic scan_slot_seen;
 
+  // Only after reset, because the pulse flops start random
   always @(posedge clk) begin
-    if (scan_park) scan_parks++;
-    if (scan_restore) scan_restores++;
-    if (scan_park || scan_restore) scan_slot_seen = scan_slot;
-    if (scan_park && scan_restore) fail("park and restore pulsed together");
+    if (rst_n) begin
+      if (scan_park) scan_parks++;
+      if (scan_restore) scan_restores++;
+      if (scan_park || scan_restore) scan_slot_seen = scan_slot;
+      if (scan_park && scan_restore) fail("park and restore pulsed together");
+    end
   end
 
   task automatic test_scan();
@@ -1194,7 +1198,13 @@ module tb_erd_cfg;
   end
 
   initial begin
-    void'($urandom(SEED));
+    int unsigned seed = DEFAULT_SEED;
+    void'($value$plusargs("SEED=%d", seed));
+    $display("seed %0d", seed);
+    // The simulator gives this process its own generator, which $urandom(seed)
+    // leaves alone, so we seed it as well
+    void'($urandom(seed));
+    process::self().srandom(seed);
     for (int a = 'h18; a <= 'h40; a += 4) shadow_addrs.push_back(a);
     for (int a = 'h50; a <= 'h58; a += 4) shadow_addrs.push_back(a);
     for (int a = 'h60; a <= 'h68; a += 4) shadow_addrs.push_back(a);
