@@ -138,7 +138,8 @@ ascending carrier index, from 0 to K − 1. The usual AXI4-Stream rules hold:
 a beat is transferred when ``o_m_axis_tvalid`` and ``i_m_axis_tready`` are
 both high, and once ``o_m_axis_tvalid`` is asserted, it and the beat stay
 unchanged until the transfer. Symbols never interleave and a symbol is never
-cut short.
+cut short. Reset and the power-down of the output group behind a stopped sink
+(see `Output buffer`_) are the only exceptions.
 
 .. list-table:: Header beat (``o_m_axis_tuser`` = 1, ``o_m_axis_tlast`` = 0)
    :header-rows: 1
@@ -164,8 +165,8 @@ cut short.
      - The symbol is the first after a break in the sequence
    * - 33
      - ``DROP``
-     - One or more symbols were dropped for lack of output buffer space
-       since the previous header
+     - One or more symbols were dropped for lack of output buffer space, or
+       at a power-down of the output group, since the previous header
    * - 47:34
      - 
      - Zero
@@ -232,6 +233,19 @@ the next admitted symbol carries ``DROP``. Because the buffer holds only
 one symbol, a sink sees no drop only if it takes every symbol in full before
 the first carrier of the next symbol arrives, which is about one symbol
 period later.
+
+In sleep the output group (group 4) can be asked to power down while words
+are still in the buffer, because its sink has taken nothing for 2^17 clocks
+(see `Sleep and wake`_). Those words are lost with ``PWR_OFF`` and are
+treated the same way under retention. In the clock after the group's request
+leaves on, every symbol in the buffer is dropped whole and counted as one
+``OUT_DROP``, as a symbol that found no room, and the next admitted
+symbol carries ``DROP``. Nothing of these symbols leaves the block afterwards,
+even once the sink takes again. A beat waiting on the stream is withdrawn, so
+``o_m_axis_tvalid`` falls without a transfer one clock after
+``o_pwr_req[4]`` leaves on. If the sink stopped inside a symbol, that symbol
+ends at the last beat taken, without ``o_m_axis_tlast``, and counts as dropped
+as well. A sink that stops between two symbols sees only whole symbols.
 
 Symbol latency
 ^^^^^^^^^^^^^^
@@ -719,7 +733,8 @@ After the drain the SRAM groups go to retention, or off with
 output buffer, and the last drained symbol can only be read once its pass
 has ended. Group 4 is therefore asked to sleep only after the last beat of
 the last symbol in the buffer has been taken, or after the sink has taken
-nothing for 2^17 clocks. For example, an 8K symbol of 6,818 beats behind a
+nothing for 2^17 clocks, in which case the symbols left in the buffer are
+dropped (see `Output buffer`_). For example, an 8K symbol of 6,818 beats behind a
 sink taking one beat per 8 clocks keeps group 4 on for about 54,500 clocks
 after the drain. ``STATUS.ASLEEP`` is set when all five have acknowledged. Input is ignored while asleep, and the
 loop words, the timing and the symbol timer stay in flops.
@@ -838,8 +853,9 @@ without firmware.
      - Drain under the old bank, cold acquisition under the new bank,
        ``GAP``
    * - ``OUT_DROP``
-     - Output buffer admission
-     - The symbol is dropped whole, ``DROP`` on the next header
+     - Output buffer admission, or output group powered down with symbols in
+       the buffer
+     - Each such symbol is dropped whole, ``DROP`` on the next header
    * - ``PWR_TIMEOUT``
      - Power acknowledge later than 4096 clocks
      - Keep waiting

@@ -425,6 +425,16 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        leave after that request. ``acc_drain_slow_ret_8k`` (accept) is the same with retention.
      - SR-3, DC-R3
      - See results
+   * - ``top_sleep_stop_2k``
+     - Sleep with ``PWR_OFF`` requested in the middle of a window, so that window is the last one
+       captured. The sink stops for good right after the symbol before it, and group 4 goes
+       down 2^17 clocks later with that last symbol still in the buffer. OUT_DROP must count
+       every captured symbol the sink did not take, and none before the timeout. Once the sink
+       takes again no beat may leave before the wake, and after the wake only later symbols,
+       the first with GAP and DROP. No symbol may be cut short. Warm start and MER as in
+       ``top_sleep_off_2k``.
+     - Output group forced off, DC-R3
+     - See results
    * - ``top_sleep_race_2k``
      - 12 sleeps on a continuous 2K GI 1/32 stream, each ``CTRL.SLEEP`` write placed at a
        chosen clock from a boundary: every clock from 1 before the boundary to 4 after it and

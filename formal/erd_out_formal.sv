@@ -30,6 +30,7 @@ module erd_out_formal
       .i_beat     (i_beat),
       .i_tag      (i_tag),
       .i_flush    (1'b0),
+      .i_purge    (1'b0),
       .i_sym_start(i_valid && i_beat.first),
       .o_tvalid   (o_tvalid),
       .i_tready   (i_tready),

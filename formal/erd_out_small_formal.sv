@@ -31,6 +31,7 @@ module erd_out_small_formal
       .i_beat     (i_beat),
       .i_tag      (i_tag),
       .i_flush    (i_flush),
+      .i_purge    (1'b0),
       .i_sym_start(i_sym_start),
       .o_tvalid   (o_tvalid),
       .i_tready   (i_tready),
@@ -351,6 +352,7 @@ module erd_out_small_formal
       a_input_register : assert (in_register_ok);
       a_admission : assert (admission_ok);
       a_drop_pending : assert (drop_ok);
+      a_no_purge_drops : assert (u_dut.drops_left_r == '0);
       a_skip : assert (skip_ok);
     end
   end

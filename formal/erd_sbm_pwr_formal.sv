@@ -16,6 +16,7 @@ module erd_sbm_pwr_formal
     output logic                       o_pwr_ready,
     output logic                       o_pwr_down,
     output logic                       o_sbm_on,
+    output logic                       o_out_purge,
     output logic                       o_ev_pwr_timeout
 );
 
@@ -34,6 +35,7 @@ module erd_sbm_pwr_formal
       .o_pwr_ready     (o_pwr_ready),
       .o_pwr_down      (o_pwr_down),
       .o_sbm_on        (o_sbm_on),
+      .o_out_purge     (o_out_purge),
       .o_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 
@@ -50,6 +52,7 @@ module erd_sbm_pwr_formal
       .i_pwr_ack       (i_pwr_ack),
       .i_pwr_ready     (o_pwr_ready),
       .i_pwr_down      (o_pwr_down),
+      .i_out_purge     (o_out_purge),
       .i_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 

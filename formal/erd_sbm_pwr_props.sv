@@ -17,6 +17,7 @@ module erd_sbm_pwr_props
     input logic [PWR_GROUPS-1:0][1:0] i_pwr_ack,
     input logic                       i_pwr_ready,
     input logic                       i_pwr_down,
+    input logic                       i_out_purge,
     input logic                       i_ev_pwr_timeout
 );
 
@@ -126,6 +127,11 @@ module erd_sbm_pwr_props
   assign out_lowered_early = i_pwr_req[PWR_GRP_OUT] != 2'(PWR_ON)
       && req_r[PWR_GRP_OUT] == 2'(PWR_ON) && !empty_last_r && 32'(idle_last_r) < OUT_WAIT_CLKS;
 
+  // The output buffer is purged in the clock after its group left on
+  logic purge_expected;
+
+  assign purge_expected = req_r[PWR_GRP_OUT] == 2'(PWR_ON) && i_pwr_req[PWR_GRP_OUT] != 2'(PWR_ON);
+
   // One timeout per wait. A wait ends when a request or an acknowledge
   // moves, and the registered event of a clock belongs to the wait of the
   // clock before, so the boundary is delayed by one clock to match it.
@@ -173,6 +179,9 @@ module erd_sbm_pwr_props
   a_out_after_buffer :
   assert property (@(posedge i_clk) !after_run || !out_lowered_early);
 
+  a_out_purge :
+  assert property (@(posedge i_clk) !after_run || i_out_purge == purge_expected);
+
   a_timeout_once :
   assert property (@(posedge i_clk)
       !(after_run && i_rst_n && i_ev_pwr_timeout && !wait_moved_r) || !timed_out_r);
@@ -211,6 +220,10 @@ module erd_sbm_pwr_props
     $error(
         "erd_sbm_pwr_props: output group left on with a symbol in the buffer and an active sink"
     );
+
+  a_out_purge :
+  assert property (@(posedge i_clk) after_run |-> i_out_purge == purge_expected)
+  else $error("erd_sbm_pwr_props: output purge %0d, expected %0d", i_out_purge, purge_expected);
 
   a_timeout_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,6 +19,7 @@ module tb_erd_sbm_pwr_formal;
   logic out_empty;
   logic out_taken;
   logic sbm_on;
+  logic out_purge;
   logic ev_timeout;
 
   always #5 clk = ~clk;
@@ -38,6 +39,7 @@ module tb_erd_sbm_pwr_formal;
       .o_pwr_ready     (pwr_ready),
       .o_pwr_down      (pwr_down),
       .o_sbm_on        (sbm_on),
+      .o_out_purge     (out_purge),
       .o_ev_pwr_timeout(ev_timeout)
   );
 

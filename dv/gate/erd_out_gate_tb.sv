@@ -33,6 +33,7 @@ module erd_out_gate_tb
       .i_beat   (beat),
       .i_tag    (tag),
       .i_flush  (1'b0),
+      .i_purge  (1'b0),
       .i_sym_start(valid && beat.first),
       .o_tvalid (tvalid),
       .i_tready (tready),

@@ -242,6 +242,7 @@ module erd_acq_path
       .o_sbm_on        (sbm_on),
       .i_out_empty     (1'b1),
       .i_out_taken     (1'b0),
+      .o_out_purge     (),
       .o_ev_pwr_timeout(ev_pwr_timeout)
   );
 

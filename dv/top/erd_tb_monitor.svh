@@ -35,6 +35,8 @@
     int unsigned ready_every = 1;
     longint unsigned stall_from;
     longint unsigned stall_to;
+    // The sink stops for good once the symbol with this index has been taken
+    int stop_after_index = -1;
     erd_symbol received[$];
     erd_symbol current;
     int unsigned beats;
@@ -118,6 +120,10 @@
                    ));
         if (last || current.count == expected_count) begin
           current.last_cycle = cycle;
+          if (current.index == stop_after_index) begin
+            stall_from = cycle;
+            stall_to   = '1;
+          end
           received.push_back(current);
           current = null;
         end

@@ -4,6 +4,7 @@
   task automatic test_sleep();
     bit power_off = plusarg_int("PWR_OFF", 0);
     bit stall_drain = plusarg_int("STALL_DRAIN", 0);
+    bit stop_sink = plusarg_int("STOP_SINK", 0);
     bit wake = plusarg_int("WAKE", 1);
     int expect_warm_fail = plusarg_int("EXPECT_WARM_FAIL", 0);
     real warm_limit = plusarg_real("WARM_LIMIT", 4.0);
@@ -17,6 +18,10 @@
     int drops;
     int drained;
     int resume_line;
+    int last_window = -1;
+    int last_taken = -1;
+    int drops_at_sleep;
+    int beats_at_resume;
     longint unsigned sleep_cycle;
     longint unsigned asleep_cycle = 0;
     longint unsigned first_drop_cycle = 0;
@@ -48,6 +53,23 @@
       monitor.stall_from = cycle;
       monitor.stall_to   = cycle + 3 * (longint'(1) << 17) + 2 * symbol_cycles();
     end
+    // A request in the middle of a window stops capture at the next boundary, so that window
+    // is the last one. The sink stops for good after the symbol before it, which leaves only
+    // the last window for the output buffer when the output group goes down.
+    if (stop_sink) begin
+      int fft_size = int'(stimulus.param["fft_size"]);
+      int position;
+      real time_1x;
+      do begin
+        @(posedge clk);
+        time_1x  = real'(stimulus.timeline(driver.sent)) / 2.0;
+        position = stimulus.symbol_at(time_1x);
+      end while (position < 0 || time_1x < stimulus.symbols[position].useful + fft_size / 4 ||
+                 time_1x > stimulus.symbols[position].useful + 3 * fft_size / 4);
+      last_window = stimulus.symbols[position].index;
+      monitor.stop_after_index = (last_window - 1 - model.index_offset) & ((1 << SYM_IDX_W) - 1);
+    end
+    read_count(2, drops_at_sleep);
     checked_at_sleep = scoreboard.checked;
     offset_before = model.index_offset;
     sleep_cycle = cycle;
@@ -80,7 +102,38 @@
                       drained,
                       drops
                       ));
-    if (stall_drain) begin
+    if (stop_sink) begin
+      foreach (scoreboard.results[i])
+        if (scoreboard.results[i].first_cycle < monitor.stall_from)
+          last_taken = scoreboard.results[i].tx_index;
+      expect_that(monitor.stall_from > sleep_cycle && last_taken == last_window - 1, $sformatf(
+                  "sink stopped after sent symbol %0d, %0d planned", last_taken, last_window - 1));
+      expect_that(drops - drops_at_sleep == last_window - last_taken, $sformatf(
+                  "%0d symbols dropped after the sink stopped, %0d expected",
+                  drops - drops_at_sleep,
+                  last_window - last_taken
+                  ));
+      expect_that(first_drop_cycle >= monitor.stall_from + (longint'(1) << 17), $sformatf(
+                  "first drop %0d cycles after the sink stopped, before the output group timeout",
+                  first_drop_cycle - monitor.stall_from
+                  ));
+
+      // Nothing of the buffer may come out once the sink takes again
+      beats_at_resume = monitor.beats;
+      monitor.stall_to = cycle;
+      cycles(4 * int'(carriers(mode_e'(int'(stimulus.param["mode"])))));
+      expect_that(monitor.beats == beats_at_resume && !tb_if.m_tvalid, $sformatf(
+                  "%0d beats left the output after the output group went down",
+                  monitor.beats - beats_at_resume
+                  ));
+      expect_that(monitor.partial == 0, $sformatf("%0d symbols cut short", monitor.partial));
+      figures.push_back($sformatf(
+                        "sink stopped after sent symbol %0d, %0d dropped at the output group timeout, %0d beats after it",
+                        last_taken,
+                        drops - drops_at_sleep,
+                        monitor.beats - beats_at_resume
+                        ));
+    end else if (stall_drain) begin
       expect_that(drops == 3, $sformatf(
                   "%0d drained symbols dropped by the stalled sink, 3 expected", drops));
       expect_that(first_drop_cycle >= sleep_cycle + (longint'(1) << 17), $sformatf(
@@ -127,9 +180,16 @@
     expect_that(first >= 0, "no symbol after wake");
     if (first < 0) return;
     expect_that(scoreboard.results[first].gap, "first symbol after wake without GAP");
-    if (stall_drain)
+    if (stall_drain || stop_sink)
       expect_that(scoreboard.results[first].drop,
                   "first symbol after the stalled drain without DROP");
+    if (stop_sink)
+      foreach (scoreboard.results[i])
+        if (scoreboard.results[i].first_cycle > monitor.stall_from)
+          expect_that(scoreboard.results[i].tx_index > last_window, $sformatf(
+                      "sent symbol %0d came out after the output group went down",
+                      scoreboard.results[i].tx_index
+                      ));
     read_count(11, value);
     expect_that(value == expect_warm_fail, $sformatf(
                 "WARM_FAIL count %0d, expected %0d", value, expect_warm_fail));

@@ -5,6 +5,8 @@
 // space, and otherwise it is dropped whole and flagged in the next header. A
 // symbol is read out only once its last carrier is in, so a flush can still
 // take back the one being written and skip the ones already on their way.
+// When the output group is powered down with words still in the buffer, every
+// symbol left in it is dropped, counted and flagged like an admission drop.
 module erd_out
   import erd_pkg::*;
 #(
@@ -14,6 +16,8 @@ module erd_out
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
+    // Output group leaving on
+    input  logic                      i_purge,
     // Start of every symbol that pass 2 sends towards us
     input  logic                      i_sym_start,
     // Equalized carriers
@@ -120,6 +124,7 @@ module erd_out
   logic [USED_W-1:0] symbol_words_r;
   logic [USED_W-1:0] written_r;
   logic drop_pending_r;
+  logic purge_any;
   logic [USED_W-1:0] used_r;
   logic [USED_W-1:0] used_nxt;
   logic [OUT_FREE_W-1:0] free_r;
@@ -157,6 +162,8 @@ module erd_out
   logic [SYMBOL_AW-1:0] symbol_rd_r;
   logic [SYMBOL_CW-1:0] symbol_count_r;
   logic symbol_leave;
+  logic [SYMBOL_CW-1:0] purge_drops;
+  logic [SYMBOL_CW-1:0] drops_left_r;
 
   // The kind, window shift and exponent of a tag end their use upstream
   logic unused_tag;
@@ -193,13 +200,14 @@ module erd_out
   // such as the tail of a symbol cut by a reset, are ignored.
   assign in_first = in_valid_r && in_beat_r.first;
   assign skip = in_first && (i_flush || discard_r != '0);
-  assign admit = in_first && !skip && mode_fits(
+  assign admit = in_first && !skip && !i_purge && mode_fits(
       in_tag_r.mode
   ) && used_r <= fill_limit(
       in_tag_r.mode
   );
   assign drop = in_first && !skip && !admit;
-  assign write_carrier = in_valid_r && !i_flush && (admit || (in_symbol_r && !in_beat_r.first));
+  assign write_carrier = in_valid_r && !i_flush && !i_purge
+      && (admit || (in_symbol_r && !in_beat_r.first));
   assign complete = write_carrier && in_beat_r.last;
   assign take_back = i_flush && in_symbol_r;
 
@@ -220,21 +228,38 @@ module erd_out
     end
   end
 
+  // Purge drops
+  // A purge can drop several symbols, so their OUT_DROP events go out one per
+  // clock, and an admission drop in the same clock goes first. A symbol that a
+  // flush takes back in the purge clock is not counted.
+  assign purge_drops = symbol_count_r - SYMBOL_CW'(take_back);
+  assign purge_any   = i_purge && purge_drops != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drops_left_r <= '0;
+    end else if (i_purge) begin
+      drops_left_r <= purge_drops;
+    end else if (!drop && drops_left_r != '0) begin
+      drops_left_r <= drops_left_r - 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_symbol_r    <= 1'b0;
       drop_pending_r <= 1'b0;
       o_ev_drop      <= 1'b0;
     end else begin
-      o_ev_drop <= drop;
-      if (i_flush) begin
+      o_ev_drop <= drop || drops_left_r != '0;
+      if (i_flush || i_purge) begin
         in_symbol_r <= 1'b0;
       end else if (in_first) begin
         in_symbol_r <= admit && !in_beat_r.last;
       end else if (in_valid_r && in_beat_r.last) begin
         in_symbol_r <= 1'b0;
       end
-      if (drop) begin
+      if (drop || purge_any) begin
         drop_pending_r <= 1'b1;
       end else if (admit) begin
         drop_pending_r <= 1'b0;
@@ -284,7 +309,7 @@ module erd_out
   assign write_count = 2'(admit) + 2'(write_carrier);
 
   // Buffer reads, whenever the bank is free and the prefetch FIFO has room
-  assign rd_issue = avail_r != '0 && !bank_we[rd_ptr_r[0]]
+  assign rd_issue = avail_r != '0 && !i_purge && !bank_we[rd_ptr_r[0]]
       && 32'(prefetch_count_r) + 32'(rd_inflight_r) < PREFETCH_DEPTH;
 
   // Fill levels. used_r counts words admitted and not yet read, so it
@@ -295,7 +320,7 @@ module erd_out
   ) : '0) - USED_W'(rd_issue) - (take_back ? symbol_words_r : '0);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || complete) begin
+    if (!i_rst_n || i_flush || i_purge || complete) begin
       written_r <= '0;
     end else begin
       written_r <= written_r + USED_W'(write_count);
@@ -310,7 +335,7 @@ module erd_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_purge) begin
       wr_ptr_r      <= '0;
       rd_ptr_r      <= '0;
       used_r        <= '0;
@@ -355,7 +380,7 @@ module erd_out
   assign out_pop = o_tvalid && i_tready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_purge) begin
       prefetch_wr_r    <= '0;
       prefetch_rd_r    <= '0;
       prefetch_count_r <= '0;
@@ -391,7 +416,7 @@ module erd_out
   assign symbol_leave = out_pop && o_tlast;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_purge) begin
       symbol_wr_r    <= '0;
       symbol_rd_r    <= '0;
       symbol_count_r <= '0;
@@ -437,7 +462,7 @@ module erd_out
   logic [BIN_W:0] out_expected_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_purge) begin
       out_in_symbol_r <= 1'b0;
       out_carriers_r  <= '0;
     end else if (out_pop) begin
@@ -465,7 +490,7 @@ module erd_out
 
   a_axis_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tvalid && !i_tready |=> o_tvalid && $stable(
+                   o_tvalid && !i_tready && !i_purge |=> o_tvalid && $stable(
       o_tdata
   ) && $stable(
       o_tuser
@@ -545,6 +570,10 @@ module erd_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_first |-> upstream_r != '0 || i_sym_start)
   else $error("erd_out: symbol arrived that pass 2 never started");
+
+  a_purge_drops_raised :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_purge |-> drops_left_r == '0)
+  else $error("erd_out: purge before the drops of the previous one were raised");
 
   a_input_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first |-> !in_symbol_r)

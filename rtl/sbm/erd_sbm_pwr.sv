@@ -5,7 +5,8 @@
 // while the synchronized acknowledge equals it. A wait in which nothing moves
 // for PWR_TIMEOUT_CLKS is reported once and then continues. The output group
 // leaves on only once the last symbol has left the output buffer, or once the
-// sink has taken nothing for OUT_WAIT_CLKS.
+// sink has taken nothing for OUT_WAIT_CLKS, and erd_out then drops whatever is
+// left in it.
 module erd_sbm_pwr
   import erd_pkg::*;
 #(
@@ -23,6 +24,7 @@ module erd_sbm_pwr
     output logic                       o_pwr_ready,
     output logic                       o_pwr_down,
     output logic                       o_sbm_on,
+    output logic                       o_out_purge,
     output logic                       o_ev_pwr_timeout
 );
 
@@ -68,6 +70,7 @@ module erd_sbm_pwr
   logic [OUT_WAIT_W-1:0] out_wait_r;
   logic out_due;
   logic out_held;
+  logic out_purge_r;
 
   // Acknowledge synchronizer
   erd_sync #(
@@ -197,6 +200,7 @@ module erd_sbm_pwr
       o_ev_pwr_timeout <= 1'b0;
       ready_r          <= 1'b0;
       down_r           <= 1'b0;
+      out_purge_r      <= 1'b0;
     end else begin
       state_r          <= state_nxt;
       group_r          <= group_nxt;
@@ -209,7 +213,10 @@ module erd_sbm_pwr
         settle_r <= settle_r + 1'b1;
       end
       ready_r <= &group_on;
-      down_r  <= walk_target_r != PWR_ON && target_r == walk_target_r && (&group_asleep);
+      down_r <= walk_target_r != PWR_ON && target_r == walk_target_r && (&group_asleep);
+
+      // Output buffer purge, in the clock after group 4 leaves on
+      out_purge_r <= req_r[PWR_GRP_OUT] == PWR_ON && req_nxt[PWR_GRP_OUT] != PWR_ON;
     end
   end
 
@@ -225,6 +232,7 @@ module erd_sbm_pwr
   assign o_pwr_ready = ready_r && (&group_on);
   assign o_pwr_down  = down_r && (&group_asleep);
   assign o_sbm_on    = group_on[PWR_GRP_SBM];
+  assign o_out_purge = out_purge_r;
 
 `ifndef SYNTHESIS
   for (genvar group = 0; group < PWR_GROUPS; group++) begin : g_handshake
@@ -285,6 +293,12 @@ module erd_sbm_pwr
       i_out_empty || 32'(out_wait_r) == OUT_WAIT_CLKS
   ))
   else $error("erd_sbm_pwr: output group left on with words in the output buffer");
+
+  a_out_purge_after_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_purge == ($past(
+      req_r[PWR_GRP_OUT] == PWR_ON
+  ) && req_r[PWR_GRP_OUT] != PWR_ON))
+  else $error("erd_sbm_pwr: output purge not in the clock after group 4 left on");
 
   a_timeout_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_pwr_timeout |=> !o_ev_pwr_timeout)

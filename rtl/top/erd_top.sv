@@ -65,6 +65,7 @@ module erd_top
   logic pwr_ready;
   logic pwr_sleep;
   logic pwr_down;
+  logic out_purge;
   logic in_valid;
   logic sample_valid;
   cplx_t sample;
@@ -429,6 +430,7 @@ module erd_top
       .i_pwr_sleep      (pwr_sleep),
       .i_pwr_off        (pwr_off),
       .o_pwr_down       (pwr_down),
+      .o_out_purge      (out_purge),
       .o_ev_pwr_timeout (ev_pwr_timeout),
       .o_hold           (sbm_hold)
   );
@@ -456,6 +458,7 @@ module erd_top
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (flush),
+      .i_purge    (out_purge),
       .i_sym_start(est_start),
       .i_valid    (eq_valid),
       .i_beat     (eq_beat),

@@ -31,6 +31,7 @@ module tb_erd_out;
   logic clk = 1'b0;
   logic rst_n;
   logic flush;
+  logic purge;
   logic sym_start;
   logic in_valid;
   eq_beat_t in_beat;
@@ -56,6 +57,7 @@ module tb_erd_out;
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_flush    (flush),
+      .i_purge    (purge),
       .i_sym_start(sym_start),
       .i_valid    (in_valid),
       .i_beat     (in_beat),
@@ -78,6 +80,8 @@ module tb_erd_out;
   int unsigned drops_seen;
   int unsigned drop_flags_seen;
   int unsigned resets;
+  int unsigned purges;
+  int unsigned purge_drops_owed;
   longint unsigned words_admitted;
   longint unsigned words_accepted;
   logic drop_pending;
@@ -238,7 +242,12 @@ module tb_erd_out;
           end
         end
       end else if (ev_drop) begin
-        fail("drop event without a symbol");
+        if (purge_drops_owed != 0) begin
+          purge_drops_owed--;
+          drops_seen++;
+        end else begin
+          fail("drop event without a symbol");
+        end
       end
 
       // Free words against the model, away from admission decisions
@@ -272,7 +281,7 @@ module tb_erd_out;
           fail("output changed while stalled");
         end
       end
-      prev_stall = tvalid && !tready;
+      prev_stall = tvalid && !tready && !purge;
       prev_tdata = tdata;
       prev_tuser = tuser;
       prev_tlast = tlast;
@@ -319,6 +328,18 @@ module tb_erd_out;
             out_pos++;
           end
         end
+      end
+
+      // A purge drops every admitted symbol, the one on the output included,
+      // after the beat taken in its own clock
+      if (purge) begin
+        last_decide_cycle = cycle;
+        if (expected_q.size() != 0) drop_pending = 1'b1;
+        purge_drops_owed += expected_q.size();
+        expected_q.delete();
+        out_pos = 0;
+        words_admitted = words_accepted;
+        purges++;
       end
     end
   end
@@ -404,6 +425,13 @@ module tb_erd_out;
     flush <= 1'b0;
   endtask
 
+  task automatic pulse_purge();
+    @(negedge clk);
+    purge <= 1'b1;
+    @(negedge clk);
+    purge <= 1'b0;
+  endtask
+
   function automatic mode_e random_mode();
     mode_e mode;
     do begin
@@ -485,6 +513,9 @@ module tb_erd_out;
     drops_seen = 0;
     drop_flags_seen = 0;
     resets = 0;
+    purges = 0;
+    purge_drops_owed = 0;
+    purge = 1'b0;
     sent_symbol_index = 0;
     ready_percent = 100;
     ready_hold_low = 1'b0;
@@ -609,6 +640,58 @@ module tb_erd_out;
       fail("no header carried the drop flag after the stall");
     end
 
+    // Output group powered down behind a stalled sink that took the start of
+    // the first symbol. Nothing of the buffer may leave afterwards, each symbol
+    // counts as one drop and the next symbol carries the flag.
+    $display("phase: purge");
+    wait_drained();
+    drops_before   = drops_seen;
+    outs_before    = symbols_out;
+    ready_hold_low = 1'b1;
+    ready_budget   = 40;
+    burst          = NMAX / (carriers(MODE_2K) + 1);
+    for (int n = 0; n < burst; n++) begin
+      send(make_symbol(MODE_2K), 0);
+    end
+    idle(200);
+    if (ready_budget != 0 || !tvalid || expected_q.size() != burst || out_pos != 40) begin
+      fail("sink not stalled inside the first symbol before the purge");
+    end
+    pulse_purge();
+    idle(20);
+    if (tvalid || hold != '0 || free != NMAX || purge_drops_owed != 0) begin
+      fail($sformatf(
+           "after the purge: tvalid %b, hold %b, %0d free, %0d drops not raised",
+           tvalid,
+           hold,
+           free,
+           purge_drops_owed
+           ));
+    end
+    if (drops_seen - drops_before != burst) begin
+      fail($sformatf("purge raised %0d drops, %0d expected", drops_seen - drops_before, burst));
+    end
+    ready_hold_low = 1'b0;
+    ready_percent  = 100;
+    idle(20);
+    drops_before = drops_seen;
+    pulse_purge();
+    idle(20);
+    if (drops_seen != drops_before) begin
+      fail("purge of an empty buffer raised a drop");
+    end
+    sym = make_symbol(random_mode());
+    send(sym, 0);
+    idle(10);
+    wait_drained();
+    if (symbols_out != outs_before + 1 || !sym.expect_drop) begin
+      fail($sformatf(
+           "after the purge: %0d symbols out, drop flag %b, expected 1 and 1",
+           symbols_out - outs_before,
+           sym.expect_drop
+           ));
+    end
+
     // Reset while a symbol is coming in, then a symbol in the first clock after
     $display("phase: reset in traffic");
     ready_percent = 60;
@@ -664,9 +747,11 @@ module tb_erd_out;
       fail($sformatf("free count %0d of an empty buffer", free));
     end
     $display(
-        "sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d free checks, lowest free %0d",
-        symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, free_checks, free_lowest);
-    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4) begin
+        "sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d purges, %0d free checks, lowest free %0d",
+        symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, purges, free_checks,
+        free_lowest);
+    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4 && purges == 2)
+    begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED with %0d errors", errors);
