@@ -1010,7 +1010,9 @@ The block has one clock domain, so ``i_rst_n`` resets all of it. While
 * input samples are ignored.
 
 In the first clock after ``i_rst_n`` rises, an APB access completes normally
-and sees the reset values, and an input sample is ignored because power is
-not up yet. Every symbol that was in flight when reset came is lost, and
+and sees the reset values, except that a read of the ``MAP`` window whose
+access phase began in reset waits one clock, because its RAM read starts only
+after reset. An input sample in that clock is ignored, because power is not
+up yet. Every symbol that was in flight when reset came is lost, and
 after power-up the block starts cold, without a header for any earlier
 symbol.

@@ -372,6 +372,7 @@ module tb_erd_cfg;
 
   // One clock of the model, from the inputs present before the edge
   bit prev_unit_idle_read;
+  bit prev_reset;
   bit last_err;
   bit [31:0] last_rdata;
   bit last_done;
@@ -392,10 +393,11 @@ module tb_erd_cfg;
     bit unit_idle_read = map_rd_en && map_rd_bank == !m_map_sel;
     bit map_write = 0;
 
-    // Wait states only for a map read that meets a unit read of the same bank
+    // Wait states only for a map read that meets a unit read of the same bank,
+    // or one whose access phase began in reset
     if (psel && penable && !pready) begin
       checks++;
-      if (!(k == K_MAP && !pwrite && (unit_idle_read || prev_unit_idle_read)))
+      if (!(k == K_MAP && !pwrite && (unit_idle_read || prev_unit_idle_read || prev_reset)))
         fail($sformatf("unexpected wait state at %h", addr));
     end
 
@@ -505,6 +507,7 @@ module tb_erd_cfg;
     // Commit
     // A map read started in this clock goes to the bank that is idle after it
     prev_unit_idle_read = map_rd_en && map_rd_bank == !(m_map_sel ^ (take && m_dirty));
+    prev_reset = 0;
     m_restart = take && (m_dirty || restart_differs());
     if (take) begin
       m_bank[!m_bank_sel] = m_shadow;
@@ -531,6 +534,7 @@ module tb_erd_cfg;
     if (!rst_n) begin
       if (pready) fail("PREADY high in reset");
       model_reset();
+      prev_reset = 1;
     end else begin
       check_outputs();
       check_bank(0);
