@@ -777,12 +777,23 @@ sampled where the testbench sees the event happen, as the table says.
    * - ``cg_scan``
      - Restore, refused ``SCAN`` write, retune timeout, late acknowledge
      - When a scan sequence has checked the outcome
+   * - ``cg_slip``
+     - Slip and stuff commands by direction and size (1 to 4 samples) and their cross
+     - Every command that reaches ``erd_rsmp_slip`` outside a clear, from inside the design
 
 Note that ``top_regs`` commits every pilot pattern and every corner of F and M while the block
 is idle, so those bins show that each configuration is accepted and taken. Every spacing also
 runs with traffic (``top_pilot_dense_2k``, ``top_pilot_8_2_2k``, ``top_cold_2k``,
-``top_pilot_16_4_2k``). Slips and stuffs by size have no cover point yet, because neither the
-size nor the direction of a window shift is visible at the ports.
+``top_pilot_16_4_2k``).
+
+Neither the size nor the direction of a window shift is visible at the ports, so ``cg_slip``
+lives in its own module (``dv/top/erd_tb_slip_cover.sv``), which is bound into every
+``erd_rsmp_slip`` instance with ``bind``. The RTL stays as it is. In 2K at 200 ppm the
+drift manager asks for a shift as soon as the smoothed window distance reaches one sample, and
+the window moves about 0.42 samples a symbol, so every request is one sample. For example,
+``top_slip_200ppm_fast`` slips three times and ``top_slip_200ppm_slow`` stuffs three times,
+each by one sample. Sizes 2 to 4 need a move of 1.5 samples or more between two symbols, which
+no CI test makes, so those bins are excluded with that reason.
 
 ``make cov-report`` prints every bin with its hits and the tests that hit it, from the data of a
 ``make test`` run with ``BUILD=build/cov COVERAGE=1``. When a ``make accept`` run has left data

@@ -1,6 +1,6 @@
 # Top-level tests of erd_top on both builds
 
-TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_top.sv
+TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_slip_cover.sv dv/top/erd_tb_top.sv
 TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top
 TOP_RUN := dv/top/run_top.sh
