@@ -791,8 +791,8 @@ lives in its own module (``dv/top/erd_tb_slip_cover.sv``), which is bound into e
 ``erd_rsmp_slip`` instance with ``bind``. The RTL stays as it is. In 2K at 200 ppm the
 drift manager asks for a shift as soon as the smoothed window distance reaches one sample, and
 the window moves about 0.42 samples a symbol, so every request is one sample. For example,
-``top_slip_200ppm_fast`` slips three times and ``top_slip_200ppm_slow`` stuffs three times,
-each by one sample. Sizes 2 to 4 need a move of 1.5 samples or more between two symbols, which
+``top_slip_200ppm_fast`` and ``top_slip_pilot_16_4_2k`` slip three times and
+``top_slip_200ppm_slow`` and ``top_slip_pilot_8_2_2k`` stuff three times, each by one sample. Sizes 2 to 4 need a move of 1.5 samples or more between two symbols, which
 no CI test makes, so those bins are excluded with that reason.
 
 ``make cov-report`` prints every bin with its hits and the tests that hit it, from the data of a
