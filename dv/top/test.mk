@@ -1,6 +1,6 @@
 # Top-level tests of erd_top on both builds
 
-TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_top.sv
+TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_slip_cover.sv dv/top/erd_tb_top.sv
 TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top
 TOP_RUN := dv/top/run_top.sh
@@ -264,3 +264,7 @@ $(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_ea
 $(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3100))
 $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=2900))
 $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +MAX_KCYCLES=3000))
+
+# Output group forced off by a sink that stops during the drain, then a wake with the sink
+# taking again
+$(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3400))
