@@ -436,7 +436,7 @@ module erd_cpc
   end
 
   // Fine metric, full band plus low pass at the same position. The low-pass
-  // metric of a position leaves about ten positions after the full-band one,
+  // metric of a position leaves seven positions after the full-band one,
   // so the full-band metrics wait in a short delay line, newest first.
   logic signed [METRIC_W-1:0] align_metric_r[ALIGN_DEPTH];
   logic [POS_W-1:0] align_newest_r;
