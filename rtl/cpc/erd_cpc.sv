@@ -436,40 +436,53 @@ module erd_cpc
   end
 
   // Fine metric, full band plus low pass at the same position. The low-pass
-  // metric of a position leaves seven positions after the full-band one,
-  // so the full-band metrics wait in a short delay line, newest first.
+  // metric of a position leaves seven positions after the full-band one, so
+  // the full-band metrics wait in a ring of 16 with their positions. The
+  // position count can jump (a restart of the timer or a gap), so a partner
+  // is taken only when its stored position matches, and a position without
+  // one is dropped.
   logic signed [METRIC_W-1:0] align_metric_r[ALIGN_DEPTH];
-  logic [POS_W-1:0] align_newest_r;
+  logic [POS_W-1:0] align_pos_r[ALIGN_DEPTH];
+  logic [ALIGN_AW-1:0] align_wr_r;
   logic [ALIGN_AW:0] align_count_r;
+  logic [POS_W-1:0] align_newest_r;
   logic [POS_W-1:0] align_lag;
-  logic align_hit;
+  logic align_reach;
   logic pick_valid_r;
+  logic [ALIGN_AW-1:0] pick_slot_r;
   logic [POS_W-1:0] pick_pos_r;
-  logic signed [METRIC_W-1:0] pick_full_r;
   logic signed [LP_W-1:0] pick_lp_r;
+  logic pick_match;
   logic fine_metric_valid_r;
   logic [POS_W-1:0] fine_metric_pos_r;
   logic signed [FINE_W-1:0] fine_metric_r;
 
   assign align_lag = (align_newest_r >= lp_metric_pos) ? align_newest_r - lp_metric_pos
                                                        : align_newest_r + period_last + 1'b1 - lp_metric_pos;
-  assign align_hit = lp_metric_valid && align_lag < POS_W'(align_count_r);
+
+  // The newest slot is written again one clock after a pick at lag 15, so we
+  // stop at 14
+  assign align_reach = lp_metric_valid && align_lag < POS_W'(align_count_r) &&
+      align_lag < POS_W'(ALIGN_DEPTH - 1);
+  assign pick_match = pick_valid_r && align_pos_r[pick_slot_r] == pick_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !fixed_run) begin
+      align_wr_r    <= '0;
       align_count_r <= '0;
-    end else if (metric_valid_r && align_count_r != (ALIGN_AW + 1)'(ALIGN_DEPTH)) begin
-      align_count_r <= align_count_r + 1'b1;
+    end else if (metric_valid_r) begin
+      align_wr_r <= align_wr_r + 1'b1;
+      if (align_count_r != (ALIGN_AW + 1)'(ALIGN_DEPTH)) begin
+        align_count_r <= align_count_r + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (metric_valid_r) begin
-      align_metric_r[0] <= metric_r;
-      for (int unsigned k = 1; k < ALIGN_DEPTH; k++) begin
-        align_metric_r[k] <= align_metric_r[k-1];
-      end
-      align_newest_r <= metric_pos_r;
+      align_metric_r[align_wr_r] <= metric_r;
+      align_pos_r[align_wr_r]    <= metric_pos_r;
+      align_newest_r             <= metric_pos_r;
     end
   end
 
@@ -478,19 +491,19 @@ module erd_cpc
       pick_valid_r        <= 1'b0;
       fine_metric_valid_r <= 1'b0;
     end else begin
-      pick_valid_r        <= align_hit;
-      fine_metric_valid_r <= pick_valid_r;
+      pick_valid_r        <= align_reach;
+      fine_metric_valid_r <= pick_match;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (align_hit) begin
-      pick_full_r <= align_metric_r[ALIGN_AW'(align_lag)];
+    if (align_reach) begin
+      pick_slot_r <= align_wr_r - 1'b1 - ALIGN_AW'(align_lag);
       pick_lp_r   <= lp_metric;
       pick_pos_r  <= lp_metric_pos;
     end
-    if (pick_valid_r) begin
-      fine_metric_r     <= FINE_W'(pick_full_r) + FINE_W'(pick_lp_r);
+    if (pick_match) begin
+      fine_metric_r     <= FINE_W'(align_metric_r[pick_slot_r]) + FINE_W'(pick_lp_r);
       fine_metric_pos_r <= pick_pos_r;
     end
   end
@@ -638,12 +651,6 @@ module erd_cpc
   a_window_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) lp_close |-> window_count_r == guard_size - 1'b1)
   else $error("erd_cpc: frequency window of %0d products", window_count_r + 1'b1);
-
-  // The low-pass metric must find its full-band partner once the line is full
-  a_align_reach :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run)
-      lp_metric_valid && align_count_r == (ALIGN_AW + 1)'(ALIGN_DEPTH) |-> align_lag < POS_W'(ALIGN_DEPTH))
-  else $error("erd_cpc: low-pass metric %0d positions behind the full band", align_lag);
 
   a_detect_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !blind_run) o_detect_valid |-> 32'(o_detect_mode) < MODES)
