@@ -101,9 +101,11 @@ blind detection of the mode and guard (see `Blind detection`_).
    from the low-pass products alone brought 8K at 200 ppm within a sample,
    but its broader peak put one 4K GI 1/32 acquisition trial in six a
    sample off. The fine metric of a position leaves seven positions after
-   the full-band one, so the full-band metrics wait in a 16-entry delay
-   line, and the first pass starts only once the fine stream has left
-   the coarse period.
+   the full-band one, so the full-band metrics wait with their positions in
+   a ring of 16, and the first pass starts only once the fine stream has
+   left the coarse period. When the position count jumps (a warm start or
+   a gap), the few positions whose full-band partner is missing are
+   dropped.
 
    We do not correct the sum for the drift of the boundary over the
    ``L_FINE`` symbols (2 samples per symbol in 8K GI 1/4 at 200 ppm). Where
