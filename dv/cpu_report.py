@@ -17,14 +17,23 @@ STAGES = [
 ]
 
 
-def test_of(target):
-    """Test a target belongs to, or None."""
-    match = re.search(r"/top/acq/(acq|full)/g(\d+)_\d+\.txt$", target)
+# Trial blocks of the acquisition assembly that the CI targets top_acq_4k_guard<n>_ci share
+# with the accept targets top_acq_4k_guard<n>
+ACQ_CI_BLOCKS = ("0", "10")
+
+
+def tests_of(target):
+    """Tests a target belongs to."""
+    match = re.search(r"/top/acq/(acq|full)/g(\d+)_(\d+)\.txt$", target)
     if match:
-        prefix = "top_acq_4k_guard" if match.group(1) == "acq" else "acc_acq_4k_guard"
-        return prefix + match.group(2)
+        if match.group(1) == "full":
+            return ["acc_acq_4k_guard" + match.group(2)]
+        names = ["top_acq_4k_guard" + match.group(2)]
+        if match.group(3) in ACQ_CI_BLOCKS:
+            names.append(names[0] + "_ci")
+        return names
     match = re.search(r"/results/([^/]+)\.result$", target)
-    return match.group(1) if match else None
+    return [match.group(1)] if match else []
 
 
 def read_log(paths):
@@ -49,6 +58,8 @@ def main():
     parser.add_argument("logs", nargs="+")
     parser.add_argument("--top", type=int, default=25, help="largest targets to list")
     parser.add_argument("--tests", action="store_true", help="CPU seconds per test instead")
+    parser.add_argument("--budget", type=float, help="CPU minutes the run should stay within")
+    parser.add_argument("--limit", type=float, help="CPU minutes past which the run fails")
     args = parser.parse_args()
     cpu, wall = read_log(args.logs)
     if not cpu:
@@ -58,8 +69,7 @@ def main():
     if args.tests:
         per_test = collections.defaultdict(float)
         for target, seconds in cpu.items():
-            name = test_of(target)
-            if name:
+            for name in tests_of(target):
                 per_test[name] += seconds
         for name, seconds in sorted(per_test.items(), key=lambda item: -item[1]):
             print(f"{name}\t{seconds:.1f}")
@@ -78,6 +88,14 @@ def main():
     print(f"{'largest targets':60} {'CPU s':>8} {'wall s':>8}")
     for target, seconds in sorted(cpu.items(), key=lambda item: -item[1])[:args.top]:
         print(f"{target:60} {seconds:8.1f} {wall[target]:8.1f}")
+
+    total = sum(totals.values()) / 60
+    if args.budget:
+        print()
+        print(f"CPU total {total:.1f} minutes against a budget of {args.budget:g} minutes")
+    if args.limit and total > args.limit:
+        print(f"FAIL the run took {total:.1f} CPU minutes, more than the limit of {args.limit:g}")
+        return 1
     return 0
 
 
