@@ -220,7 +220,7 @@ def bin_hits(files):
     return hits
 
 
-def cover_points(points, per_test, accepted, exclusions, failures):
+def cover_points(points, per_test, accepted, exclusions, failures, targets=True):
     """Every bin with its hits and the runs that hit it. An empty bin needs an exclusion."""
     report = []
     groups = covergroups(points)
@@ -245,7 +245,8 @@ def cover_points(points, per_test, accepted, exclusions, failures):
                 if reason:
                     line += f"  excluded: {reason}"
                 else:
-                    failures.append(f"cover bin {key} is empty and has no exclusion")
+                    if targets:
+                        failures.append(f"cover bin {key} is empty and has no exclusion")
                     line += "  EMPTY"
             report.append(line)
     for key in sorted(exclusions.bins):
@@ -282,6 +283,8 @@ def main():
     parser.add_argument("--accept-build", default=None,
                         help="build folder of a make accept run, whose cover data is shown too")
     parser.add_argument("--accept", nargs="*", default=[], help="acceptance tests")
+    parser.add_argument("--figures-only", action="store_true",
+                        help="report a partial test set: no coverage target and no empty-bin check")
     args = parser.parse_args()
 
     build = args.build
@@ -404,7 +407,8 @@ def main():
         report.append(f"Acceptance runs with cover data: {len(accept_files)} of {len(args.accept)}")
     report.append("")
     report.append("Cover points of the top-level testbench, passing tests (bins covered/total)")
-    report += cover_points(points, bin_hits(labelled), accepted, exclusions, failures)
+    report += cover_points(points, bin_hits(labelled), accepted, exclusions, failures,
+                           not args.figures_only)
     groups = covergroups(all_points)
     report.append("")
     report.append("Cover points, every test, failing ones too (bins covered/total)")
@@ -425,8 +429,10 @@ def main():
         report.append("Tests not run for coverage: " + ", ".join(args.skipped))
 
     # Verdict
+    if not total.lines[1]:
+        failures.append("no line coverage points in the data (tests built without COVERAGE=1?)")
     for name, pair in (("line", total.lines), ("branch", total.branches)):
-        if Figures.percent(pair) < args.min:
+        if not args.figures_only and Figures.percent(pair) < args.min:
             failures.append(f"overall {name} coverage {Figures.percent(pair):.1f}% is below {args.min:g}%")
     report.append("")
     if failures:

@@ -19,17 +19,18 @@ endif
 # Tests that run no simulator
 COV_NO_SIM := gen_genie_awgn gen_genie_impaired plt_margins
 
-# The timing-acquisition targets run a hundred trials per guard on the acquisition
-# assembly, built without line coverage, so they give no data.
+# The timing-acquisition targets give no data. Their trials on the acquisition assembly
+# run on a build without line coverage, and those on the full top (accept) write one data
+# file per trial next to its case, which the report does not read.
 #
 # The four-branch bench runs the 2K top four times over, which adds no line of
 # its own, and its simulator built with coverage took over half an hour, so it
 # is built and run without coverage.
-COV_SKIP ?= top_acq_4k_guard% multi_%
+COV_SKIP ?= top_acq_4k_guard% acc_acq_4k_guard% multi_%
 COV_TESTS = $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(TESTS))
 COV_DATA_MAP :=
 
-.PHONY: coverage cov-run cov-report
+.PHONY: coverage cov-run cov-report accept-cov-report
 
 # Every run starts from fresh results and data, while the simulator builds
 # under $(COV_BUILD) are reused when their sources have not changed.
@@ -48,3 +49,12 @@ cov-report:
 		--exclusions cov/exclusions.txt --known dv/known_failures.txt \
 		$(COV_DATA_MAP) --skipped $(filter $(COV_SKIP),$(TESTS)) --tests $(COV_TESTS) \
 		--accept-build $(ACCEPT_BUILD) --accept $(ACCEPT_TESTS)
+
+# The coverage of a make accept run made with COVERAGE=1 in ACCEPT_BUILD, on its own. The
+# accept set is not meant to reach every line or bin, so the report gives its figures and
+# fails only on a failed test, missing data or a broken exclusion.
+accept-cov-report:
+	$(PYTHON) cov/cov_report.py --build $(ACCEPT_BUILD) --figures-only \
+		--exclusions cov/exclusions.txt --known dv/known_failures.txt $(COV_DATA_MAP) \
+		--skipped $(filter $(COV_SKIP),$(ACCEPT_TESTS)) \
+		--tests $(filter-out $(COV_NO_SIM) $(COV_SKIP),$(ACCEPT_TESTS))
