@@ -70,8 +70,8 @@ $(BUILD)/elab/%.ok: $(shell cat $(TOP_F)) $(TOP_F) syn/elab.tcl
 
 # Tests: every test writes PASS or FAIL into its result file. Make -j starts them in
 # list order, so the longest runs, and with them the simulators they need, go first.
-TESTS_LONG := big_cold_8k top_sco_% top_track_% top_drain_slow_8k top_slip_% multi_% \
-	trk_sco_corners top_auto_guard_% big_cold_4k top_wake_drift_2k top_acq_%
+TESTS_LONG := big_cold_8k% top_acq_% multi_% big_cold_4k trk_sco_corners top_bandwidth_2k \
+	top_auto_guard_% top_scan_% top_slip_%
 TESTS_ORDER = $(foreach p,$(TESTS_LONG),$(filter $(p),$(TESTS))) $(filter-out $(TESTS_LONG),$(TESTS))
 
 test: $(foreach t,$(TESTS_ORDER),$(BUILD)/results/$(t).result)

@@ -23,6 +23,14 @@ $(BUILD)/results/$(1).result: $(BUILD)/top/sim_$(2)/stamp $(if $(filter -,$(3)),
 	@$(TOP_RUN) $(BUILD) $(2) $(3) $(1) '$(VL_RUN_FLAGS)' $(4)
 endef
 
+# The same for a test that make accept runs instead of CI
+ACCEPT_TESTS ?=
+define accept_test
+ACCEPT_TESTS += $(1)
+$(BUILD)/results/$(1).result: $(BUILD)/top/sim_$(2)/stamp $(if $(filter -,$(3)),,$(BUILD)/gen/$(3)/stamp) $(TOP_RUN)
+	@$(TOP_RUN) $(BUILD) $(2) $(3) $(1) '$(VL_RUN_FLAGS)' $(4)
+endef
+
 # A case drawn from a base case with field overrides: $(1) case, $(2) base, $(3) overrides
 define gen_variant
 $(BUILD)/gen/$(1)/stamp: $(GEN_CASES)/$(2).json $(GEN_SOURCES)
@@ -36,18 +44,18 @@ $(eval $(call top_test,top_regs,2k,-,+TEST=regs +MAX_KCYCLES=200))
 $(eval $(call top_test,top_regs_full,full,-,+TEST=regs +MAX_KCYCLES=200))
 
 # Cold start to equalized output
-$(eval $(call top_test,top_cold_2k,2k,cold_2k_16qam,+CHECK_CFO=1 +MAX_KCYCLES=2500))
-$(eval $(call top_test,top_cold_2k_full,full,cold_2k_16qam,+CHECK_CFO=1 +MAX_KCYCLES=2500))
-$(eval $(call top_test,top_first_symbols_2k,2k,cold_2k_16qam,+FIRST_SYMBOLS=4 +MAX_KCYCLES=2500))
-$(eval $(call top_test,top_spacing_random,2k,cold_2k_16qam,+SPACING_EXTRA=6 +SEED=7 +MAX_KCYCLES=3600))
+$(eval $(call top_test,top_cold_2k,2k,cold_2k_16qam,+CHECK_CFO=1 +FIRST_SYMBOLS=4 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_cold_2k_full,full,cold_2k_16qam,+CHECK_CFO=1 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_first_symbols_2k,2k,cold_2k_16qam,+FIRST_SYMBOLS=4 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_spacing_random,2k,cold_2k_16qam,+SPACING_EXTRA=6 +SEED=7 +MAX_KCYCLES=3600))
 
 # Integer CFO and scattered-pilot phase
-$(foreach offset,m32 m1 0 p1 p32,$(eval $(call top_test,top_int_offset_$(offset),2k,int_offset_$(offset),+CHECK_CFO=1 +MIN_SYMBOLS=6 +MAX_KCYCLES=2000)))
-$(foreach phase,0 1 2 3,$(eval $(call top_test,top_sp_phase_$(phase),2k,sp_phase_$(phase),+MIN_SYMBOLS=6 +MAX_KCYCLES=2000)))
+$(foreach offset,m32 m1 0 p1 p32,$(eval $(call accept_test,top_int_offset_$(offset),2k,int_offset_$(offset),+CHECK_CFO=1 +MIN_SYMBOLS=6 +MAX_KCYCLES=2000)))
+$(foreach phase,0 1 2 3,$(eval $(call accept_test,top_sp_phase_$(phase),2k,sp_phase_$(phase),+MIN_SYMBOLS=6 +MAX_KCYCLES=2000)))
 
 # Frequency tracking target
-$(eval $(call top_test,top_track_2k,2k,track_2k_100hz,+TEST=track +TRACK_SYMBOLS=100 +MAX_KCYCLES=6500))
-$(eval $(call top_test,top_track_4k,full,track_4k_100hz,+TEST=track +TRACK_SYMBOLS=50 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,top_track_2k,2k,track_2k_100hz,+TEST=track +TRACK_SYMBOLS=100 +MAX_KCYCLES=6500))
+$(eval $(call accept_test,top_track_4k,full,track_4k_100hz,+TEST=track +TRACK_SYMBOLS=50 +MAX_KCYCLES=6000))
 
 # Sampling-clock tracking with the reset SCO gains, at F/M = 1/30 (the reset TRK) in AWGN and
 # F/M = 63/2 in the fading channels. SCO_EST is read once per symbol from the fit-driven loop
@@ -59,56 +67,60 @@ SCO_PPM_NAMES := p10 m10 p50 m50 p200 m200
 sco_ppm = $(subst m,-,$(subst p,,$(1)))
 $(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
   $(eval $(call gen_variant,sco_2k_$(profile)_$(ppm),sco_2k_$(profile),--set sco_ppm=$(call sco_ppm,$(ppm))))))
-$(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
-$(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
-$(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
-$(eval $(call top_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
+$(eval $(call accept_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
+$(eval $(call accept_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
+$(eval $(call accept_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
+$(eval $(call accept_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
 
 # Cold start at 200 ppm with the reset loop settings: every output symbol matched and within
 # 1 dB of the genie from the first one, each of the first eight on its own
 $(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_2k_$(ppm),sco_2k_awgn,\
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=84)))
-$(foreach ppm,p200 m200,$(eval $(call top_test,top_sco_start_2k_$(ppm),2k,sco_start_2k_$(ppm),\
+$(foreach ppm,p200 m200,$(eval $(call accept_test,top_sco_start_2k_$(ppm),2k,sco_start_2k_$(ppm),\
   +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=3600)))
 
 # Output backpressure, stall and drop
-$(eval $(call top_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_stall_drop,2k,traffic_2k_64qam,+STALL_AT_SYMBOL=3 +STALL_SYMBOLS=4 +MAX_KCYCLES=3500))
 
 # Reset, commits and mode change under traffic
 $(eval $(call top_test,top_reset_traffic,2k,traffic_2k_64qam,+TEST=reset_traffic +SEED=5 +MAX_KCYCLES=3500))
-$(eval $(call top_test,top_commit_sweep,2k,traffic_2k_64qam,+TEST=commit_sweep +SEED=11 +MAX_KCYCLES=3500))
-$(eval $(call top_test,top_mode_change,2k,mode_change_2k,+TEST=mode_change +SWITCH_MODE=0 +SWITCH_GUARD=2 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_commit_sweep,2k,traffic_2k_64qam,+TEST=commit_sweep +SEED=11 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_mode_change,2k,mode_change_2k,+TEST=mode_change +SWITCH_MODE=0 +SWITCH_GUARD=2 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_commit_no_timing,2k,no_signal_2k,+TEST=commit_no_timing +SEED=13 +MAX_KCYCLES=2500))
 $(eval $(call top_test,top_commit_pending,2k,traffic_2k_64qam,+TEST=commit_pending +SEED=17 +MAX_KCYCLES=3500))
 
 # Dropouts. A dropout in tracking flushes the three held symbols and abandons the captured one.
 $(eval $(call top_test,top_dropout,2k,dropout_2k,+MIN_SYMBOLS=24 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=3000))
-$(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2500))
 
 # MER at 200 ppm once the SCO loop settled, and around every slip
-SCO_MER_RUN := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +SETTLE_SYMBOLS=80
-$(eval $(call top_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_slip_pilot_8_2_2k,2k,slip_pilot_8_2_2k,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
-$(eval $(call top_test,top_slip_pilot_16_4_2k,2k,slip_pilot_16_4_2k,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+SCO_MER_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
+SCO_MER_RUN := $(SCO_MER_LOOP) +SETTLE_SYMBOLS=80
+$(eval $(call accept_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,top_slip_pilot_8_2_2k,2k,slip_pilot_8_2_2k,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,top_slip_pilot_16_4_2k,2k,slip_pilot_16_4_2k,$(SCO_MER_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
+# CI: slips at -200 ppm with output on both sides, after a shorter settling time
+$(eval $(call gen_variant,slip_2k_200ppm_ci,slip_2k_200ppm_slow,--set symbols=60))
+$(eval $(call top_test,top_slip_200ppm_ci,2k,slip_2k_200ppm_ci,$(SCO_MER_LOOP) +SETTLE_SYMBOLS=14 +MIN_SYMBOLS=8 +MAX_KCYCLES=3000))
 
 # Front-end DC offset: MER from five time constants of the DC-removal pole (5 x 2^15 inputs)
-$(eval $(call top_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840 +MIN_SYMBOLS=20 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840 +MIN_SYMBOLS=20 +MAX_KCYCLES=2500))
 
 # Sleep and wake, drain, power handshake
 $(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3000))
-$(eval $(call top_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3000))
 # The receiver clock runs 768 samples (3 Ng) off during the gap, so both verifications fail
-$(eval $(call top_test,top_wake_drift_2k,2k,wake_drift_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=4200))
+$(eval $(call accept_test,top_wake_drift_2k,2k,wake_drift_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=4200))
 $(eval $(call top_test,top_drain_stall_2k,2k,traffic_2k_64qam,+TEST=sleep +STALL_DRAIN=1 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +MAX_KCYCLES=3500))
-$(eval $(call top_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep_out +PWR_OFF=1 +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
+$(eval $(call accept_test,top_drain_slow_8k,full,big_cold_8k,+TEST=sleep_out +PWR_OFF=1 +READY_EVERY=8 +SLEEP_AT_SYMBOLS=3 +WAKE=0 +MAX_KCYCLES=5000))
 $(foreach sim,2k full,$(eval $(BUILD)/top/sim_$(sim)/stamp: dv/top/erd_tb_race.svh))
 
 # CTRL.SLEEP written at clocks around a boundary and the window start planned at it, on a
 # continuous 2K GI 1/32 stream
 $(eval $(call gen_variant,race_2k,traffic_2k_64qam,--set guard=0 --set symbols=260))
-$(eval $(call top_test,top_sleep_race_2k,2k,race_2k,+TEST=sleep_race +RACE_WRITES=12 +RACE_EDGE=4 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,top_sleep_race_2k,2k,race_2k,+TEST=sleep_race +RACE_WRITES=12 +RACE_EDGE=4 +MAX_KCYCLES=6000))
 $(eval $(call top_test,top_power_handshake,2k,-,+TEST=power +PWR_MAX_DELAY_NS=2000 +SEED=9 +MAX_KCYCLES=400))
 
 # Blind detection on the 2K build and a guard change in automatic mode
@@ -118,28 +130,26 @@ BLIND_SYMBOLS_1 := 48
 BLIND_SYMBOLS_2 := 40
 $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call gen_variant,blind_m$(mode)_g$(guard),blind,--set mode=$(mode) --set guard=$(guard) --set symbols=$(BLIND_SYMBOLS_$(mode))))))
-$(foreach guard,0 1 2 3,$(eval $(call top_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
-$(eval $(call top_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=5000))
+$(foreach guard,0 1 2 3,$(eval $(call accept_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
+$(eval $(call accept_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=5000))
 $(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k,+TEST=auto_change +MAX_KCYCLES=4500))
 
 # Live reconfiguration: bandwidth under traffic, commits in and next to the boundary clock,
 # restart commits of the map and of the pilots, and commits that must not break the sequence
-$(eval $(call top_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCYCLES=4800))
+$(eval $(call accept_test,top_bandwidth_2k,2k,bandwidth_2k,+TEST=bandwidth +MAX_KCYCLES=4800))
 $(eval $(call top_test,top_commit_boundary_2k,2k,traffic_2k_64qam,+TEST=commit_boundary +MAX_KCYCLES=3000))
-$(eval $(call top_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
-$(eval $(call top_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
-$(eval $(call top_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
+$(eval $(call accept_test,top_restart_map_2k,2k,restart_map_2k,+TEST=restart_map +MAX_KCYCLES=3200))
+$(eval $(call accept_test,top_restart_pilot_2k,2k,restart_pilot_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
+$(eval $(call accept_test,top_restart_boost_2k,2k,restart_boost_2k,+TEST=restart_pilot +MAX_KCYCLES=3200))
 # Cold starts with the densest, a middle and the sparsest scattered-pilot pattern
-$(eval $(call top_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
-$(eval $(call top_test,top_pilot_8_2_2k,2k,pilot_8_2_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
-$(eval $(call top_test,top_pilot_16_4_2k,2k,pilot_16_4_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
-$(eval $(call top_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,top_pilot_dense_2k,2k,pilot_dense_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2000))
+$(eval $(call accept_test,top_pilot_8_2_2k,2k,pilot_8_2_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
+$(eval $(call accept_test,top_pilot_16_4_2k,2k,pilot_16_4_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=1800))
+$(eval $(call accept_test,top_commit_nogap_2k,2k,traffic_2k_64qam,+TEST=commit_nogap +SEED=19 +MAX_KCYCLES=3000))
 
-ACCEPT_TESTS ?=
-
-# Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed.
-# The trials run on erd_acq_path, which ends each one at the timing decision for a
-# fraction of the full top's cost. The same trials on the full top are accept cases.
+# Timing acquisition target: 100 seeded trials per guard in blocks of ten, 90% needed, in
+# make accept. The trials run on erd_acq_path, which ends each one at the timing decision
+# for a fraction of the full top's cost. The same trials on the full top are accept cases too.
 ACQ_GUARDS := 0 1 2
 ACQ_BLOCKS := 0 10 20 30 40 50 60 70 80 90
 ACQ_PATH_SOURCES := dv/top/erd_acq_path.sv
@@ -163,20 +173,26 @@ $(BUILD)/top/acq/$(1)/g%.txt: $(BUILD)/top/sim_$(1)/stamp dv/tests/cases/acq_4k.
 endef
 $(foreach sim,acq full,$(eval $(call acq_block,$(sim))))
 
-# $(1) test, $(2) simulator, $(3) guard, $(4) list to join
+# $(1) test, $(2) simulator, $(3) guard, $(4) list to join, $(5) blocks. A target passes
+# when 90 % of its trials acquire.
 define acq_target
 $(4) += $(1)
-$(BUILD)/results/$(1).result: $(foreach block,$(ACQ_BLOCKS),$(BUILD)/top/acq/$(2)/g$(3)_$(block).txt)
+$(BUILD)/results/$(1).result: $(foreach block,$(5),$(BUILD)/top/acq/$(2)/g$(3)_$(block).txt)
 	@mkdir -p $$(@D)
 	@cat $$^ > $$(@D)/$(1).log
-	@awk '$$$$1 == "error" || $$$$2 == "error" {err++} / TRIAL success/ {ok++} END {n = NR; \
-	  if (err > 0 || n < 100) printf "FAIL %d of %d trials did not run\n%d trials, %d errors\n", err + 100 - n, 100, n, err; \
-	  else if (ok >= 90) printf "PASS %d of %d trials acquired\n%d%% success\n", ok, n, ok; \
-	  else printf "FAIL %d of %d trials acquired, 90 needed\n%d%% success\n", ok, n, ok}' \
+	@awk -v want=$(words $(5))0 '$$$$1 == "error" || $$$$2 == "error" {err++} / TRIAL success/ {ok++} END {n = NR; \
+	  need = want * 9 / 10; \
+	  if (err > 0 || n < want) printf "FAIL %d of %d trials did not run\n%d trials, %d errors\n", err + want - n, want, n, err; \
+	  else if (ok >= need) printf "PASS %d of %d trials acquired\n%d%% success\n", ok, n, 100 * ok / n; \
+	  else printf "FAIL %d of %d trials acquired, %d needed\n%d%% success\n", ok, n, need, 100 * ok / n}' \
 	  $$(@D)/$(1).log > $$@
 endef
-$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard),acq,$(guard),TESTS)))
-$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,acc_acq_4k_guard$(guard),full,$(guard),ACCEPT_TESTS)))
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard),acq,$(guard),ACCEPT_TESTS,$(ACQ_BLOCKS))))
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,acc_acq_4k_guard$(guard),full,$(guard),ACCEPT_TESTS,$(ACQ_BLOCKS))))
+
+# CI runs the first two blocks of each guard, which are the same trials
+ACQ_CI_BLOCKS := 0 10
+$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard)_ci,acq,$(guard),TESTS,$(ACQ_CI_BLOCKS))))
 
 # The assembly against the full top on the first ten seeds of GI 1/32 and 1/16. A full-top
 # trial costs about four times an assembly trial.
@@ -187,17 +203,10 @@ acq-agree: $(foreach sim,acq full,$(foreach guard,$(ACQ_AGREE_GUARDS),$(foreach 
     $(BUILD)/top/acq/$(sim)/g$(guard)_$(block).txt)))
 	@$(PYTHON) dv/top/acq_agree.py $(BUILD)/top/acq $(ACQ_AGREE_GUARDS) --blocks $(ACQ_AGREE_BLOCKS)
 
-# Acceptance runs outside CI: the long 8K cases and the full SCO sweep.
-# Run with "make accept"; ACCEPT_JOBS sets the parallel runs.
+# Acceptance runs outside CI: the long 8K cases, the full SCO sweep and every test that
+# left CI for its length. Run with "make accept"; ACCEPT_JOBS sets the parallel runs.
 
 ACCEPT_JOBS ?= 3
-
-# $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
-define accept_test
-ACCEPT_TESTS += $(1)
-$(BUILD)/results/$(1).result: $(BUILD)/top/sim_$(2)/stamp $(if $(filter -,$(3)),,$(BUILD)/gen/$(3)/stamp) $(TOP_RUN)
-	@$(TOP_RUN) $(BUILD) $(2) $(3) $(1) '$(VL_RUN_FLAGS)' $(4)
-endef
 
 # Frequency tracking in 8K, and a cold start at 200 ppm in 8K GI 1/4 that slips while the
 # CFO loop converges
@@ -241,7 +250,7 @@ accept:
 
 accept-run: $(foreach t,$(ACCEPT_TESTS),$(BUILD)/results/$(t).result)
 	@for t in $(ACCEPT_TESTS); do printf '%s: %s\n' "$$t" "$$(sed -n 2p $(BUILD)/results/$$t.result)"; done
-	@dv/summarize.sh $(BUILD)/results /dev/null $(ACCEPT_TESTS)
+	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(ACCEPT_TESTS)
 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
@@ -250,11 +259,11 @@ $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/ge
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 $(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
 # The restore is acknowledged four symbol periods late, well inside the 2^18-clock timeout
-$(eval $(call top_test,top_scan_late_ack_2k,2k,scan_live_2k,+TEST=scan +LATE_ACK=1 +RESTORE_ACK_CYCLES=147456 $(SCAN_RUN) +MAX_KCYCLES=4000))
+$(eval $(call accept_test,top_scan_late_ack_2k,2k,scan_live_2k,+TEST=scan +LATE_ACK=1 +RESTORE_ACK_CYCLES=147456 $(SCAN_RUN) +MAX_KCYCLES=4000))
 $(eval $(call top_test,top_scan_timeout_2k,2k,scan_live_2k,+TEST=scan_timeout +PARK_ACK_CYCLES=-1 $(SCAN_RUN) +MAX_KCYCLES=2500))
 $(eval $(call top_test,top_scan_refuse_2k,2k,scan_live_2k,+TEST=scan_refuse $(SCAN_RUN) +MAX_KCYCLES=3000))
 # In automatic mode the scanned channel runs at GI 1/4, so the slot must keep GI 1/8
 $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set symbols=56))
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
-$(eval $(call top_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
-$(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
+$(eval $(call accept_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
+$(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
