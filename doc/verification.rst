@@ -256,7 +256,8 @@ Tests
 -----
 
 Every test writes ``build/results/<test>.result``. Run one with
-``make test TESTS=top_cold_2k``. The 4K acquisition trials run in blocks of ten as separate
+``make test TESTS=top_cold_2k``. Tests marked (accept) run in ``make accept`` and not in CI
+(see the next section). The 4K acquisition trials run in blocks of ten as separate
 make targets, so ``make -j8`` spreads them over the cores. The status is that of the last run
 of the whole list. A failing test that is listed in ``dv/known_failures.txt`` is reported as
 KNOWN-FAIL and does not fail the run. Review items DR-01 to DR-15 are from the architecture
@@ -288,9 +289,10 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        gain-only commits, map bank kept on a gain-only commit.
      - Register map, DR-08, DR-12
      - Passes
-   * - ``top_cold_2k``, ``top_cold_2k_full``
+   * - ``top_cold_2k``, ``top_cold_2k_full`` (accept)
      - Cold start, 2K GI 1/32, 16-QAM, 25 dB, 20-sample offset, CFO 2.45 carriers. MER, CSI,
-       CFO_EST within 0.05 carriers and INT_EST.
+       CFO_EST within 0.05 carriers and INT_EST. ``top_cold_2k`` also checks the first four
+       output symbols one by one, as ``top_first_symbols_2k`` does.
      - Fractional CFO near half a carrier, DR-01, both builds
      - Passes
    * - ``big_cold_4k``
@@ -298,42 +300,43 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        carriers. MER, CSI, CFO_EST and INT_EST as in ``top_cold_2k``.
      - 4K end to end
      - Passes
-   * - ``big_cold_8k``
+   * - ``big_cold_8k`` (accept), ``big_cold_8k_ci``
      - Cold start on the full build, 8K GI 1/16, 16-QAM, 25 dB, 137-sample offset, CFO -2.45
-       carriers. MER, CSI, CFO_EST and INT_EST as in ``top_cold_2k``.
+       carriers. MER, CSI, CFO_EST and INT_EST as in ``top_cold_2k``. The CI case sends 32
+       symbols of the same case instead of 40 and needs four output symbols.
      - 8K end to end, fractional CFO near half a carrier in 8K
      - Passes
-   * - ``top_first_symbols_2k``
+   * - ``top_first_symbols_2k`` (accept)
      - The first four output symbols after a cold start each within 1 dB of the genie, whose
        history starts at the same symbol.
      - DR-05
      - Passes
-   * - ``top_sco_start_2k_p200``, ``_m200``
+   * - ``top_sco_start_2k_p200``, ``_m200`` (accept)
      - Cold start in 2K GI 1/32 at +200 and -200 ppm, 25 dB AWGN, F = 8, M = 2, SCO gains 3/4
        and 1/16. Every output symbol must match its transmitted symbol, the first must carry
        GAP, and the MER over all of them from the first must be within 1 dB of the genie. Each
        of the first eight output symbols is also checked on its own.
      - Output after a cold start
      - Known failure
-   * - ``top_spacing_random``
+   * - ``top_spacing_random`` (accept)
      - Cold start with input spacing 8 to 14 clocks.
      - Input rate
      - Passes
-   * - ``top_int_offset_m32`` ... ``_p32``
+   * - ``top_int_offset_m32`` ... ``_p32`` (accept)
      - Cold start at integer CFO -32, -1, 0, +1 and +32 carriers, INT_EST and CFO_EST.
      - DR-01
      - Pass
-   * - ``top_sp_phase_0`` ... ``_3``
+   * - ``top_sp_phase_0`` ... ``_3`` (accept)
      - Cold start on streams whose first symbol has each scattered-pilot phase.
      - DR-11
      - Pass
-   * - ``top_track_2k``
+   * - ``top_track_2k`` (accept)
      - 100 Hz CFO at 10 dB in 2K with KP, KI = 1/16, 1/32. The residual is CFO_EST, the total
        derotator word, 100 symbol periods after tracking starts, converted to Hz with the 8 MHz
        2K carrier spacing (4464 Hz), and must be 2 Hz or less.
      - Frequency tracking target, DR-13
      - Passes
-   * - ``top_backpressure``
+   * - ``top_backpressure`` (accept)
      - 64-QAM stream with TREADY high 55% of the time at random, no drop allowed.
      - DR-14
      - Passes
@@ -346,7 +349,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        sample in the first cycle after reset, reset values, and a second cold start to output.
      - Reset under traffic
      - Passes
-   * - ``top_commit_sweep``
+   * - ``top_commit_sweep`` (accept)
      - Gain-only commits at random times in tracking, alternating CSI_GAIN 0x20 and 0x80, at
        least six of them. Each symbol's CSI must match the gain of its own epoch, and a shadow
        write while the commit is pending must be refused.
@@ -365,30 +368,35 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        changes the guard, so restart commits are included.
      - SR-4
      - Passes
-   * - ``top_mode_change``
+   * - ``top_mode_change`` (accept)
      - Transmitter switches from GI 1/32 to GI 1/8, firmware commits the new guard. Symbols of
        each epoch carry that epoch's guard, the output ends in the new epoch.
      - Mode change mid-stream, DR-07
      - Passes
-   * - ``top_track_4k``
+   * - ``top_track_4k`` (accept)
      - As ``top_track_2k`` on the full build in 4K with KP, KI = 1/8, 1/16, residual after 50
        symbols.
      - Frequency tracking target
      - See results
-   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``
+   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200`` (accept)
      - 2K GI 1/4 at +200 and -200 ppm, 25 dB, AWGN and a quasi-static channel with the 5.2 us
        profile. F = 8, M = 2, SCO gains 3/4 and 1/16. The residual is the RMS of SCO_EST against
        the true ratio, read once per symbol over 32 symbols after 80 symbols of tracking, and
        must be 2 ppm or less.
      - SCO tracking target, DR-02
      - See results
-   * - ``top_slip_200ppm_slow``, ``_fast``
+   * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
      - 2K GI 1/4 at -200 and +200 ppm. MER within 1 dB of the genie (given the true SCO) over
        the symbols after 80 of tracking, and around each slip the worst of three symbols no
        more than 1 dB further below the genie than the symbols 4 to 8 away.
      - MER target at 200 ppm, slip during drift, DR-04
      - See results
-   * - ``top_slip_pilot_8_2_2k``, ``top_slip_pilot_16_4_2k``
+   * - ``top_slip_200ppm_ci``
+     - The checks of ``top_slip_200ppm_slow`` on a 60-symbol stream at -200 ppm, with the MER
+       taken after 14 symbols of tracking and at least 8 symbols.
+     - Slip during drift
+     - See results
+   * - ``top_slip_pilot_8_2_2k``, ``top_slip_pilot_16_4_2k`` (accept)
      - The checks of ``top_slip_200ppm_slow`` and ``_fast`` with scattered pilots at spacing 8
        (shift 2) and 16 (shift 4). At least one slip must be seen with output on both sides.
      - Slip during drift with every scattered-pilot pattern
@@ -402,30 +410,30 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - A dropout during cold acquisition, then acquisition to output.
      - DR-10
      - See results
-   * - ``top_dc_offset``
+   * - ``top_dc_offset`` (accept)
      - A front-end DC offset of 5 % of full scale on both rails. MER from input sample 163,840,
        five time constants of the default DC pole.
      - DC removal
      - See results
-   * - ``top_sleep_ret_2k``, ``top_sleep_off_2k``
+   * - ``top_sleep_ret_2k``, ``top_sleep_off_2k`` (accept)
      - Sleep in tracking with retention, and with power-off, a burst gap with no input, and a
        wake. Drain, power order, ASLEEP, warm-start figure of 4 symbol periods or less, index
        through the gap, GAP flag, MER after the wake.
      - Time slicing, DR-05, DR-10
      - See results
-   * - ``top_wake_drift_2k``
+   * - ``top_wake_drift_2k`` (accept)
      - As ``top_sleep_ret_2k`` with the receiver clock 768 samples (3 Ng) off during the gap.
        Both verifications fail, WARM_FAIL is counted, cold acquisition locks again.
      - A wake with drift beyond the guard
      - See results
-   * - ``top_drain_stall_2k``, ``top_drain_slow_8k``
+   * - ``top_drain_stall_2k``, ``top_drain_slow_8k`` (accept)
      - Sleep with the sink stalled (timeout, then drops and the DROP flag), and an 8K sleep with
        ``PWR_OFF`` and a sink that takes one beat per 8 clocks (no drop). In the 8K case every
        drained symbol must have left whole before group 4 is asked to leave on, and no beat may
        leave after that request. ``acc_drain_slow_ret_8k`` (accept) is the same with retention.
      - SR-3, DC-R3
      - See results
-   * - ``top_sleep_race_2k``
+   * - ``top_sleep_race_2k`` (accept)
      - 12 sleeps on a continuous 2K GI 1/32 stream, each ``CTRL.SLEEP`` write placed at a
        chosen clock from a boundary: every clock from 1 before the boundary to 4 after it and
        every clock from 4 before the window start planned at that boundary to 1 after it.
@@ -447,18 +455,18 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Power-up with acknowledges up to 2 us late, handshake rules.
      - Power handshake
      - See results
-   * - ``top_blind_2k_g0`` ... ``g3``
+   * - ``top_blind_2k_g0`` ... ``g3`` (accept)
      - Cold start with ``MODE.AUTO`` on the 2K build at each guard. DETECT, header mode and
        guard, MER.
      - Blind detection
      - See results
-   * - ``top_auto_guard_2k``, ``top_auto_guard_early_2k``
+   * - ``top_auto_guard_2k`` (accept), ``top_auto_guard_early_2k``
      - In automatic mode the transmitter switches from GI 1/32 to GI 1/8, after the first output
        and early. MODE_CHANGE or LOCK_LOST counted, GAP, output in the new guard, no symbol
        output under the wrong guard.
      - A mode change mid-stream, without firmware
      - See results
-   * - ``top_scan_2k``, ``top_scan_late_ack_2k``
+   * - ``top_scan_2k``, ``top_scan_late_ack_2k`` (accept)
      - Park after six output symbols, drain before the retune request, cold acquisition of the
        scanned channel (CFO_EST within 0.05 carriers, INT_EST exact, TIMING_EST within 1.5
        samples, SCO_EST within 4 ppm, DETECT), restore, GAP with an index that counts the gap,
@@ -467,19 +475,19 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        scanned channel is output after the restore is written.
      - Background scan, SR-2
      - See results
-   * - ``top_scan_auto_2k``
+   * - ``top_scan_auto_2k`` (accept)
      - As ``top_scan_2k`` in automatic mode, with the scanned channel at GI 1/4 and the live
        one at GI 1/8.
      - Scan with blind detection
      - See results
-   * - ``top_scan_refuse_2k``, ``top_scan_park_early_2k``, ``top_scan_timeout_2k``
+   * - ``top_scan_refuse_2k``, ``top_scan_park_early_2k`` (accept), ``top_scan_timeout_2k``
      - Every refused ``SCAN`` write gets PSLVERR (disabled, no input, both bits, empty slots,
        a busy slot, a park while the scanned channel acquires, a restore around sleep, a park
        before the symbol rate is measured). An acknowledge that never comes raises
        RETUNE_TIMEOUT, the interrupt and error status, and the branch stays parked.
      - Scan refusals, tuner handshake
      - See results
-   * - ``top_bandwidth_2k``
+   * - ``top_bandwidth_2k`` (accept)
      - The transmitter goes from 8 to 7 to 6 MHz under traffic with the front end at the 8 MHz
        rate. Firmware follows with restart commits. Each epoch locks and outputs, the held
        symbols drain under the old epoch, every symbol's bandwidth matches its epoch.
@@ -490,14 +498,14 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        clock after it, timed from the internal boundary strobe.
      - A commit on the boundary cycle
      - See results
-   * - ``top_restart_map_2k``, ``top_restart_boost_2k``, ``top_restart_pilot_2k``
+   * - ``top_restart_map_2k``, ``top_restart_boost_2k``, ``top_restart_pilot_2k`` (accept)
      - Restart commits of the carrier map, the boost and the scattered-pilot pattern
        mid-stream: drain under the old bank, MAP_BUSY and a refused MAP write during the drain,
        GAP, relock and output under the new bank, then a gain-only commit that keeps the new
        map.
      - DR-07, DR-08
      - See results
-   * - ``top_pilot_dense_2k``, ``top_pilot_8_2_2k``, ``top_pilot_16_4_2k``,
+   * - ``top_pilot_dense_2k``, ``top_pilot_8_2_2k``, ``top_pilot_16_4_2k`` (accept),
        ``acc_pilot_dense_8k`` (accept)
      - Cold starts with the scattered-pilot patterns 4/1, 8/2 and 16/4 in 2K, 16/4 on the reset
        FIR set 0, and 4/1 in 8K. At least 8 output symbols, with an MER within 1 dB of the
@@ -512,17 +520,117 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        against the true delay of single paths in every guard.
      - Every scattered-pilot pattern, 8K grid depth
      - See results
-   * - ``top_commit_nogap_2k``
+   * - ``top_commit_nogap_2k`` (accept)
      - Four commits of FIR set, loop gains and CSI gain under traffic. No GAP or DROP after the
        first symbol, every symbol checked against its epoch's set and gain.
      - Commits with no break
      - See results
-   * - ``top_acq_4k_guard0`` ... ``guard2``
+   * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
-       TIMING_EST is less than one sample from the true boundary.
+       TIMING_EST is less than one sample from the true boundary. The CI targets
+       (``top_acq_4k_guard0_ci`` to ``guard2_ci``) run the first 20 of those trials and need 18.
      - Timing acquisition target
      - Passes
+
+CI and acceptance runs
+----------------------
+
+``.ci/run`` lints and elaborates both builds, runs ``make test``, ``make formal`` and
+``make mutants`` in one make with ``BUILD=build/cov COVERAGE=1``, and ends with
+``make cov-report`` and the CPU table of ``dv/cpu_report.py``. CI may run on a two-core
+machine and a run longer than two hours does not land, so the whole run has a budget of 150
+CPU-minutes, counted from the CPU log of every make target (lint, elaboration, simulator
+builds, case generation, tests, proofs, mutants and the coverage report). The run prints its
+total against that budget and fails when the total passes 200 CPU-minutes. The test list is
+sized for about 120 CPU-minutes, so that new short cases still fit.
+
+CI runs every unit test, the FFT and ``erd_trk`` testbenches, the generator self-tests, the
+proofs and the mutants. At the top level it runs one short case for each feature and error
+case. A case is only generated when a CI test uses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Function
+     - CI test
+   * - Register map, refused values, both builds
+     - ``top_regs``, ``top_regs_full``
+   * - Cold start in 2K, 4K and 8K
+     - ``top_cold_2k``, ``big_cold_4k``, ``big_cold_8k_ci``
+   * - Timing acquisition, 20 trials per guard on the assembly
+     - ``top_acq_4k_guard0_ci`` to ``guard2_ci``
+   * - Slip at 200 ppm
+     - ``top_slip_200ppm_ci``
+   * - Commit in the boundary clock, commit refused while pending, commits without timing
+     - ``top_commit_boundary_2k``, ``top_commit_pending``, ``top_commit_no_timing``
+   * - Sleep and wake, a stalled drain, the power handshake
+     - ``top_sleep_ret_2k``, ``top_drain_stall_2k``, ``top_power_handshake``
+   * - Background scan with restore, refused scan writes, retune timeout
+     - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
+   * - Dropout in tracking and in acquisition, output overflow, reset under traffic
+     - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
+   * - Guard change in automatic mode
+     - ``top_auto_guard_early_2k``
+   * - Four branches
+     - ``multi_mrc_2k``
+
+``make accept`` runs everything else: every test that left CI, under its old name, the 100
+timing trials per guard on the assembly and on the full top, the SCO sweep, every 8K and
+four-branch case and the placement sweeps. It prints the same summary as ``make test`` with
+the CPU seconds of each test, reports a test listed in ``dv/known_failures.txt`` as KNOWN-FAIL
+and fails on any other failure. ``ACCEPT_JOBS`` sets how many tests run at once (3 by
+default). Where a test that left CI measures a figure of the README, the figure still comes
+from that test, and CI checks the function with a shorter case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Accept test, which keeps the figure
+     - CI test of the same function
+   * - ``top_slip_200ppm_slow``, ``_fast``, ``top_slip_pilot_8_2_2k``, ``_16_4_2k``
+     - ``top_slip_200ppm_ci``
+   * - ``big_cold_8k``
+     - ``big_cold_8k_ci``
+   * - ``top_acq_4k_guard0`` to ``guard2`` (100 trials)
+     - ``top_acq_4k_guard0_ci`` to ``guard2_ci`` (20 trials)
+   * - ``top_first_symbols_2k``
+     - ``top_cold_2k``
+   * - ``top_sleep_off_2k``, ``top_drain_slow_8k``
+     - ``top_sleep_ret_2k``, ``top_drain_stall_2k``
+   * - ``top_auto_guard_2k``, ``top_blind_2k_g0`` to ``g3``
+     - ``top_auto_guard_early_2k``
+   * - ``top_scan_late_ack_2k``, ``top_scan_auto_2k``, ``top_scan_park_early_2k``
+     - ``top_scan_2k``, ``top_scan_refuse_2k``
+   * - ``top_track_2k``, ``top_track_4k``, ``top_sco_2k_*``, ``top_int_offset_*``,
+       ``top_sp_phase_*``, ``top_backpressure``, ``top_dc_offset``, ``top_wake_drift_2k``,
+       ``top_sleep_race_2k``, ``top_bandwidth_2k``, ``top_restart_*``, ``top_pilot_*``
+     - No top-level case. In CI these functions are left to the unit benches: the loops to
+       ``erd_trk`` (``trk_*``), DC removal and the 6 MHz ratio to the resampler bench
+       (``rsmp_*``), the pilot shifts to the estimator bench (``che_unit_*_shift*``) and a
+       failed warm start to the acquisition bench (``acq_2k_g4_warm_fail``).
+
+The other tests that left CI (``top_cold_2k_full``, ``top_spacing_random``,
+``top_commit_sweep``, ``top_mode_change``, ``top_commit_nogap_2k``,
+``top_sco_start_2k_*``, ``multi_scan_short_2k``) measure no figure of the README.
+
+``make cov-report`` reports the coverage of the CI run, and the 90 % line and branch target
+applies to it. The cover bins that only accept tests reach are excluded in
+``cov/exclusions.txt``, each with the test that reaches it:
+
+* ``cg_header.x_mode_guard.mode[1]_x_auto_0`` (4K GI 1/32), ``top_track_4k``;
+* ``cg_input.cp_spacing.near``, ``top_spacing_random``;
+* ``cg_break.cp_break.sleep_off``, ``top_sleep_off_2k`` and ``top_drain_slow_8k``;
+* ``cg_break.cp_break.warm_failure`` and ``cg_event.cp_event.warm_fail``,
+  ``top_wake_drift_2k``;
+* ``cg_scan.cp_outcome.late_ack``, ``top_scan_late_ack_2k``;
+* ``cg_config.cp_bandwidth.mhz_7`` and ``mhz_6``, ``top_bandwidth_2k``.
+
+An accept run made with ``make accept BUILD=build/acc COVERAGE=1`` can be reported on its own
+with ``make accept-cov-report ACCEPT_BUILD=build/acc``. That report gives the figures and the
+bins of the accept set and fails only on a failed test, missing data or a broken exclusion.
 
 Background scan and live reconfiguration
 ----------------------------------------

@@ -92,7 +92,7 @@ $(eval $(call top_test,top_commit_pending,2k,traffic_2k_64qam,+TEST=commit_pendi
 
 # Dropouts. A dropout in tracking flushes the three held symbols and abandons the captured one.
 $(eval $(call top_test,top_dropout,2k,dropout_2k,+MIN_SYMBOLS=24 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=3000))
-$(eval $(call accept_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2500))
+$(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2500))
 
 # MER at 200 ppm once the SCO loop settled, and around every slip
 SCO_MER_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
