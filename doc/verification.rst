@@ -620,7 +620,9 @@ The other tests that left CI (``top_cold_2k_full``, ``top_spacing_random``,
 applies to it. The cover bins that only accept tests reach are excluded in
 ``cov/exclusions.txt``, each with the test that reaches it:
 
-* ``cg_header.x_mode_guard.mode[1]_x_auto_0`` (4K GI 1/32), ``top_track_4k``;
+* ``cg_header.x_mode_guard`` for 4K at GI 1/32, 1/16 and 1/4 and 8K at GI 1/32, 1/8 and 1/4
+  (``mode[1]_x_auto_0``, ``_1``, ``_3``, ``mode[2]_x_auto_0``, ``_2``, ``_3``), the blind
+  starts ``acc_blind_m1_*`` and ``acc_blind_m2_*``, ``acc_auto_guard_8k`` and ``top_track_4k``;
 * ``cg_input.cp_spacing.near``, ``top_spacing_random``;
 * ``cg_break.cp_break.sleep_off``, ``top_sleep_off_2k`` and ``top_drain_slow_8k``;
 * ``cg_break.cp_break.warm_failure`` and ``cg_event.cp_event.warm_fail``,
