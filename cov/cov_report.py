@@ -333,7 +333,15 @@ def main():
                         "--annotate-min", "1", merged], capture_output=True, text=True)
         subprocess.run(["verilator_coverage", "--write-info", os.path.join(build, "merged.info"),
                         merged], capture_output=True, text=True)
-    all_points = merge(all_files, os.path.join(build, "merged_all.dat"), failures)
+    # The data of every test is the merge of the passing tests plus the failing ones, so
+    # only the failing tests' files are added to it
+    failing_files = [path for path in all_files if path not in data_files]
+    if not failing_files:
+        all_points = points
+    elif points:
+        all_points = merge([merged] + failing_files, os.path.join(build, "merged_all.dat"), failures)
+    else:
+        all_points = merge(all_files, os.path.join(build, "merged_all.dat"), failures)
 
     exclusions = Exclusions(args.exclusions)
     failures += ["exclusion " + problem for problem in exclusions.problems]
