@@ -573,8 +573,6 @@ case. A case is only generated when a CI test uses it.
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode
      - ``top_auto_guard_early_2k``
-   * - Four branches
-     - ``multi_mrc_2k``
 
 ``make accept`` runs everything else: every test that left CI, under its old name, the 100
 timing trials per guard on the assembly and on the full top, the SCO sweep, every 8K and
@@ -604,6 +602,9 @@ from that test, and CI checks the function with a shorter case:
      - ``top_auto_guard_early_2k``
    * - ``top_scan_late_ack_2k``, ``top_scan_auto_2k``, ``top_scan_park_early_2k``
      - ``top_scan_2k``, ``top_scan_refuse_2k``
+   * - ``multi_mrc_2k``
+     - No CI case. The four-branch simulator took 20.5 CPU-minutes to build in a CI run, a
+       seventh of the budget, for this one case.
    * - ``top_track_2k``, ``top_track_4k``, ``top_sco_2k_*``, ``top_int_offset_*``,
        ``top_sp_phase_*``, ``top_backpressure``, ``top_dc_offset``, ``top_wake_drift_2k``,
        ``top_sleep_race_2k``, ``top_bandwidth_2k``, ``top_restart_*``, ``top_pilot_*``

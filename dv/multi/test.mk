@@ -28,9 +28,10 @@ $(BUILD)/multi/gen/%/stamp: $(MULTI_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_mu
 	@if $(PYTHON) dv/multi/gen_multi.py $< -o $(@D) --maps $(GEN_CASES) > $(@D)/gen.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
-# $(1) test, $(2) case, $(3) plusargs
+# $(1) test, $(2) case, $(3) plusargs, for make accept. The four-branch simulator build
+# alone took about 20 CPU-minutes, so no four-branch case runs in CI.
 define multi_test
-TESTS += $(1)
+ACCEPT_TESTS += $(1)
 $(BUILD)/results/$(1).result: $(BUILD)/multi/sim/stamp $(BUILD)/multi/gen/$(2)/stamp $(MULTI_RUN)
 	@$(MULTI_RUN) $(BUILD) $(2) $(1) '$(VL_RUN_FLAGS)' $(3)
 endef
