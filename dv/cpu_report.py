@@ -11,7 +11,7 @@ STAGES = [
     ("mutants", r"/mutants/"),
     ("formal", r"/formal/"),
     ("case generation", r"/gen/"),
-    ("simulator builds", r"(/sim[^/]*/stamp|/build\.stamp)$"),
+    ("simulator builds", r"(/sim[^/]*/stamp|/build\.stamp|/fft/[^/]*\.build)$"),
     ("tests", r"/(results|top/acq)/"),
     ("coverage report", r"^cov-report$"),
 ]
