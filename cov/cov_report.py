@@ -220,7 +220,7 @@ def bin_hits(files):
     return hits
 
 
-def cover_points(points, per_test, accepted, exclusions, failures):
+def cover_points(points, per_test, accepted, exclusions, failures, targets=True):
     """Every bin with its hits and the runs that hit it. An empty bin needs an exclusion."""
     report = []
     groups = covergroups(points)
@@ -245,7 +245,8 @@ def cover_points(points, per_test, accepted, exclusions, failures):
                 if reason:
                     line += f"  excluded: {reason}"
                 else:
-                    failures.append(f"cover bin {key} is empty and has no exclusion")
+                    if targets:
+                        failures.append(f"cover bin {key} is empty and has no exclusion")
                     line += "  EMPTY"
             report.append(line)
     for key in sorted(exclusions.bins):
@@ -282,6 +283,8 @@ def main():
     parser.add_argument("--accept-build", default=None,
                         help="build folder of a make accept run, whose cover data is shown too")
     parser.add_argument("--accept", nargs="*", default=[], help="acceptance tests")
+    parser.add_argument("--figures-only", action="store_true",
+                        help="report a partial test set: no coverage target and no empty-bin check")
     args = parser.parse_args()
 
     build = args.build
@@ -330,7 +333,15 @@ def main():
                         "--annotate-min", "1", merged], capture_output=True, text=True)
         subprocess.run(["verilator_coverage", "--write-info", os.path.join(build, "merged.info"),
                         merged], capture_output=True, text=True)
-    all_points = merge(all_files, os.path.join(build, "merged_all.dat"), failures)
+    # The data of every test is the merge of the passing tests plus the failing ones, so
+    # only the failing tests' files are added to it
+    failing_files = [path for path in all_files if path not in data_files]
+    if not failing_files:
+        all_points = points
+    elif points:
+        all_points = merge([merged] + failing_files, os.path.join(build, "merged_all.dat"), failures)
+    else:
+        all_points = merge(all_files, os.path.join(build, "merged_all.dat"), failures)
 
     exclusions = Exclusions(args.exclusions)
     failures += ["exclusion " + problem for problem in exclusions.problems]
@@ -404,7 +415,8 @@ def main():
         report.append(f"Acceptance runs with cover data: {len(accept_files)} of {len(args.accept)}")
     report.append("")
     report.append("Cover points of the top-level testbench, passing tests (bins covered/total)")
-    report += cover_points(points, bin_hits(labelled), accepted, exclusions, failures)
+    report += cover_points(points, bin_hits(labelled), accepted, exclusions, failures,
+                           not args.figures_only)
     groups = covergroups(all_points)
     report.append("")
     report.append("Cover points, every test, failing ones too (bins covered/total)")
@@ -425,8 +437,10 @@ def main():
         report.append("Tests not run for coverage: " + ", ".join(args.skipped))
 
     # Verdict
+    if not total.lines[1]:
+        failures.append("no line coverage points in the data (tests built without COVERAGE=1?)")
     for name, pair in (("line", total.lines), ("branch", total.branches)):
-        if Figures.percent(pair) < args.min:
+        if not args.figures_only and Figures.percent(pair) < args.min:
             failures.append(f"overall {name} coverage {Figures.percent(pair):.1f}% is below {args.min:g}%")
     report.append("")
     if failures:

@@ -36,6 +36,3 @@ ACCEPT_TESTS += $(foreach seed,$(CFG_SEEDS_ACCEPT),cfg_unit_seed$(seed))
 $(eval $(call cfg_unit_test,cfg_unit,))
 $(foreach seed,$(sort $(CFG_SEEDS_CI) $(CFG_SEEDS_ACCEPT)),\
   $(eval $(call cfg_unit_test,cfg_unit_seed$(seed),+SEED=$(seed) +verilator+seed+$(seed))))
-
-# accept-run lists its results before this file is read, so the seeds add themselves
-accept-run: $(foreach seed,$(CFG_SEEDS_ACCEPT),$(BUILD)/results/cfg_unit_seed$(seed).result)
