@@ -282,57 +282,88 @@ package erd_trk_tb_pkg;
       return total;
     endfunction
 
-    // Least-squares fit of the unwrapped pilot phase of s against r
+    // Least-squares fit of the pilot phase of s against r. Each angle is
+    // unwrapped against a line through the strongest pilot, with the slope of
+    // the neighbour products over the pilot spacing.
     function void fit_pair(trk_txn s, trk_txn r, int delta, output real a, output real b);
       int  ir = 0;
       int  n = 0;
       int  nfft = fft_n(s.tag.mode);
       int  kc = centre_carrier(s.tag.mode);
-      real prev = 0.0;
-      real p = 0.0;
+      int  spacing = 0;
+      int  anchor = 0;
+      int  runner_up = -1;
+      real zr[$];
+      real zi[$];
+      real theta[$];
+      real xs[$];
+      real mag[$];
+      real cr = 0.0;
+      real ci = 0.0;
+      real slope = 0.0;
       real sx = 0.0;
       real sxx = 0.0;
       real sp = 0.0;
       real sxp = 0.0;
       real margin = 0.5;
       for (int is = 0; is < s.carriers.size(); is++) begin
-        real zr;
-        real zi;
-        real theta;
-        real x;
-        real q;
+        real pr;
+        real pi;
         while (ir < r.carriers.size() && r.carriers[ir] < s.carriers[is]) ir++;
         if (ir >= r.carriers.size()) break;
         if (r.carriers[ir] != s.carriers[is]) continue;
-        zr = real'(s.re[is]) * real'(r.re[ir]) + real'(s.im[is]) * real'(r.im[ir]);
-        zi = real'(s.im[is]) * real'(r.re[ir]) - real'(s.re[is]) * real'(r.im[ir]);
-        theta = $atan2(zi, zr) / TWO_PI;
-        if (n == 0) begin
-          p = theta;
-        end else begin
-          real step;
-          step = wrap_turn(theta - prev);
-          if (0.5 - abs_r(step) < margin) margin = 0.5 - abs_r(step);
-          p += step;
-        end
-        prev = theta;
-        x = real'(s.carriers[is] - kc);
-        q = (fault == 7) ? p + x * real'(delta) / real'(nfft) : p - x * real'(delta) / real'(nfft);
-        n++;
-        sx += x;
-        sxx += x * x;
-        sp += q;
-        sxp += x * q;
+        pr = real'(s.re[is]) * real'(r.re[ir]) + real'(s.im[is]) * real'(r.im[ir]);
+        pi = real'(s.im[is]) * real'(r.re[ir]) - real'(s.re[is]) * real'(r.im[ir]);
+        zr.push_back(pr);
+        zi.push_back(pi);
+        theta.push_back($atan2(pi, pr) / TWO_PI);
+        xs.push_back(real'(s.carriers[is] - kc));
+        mag.push_back($sqrt(pr * pr + pi * pi));
       end
-      if (margin < min_unwrap_margin) min_unwrap_margin = margin;
-      if (margin < UNWRAP_MARGIN)
-        flag($sformatf("unwrap step within %0.3f turn of a half turn", margin));
+      n = theta.size();
       if (n < 2) begin
         a = 0.0;
         b = 0.0;
         flag("fit with fewer than two common pilots");
         return;
       end
+
+      // Line slope from the neighbour products of the common spacing
+      for (int i = 1; i < n; i++) begin
+        int gap = int'(xs[i] - xs[i-1]);
+        if (i == 1) spacing = gap;
+        if (gap == spacing) begin
+          cr += zr[i] * zr[i-1] + zi[i] * zi[i-1];
+          ci += zi[i] * zr[i-1] - zr[i] * zi[i-1];
+        end
+      end
+      if (cr != 0.0 || ci != 0.0) slope = $atan2(ci, cr) / TWO_PI / real'(spacing);
+
+      // Strongest pilot, and a near tie that the design might pick instead
+      for (int i = 1; i < n; i++) if (mag[i] > mag[anchor]) anchor = i;
+      for (int i = 0; i < n; i++)
+        if (i != anchor && mag[i] >= 0.99 * mag[anchor] && (runner_up < 0 || mag[i] > mag[runner_up]))
+          runner_up = i;
+
+      for (int i = 0; i < n; i++) begin
+        real line;
+        real dev;
+        real q;
+        line = theta[anchor] + slope * (xs[i] - xs[anchor]);
+        dev = wrap_turn(theta[i] - line);
+        if (0.5 - abs_r(dev) < margin) margin = 0.5 - abs_r(dev);
+        q = (fault == 7) ? line + dev + xs[i] * real'(delta) / real'(nfft)
+                         : line + dev - xs[i] * real'(delta) / real'(nfft);
+        sx += xs[i];
+        sxx += xs[i] * xs[i];
+        sp += q;
+        sxp += xs[i] * q;
+      end
+      if (runner_up >= 0)
+        margin -= abs_r(wrap_turn(theta[runner_up] - theta[anchor] - slope * (xs[runner_up] - xs[anchor])));
+      if (margin < min_unwrap_margin) min_unwrap_margin = margin;
+      if (margin < UNWRAP_MARGIN)
+        flag($sformatf("pilot within %0.3f turn of a half turn from the unwrap line", margin));
       b = (real'(n) * sxp - sx * sp) / (real'(n) * sxx - sx * sx);
       last_a_raw = (sp - b * sx) / real'(n);
       a = wrap_turn(last_a_raw);

@@ -1,11 +1,15 @@
-// Phase sums of one pair (s, r) at the pilot rate. Each pilot of s is
-// multiplied by the conjugate of the stored pilot of r, the CORDIC gives the
-// angle, the steps between neighbouring pilots are taken into +/- pi, and the
-// ramp of the net tagged shift is removed before the sums of p and x p.
+// Phase sums of one pair (s, r). Each pilot of s is multiplied by the
+// conjugate of the stored pilot of r, and the CORDIC angle of every product
+// is kept in a small buffer. The angles are unwrapped against a line, whose
+// slope is the angle of sum P(k) P*(k - 1) over the pilot spacing and which
+// passes through the strongest pilot, and a second pass over the buffer
+// removes the ramp of the net tagged shift and forms the sums of p and x p.
 module erd_trk_pair
   import erd_pkg::*;
   import erd_trk_pkg::*;
-(
+#(
+    parameter int unsigned NMAX = 8192
+) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic                    i_clear,
@@ -27,8 +31,48 @@ module erd_trk_pair
   localparam int unsigned CORDIC_LAT = CORDIC_STAGES + 1;
   localparam int unsigned PROD_W = 2 * MANT_W;
   localparam int unsigned VEC_W = PROD_W + 1;
+  localparam int unsigned MAG_W = VEC_W + 2;
   localparam int unsigned RAMP_W = X_W + CUM_W;
   localparam int unsigned HALF_W = SXP_W - 16;
+  localparam int unsigned DEPTH = 576 * NMAX / 8192;
+  localparam int unsigned AW = $clog2(DEPTH);
+
+  // Neighbour products and their sum
+  localparam int unsigned NARROW_SHIFT = 14;
+  localparam int unsigned NARROW_W = 18;
+  localparam int unsigned NPROD_W = 2 * NARROW_W;
+  localparam int unsigned NSUM_W = NPROD_W + 11;
+  localparam int unsigned SUM_SHIFT = NSUM_W - VEC_W;
+  localparam logic signed [NARROW_W-1:0] NARROW_MAX = NARROW_W'(2 ** (NARROW_W - 1) - 1);
+
+  // Line slope in 2**-21 turn per carrier
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned SLOPE_SHIFT = 11;
+  localparam int unsigned SLOPE_W = 20;
+  localparam int unsigned DX_W = X_W + 1;
+  localparam int unsigned OFFSET_W = SLOPE_W + DX_W;
+
+  // round(2**16 / spacing) for the spacings the store keeps
+  function automatic logic [RECIP_W-1:0] spacing_recip(logic signed [X_W-1:0] spacing);
+    case (spacing)
+      14'sd4:  return 16'd16384;
+      14'sd8:  return 16'd8192;
+      14'sd12: return 16'd5461;
+      14'sd16: return 16'd4096;
+      default: return 16'd0;
+    endcase
+  endfunction
+
+  function automatic logic signed [NARROW_W-1:0] narrow(logic signed [VEC_W-1:0] value);
+    logic signed [VEC_W-1:0] shifted;
+    shifted = value >>> NARROW_SHIFT;
+    if (shifted > VEC_W'(NARROW_MAX)) begin
+      return NARROW_MAX;
+    end else if (shifted < -VEC_W'(NARROW_MAX)) begin
+      return -NARROW_MAX;
+    end
+    return shifted[NARROW_W-1:0];
+  endfunction
 
   // Four products of Y(s) Y*(r)
   logic p1_valid_r;
@@ -44,7 +88,6 @@ module erd_trk_pair
     end
   end
 
-  // CORDIC input
   logic p2_valid_r;
   logic p2_first_r;
   logic p2_last_r;
@@ -70,11 +113,88 @@ module erd_trk_pair
       .o_im        (vec_im)
   );
 
+  // Narrowed product and its neighbour
+  logic n1_valid_r;
+  logic n1_first_r;
+  logic n1_second_r;
+  logic n1_last_r;
+  logic signed [X_W-1:0] n1_x_r;
+  logic signed [X_W-1:0] n1_gap_r;
+  logic signed [NARROW_W-1:0] n1_re_r;
+  logic signed [NARROW_W-1:0] n1_im_r;
+  logic signed [NARROW_W-1:0] n1_prev_re_r;
+  logic signed [NARROW_W-1:0] n1_prev_im_r;
+
+  always_ff @(posedge i_clk) begin
+    if (p2_valid_r) begin
+      n1_first_r <= p2_first_r;
+      n1_second_r <= !p2_first_r && n1_first_r;
+      n1_last_r <= p2_last_r;
+      n1_x_r <= p2_x_r;
+      n1_gap_r <= p2_x_r - n1_x_r;
+      n1_re_r <= narrow(vec_re);
+      n1_im_r <= narrow(vec_im);
+      n1_prev_re_r <= n1_re_r;
+      n1_prev_im_r <= n1_im_r;
+    end
+  end
+
+  // Pilot spacing from the first two pilots. A gap that differs (the last
+  // pilot of a thinned pattern) stays out of the sum.
+  logic n2_valid_r;
+  logic n2_first_r;
+  logic n2_last_r;
+  logic n2_take_r;
+  logic signed [X_W-1:0] spacing_r;
+  logic signed [NPROD_W-1:0] rr_r;
+  logic signed [NPROD_W-1:0] ii_r;
+  logic signed [NPROD_W-1:0] ir_r;
+  logic signed [NPROD_W-1:0] ri_r;
+
+  always_ff @(posedge i_clk) begin
+    if (n1_valid_r) begin
+      n2_first_r <= n1_first_r;
+      n2_last_r  <= n1_last_r;
+      n2_take_r  <= !n1_first_r && (n1_second_r || n1_gap_r == spacing_r);
+      if (n1_first_r) begin
+        spacing_r <= '0;
+      end else if (n1_second_r) begin
+        spacing_r <= n1_gap_r;
+      end
+      rr_r <= n1_re_r * n1_prev_re_r;
+      ii_r <= n1_im_r * n1_prev_im_r;
+      ir_r <= n1_im_r * n1_prev_re_r;
+      ri_r <= n1_re_r * n1_prev_im_r;
+    end
+  end
+
+  logic signed [NSUM_W-1:0] nsum_re_r;
+  logic signed [NSUM_W-1:0] nsum_im_r;
+  logic signed [NSUM_W-1:0] term_re;
+  logic signed [NSUM_W-1:0] term_im;
+  logic line_go_r;
+
+  assign term_re = n2_take_r ? NSUM_W'(rr_r) + NSUM_W'(ii_r) : '0;
+  assign term_im = n2_take_r ? NSUM_W'(ir_r) - NSUM_W'(ri_r) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (n2_valid_r) begin
+      nsum_re_r <= (n2_first_r ? '0 : nsum_re_r) + term_re;
+      nsum_im_r <= (n2_first_r ? '0 : nsum_im_r) + term_im;
+    end
+  end
+
+  // The CORDIC takes the pilot products and then, once, the neighbour sum
+  logic cordic_in_valid;
+  logic signed [VEC_W-1:0] cordic_re;
+  logic signed [VEC_W-1:0] cordic_im;
   logic cordic_valid;
   logic signed [ANGLE_W-1:0] cordic_angle;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [VEC_W+1:0] magnitude;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [MAG_W-1:0] magnitude;
+
+  assign cordic_in_valid = p2_valid_r || line_go_r;
+  assign cordic_re = line_go_r ? VEC_W'(nsum_re_r >>> SUM_SHIFT) : vec_re;
+  assign cordic_im = line_go_r ? VEC_W'(nsum_im_r >>> SUM_SHIFT) : vec_im;
 
   erd_cordic_vec #(
       .IN_W   (VEC_W),
@@ -83,9 +203,9 @@ module erd_trk_pair
   ) u_cordic (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(p2_valid_r),
-      .i_re   (vec_re),
-      .i_im   (vec_im),
+      .i_valid(cordic_in_valid),
+      .i_re   (cordic_re),
+      .i_im   (cordic_im),
       .o_valid(cordic_valid),
       .o_angle(cordic_angle),
       .o_mag  (magnitude)
@@ -93,41 +213,178 @@ module erd_trk_pair
 
   // Side data delayed with the CORDIC
   logic [CORDIC_LAT-1:0] side_valid_r;
+  logic [CORDIC_LAT-1:0] side_line_r;
   logic [CORDIC_LAT-1:0] side_first_r;
-  logic [CORDIC_LAT-1:0] side_last_r;
   logic [CORDIC_LAT-1:0][X_W-1:0] side_x_r;
-  logic side_out_first;
-  logic signed [X_W-1:0] side_out_x;
+  logic side_out;
+  logic pilot_out;
+  logic line_out;
 
   always_ff @(posedge i_clk) begin
+    side_line_r  <= {side_line_r[CORDIC_LAT-2:0], line_go_r};
     side_first_r <= {side_first_r[CORDIC_LAT-2:0], p2_first_r};
-    side_last_r  <= {side_last_r[CORDIC_LAT-2:0], p2_last_r};
     side_x_r     <= {side_x_r[CORDIC_LAT-2:0], p2_x_r};
   end
 
-  assign side_out_first = side_first_r[CORDIC_LAT-1];
-  assign side_out_x = $signed(side_x_r[CORDIC_LAT-1]);
+  assign side_out  = cordic_valid && side_valid_r[CORDIC_LAT-1];
+  assign pilot_out = side_out && !side_line_r[CORDIC_LAT-1];
+  assign line_out  = side_out && side_line_r[CORDIC_LAT-1];
 
-  // Unwrap: each step between neighbouring pilots is taken into +/- pi
+  // Angle store and the strongest pilot
+  logic [COUNT_PILOT_W-1:0] count_r;
+  logic [COUNT_PILOT_W-1:0] write_addr;
+  logic [MAG_W-1:0] best_mag_r;
+  logic signed [ANGLE_W-1:0] anchor_angle_r;
+  logic signed [X_W-1:0] anchor_x_r;
+  logic pilot_first;
+
+  assign pilot_first = side_first_r[CORDIC_LAT-1];
+  assign write_addr  = pilot_first ? '0 : count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (pilot_out) begin
+      count_r <= write_addr + 1'b1;
+      if (pilot_first || magnitude > best_mag_r) begin
+        best_mag_r <= magnitude;
+        anchor_angle_r <= cordic_angle;
+        anchor_x_r <= $signed(side_x_r[CORDIC_LAT-1]);
+      end
+    end
+  end
+
+  logic reading_r;
+  logic [COUNT_PILOT_W-1:0] read_addr_r;
+  logic [ANGLE_W+X_W-1:0] store_rdata;
+
+  erd_ram_1r1w #(
+      .WIDTH(ANGLE_W + X_W),
+      .DEPTH(DEPTH)
+  ) u_store (
+      .i_clk  (i_clk),
+      .i_we   (pilot_out && i_rst_n),
+      .i_waddr(AW'(write_addr)),
+      .i_wdata({side_x_r[CORDIC_LAT-1], cordic_angle}),
+      .i_re   (reading_r && i_rst_n),
+      .i_raddr(AW'(read_addr_r)),
+      .o_rdata(store_rdata)
+  );
+
+  // Line slope: angle over spacing
+  logic l1_valid_r;
+  logic l2_valid_r;
+  logic signed [ANGLE_W-1:0] line_angle_r;
+  logic [RECIP_W-1:0] recip_r;
+  logic signed [ANGLE_W+RECIP_W:0] slope_full;
+  logic signed [SLOPE_W-1:0] slope_r;
+
+  assign slope_full = line_angle_r * $signed({1'b0, recip_r});
+
+  always_ff @(posedge i_clk) begin
+    if (line_out) begin
+      line_angle_r <= cordic_angle;
+      recip_r <= spacing_recip(spacing_r);
+    end
+    if (l1_valid_r) begin
+      slope_r <= SLOPE_W'(slope_full >>> SLOPE_SHIFT);
+    end
+  end
+
+  // Second pass over the stored angles
+  logic read_last;
+
+  assign read_last = read_addr_r == count_r - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      reading_r <= 1'b0;
+    end else if (l2_valid_r) begin
+      reading_r <= 1'b1;
+    end else if (reading_r && read_last) begin
+      reading_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (l2_valid_r) begin
+      read_addr_r <= '0;
+    end else if (reading_r) begin
+      read_addr_r <= read_addr_r + 1'b1;
+    end
+  end
+
+  logic r1_valid_r;
+  logic r1_first_r;
+  logic r1_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (reading_r) begin
+      r1_first_r <= read_addr_r == '0;
+      r1_last_r  <= read_last;
+    end
+  end
+
+  // Offset of the line from the strongest pilot
+  logic r2_valid_r;
+  logic r2_first_r;
+  logic r2_last_r;
+  logic signed [X_W-1:0] r2_x_r;
+  logic signed [ANGLE_W-1:0] r2_angle_r;
+  logic signed [DX_W-1:0] r2_dx_r;
+  logic r3_valid_r;
+  logic r3_first_r;
+  logic r3_last_r;
+  logic signed [X_W-1:0] r3_x_r;
+  logic signed [ANGLE_W-1:0] r3_angle_r;
+  logic signed [OFFSET_W-1:0] r3_offset_r;
+  logic r4_valid_r;
+  logic r4_first_r;
+  logic r4_last_r;
+  logic signed [X_W-1:0] r4_x_r;
+  logic signed [ANGLE_W-1:0] r4_angle_r;
+  logic signed [P_W-1:0] r4_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      r2_first_r <= r1_first_r;
+      r2_last_r <= r1_last_r;
+      r2_x_r <= $signed(store_rdata[ANGLE_W+:X_W]);
+      r2_angle_r <= $signed(store_rdata[ANGLE_W-1:0]);
+      r2_dx_r <= DX_W'($signed(store_rdata[ANGLE_W+:X_W])) - DX_W'(anchor_x_r);
+    end
+    if (r2_valid_r) begin
+      r3_first_r <= r2_first_r;
+      r3_last_r <= r2_last_r;
+      r3_x_r <= r2_x_r;
+      r3_angle_r <= r2_angle_r;
+      r3_offset_r <= r2_dx_r * slope_r;
+    end
+    if (r3_valid_r) begin
+      r4_first_r <= r3_first_r;
+      r4_last_r <= r3_last_r;
+      r4_x_r <= r3_x_r;
+      r4_angle_r <= r3_angle_r;
+      r4_line_r <= P_W'(anchor_angle_r) + P_W'(r3_offset_r >>> (21 - ANGLE_W));
+    end
+  end
+
+  // Unwrap against the line: the angle plus the whole turns of the line
   logic u1_valid_r;
   logic u1_last_r;
   logic u1_first_r;
   logic signed [X_W-1:0] u1_x_r;
-  logic signed [ANGLE_W-1:0] angle_prev_r;
   logic signed [P_W-1:0] unwrapped_r;
   logic signed [RAMP_W-1:0] ramp_r;
-  logic signed [ANGLE_W-1:0] step;
+  logic signed [ANGLE_W-1:0] deviation;
 
-  assign step = cordic_angle - angle_prev_r;
+  assign deviation = r4_angle_r - r4_line_r[ANGLE_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    if (cordic_valid) begin
-      u1_first_r <= side_out_first;
-      u1_last_r <= side_last_r[CORDIC_LAT-1];
-      u1_x_r <= side_out_x;
-      angle_prev_r <= cordic_angle;
-      unwrapped_r <= side_out_first ? P_W'(cordic_angle) : unwrapped_r + P_W'(step);
-      ramp_r <= side_out_x * i_shift;
+    if (r4_valid_r) begin
+      u1_first_r <= r4_first_r;
+      u1_last_r <= r4_last_r;
+      u1_x_r <= r4_x_r;
+      unwrapped_r <= r4_line_r + P_W'(deviation);
+      ramp_r <= r4_x_r * i_shift;
     end
   end
 
@@ -189,11 +446,21 @@ module erd_trk_pair
     end
   end
 
+  // Valid chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       p1_valid_r <= 1'b0;
       p2_valid_r <= 1'b0;
+      n1_valid_r <= 1'b0;
+      n2_valid_r <= 1'b0;
+      line_go_r <= 1'b0;
       side_valid_r <= '0;
+      l1_valid_r <= 1'b0;
+      l2_valid_r <= 1'b0;
+      r1_valid_r <= 1'b0;
+      r2_valid_r <= 1'b0;
+      r3_valid_r <= 1'b0;
+      r4_valid_r <= 1'b0;
       u1_valid_r <= 1'b0;
       u2_valid_r <= 1'b0;
       u3_valid_r <= 1'b0;
@@ -202,8 +469,17 @@ module erd_trk_pair
     end else begin
       p1_valid_r <= i_valid;
       p2_valid_r <= p1_valid_r;
-      side_valid_r <= {side_valid_r[CORDIC_LAT-2:0], p2_valid_r};
-      u1_valid_r <= cordic_valid && side_valid_r[CORDIC_LAT-1];
+      n1_valid_r <= p2_valid_r;
+      n2_valid_r <= n1_valid_r;
+      line_go_r <= n2_valid_r && n2_last_r;
+      side_valid_r <= {side_valid_r[CORDIC_LAT-2:0], cordic_in_valid};
+      l1_valid_r <= line_out;
+      l2_valid_r <= l1_valid_r;
+      r1_valid_r <= reading_r;
+      r2_valid_r <= r1_valid_r;
+      r3_valid_r <= r2_valid_r;
+      r4_valid_r <= r3_valid_r;
+      u1_valid_r <= r4_valid_r;
       u2_valid_r <= u1_valid_r;
       u3_valid_r <= u2_valid_r;
       u4_valid_r <= u3_valid_r;
@@ -211,8 +487,9 @@ module erd_trk_pair
     end
   end
 
-  assign o_busy = p1_valid_r || p2_valid_r || side_valid_r != '0 || u1_valid_r || u2_valid_r || u3_valid_r
-      || u4_valid_r || o_done;
+  assign o_busy = p1_valid_r || p2_valid_r || n1_valid_r || n2_valid_r || line_go_r || side_valid_r != '0
+      || l1_valid_r || l2_valid_r || reading_r || r1_valid_r || r2_valid_r || r3_valid_r || r4_valid_r
+      || u1_valid_r || u2_valid_r || u3_valid_r || u4_valid_r || o_done;
 
 `ifndef SYNTHESIS
   // A clear empties the side data but not the CORDIC, whose late outputs
@@ -220,6 +497,22 @@ module erd_trk_pair
   a_cordic_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) side_valid_r[CORDIC_LAT-1] |-> cordic_valid)
   else $error("erd_trk_pair: CORDIC and side data out of step");
+
+  a_line_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_go_r |-> !p2_valid_r && !i_valid && !reading_r)
+  else $error("erd_trk_pair: neighbour sum met a pilot at the CORDIC");
+
+  a_pilot_during_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_first |-> !o_busy)
+  else $error("erd_trk_pair: pilot of the next symbol before the second pass ended");
+
+  a_store_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_out |-> 32'(write_addr) < DEPTH)
+  else $error("erd_trk_pair: more pilots than the angle store holds");
+
+  a_spacing_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l1_valid_r && line_angle_r != '0 |-> recip_r != '0)
+  else $error("erd_trk_pair: pilot spacing %0d has no line slope", spacing_r);
 
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) u1_valid_r |-> i_shift >= -16'sd1024 && i_shift <= 16'sd1024)

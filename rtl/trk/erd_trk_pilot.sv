@@ -494,7 +494,9 @@ module erd_trk_pilot
   logic signed [SXP_W-1:0] lane_sum_xp[LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_pair
-    erd_trk_pair u_pair (
+    erd_trk_pair #(
+        .NMAX(NMAX)
+    ) u_pair (
         .i_clk   (i_clk),
         .i_rst_n (i_rst_n),
         .i_clear (i_clear),

@@ -237,41 +237,57 @@ module tb_erd_trk_track;
     real sum_xx;
     real sum_q;
     real sum_xq;
-    real unwrapped;
-    real previous;
     real net_shift;
+    real slope;
+    real cr;
+    real ci;
+    real zr[$];
+    real zi[$];
+    real angle[$];
+    real mag[$];
     int  n;
     int  k_first;
+    int  anchor;
     n = int'(fft_n(mode));
     k_first = 3 * (s % 4);
     net_shift = 0.0;
     for (int m = r + 1; m <= s; m++) begin
       net_shift += real'(store_shift[m]);
     end
+    for (int p = 0; p < store_re[s].size(); p++) begin
+      real pr;
+      real pi;
+      pr = real'(store_re[s][p]) * real'(store_re[r][p]) + real'(store_im[s][p]) * real'(store_im[r][p]);
+      pi = real'(store_im[s][p]) * real'(store_re[r][p]) - real'(store_re[s][p]) * real'(store_im[r][p]);
+      zr.push_back(pr);
+      zi.push_back(pi);
+      angle.push_back($atan2(pi, pr) / TWO_PI);
+      mag.push_back($sqrt(pr * pr + pi * pi));
+    end
+
+    // Unwrap line: slope of the neighbour products, through the strongest pilot
+    cr = 0.0;
+    ci = 0.0;
+    anchor = 0;
+    for (int p = 1; p < angle.size(); p++) begin
+      cr += zr[p] * zr[p-1] + zi[p] * zi[p-1];
+      ci += zi[p] * zr[p-1] - zr[p] * zi[p-1];
+      if (mag[p] > mag[anchor]) anchor = p;
+    end
+    slope = (cr != 0.0 || ci != 0.0) ? $atan2(ci, cr) / TWO_PI / 12.0 : 0.0;
+
     sum_1 = 0.0;
     sum_x = 0.0;
     sum_xx = 0.0;
     sum_q = 0.0;
     sum_xq = 0.0;
-    unwrapped = 0.0;
-    previous = 0.0;
-    for (int p = 0; p < store_re[s].size(); p++) begin
-      real pr;
-      real pi;
-      real angle;
+    for (int p = 0; p < angle.size(); p++) begin
+      real line;
       real x;
       real q;
-      pr = real'(store_re[s][p]) * real'(store_re[r][p]) + real'(store_im[s][p]) * real'(store_im[r][p]);
-      pi = real'(store_im[s][p]) * real'(store_re[r][p]) - real'(store_re[s][p]) * real'(store_im[r][p]);
-      angle = $atan2(pi, pr) / TWO_PI;
-      if (p == 0) begin
-        unwrapped = angle;
-      end else begin
-        unwrapped += wrap_turn(angle - previous);
-      end
-      previous = angle;
+      line = angle[anchor] + slope * 12.0 * real'(p - anchor);
       x = real'(k_first + 12 * p - kc_of(mode));
-      q = unwrapped - x * net_shift / real'(n);
+      q = line + wrap_turn(angle[p] - line) - x * net_shift / real'(n);
       sum_1 += 1.0;
       sum_x += x;
       sum_xx += x * x;
