@@ -63,6 +63,7 @@ $(eval $(call top_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) 
 $(eval $(call top_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
 $(eval $(call top_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
 $(eval $(call top_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
+$(eval $(call top_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
 
 # Cold start at 200 ppm with the reset loop settings: every output symbol matched and within
 # 1 dB of the genie from the first one, each of the first eight on its own
