@@ -133,10 +133,49 @@ sized for spacing 12, so denser patterns are thinned on the way in: with
 every second one, always with the first and the last. The kept pilots lie
 on a grid of 12 or 16 carriers, and both symbols of a pair keep the same
 carriers, so the fits see an ordinary sparser pattern. ``SP_SHIFT`` 3 and 4
-keep every pilot. Two pair units
-share a vectoring CORDIC for the angle of Y(s,k)·Y*(r,k), unwrap it along k
-(each step taken into ±π), remove the ramp 2π(k − kc)·Δ/N of the net tagged
-shift Δ between the symbols, and add up Σp and Σx·p with x = k − kc.
+keep every pilot. Each of the two pair units takes the angle of
+P(k) = Y(s,k)·Y*(r,k) with its own vectoring CORDIC and keeps the angles of
+the symbol in a small buffer. We unwrap every angle against a line, not step
+by step along k. The slope of the line is the angle of Σ P(k)·P*(k − D)
+over the pilot spacing D (12 or 16 after thinning), which cannot wrap for
+slopes up to π/D per carrier and gives faded pilots little weight, and the
+line passes through the pilot with the largest |P|. A second pass over the
+buffer adds to each angle the whole turns that put it within ±π of the
+line, removes the ramp 2π(k − kc)·Δ/N of the net tagged shift Δ between the
+symbols, and adds up Σp and Σx·p with x = k − kc. The second pass takes
+one clock per pilot and ends long before the pilots of the next symbol.
+
+Stepwise unwrapping (each step between neighbouring pilots taken into ±π)
+lost whole turns in Jakes fading. Under Doppler the phase of
+H(s,k)·H*(s − 4,k) can turn by a whole turn across a deep fade, so a step
+of more than π between neighbouring pilots is real, and one turn lost in
+mid-band moves the 2K slope by about 180 ppm. With stepwise unwrapping
+``top_sco_2k_jakes_p200`` ended 109 ppm off (114.8 ppm RMS) after 32
+slips. With the line it reads 16.4 ppm RMS after 24 slips.
+
+What is left comes from the channel itself. When the path gains change
+between symbols s and s − 4, the power-weighted delay of the channel moves,
+and H(s,k)·H*(s − 4,k) gets a phase slope that no unwrapping can tell from
+SCO. ``dv/gen/sco_pair_noise.py`` fits the pilot products of a generated
+case, with the channel taken at the true timing, so every slope it prints is
+an error. On the case of ``top_sco_2k_jakes_p200`` (fmTU = 0.015, 5.2 µs
+profile, 25 dB) the four-apart slope has 70 ppm RMS per symbol with the
+line and 92 ppm step by step, and weighting the fit by pilot power does not
+help (71 ppm). The mean of the per-symbol slopes over 64 symbols is still
+22 ppm RMS. The error has zero mean in the complex products, though, and
+the slope of the products summed over the same 64 symbols has 2.5 ppm RMS.
+The fit-driven loop takes one fit per update, so its last updates before
+the first batch leave ``SCO_EST`` about 15 ppm off in that case, and most of
+the test window (symbols 60 to 160 of tracking) lies before the first batch
+update at about symbol 141.
+
+The same case at −200 ppm (``top_sco_2k_jakes_m200``) reads 90.4 ppm RMS.
+Its MER falls from about symbol 84 of tracking, a few symbols after a flat
+fade in which even the genie receiver reaches only 2 dB, and stays near
+2 dB while ``SCO_EST`` sits about 86 ppm off. A fit across such a fade has
+no usable slope, and nothing in the unit yet tells it from a good one. This
+has not been traced further.
+
 ``erd_trk_fit`` forms the denominator n·Σx² − (Σx)² and inverts it by
 the shared sequential Newton–Raphson reciprocal ``erd_recip`` (4 steps), so
 no divide is needed. The fit gives the intercept a, rounded and wrapped into

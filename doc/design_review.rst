@@ -306,3 +306,22 @@ failing case, its severity, the fix and the tests that cover it.
      - ``che_unit_2k`` and ``che_unit_8k`` (single paths at known delays
        behind a window Ng/8 early, every guard in 2K, 4K and 8K, within
        1/32 sample of the true delay)
+   * - DC-R6
+     - 2K GI 1/4, +200 ppm, 25 dB, 5.2 µs exponential profile with Jakes
+       Doppler at fmTU = 0.015, F/M = 63/2 (``top_sco_2k_jakes_p200``).
+       The pairs unwrapped their phases step by step along k, and across a
+       deep fade the phase of H(s,k)·H*(s − 4,k) can turn by a whole turn
+       between neighbouring pilots. A lost turn in mid-band moves the slope
+       by about 180 ppm, and ``SCO_EST`` ended 109 ppm off (114.8 ppm RMS)
+       after 32 slips
+     - serious
+     - Each angle is unwrapped against a line through the strongest pilot
+       whose slope is the angle of Σ P(k)·P*(k − D), in a second pass over
+       an angle buffer in each pair unit. The case now reads 16.4 ppm RMS,
+       still above 2 ppm because the channel's own mean delay moves between
+       symbols four apart. The −200 ppm case reads 90.4 ppm RMS after a flat
+       fade, not yet traced (known issues)
+     - ``trk_fit``, ``trk_wrap``, ``trk_sco_corners``, ``trk_sco_switch``
+       and ``trk_track`` (models with the same unwrap rule),
+       ``top_sco_2k_jakes_p200`` and ``top_sco_2k_jakes_m200`` (known
+       failures)

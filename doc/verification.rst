@@ -382,6 +382,13 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        must be 2 ppm or less.
      - SCO tracking target, DR-02
      - See results
+   * - ``top_sco_2k_jakes_p200``, ``_m200``
+     - 2K GI 1/4 at +200 and -200 ppm, 25 dB, the 5.2 us exponential profile with Jakes
+       Doppler at fmTU = 0.015, F = 63, M = 2 and the reset SCO gains. SCO_EST is read once
+       per symbol over 100 symbols after 60 of tracking, and its RMS against the true ratio
+       must be 2 ppm or less. Each run takes 8,500 kcycles.
+     - SCO tracking target in fading, DC-R6
+     - Known failures
    * - ``top_slip_200ppm_slow``, ``_fast``
      - 2K GI 1/4 at -200 and +200 ppm. MER within 1 dB of the genie (given the true SCO) over
        the symbols after 80 of tracking, and around each slip the worst of three symbols no
@@ -607,7 +614,8 @@ Acceptance targets
    * - Frequency residual 2 Hz or less after 100, 50 and 25 symbols in 2K, 4K and 8K
      - ``top_track_2k``, ``top_track_4k``, ``top_track_8k`` (accept)
    * - SCO residual 2 ppm RMS, 10 to 200 ppm, quasi-static and fmTU 0.015
-     - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``, and the sweep
+     - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``,
+       ``top_sco_2k_jakes_p200``, ``_m200`` (known failures), and the sweep
        ``acc_sco_2k_*`` over 10, 50 and 200 ppm of both signs in AWGN, quasi-static and Jakes
        channels (accept; the Jakes cases use F = 63, M = 2, because the channel's own mean delay
        moves between symbols four apart)
