@@ -172,9 +172,9 @@ update at about symbol 141.
 The same case at −200 ppm (``top_sco_2k_jakes_m200``) reads 90.4 ppm RMS.
 Its MER falls from about symbol 84 of tracking, a few symbols after a flat
 fade in which even the genie receiver reaches only 2 dB, and stays near
-2 dB while ``SCO_EST`` sits about 86 ppm off. A fit across such a fade has
-no usable slope, and nothing in the unit yet tells it from a good one. This
-has not been traced further.
+2 dB while ``SCO_EST`` sits about 86 ppm off. We suspect that a fit across
+that fade, which has no usable slope, moved the loop, because nothing in the
+unit tells such a fit from a good one, but this has not been traced.
 
 ``erd_trk_fit`` forms the denominator n·Σx² − (Σx)² and inverts it by
 the shared sequential Newton–Raphson reciprocal ``erd_recip`` (4 steps), so
