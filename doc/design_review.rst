@@ -320,7 +320,8 @@ failing case, its severity, the fix and the tests that cover it.
        an angle buffer in each pair unit. The case now reads 16.4 ppm RMS,
        still above 2 ppm because the channel's own mean delay moves between
        symbols four apart. The −200 ppm case reads 90.4 ppm RMS after a flat
-       fade, not yet traced (known issues)
+       fade (7.6 ppm RMS with stepwise unwrapping), not yet traced (known
+       issues)
      - ``trk_fit``, ``trk_wrap``, ``trk_sco_corners``, ``trk_sco_switch``
        and ``trk_track`` (models with the same unwrap rule),
        ``top_sco_2k_jakes_p200`` and ``top_sco_2k_jakes_m200`` (known
