@@ -173,9 +173,9 @@ The same case at −200 ppm (``top_sco_2k_jakes_m200``) reads 90.4 ppm RMS,
 where the design with stepwise unwrapping read 7.6 ppm RMS on the same
 stimulus. On that stimulus the line still lowers the per-symbol slope error
 from 91 to 57 ppm RMS and the fits more than 100 ppm off from 49 to 22 of
-186, so the result of the loop depends on which few fits drive it. Its MER
-falls from about symbol 84 of tracking, a few symbols after a flat
-fade in which even the genie receiver reaches only 2 dB, and stays near
+186, so the result of the loop depends on which few fits drive it. In the
+run with the line the MER falls from about symbol 84 of tracking, a few
+symbols after a flat fade in which even the genie receiver reaches only 2 dB, and stays near
 2 dB while ``SCO_EST`` sits about 86 ppm off. We suspect that a fit across
 that fade, which has no usable slope, moved the loop, because nothing in the
 unit tells such a fit from a good one, but this has not been traced.
