@@ -241,6 +241,13 @@ estimate of symbol s uses scattered pilots up to symbol s + 3. The first
 symbol is output after the fourth data symbol of tracking has been
 captured.
 
+The same holds for the drain of a sleep, a park or a restart commit. A
+drained symbol is estimated from the pilots already held, and before the
+fourth data symbol of tracking no held symbol has pilots of all four
+phases. A drain that would start earlier drops the held symbols instead,
+so nothing is output from that stretch of tracking, and the next header
+carries ``GAP`` as after any break.
+
 Registers
 ---------
 

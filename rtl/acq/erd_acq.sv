@@ -466,6 +466,27 @@ module erd_acq
 
   assign o_drain = sleep_drain || scan_drain;
 
+  // A held symbol has pilots of all four phases only once four data windows
+  // have opened since the estimator was cleared. A drain before that flushes
+  // the held symbols instead, since none of them could be estimated.
+  localparam int unsigned PILOT_PHASES = 4;
+
+  logic [2:0] data_windows_r;
+  logic seq_flush;
+  logic drain_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || o_est_clear || o_flush) begin
+      data_windows_r <= '0;
+    end else if (o_win_first && o_win_tag.kind == KIND_DATA
+                 && data_windows_r != 3'(PILOT_PHASES)) begin
+      data_windows_r <= data_windows_r + 1'b1;
+    end
+  end
+
+  assign drain_flush = o_drain && data_windows_r != 3'(PILOT_PHASES);
+  assign o_flush = seq_flush || drain_flush;
+
   // The smoothed channel delay is not part of a context
   logic unused_delay;
   assign unused_delay = ^i_trk_status.delay;
@@ -563,7 +584,7 @@ module erd_acq
       .o_track_en       (track_en),
       .o_est_clear      (o_est_clear),
       .o_loop_reset     (o_loop_reset),
-      .o_flush          (o_flush),
+      .o_flush          (seq_flush),
       .o_win_plan       (win_plan),
       .o_kind           (kind),
       .o_gap            (gap),
