@@ -341,6 +341,28 @@ module erd_acq_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout_r |-> !raised_r || moved)
   else $error("erd_acq_scan: retune timeout raised twice for one edge");
 
+  // One request per park or restore
+  logic [1:0] requests_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || park_go || restore_go) begin
+      requests_r <= '0;
+    end else if (req_r && !req_q && requests_r != 2'd3) begin
+      requests_r <= requests_r + 1'b1;
+    end
+  end
+
+  a_one_request_per_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      req_r
+  ) |-> requests_r == '0 && state_r inside {SCN_PARK_REQ, SCN_RESTORE_REQ})
+  else $error("erd_acq_scan: second retune request for one park or restore");
+
+  a_request_before_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {SCN_PARK_DROP, SCN_RESTORE_DROP} |-> requests_r == 2'd1)
+  else $error("erd_acq_scan: handshake ended without exactly one request");
+
   a_park_needs_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_park_start |-> i_tracking)
   else $error("erd_acq_scan: park accepted without tracking at a measured rate");
