@@ -440,7 +440,18 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        flipped), 8 writes each at the clocks 1 before to 2 after the boundary and 2 before to
        1 after the window start. The tuner model answers without changing the input, so the
        scanned channel is the live one. A restore is placed against the boundaries of the
-       scanned channel once it tracks.
+       scanned channel once it tracks. Every park must raise exactly one retune request and
+       leave its slot valid. From the second write on, each write comes about three symbol
+       periods after the branch tracks again, before the fourth data symbol has been captured
+       in some of them, so those drains must drop the held symbols.
+     - Background scan, restart commit
+     - See results
+   * - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``
+     - Short cases of the two placements above. The commit case writes two restart commits,
+       the second with its access phase in the boundary clock about three symbol periods
+       after the relock, where only three data symbols are held. The park case writes one
+       park in the boundary clock and restores it. Each fails unless its last write lands
+       in the boundary clock (``RACE_LANDED``).
      - Background scan, restart commit
      - See results
    * - ``top_power_handshake``

@@ -129,7 +129,7 @@
     else race_inside++;
   endfunction
 
-  function automatic void race_summary(string what, int writes, int edge_clocks);
+  function automatic void race_summary(string what, int writes, int edge_clocks, bit sweep = 1);
     figures.push_back($sformatf(
                       "%0d %s writes, %0d at or before the boundary, %0d inside the %0d-clock interval, %0d after the window start, %0d distinct offsets",
                       race_early + race_inside + race_late,
@@ -142,6 +142,7 @@
                       ));
     expect_that(race_early + race_inside + race_late == writes, $sformatf(
                 "%0d of %0d %s writes placed", race_early + race_inside + race_late, writes, what));
+    if (!sweep) return;
     expect_that(race_early >= 2 && race_late >= 1 && race_inside >= 2 * edge_clocks, $sformatf(
                 "%s writes missed an edge of the interval: %0d early, %0d inside, %0d late",
                 what,
@@ -199,10 +200,14 @@
   // SCAN.PARK, SCAN.RESTORE or a restart commit at each offset. The tuner model answers
   // without changing the input, so the scanned channel is the live one. A park is restored
   // as soon as it has retuned, a restore is written once the scanned channel tracks, and
-  // each restart commit flips MODE.AUTO.
+  // each restart commit flips MODE.AUTO. A short case starts the offsets at RACE_FIRST and
+  // names with RACE_LANDED where its last write must land, instead of sweeping the edges.
   task automatic test_control_race(string kind);
     int writes = plusarg_int("RACE_WRITES", 8);
     int edge_clocks = plusarg_int("RACE_EDGE", 2);
+    int first = plusarg_int("RACE_FIRST", 0);
+    int landed_last = plusarg_int("RACE_LANDED", -1000);
+    bit sweep = landed_last == -1000;
     int latency;
     int landed;
     int span;
@@ -223,7 +228,7 @@
 
     for (int write = 0; write < writes && latency > 0 && driver.running; write++) begin
       longint unsigned from;
-      int requests = retune_requests;
+      int requests;
 
       // Tracking, with a measured rate for the first park
       wait_state(ACQ_TRACK, ACQ_LOCKED, 40 * symbol_cycles(), reached);
@@ -231,15 +236,25 @@
       if (!reached) break;
       if (write == 0) cycles(9 * symbol_cycles());
 
+      // Counted only now, because the request of the last restore rises a few clocks
+      // after its write and would otherwise pass for the next park's request
+      requests = retune_requests;
+
       case (kind)
         "park": begin
-          race_place(REG_SCAN, SCAN_PARK, write, edge_clocks, latency, landed, span, error);
+          race_place(REG_SCAN, SCAN_PARK, first + write, edge_clocks, latency, landed, span,
+                     error);
           expect_that(!error, $sformatf("PARK at offset %0d refused", landed));
           wait_request(requests + 1, 12 * symbol_cycles(), "the park");
           do begin
             cycles(256);
             apb.read_ok(REG_SCAN, data);
           end while (data[0] && cycle - request_cycle < 4 * symbol_cycles());
+          expect_that(retune_requests == requests + 1, $sformatf(
+                      "%0d retune requests after the park at offset %0d",
+                      retune_requests - requests,
+                      landed
+                      ));
           expect_that(data[1], $sformatf("slot 0 not valid after the park at offset %0d", landed));
           scan_write(SCAN_RESTORE, error);
           expect_that(!error, $sformatf("RESTORE after the park at offset %0d refused", landed));
@@ -250,7 +265,8 @@
           wait_request(requests + 1, 12 * symbol_cycles(), "the park");
           wait_state(ACQ_TRACK, ACQ_LOCKED, 40 * symbol_cycles(), reached);
           expect_that(reached, "scanned channel never tracked");
-          race_place(REG_SCAN, SCAN_RESTORE, write, edge_clocks, latency, landed, span, error);
+          race_place(REG_SCAN, SCAN_RESTORE, first + write, edge_clocks, latency, landed, span,
+                     error);
           expect_that(!error, $sformatf("RESTORE at offset %0d refused", landed));
         end
         default: begin
@@ -258,7 +274,7 @@
           firmware.set_mode(int'(stimulus.param["mode"]), int'(stimulus.param["guard"]),
                             int'(stimulus.param["bw"]), auto_mode);
           firmware.requested = firmware.copy_shadow();
-          race_place(REG_COMMIT, 32'h1, write, edge_clocks, latency, landed, span, error);
+          race_place(REG_COMMIT, 32'h1, first + write, edge_clocks, latency, landed, span, error);
           firmware.wait_commit();
         end
       endcase
@@ -269,5 +285,8 @@
     wait_state(ACQ_TRACK, ACQ_LOCKED, 40 * symbol_cycles(), reached);
     expect_that(reached, {"no tracking after the last ", kind});
     cycles(4 * symbol_cycles());
-    race_summary(kind, writes, edge_clocks);
+    race_summary(kind, writes, edge_clocks, sweep);
+    if (!sweep)
+      expect_that(landed == landed_last, $sformatf(
+                  "last %s write landed at offset %0d, the case needs %0d", kind, landed, landed_last));
   endtask

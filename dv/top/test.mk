@@ -258,3 +258,8 @@ $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set sym
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
 $(eval $(call top_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
+
+# Short placement cases: a restart commit in the boundary clock two symbol periods into
+# tracking after a relock, and a park in the boundary clock
+$(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
+$(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
