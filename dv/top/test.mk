@@ -262,4 +262,4 @@ $(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_ea
 # Short placement cases: a restart commit in the boundary clock two symbol periods into
 # tracking after a relock, and a park in the boundary clock
 $(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
-$(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
