@@ -766,7 +766,9 @@ While a park or a restore waits for its drain or for the tuner,
 ``STATUS.ACQ_STATE`` reads 11 (scan). Once the tuner has acknowledged a
 park, ``ACQ_STATE`` follows the cold acquisition of the scanned channel
 (1 to 8), and ``STATUS.LOCK`` with ``ACQ_STATE`` = 8 tells firmware that the
-scanned channel has locked. Whether the branch is parked is read in
+scanned channel has locked. ``LOCK`` is set only in state 8. A dropout or a
+drift on the scanned channel is handled as on a live one, so ``ACQ_STATE``
+reads 9 while that channel is verified again. Whether the branch is parked is read in
 ``SCAN``. The valid bit of the slot is set when the park drain ends and
 stays set until a restore loads the slot, and ``BUSY`` is set while a park
 or restore runs.

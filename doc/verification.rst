@@ -561,8 +561,11 @@ under that epoch, with the model using pilots up to B − 1 only, and no symbol 
 carry the old epoch.
 
 The four-branch bench has a scan case of its own (``multi_scan_2k``, accept, and the shorter
-``multi_scan_short_2k`` in CI, whose 56-symbol stream ends about a dozen symbol periods after
-the restore). Branch 1 parks into slot 1 while the other three run on. While it is away, every
+``multi_scan_short_2k`` in CI, with 76 symbols). The branch parks about 31 symbol periods
+into the stream, so the short case must be long enough for the drain, a lock of up to 32
+periods, 3 periods parked and the restore. With 56 symbols the scanned stream ends about 22
+periods after the retune, before that channel can lock, and the branch then sits in warm
+verify after the dropout (``ACQ_STATE`` 9). Branch 1 parks into slot 1 while the other three run on. While it is away, every
 read of ``STATUS`` must show ``ACQ_STATE`` between 1 and 8 and ``SCAN`` the valid bit of slot 1,
 and the read that first sees ``LOCK`` must show ``ACQ_STATE`` = 8. Each branch has a tuner model
 that answers

@@ -457,10 +457,15 @@ module erd_multi_top
     end while (!status[0] && cycle - moved < lock_periods * period);
     expect_that(status[0] == 1'b1, $sformatf(
                 "no LOCK on the scan channel within %0d symbol periods", lock_periods));
-    expect_that(status[11:8] == ACQ_LOCKED, $sformatf(
-                "ACQ_STATE %0d with LOCK on the scan channel", status[11:8]));
+    // Without LOCK the state tells how the scanned channel got stuck, not a state fault
+    if (status[0])
+      expect_that(status[11:8] == ACQ_LOCKED, $sformatf(
+                  "ACQ_STATE %0d with LOCK on the scan channel", status[11:8]));
+    else
+      figures.push_back($sformatf("scan channel without LOCK in ACQ_STATE %0d", status[11:8]));
     locked_at = cycle;
-    figures.push_back($sformatf(
+    if (status[0])
+      figures.push_back($sformatf(
                       "scan channel locked %.2f symbol periods after the tuner moved, %0d refusals of PARK",
                       real'(locked_at - moved) / real'(period),
                       refusals

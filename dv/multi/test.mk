@@ -39,8 +39,8 @@ endef
 $(eval $(call multi_test,multi_mrc_2k,multi_mrc_2k,+MIN_SYMBOLS=10 +MRC_GAIN_DB=6.0 +MER_MARGIN=1.0 +MAX_KCYCLES=2400))
 
 # Background scan on branch 1: a run without and a run with the scan, beats of the others
-# compared. CI runs the short case, whose stream ends about 12 symbol periods after the
-# restore, and make accept runs the full 80-symbol case.
+# compared. CI runs the 76-symbol case, in which the restore completes even if the scanned
+# channel takes the whole 32 periods to lock, and make accept runs the 80-symbol case.
 MULTI_SCAN_RUN := +SCAN_BRANCH=1 +SCAN_SLOT=1 +PARK_AFTER=2 +SCAN_LOCK_PERIODS=32 \
 	+SCAN_HOLD_PERIODS=3 +RETUNE_RISE=3000 +RETUNE_FALL=200 +MIN_SCAN_SYMBOLS=4 +MRC_GAIN_DB=6.0 \
 	+MER_MARGIN=1.0
@@ -52,5 +52,5 @@ $(BUILD)/results/$(1).result: $(BUILD)/multi/sim/stamp $(BUILD)/multi/gen/$(2)/s
     dv/multi/run_scan.sh dv/multi/compare_beats.py
 	@dv/multi/run_scan.sh $(BUILD) $(2) $(1) '$(VL_RUN_FLAGS)' $(MULTI_SCAN_RUN) $(4)
 endef
-$(eval $(call multi_scan_test,multi_scan_short_2k,multi_scan_short_2k,TESTS,+MIN_SYMBOLS=8 +MAX_KCYCLES=2800))
+$(eval $(call multi_scan_test,multi_scan_short_2k,multi_scan_short_2k,TESTS,+MIN_SYMBOLS=8 +MAX_KCYCLES=3600))
 $(eval $(call multi_scan_test,multi_scan_2k,multi_scan_2k,ACCEPT_TESTS,+MIN_SYMBOLS=10 +MAX_KCYCLES=3800))
