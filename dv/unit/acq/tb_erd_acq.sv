@@ -449,6 +449,7 @@ module tb_erd_acq;
   int last_sample;
   int last_boundary;
   int flushes;
+  int drain_flushes;
   int clears;
   int lock_acquired;
   int lock_lost;
@@ -490,6 +491,7 @@ module tb_erd_acq;
     last_sample = -1;
     last_boundary = -1;
     flushes = 0;
+    drain_flushes = 0;
     clears = 0;
     lock_acquired = 0;
     lock_lost = 0;
@@ -597,6 +599,7 @@ module tb_erd_acq;
 
       if (flush) begin
         flushes++;
+        if (status.state == ACQ_SLEEP) drain_flushes++;
         generation++;
         data_seen = 1'b0;
         last_boundary = -1;
@@ -1338,7 +1341,9 @@ module tb_erd_acq;
           ACQ_TRACK,
           ACQ_LOCKED
       };
-      expected_flushes = 2;
+      // The sleep comes three data windows after the warm start, so its held symbols are
+      // flushed instead of drained
+      expected_flushes = 3;
       expected_locks = 4;
     end
     if (scenario == 4) begin
@@ -1411,9 +1416,10 @@ module tb_erd_acq;
     if (flushes != expected_flushes) fail($sformatf("%0d flushes", flushes));
     if (scenario == 2 && !overrun_done) fail("overrun never raised");
 
-    // Clear at every start of tracking, every flush and every warm sleep;
-    // loop reset at every cold launch only
-    if (clears != tracking_starts + flushes + (scenario >= 3 || scenario == 1 ? 1 : 0)) begin
+    // Clear at every start of tracking, every flush and every warm sleep, where a flush in
+    // place of the sleep's drain shares the sleep's clear; loop reset at every cold launch only
+    if (clears != tracking_starts + flushes - drain_flushes +
+        (scenario >= 3 || scenario == 1 ? 1 : 0)) begin
       fail($sformatf(
            "%0d estimator clears for %0d tracking starts and %0d flushes",
            clears,
