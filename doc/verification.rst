@@ -475,7 +475,18 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        flipped), 8 writes each at the clocks 1 before to 2 after the boundary and 2 before to
        1 after the window start. The tuner model answers without changing the input, so the
        scanned channel is the live one. A restore is placed against the boundaries of the
-       scanned channel once it tracks.
+       scanned channel once it tracks. Every park must raise exactly one retune request and
+       leave its slot valid. From the second write on, each write comes about three symbol
+       periods after the branch tracks again, before the fourth data symbol has been captured
+       in some of them, so those drains must drop the held symbols.
+     - Background scan, restart commit
+     - See results
+   * - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``
+     - Short cases of the two placements above. The commit case writes two restart commits,
+       the second with its access phase in the boundary clock about three symbol periods
+       after the relock, where only three data symbols are held. The park case writes one
+       park in the boundary clock and restores it. Each fails unless its last write lands
+       in the boundary clock (``RACE_LANDED``).
      - Background scan, restart commit
      - See results
    * - ``top_power_handshake``
@@ -716,8 +727,11 @@ under that epoch, with the model using pilots up to B − 1 only, and no symbol 
 carry the old epoch.
 
 The four-branch bench has a scan case of its own (``multi_scan_2k``, accept, and the shorter
-``multi_scan_short_2k`` in CI, whose 56-symbol stream ends about a dozen symbol periods after
-the restore). Branch 1 parks into slot 1 while the other three run on. While it is away, every
+``multi_scan_short_2k`` in CI, with 76 symbols). The branch parks about 31 symbol periods
+into the stream, so the short case must be long enough for the drain, a lock of up to 32
+periods, 3 periods parked and the restore. With 56 symbols the scanned stream ends about 22
+periods after the retune, before that channel can lock, and the branch then sits in warm
+verify after the dropout (``ACQ_STATE`` 9). Branch 1 parks into slot 1 while the other three run on. While it is away, every
 read of ``STATUS`` must show ``ACQ_STATE`` between 1 and 8 and ``SCAN`` the valid bit of slot 1,
 and the read that first sees ``LOCK`` must show ``ACQ_STATE`` = 8. Each branch has a tuner model
 that answers
