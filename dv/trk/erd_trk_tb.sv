@@ -24,6 +24,8 @@ module erd_trk_tb;
       .i_ctx_freq      ('0),
       .i_ctx_ratio     ('0),
       .i_ctx_gear      (1'b0),
+      .i_seed_valid    (1'b0),
+      .i_seed          ('0),
       .i_sp_valid      (tb_if.sp_valid),
       .i_sp            (tb_if.sp),
       .i_sp_tag        (tb_if.sp_tag),

@@ -53,6 +53,9 @@ module erd_plt
     output logic                                          o_lock_valid,
     output logic        [            31:0]                o_lock_corr,
     output logic        [            31:0]                o_lock_energy,
+    // SCO seed of a reliable integer search
+    output logic                                          o_seed_valid,
+    output logic signed [     RATIO_W-1:0]                o_seed,
     output hold_t                                         o_hold
 );
 
@@ -151,6 +154,7 @@ module erd_plt
   logic [SLOT_W-1:0] ret_slot;
   logic [ANGLE_W-1:0] ret_theta;
   logic [BAND_W-1:0] ret_band;
+  logic [BIN_W-1:0] ret_carrier;
   logic ret_first;
   logic ret_last;
   logic ret_last_bin;
@@ -202,6 +206,7 @@ module erd_plt
       .o_ret_slot    (ret_slot),
       .o_ret_theta   (ret_theta),
       .o_ret_band    (ret_band),
+      .o_ret_carrier (ret_carrier),
       .o_ret_first   (ret_first),
       .o_ret_last    (ret_last),
       .o_ret_last_bin(ret_last_bin),
@@ -263,6 +268,9 @@ module erd_plt
 
   // Common phase error
   logic cpe_done;
+  logic cpe_busy;
+  logic refine_valid;
+  logic signed [ANGLE_W-1:0] refine_slope;
 
   erd_plt_cpe #(
       .ACC_W   (ACC_W),
@@ -273,7 +281,7 @@ module erd_plt
       .i_rst_n       (i_rst_n),
       .i_flush       (i_flush),
       .i_clear       (history_clear),
-      .i_start       (state_r == ST_LOAD && kind_data),
+      .i_start       (state_r == ST_LOAD && (kind_data || kind_phase)),
       .i_tag         (job_tag_r),
       .i_valid       (ret_valid && ret_cp),
       .i_value       (ret_pilot),
@@ -281,11 +289,11 @@ module erd_plt
       .i_theta       (ret_theta),
       .i_band        (ret_band),
       .i_band_last   (band_last),
-      .i_end         (data_end),
+      .i_end         (data_end || (ret_last_bin && kind_phase)),
       .o_cordic_valid(cpe_cordic_valid),
       .o_cordic_re   (cpe_cordic_re),
       .o_cordic_im   (cpe_cordic_im),
-      .i_cordic_valid(cordic_answer && kind_data),
+      .i_cordic_valid(cordic_answer && (kind_data || kind_phase)),
       .i_cordic_angle(cordic_angle),
       .i_cordic_mag  (cordic_mag),
       .o_cpe_valid   (o_cpe_valid),
@@ -293,6 +301,9 @@ module erd_plt
       .o_lock_valid  (o_lock_valid),
       .o_lock_corr   (o_lock_corr),
       .o_lock_energy (o_lock_energy),
+      .o_slope_valid (refine_valid),
+      .o_slope       (refine_slope),
+      .o_busy        (cpe_busy),
       .o_done        (cpe_done)
   );
 
@@ -302,11 +313,17 @@ module erd_plt
   logic int_done;
   logic int_ok;
   logic signed [INT_OFS_W-1:0] int_offset;
+  logic signed [ANGLE_W+BAND_W-1:0] int_slope;
+  logic [LIST_W-1:0] first_count;
+  logic [BIN_W+LIST_W-1:0] first_sum;
+  logic [LIST_W-1:0] last_count;
+  logic [BIN_W+LIST_W-1:0] last_sum;
 
   erd_plt_int #(
       .ACC_W     (ACC_W),
       .SUBBANDS  (SUBBANDS),
-      .CORDIC_LAT(CORDIC_STAGES + 1)
+      .CORDIC_LAT(CORDIC_STAGES + 1),
+      .LIST_W    (LIST_W)
   ) u_int (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -318,14 +335,43 @@ module erd_plt
       .i_first       (ret_first),
       .i_last        (ret_last),
       .i_band        (ret_band),
+      .i_carrier     (ret_carrier),
       .o_cordic_valid(int_cordic_valid),
       .o_cordic_re   (int_cordic_re),
       .o_cordic_im   (int_cordic_im),
       .i_cordic_valid(cordic_answer && kind == KIND_INT_B),
+      .i_cordic_angle(cordic_angle),
       .i_cordic_mag  (cordic_mag),
       .o_done        (int_done),
       .o_ok          (int_ok),
-      .o_offset      (int_offset)
+      .o_offset      (int_offset),
+      .o_slope       (int_slope),
+      .o_first_count (first_count),
+      .o_first_sum   (first_sum),
+      .o_last_count  (last_count),
+      .o_last_sum    (last_sum)
+  );
+
+  erd_plt_seed #(
+      .LIST_W (LIST_W),
+      .BAND_W (BAND_W),
+      .SLOPE_W(ANGLE_W + BAND_W)
+  ) u_seed (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_start       (int_done && int_ok),
+      .i_refine      (refine_valid),
+      .i_refine_slope(refine_slope),
+      .i_band_last   (band_last),
+      .i_guard       (job_tag_r.guard),
+      .i_slope       (int_slope),
+      .i_first_count (first_count),
+      .i_first_sum   (first_sum),
+      .i_last_count  (last_count),
+      .i_last_sum    (last_sum),
+      .o_valid       (o_seed_valid),
+      .o_ratio       (o_seed)
   );
 
   assign o_int_done = int_done || state_r == ST_INT_FAIL;
@@ -345,7 +391,7 @@ module erd_plt
       .i_start     (state_r == ST_LOAD && kind_phase),
       .i_second    (kind == KIND_PHASE_B),
       .i_exponent  (job_tag_r.exponent),
-      .i_valid     (ret_valid && kind_phase),
+      .i_valid     (ret_valid && kind_phase && ret_hit != 4'd0),
       .i_value     (ret_raw),
       .i_hit       (ret_hit),
       .i_end       (ret_last_bin && kind_phase),
@@ -358,7 +404,8 @@ module erd_plt
   logic unit_done;
   logic unit_done_r;
 
-  assign unit_done = cpe_done || phase_unit_done || int_done;
+  // A phase-test window waits for both its energy test and the CPE pass
+  assign unit_done = (cpe_done && kind_data) || phase_unit_done || int_done;
   assign pend_pop  = state_r == ST_IDLE && !(a_held_r && a_drop_r) && pend_valid_r[pend_rd_r];
 
   always_comb begin
@@ -394,7 +441,7 @@ module erd_plt
         end
       end
       ST_DRAIN: begin
-        if ((unit_done || unit_done_r) && (sp_end || !kind_data)) begin
+        if ((unit_done || unit_done_r) && (sp_end || !kind_data) && !(kind_phase && cpe_busy)) begin
           state_nxt = (kind == KIND_INT_B) ? ST_RELEASE_B : ST_DONE;
         end
       end
@@ -522,7 +569,7 @@ module erd_plt
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {cpe_done, phase_unit_done, int_done}
+      {cpe_done && kind_data, phase_unit_done, int_done}
   ))
   else $error("erd_plt: two units finished in one clock");
 

@@ -41,6 +41,7 @@ module erd_plt_band
     output logic                        o_busy,
     output logic                        o_valid,
     output logic signed [  ANGLE_W-1:0] o_cpe,
+    output logic signed [  ANGLE_W-1:0] o_slope,
     output logic        [    SUM_W-1:0] o_mag
 );
 
@@ -367,6 +368,8 @@ module erd_plt_band
       slope_r <= slope;
     end
   end
+
+  assign o_slope = slope_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin

@@ -4,6 +4,8 @@
 // exponent, turned by the window-shift ramp and correlated against the new
 // one. The products are summed per sub-band (2, 4 or 8 by mode), and
 // erd_plt_band turns the sums into the CPE and the correlation magnitude.
+// The pilot-phase pair of a cold start runs through the same way, and of it
+// only the slope across the sub-bands leaves, for the SCO refinement.
 module erd_plt_cpe
   import erd_pkg::*;
 #(
@@ -41,6 +43,9 @@ module erd_plt_cpe
     output logic                      o_lock_valid,
     output logic        [       31:0] o_lock_corr,
     output logic        [       31:0] o_lock_energy,
+    output logic                      o_slope_valid,
+    output logic signed [ANGLE_W-1:0] o_slope,
+    output logic                      o_busy,
     output logic                      o_done
 );
 
@@ -404,6 +409,7 @@ module erd_plt_cpe
   logic report;
   logic finish_valid;
   logic signed [ANGLE_W-1:0] finish_cpe;
+  logic signed [ANGLE_W-1:0] finish_slope;
   logic [SUM_W-1:0] finish_mag;
 
   assign report = acc_end_r && linked_r && !cleared_r && !i_clear;
@@ -442,6 +448,7 @@ module erd_plt_cpe
       .o_busy        (finish_busy),
       .o_valid       (finish_valid),
       .o_cpe         (finish_cpe),
+      .o_slope       (finish_slope),
       .o_mag         (finish_mag)
   );
 
@@ -452,6 +459,7 @@ module erd_plt_cpe
   logic [CORR_HI_W+INV_W-1:0] corr_hi_r;
   logic [2*INV_W-1:0] corr_lo_r;
   logic signed [ANGLE_W-1:0] angle_r;
+  logic signed [ANGLE_W-1:0] slope_r;
   logic [LOCK_W+INV_W:0] corr_sum;
 
   assign mag_scaled = (LOCK_W + 1)'(finish_mag >> lock_shift_r);
@@ -471,25 +479,33 @@ module erd_plt_cpe
       corr_hi_r <= mag_scaled[LOCK_W:INV_W] * INV_GAIN;
       corr_lo_r <= mag_scaled[INV_W-1:0] * INV_GAIN;
       angle_r   <= finish_cpe;
+      slope_r   <= finish_slope;
     end
   end
 
   assign corr_sum = ((LOCK_W + INV_W + 1)'(corr_hi_r) << INV_W) + (LOCK_W + INV_W + 1)'(corr_lo_r);
 
   // A clear during the finish drops the result with the history
+  logic keep;
+
+  assign keep = m1_valid_r && !cleared_r && !i_clear;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      o_cpe_valid  <= 1'b0;
-      o_lock_valid <= 1'b0;
+      o_cpe_valid   <= 1'b0;
+      o_lock_valid  <= 1'b0;
+      o_slope_valid <= 1'b0;
     end else begin
-      o_cpe_valid  <= m1_valid_r && !cleared_r && !i_clear;
-      o_lock_valid <= m1_valid_r && !cleared_r && !i_clear;
+      o_cpe_valid   <= keep && tag_r.kind == KIND_DATA;
+      o_lock_valid  <= keep && tag_r.kind == KIND_DATA;
+      o_slope_valid <= keep && tag_r.kind == KIND_PHASE_B;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (m1_valid_r) begin
       o_cpe <= angle_r;
+      o_slope <= slope_r;
       o_lock_energy <= energy_out_r;
       o_lock_corr <= (corr_sum[LOCK_W+INV_W:INV_W] > (LOCK_W + 1)'({LOCK_W{1'b1}})) ? {LOCK_W{1'b1}}
           : corr_sum[LOCK_W+INV_W-1:INV_W];
@@ -497,6 +513,7 @@ module erd_plt_cpe
   end
 
   assign o_done = m2_valid_r || (acc_end_r && !report);
+  assign o_busy = busy_r;
 
   // History update
   always_ff @(posedge i_clk) begin

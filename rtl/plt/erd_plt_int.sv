@@ -3,14 +3,20 @@
 // shared vectoring CORDIC gives each sub-band magnitude, and W(i) is their
 // sum, which a timing drift between the windows cannot cancel. The best and
 // second-best W are kept, and the search is reliable when 9 best > 16 second.
+// For the SCO seed we also keep the phase step across the sub-bands of the
+// best offset and the pilot count and carrier sum of the first and last
+// sub-band, which place the two ends of that step.
 module erd_plt_int
   import erd_pkg::*;
 #(
     parameter  int unsigned ACC_W      = 44,
     parameter  int unsigned SUBBANDS   = 8,
     parameter  int unsigned CORDIC_LAT = 17,
+    parameter  int unsigned LIST_W     = 9,
     localparam int unsigned MAG_W      = ACC_W + 2,
-    localparam int unsigned BAND_W     = $clog2(SUBBANDS)
+    localparam int unsigned BAND_W     = $clog2(SUBBANDS),
+    localparam int unsigned SLOPE_W    = ANGLE_W + BAND_W,
+    localparam int unsigned MOMENT_W   = BIN_W + LIST_W
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
@@ -23,16 +29,24 @@ module erd_plt_int
     input  logic                        i_first,
     input  logic                        i_last,
     input  logic        [   BAND_W-1:0] i_band,
+    input  logic        [    BIN_W-1:0] i_carrier,
     // Shared vectoring CORDIC
     output logic                        o_cordic_valid,
     output logic signed [    ACC_W-1:0] o_cordic_re,
     output logic signed [    ACC_W-1:0] o_cordic_im,
     input  logic                        i_cordic_valid,
+    input  logic signed [  ANGLE_W-1:0] i_cordic_angle,
     input  logic        [    MAG_W-1:0] i_cordic_mag,
     // Result
     output logic                        o_done,
     output logic                        o_ok,
-    output logic signed [INT_OFS_W-1:0] o_offset
+    output logic signed [INT_OFS_W-1:0] o_offset,
+    // Drift of the best offset
+    output logic signed [  SLOPE_W-1:0] o_slope,
+    output logic        [   LIST_W-1:0] o_first_count,
+    output logic        [ MOMENT_W-1:0] o_first_sum,
+    output logic        [   LIST_W-1:0] o_last_count,
+    output logic        [ MOMENT_W-1:0] o_last_sum
 );
 
   localparam int unsigned PROD_W = 2 * MANT_W;
@@ -189,11 +203,85 @@ module erd_plt_int
     end
   end
 
+  // Phase step across the sub-bands of a candidate, summed link by link so
+  // that a step of more than half a turn over the whole band still unwraps
+  logic signed [ANGLE_W-1:0] prev_angle_r;
+  logic have_prev_r;
+  logic signed [SLOPE_W-1:0] slope_acc_r;
+  logic signed [ANGLE_W-1:0] link_step;
+  logic signed [SLOPE_W-1:0] slope_next;
+  logic signed [SLOPE_W-1:0] cand_slope_r;
+
+  assign link_step  = i_cordic_angle - prev_angle_r;
+  assign slope_next = have_prev_r ? slope_acc_r + SLOPE_W'(link_step) : slope_acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      have_prev_r <= 1'b0;
+      slope_acc_r <= '0;
+    end else if (i_cordic_valid) begin
+      have_prev_r <= !answer_last;
+      slope_acc_r <= answer_last ? '0 : slope_next;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cordic_valid) begin
+      prev_angle_r <= i_cordic_angle;
+    end
+    if (i_cordic_valid && answer_last) begin
+      cand_slope_r <= slope_next;
+    end
+  end
+
+  // Pilot count and carrier sum of the first and the last sub-band. Every
+  // candidate walks the same list, so the last one leaves the same values.
+  logic [BAND_W-1:0] moment_band_r;
+  logic first_closed_r;
+  logic [LIST_W-1:0] cur_count_r;
+  logic [MOMENT_W-1:0] cur_sum_r;
+  logic moment_new;
+
+  assign moment_new = i_first || i_band != moment_band_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      first_closed_r <= 1'b0;
+      o_first_count  <= '0;
+    end else if (i_valid) begin
+      if (i_first) begin
+        first_closed_r <= 1'b0;
+        o_first_count  <= '0;
+      end else if (moment_new && !first_closed_r) begin
+        first_closed_r <= 1'b1;
+        o_first_count <= cur_count_r;
+        o_first_sum <= cur_sum_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      moment_band_r <= i_band;
+      if (moment_new) begin
+        cur_count_r <= LIST_W'(1);
+        cur_sum_r   <= MOMENT_W'(i_carrier);
+      end else begin
+        cur_count_r <= cur_count_r + 1'b1;
+        cur_sum_r   <= cur_sum_r + MOMENT_W'(i_carrier);
+      end
+    end
+  end
+
+  assign o_last_count = first_closed_r ? cur_count_r : '0;
+  assign o_last_sum   = cur_sum_r;
+
   // Best and second best over the candidates, lowest offset first
   logic signed [INT_OFS_W-1:0] cand_r;
   logic [SUM_W-1:0] best_r;
   logic [SUM_W-1:0] second_r;
   logic signed [INT_OFS_W-1:0] best_ofs_r;
+  logic signed [SLOPE_W-1:0] best_slope_r;
   logic last_cand;
 
   assign last_cand = cand_r == OFS_LAST;
@@ -214,11 +302,13 @@ module erd_plt_int
       best_r <= '0;
       second_r <= '0;
       best_ofs_r <= '0;
+      best_slope_r <= '0;
     end else if (cand_valid_r) begin
       cand_r <= cand_r + 1'b1;
       if (cand_w_r > best_r) begin
         best_r <= cand_w_r;
         best_ofs_r <= cand_r;
+        best_slope_r <= cand_slope_r;
         second_r <= best_r;
       end else if (cand_w_r > second_r) begin
         second_r <= cand_w_r;
@@ -251,6 +341,7 @@ module erd_plt_int
     if (f2_valid_r) begin
       o_ok <= nine_best_r > (TEST_W'(second_r) << 4);
       o_offset <= best_ofs_r;
+      o_slope <= best_slope_r;
     end
   end
 

@@ -50,6 +50,7 @@ module erd_plt_walk
     output logic      [      SLOT_W-1:0]                o_ret_slot,
     output logic      [     ANGLE_W-1:0]                o_ret_theta,
     output logic      [      BAND_W-1:0]                o_ret_band,
+    output logic      [       BIN_W-1:0]                o_ret_carrier,
     output logic                                        o_ret_first,
     output logic                                        o_ret_last,
     output logic                                        o_ret_last_bin,
@@ -220,7 +221,7 @@ module erd_plt_walk
       .i_rst_n      (i_rst_n),
       .i_load       (i_load),
       .i_base       (MAP_AW'(cp_base(i_tag.mode))),
-      .i_count      (kind_data ? cp_count_load : '0),
+      .i_count      ((kind_data || kind_phase) ? cp_count_load : '0),
       .i_run        (i_walk),
       .i_pop        (pref_pop),
       .o_map_rd_en  (pref_issue),
@@ -257,10 +258,11 @@ module erd_plt_walk
     end
   end
 
-  // Only the first SLOTS continual pilots fit the store and enter the CPE
+  // Only the first SLOTS continual pilots fit the store and enter the CPE.
+  // Phase-test windows read them too, for the SCO refinement.
   assign walk_sp   = kind_data && hit[sp_phase_r];
-  assign walk_cp   = kind_data && cp_hit && slot_r < LIST_W'(SLOTS);
-  assign walk_read = walk_step && (kind_phase ? hit != 4'd0 : (walk_sp || walk_cp));
+  assign walk_cp   = (kind_data || kind_phase) && cp_hit && slot_r < LIST_W'(SLOTS);
+  assign walk_read = walk_step && (kind_phase ? hit != 4'd0 || walk_cp : (walk_sp || walk_cp));
 
   always_ff @(posedge i_clk) begin
     if (i_load) begin
@@ -505,6 +507,7 @@ module erd_plt_walk
   assign o_ret_slot     = r1_meta_r.slot;
   assign o_ret_theta    = r1_meta_r.theta;
   assign o_ret_band     = r1_meta_r.band;
+  assign o_ret_carrier  = r1_meta_r.carrier;
   assign o_ret_first    = r1_meta_r.first;
   assign o_ret_last     = r1_meta_r.last;
   assign o_ret_last_bin = r1_meta_r.last_bin;
@@ -543,7 +546,7 @@ module erd_plt_walk
 
   a_band_of_carrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      req_meta_r.valid && (kind_data || kind == KIND_INT_B) |-> band_fits(
+      req_meta_r.valid && (kind_data || kind_phase || kind == KIND_INT_B) |-> band_fits(
       req_meta_r.band, req_meta_r.carrier, i_tag.mode
   ))
   else $error("erd_plt: carrier %0d put in sub-band %0d", req_meta_r.carrier, req_meta_r.band);

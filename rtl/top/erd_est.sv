@@ -83,6 +83,8 @@ module erd_est
   logic signed [31:0] fit_b;
   logic sco_valid;
   logic signed [RATIO_W-1:0] sco_est;
+  logic seed_valid;
+  logic signed [RATIO_W-1:0] seed;
 
   erd_plt #(
       .NMAX(NMAX)
@@ -123,6 +125,8 @@ module erd_est
       .o_lock_valid     (o_lock_valid),
       .o_lock_corr      (o_lock_corr),
       .o_lock_energy    (o_lock_energy),
+      .o_seed_valid     (seed_valid),
+      .o_seed           (seed),
       .o_hold           (o_hold)
   );
 
@@ -141,6 +145,8 @@ module erd_est
       .i_ctx_freq      (i_ctx_freq),
       .i_ctx_ratio     (i_ctx_ratio),
       .i_ctx_gear      (i_ctx_gear),
+      .i_seed_valid    (seed_valid),
+      .i_seed          (seed),
       .i_sp_valid      (sp_valid),
       .i_sp            (sp),
       .i_sp_tag        (sp_tag),

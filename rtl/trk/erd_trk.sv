@@ -23,6 +23,9 @@ module erd_trk
     input  logic signed [PHASE_W-1:0] i_ctx_freq,
     input  logic signed [RATIO_W-1:0] i_ctx_ratio,
     input  logic                      i_ctx_gear,
+    // SCO seed of a cold acquisition
+    input  logic                      i_seed_valid,
+    input  logic signed [RATIO_W-1:0] i_seed,
     // Scattered pilots of each data symbol
     input  logic                      i_sp_valid,
     input  car_beat_t                 i_sp,
@@ -487,8 +490,8 @@ module erd_trk
       .i_rst_n (i_rst_n),
       .i_clear (clear),
       .i_reset (i_loop_reset),
-      .i_load  (i_ctx_load),
-      .i_load_u(i_ctx_ratio),
+      .i_load  (i_ctx_load || i_seed_valid),
+      .i_load_u(i_ctx_load ? i_ctx_ratio : i_seed),
       .i_valid (sco_update),
       .i_fresh (sco_req_batch_r && !batch_applied_r),
       .i_err   (sco_req_err_r),
@@ -540,7 +543,7 @@ module erd_trk
   ) && $stable(
       o_ratio_adj
   ) || $past(
-      i_loop_reset || i_ctx_load
+      i_loop_reset || i_ctx_load || i_seed_valid
   ))
   else $error("erd_trk: loop moved while frozen");
 

@@ -69,6 +69,36 @@ def slope_gain(sums):
     return abs((np.sum(centred * turned) / total).real)
 
 
+def seed_factor(mode, carriers, guard_den=32):
+    """Q2.30 ratio per radian of phase step between the first and the last sub-band.
+
+    The step spans the distance between the pilot centroids of the two sub-bands, which turns it
+    into the drift between the windows. The tag of the testbench carries guard 1/32."""
+    index = subband(mode, carriers)
+    present = [b for b in range(SUBBANDS[mode]) if np.any(index == b)]
+    first = np.asarray(carriers)[index == present[0]]
+    last = np.asarray(carriers)[index == present[-1]]
+    n = FFT_N[mode]
+    return n / (np.mean(last) - np.mean(first)) / (2 * math.pi) / (n + n // guard_den) * 2.0**30
+
+
+def sco_seed(mode, carriers, terms):
+    """SCO seed from the products of the best integer offset, unwrapped link by link."""
+    index = subband(mode, carriers)
+    sums = band_sums(mode, carriers, terms)
+    present = [b for b in range(SUBBANDS[mode]) if np.any(index == b)]
+    angles = [math.atan2(sums[b].imag, sums[b].real) for b in present]
+    steps = [(b - a + math.pi) % (2 * math.pi) - math.pi for a, b in zip(angles[:-1], angles[1:])]
+    return sum(steps) * seed_factor(mode, carriers)
+
+
+def sco_refine(mode, carriers, terms):
+    """Refinement step in radians from a pilot-phase pair: the CPE link angle times SUB - 1."""
+    sums = band_sums(mode, carriers, terms)
+    link = np.sum(sums[1:] * np.conj(sums[:-1]))
+    return math.atan2(link.imag, link.real) * (SUBBANDS[mode] - 1)
+
+
 def prbs_bits(mode, seed, poly=PRBS_POLY):
     state = seed
     bits = np.zeros(ACTIVE[mode], dtype=np.int64)
@@ -108,6 +138,8 @@ class Writer:
         self.sp = []
         self.cpe = []
         self.ints = []
+        self.seeds = []
+        self.seed = None
         self.phases = []
         self.pass1 = []
         self.next_buf = 0
@@ -172,6 +204,7 @@ class Writer:
         flush clears the history, so the next symbol has no CPE."""
         self.script.append(f"flush {delay} {int(clear)}")
         self.prev = None
+        self.seed = None
 
     # Data symbols: scattered-pilot stream, CPE and lock metric
     def data_block(self, mode, first_index, shifts, exponents, phases, bank=0, map_bank=0, level=4000.0 * 16,
@@ -291,18 +324,26 @@ class Writer:
         assert decided, f"ambiguous integer case, ratio {ratio:.4f}"
         truth = f"{offsets[0]} 1" if drift != 0.0 or must else "0 0"
         self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f} {truth}")
+        if ok:
+            bins = (cps + cand[order[0]] - centre(mode)) % n
+            expected = sco_seed(mode, cps, mant_b[bins] * np.conj(mant_a[bins]))
+            self.seeds.append(f"S {expected:.1f} {drift / (n + n // 32) * 2.0**30:.1f}")
+            self.seed = (expected, seed_factor(mode, cps))
 
     # Pilot-phase pairs
-    def phase_pair(self, mode, phase, exp_a, exp_b, flush=None):
+    def phase_pair(self, mode, phase, exp_a, exp_b, flush=None, drift=0.0):
+        """Two windows for the pilot-phase test. Window B is drift samples later than A, and the
+        continual-pilot slope of the pair refines the last SCO seed since a flush."""
         cps = np.array(self.cp[mode])
         n = FFT_N[mode]
         kc = centre(mode)
         h = self.channel(mode)
+        ramp = np.exp(2j * np.pi * ((np.arange(n) + n // 2) % n - n // 2) * drift / n)
         mants = []
         for step, exponent in enumerate((exp_a, exp_b)):
             sp = sp_carriers(mode, (phase + step) % 4)
             x = self.transmit(mode, np.union1d(sp, cps), 0)
-            mants.append(self.quantize(self.spectrum(mode, h * x), 4000.0 * 16, exponent))
+            mants.append(self.quantize(self.spectrum(mode, h * x) * ramp ** step, 4000.0 * 16, exponent))
         self.emit("phase_a", mode, 0, 0, exp_a, mants[0], wait=1)
         if flush is not None and flush[0] == "a":
             self.flush(flush[1])
@@ -311,6 +352,14 @@ class Writer:
         if flush is not None:
             self.flush(flush[1])
             return
+        if self.seed is not None:
+            seed, factor = self.seed
+            bins = (cps - kc) % n
+            a = mants[0][bins] * 2.0 ** exp_a
+            b = mants[1][bins] * 2.0 ** exp_b
+            step = sco_refine(mode, cps, b * np.conj(a))
+            self.seeds.append(f"R {seed + step * factor:.1f} {seed + drift / (n + n // 32) * 2.0**30:.1f}")
+            self.seed = None
 
         k = np.arange(ACTIVE[mode])
         energy = []
@@ -328,7 +377,8 @@ class Writer:
             image[base:base + len(cp_lists[mode])] = cp_lists[mode]
         (self.out / "map.hex").write_text("\n".join(f"{int(v):04x}" for v in image) + "\n")
         files = {"script.txt": self.script, "expect_sp.txt": self.sp, "expect_cpe.txt": self.cpe,
-                 "expect_int.txt": self.ints, "expect_phase.txt": self.phases, "expect_pass1.txt": self.pass1}
+                 "expect_int.txt": self.ints, "expect_seed.txt": self.seeds, "expect_phase.txt": self.phases,
+                 "expect_pass1.txt": self.pass1}
         for name, lines in files.items():
             (self.out / name).write_text("".join(line + "\n" for line in lines))
 
@@ -514,6 +564,11 @@ def modes_cases(gen):
     for mode, count in ((0, 4), (1, 3), (2, 3)):
         gen.clear()
         gen.data_block(mode, 90, [0] * count, [4] * count, [0.0] * count, noise=0.5, signal=False)
+
+    # A 2K seed at 200 ppm, then the pilot-phase pair that refines it by 0.05 samples more
+    gen.clear()
+    gen.int_pair(0, [-19], [1.0], drift=0.512)
+    gen.phase_pair(0, 1, 4, 4, drift=0.05)
 
 
 def flush_cases(gen):

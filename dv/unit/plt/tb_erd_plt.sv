@@ -53,6 +53,8 @@ module tb_erd_plt;
   logic lock_valid;
   logic [31:0] lock_corr;
   logic [31:0] lock_energy;
+  logic seed_valid;
+  logic signed [RATIO_W-1:0] seed;
   hold_t hold;
 
   erd_plt #(
@@ -94,6 +96,8 @@ module tb_erd_plt;
       .o_lock_valid     (lock_valid),
       .o_lock_corr      (lock_corr),
       .o_lock_energy    (lock_energy),
+      .o_seed_valid     (seed_valid),
+      .o_seed           (seed),
       .o_hold           (hold)
   );
 
@@ -110,6 +114,8 @@ module tb_erd_plt;
   real worst_corr = 0.0;
   real worst_truth = 0.0;
   real worst_noise = 0.0;
+  real worst_seed = 0.0;
+  real worst_seed_truth = 0.0;
   string flush_points = "";
 
   task automatic finish(string reason);
@@ -119,9 +125,10 @@ module tb_erd_plt;
       $fdisplay(fd, "PASS");
       $fdisplay(
           fd,
-          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d phase, %0d pass-1",
+          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d SCO seeds and %0d refinements (worst %0.3f ppm from the model, model at most %0.2f ppm from the true drift), %0d phase, %0d pass-1",
           checks, counts["sp"], counts["cpe"], worst_cpe, worst_cpe_share, worst_truth, worst_corr,
-          worst_noise, counts["int"], counts["phase"], counts["pass1"]);
+          worst_noise, counts["int"], counts["seed"] - counts["refine"], counts["refine"], worst_seed,
+          worst_seed_truth, counts["phase"], counts["pass1"]);
       if (counts["flush"] > 0) begin
         $fdisplay(fd, "%0d flushes, unit state at each:%s", counts["flush"], flush_points);
       end
@@ -157,6 +164,8 @@ module tb_erd_plt;
   string exp_sp[$];
   string exp_cpe[$];
   string exp_int[$];
+  string exp_seed[$];
+  string seed_pending[$];
   string exp_phase[$];
   string exp_pass1[$];
 
@@ -381,12 +390,41 @@ module tb_erd_plt;
           check(int_ok && int_offset == INT_OFS_W'(truth), $sformatf(
                 "integer offset %0d reliable %0d, applied offset %0d", int_offset, int_ok, truth));
         end
+        if (int_ok && ok != 0) begin
+          check(exp_seed.size() != 0 && exp_seed[0].substr(0, 0) == "S",
+                "reliable integer result without an expected SCO seed");
+          if (exp_seed.size() != 0) seed_pending.push_back(exp_seed.pop_front());
+        end
+      end
+    end
+
+    // The seed follows its search by the reciprocal's latency. We allow 0.2 % of the
+    // model and 200 LSB (0.19 ppm) for the 15-bit mantissas and the CORDIC angles.
+    if (rst_n && seed_valid) begin
+      real model;
+      real truth;
+      real error;
+      string kind;
+      counts["seed"]++;
+      if (seed_pending.size() == 0) begin
+        check(1'b0, $sformatf("unexpected SCO seed %0d", seed));
+      end else begin
+        void'($sscanf(seed_pending.pop_front(), "%s %f %f", kind, model, truth));
+        if (kind == "R") counts["refine"]++;
+        error = (real'(seed) - model) / 1073.741824;
+        if (error < 0.0) error = -error;
+        if (error > worst_seed) worst_seed = error;
+        if ((model - truth) / 1073.741824 > worst_seed_truth) worst_seed_truth = (model - truth) / 1073.741824;
+        if ((truth - model) / 1073.741824 > worst_seed_truth) worst_seed_truth = (truth - model) / 1073.741824;
+        check(error * 1073.741824 <= 0.002 * (model < 0.0 ? -model : model) + 200.0, $sformatf(
+              "SCO seed %0d, model %.1f", seed, model));
       end
     end
     if (rst_n && phase_done) begin
       string line;
       int expected;
       counts["phase"]++;
+      if (exp_seed.size() != 0 && exp_seed[0].substr(0, 0) == "R") seed_pending.push_back(exp_seed.pop_front());
       if (exp_phase.size() == 0) begin
         check(1'b0, "unexpected phase result");
       end else begin
@@ -470,6 +508,7 @@ module tb_erd_plt;
     drop_flushed(exp_sp);
     drop_flushed(exp_cpe);
     drop_flushed(exp_pass1);
+    seed_pending.delete();
     data_in_flight.delete();
     for (int b = 0; b < int'(FFT_BUFS); b++) begin
       owned[b] = 1'b0;
@@ -569,6 +608,8 @@ module tb_erd_plt;
     counts["sp"] = 0;
     counts["cpe"] = 0;
     counts["int"] = 0;
+    counts["seed"] = 0;
+    counts["refine"] = 0;
     counts["phase"] = 0;
     counts["pass1"] = 0;
     counts["flush"] = 0;
@@ -586,6 +627,7 @@ module tb_erd_plt;
     read_lines("expect_sp.txt", exp_sp);
     read_lines("expect_cpe.txt", exp_cpe);
     read_lines("expect_int.txt", exp_int);
+    read_lines("expect_seed.txt", exp_seed);
     read_lines("expect_phase.txt", exp_phase);
     read_lines("expect_pass1.txt", exp_pass1);
 
@@ -610,10 +652,13 @@ module tb_erd_plt;
     end
     wait_idle();
     repeat (50) @(posedge clk);
+    for (int i = 0; i < 500 && seed_pending.size() != 0; i++) @(posedge clk);
 
     check(exp_sp.size() == 0, $sformatf("%0d scattered pilots never came", exp_sp.size()));
     check(exp_cpe.size() == 0, $sformatf("%0d CPE values never came", exp_cpe.size()));
     check(exp_int.size() == 0, $sformatf("%0d integer results never came", exp_int.size()));
+    check(exp_seed.size() == 0 && seed_pending.size() == 0, $sformatf(
+          "%0d SCO seeds never came", exp_seed.size() + seed_pending.size()));
     check(exp_phase.size() == 0, $sformatf("%0d phase results never came", exp_phase.size()));
     check(exp_pass1.size() == 0, $sformatf("%0d pass-1 completions never came", exp_pass1.size()));
     for (int b = 0; b < int'(FFT_BUFS); b++) begin

@@ -4,6 +4,7 @@ PLT_DIR := dv/unit/plt
 PLT_OUT := $(BUILD)/plt
 PLT_BIN := $(PLT_OUT)/obj/Vtb_erd_plt
 PLT_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_cordic_rot.sv \
+	rtl/common/erd_recip.sv \
 	$(filter rtl/plt/erd_plt%,$(shell cat rtl/plt/files.f)) $(PLT_DIR)/tb_erd_plt.sv
 TESTS += plt_pass1
 
