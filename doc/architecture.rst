@@ -343,6 +343,53 @@ sub-band the noise-only lock metric stays well under the default threshold
 of one half. The unit test ``plt_pass1`` runs 8K with 1.2 and 2.05 samples of
 drift per symbol.
 
+SCO seed
+--------
+
+A cold start used to enter tracking with the SCO loop word at zero, and at
+200 ppm the first fit update came four symbols into tracking. Until then
+the drift turned the pilots that the time interpolation combines by more
+than a radian at the band edges, and the first five output symbols matched
+no transmitted symbol. So we now seed the loop word during acquisition
+from measurements that the pilot unit already makes.
+
+The integer search sums Y_B(k+i)·Y_A*(k+i) per sub-band for every
+candidate i, and the CORDIC already returns the angle of each sub-band sum
+with its magnitude. ``erd_plt_int`` adds up the wrapped angle steps between
+neighbouring sub-bands of each candidate, so a total step of more than half
+a turn unwraps (about 1.5 turns across 8K at 200 ppm), and keeps the total
+of the best candidate with its offset. While the list is walked it also
+counts the pilots n and sums their carriers S in the first and the last
+sub-band that hold pilots. The centroid distance is then
+(n_f·S_l − n_l·S_f)/(n_f·n_l), and ``erd_plt_seed`` forms
+
+  seed = s · scale(guard) · n_f·n_l / (4 · (n_f·S_l − n_l·S_f))
+
+in Q2.30, with s the step in binary angle and scale(guard) the 16-bit
+N/(N + Ng) that ``erd_trk`` uses for its errors. The distance is normalized
+and inverted by its own ``erd_recip`` (about 50 clocks). The other products
+are at most 16 × 16 bits, apart from the two 9 × 22-bit cross products. For
+the 2K list of the test map (24 and 21 pilots, centroids at carriers 399.7
+and 1307.3) a 200 ppm case at GI 1/32 gives a step of 0.186 turns.
+
+The integer windows see the full offset, and at 200 ppm the edge carriers
+of 2K sit 0.17 carriers off their bins. By the usual (π·ε)²/3 estimate
+that leaves the edge pilots about 10 dB above their inter-carrier
+interference. The seed in ``top_sco_start_2k_*`` was 7 and 16 ppm
+off, and with it the first output symbols lost 1.9 and 4.7 dB. So the two
+pilot-phase windows, which come two symbols later at the seeded ratio, now
+also go through the CPE path. The walk reads their continual pilots besides
+the scattered-pilot positions, ``erd_plt_cpe`` correlates the second
+against the first as for data, and erd_plt_band's slope (the mean step
+between neighbouring sub-bands) leaves as a refinement instead of a CPE or
+a lock metric. ``erd_plt_seed`` multiplies it by the number of links and by
+the quotient it kept from the seed, adds the seed and loads the sum. The
+pass-1 sequencer holds a phase window until the CPE path is done as well.
+
+``erd_trk`` loads either value straight into the SCO loop word through the
+same load as a restored context, but leaves the gear, the histories and the
+fit store alone. The resampler runs at the new ratio from the next sample.
+
 DC removal
 ----------
 

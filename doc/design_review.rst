@@ -184,7 +184,7 @@ Second review
 Changes made during design
 --------------------------
 
-Three changes to the architecture came out of design and testing, after
+Four changes to the architecture came out of design and testing, after
 both reviews. They were not put through a review of their own. Each row
 gives the case that showed the need, the change and the tests that cover it.
 
@@ -225,6 +225,26 @@ gives the case that showed the need, the change and the tests that cover it.
      - The grid clear is held until the running request ends
      - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
        into a request), ``top_auto_guard_2k``
+   * - DC-4
+     - Cold start at ±200 ppm in 2K GI 1/32. The SCO loop word started at
+       zero and took its first fit update four symbols into tracking, so
+       the first five output symbols matched no transmitted symbol. A
+       seed from the integer windows alone was 7 and 16 ppm off, because
+       the uncorrected offset puts the band-edge carriers 0.17 carriers
+       off their bins, and the first output symbol then lost 1.9 and
+       4.7 dB
+     - serious
+     - The SCO loop word is loaded during acquisition with a seed from
+       the sub-band phase step of the integer search, refined by the
+       continual-pilot slope of the pilot-phase pair taken at the seeded
+       ratio (``erd_plt_int``, ``erd_plt_seed``, ``erd_plt_cpe``). The
+       load leaves gear, histories and fit store as they are. The
+       interface specification states the seed and which symbol leaves
+       first after each kind of start
+     - ``top_sco_start_2k_p200``, ``_m200`` (every output symbol, first
+       eight each within 1 dB), ``plt_pass1``, ``plt_modes``,
+       ``plt_flush`` (seed and refinement against the NumPy model),
+       ``acc_sco_start_8k_p200``, ``_m200`` (accept)
 
 Review of the changes made during design
 ----------------------------------------

@@ -233,13 +233,36 @@ one symbol, a sink sees no drop only if it takes every symbol in full before
 the first carrier of the next symbol arrives, which is about one symbol
 period later.
 
-Symbol latency
-^^^^^^^^^^^^^^
+Symbol latency and the first output symbol
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Data are delayed by three symbols inside the block, because the channel
 estimate of symbol s uses scattered pilots up to symbol s + 3. The first
 symbol is output after the fourth data symbol of tracking has been
 captured.
+
+Only data symbols of tracking are output. The windows of acquisition
+(integer search, pilot-phase test) and of a warm verify never leave the
+block. The first symbol that leaves is set by how tracking started.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - First output symbol
+   * - Cold start (enable, restart commit, loss of lock, mode change,
+       ``WARM_FAIL``, a scanned channel)
+     - The first data symbol of tracking, which is the first symbol whose
+       pilots were all taken in tracking
+   * - Warm start after sleep, a dropout or drift past the guard
+     - The first data window after the verify has passed
+   * - Restore of a parked channel
+     - The first data window after the restored channel's verify has
+       passed
+
+That symbol carries ``GAP``, and no earlier symbol of the same start is
+output. After a cold start the SCO loop is already seeded when tracking
+starts (see `Tracking`_), so the first symbol needs no hold at 200 ppm.
 
 Registers
 ---------
@@ -621,6 +644,47 @@ consecutive locked data symbols, and return to gear 0 when lock is lost and
 at every break of the symbol sequence (restart, sleep, dropout, drift past
 the guard, mode change). A cold start clears both loop words. A warm start
 keeps them, so the block wakes with the frequency and ratio it slept with.
+
+A cold start then seeds the SCO loop word before tracking starts, in two
+steps. The two windows of the integer search are one symbol apart, so at
+the chosen offset their continual-pilot products Y(l, k)·Y*(l−1, k) turn
+across the band by 2π·k·δ/N, where δ is the timing drift between the windows
+in 1x samples. We take the phase step from the first to the last sub-band
+that holds continual pilots, summed over neighbouring sub-bands so that
+steps beyond half a turn still unwrap. That step divided by the distance
+between the mean carriers of the continual pilots in those two sub-bands
+gives δ, and the seed is the ratio correction δ/(N + Ng) in Q2.30, with the
+sign that ``SCO_EST`` takes for that drift.
+It is loaded into ``SCO_EST`` as soon as the search passes its reliability
+test. The integer windows still carry the full offset, whose
+inter-carrier interference at the band edges (0.17 carriers at 200 ppm in
+2K) limits this seed to about 15 ppm in 2K at 25 dB. The two windows of
+the pilot-phase test are captured at the seeded ratio, and the slope of
+their continual-pilot products (the mean step between neighbouring
+sub-bands, times the number of links) refines the seed with the same
+conversion. The refined word is loaded before the first data window of
+tracking.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``make`` target)
+     - Seed against the true ratio
+     - Refined word against the true ratio
+   * - 2K GI 1/32, 25 dB AWGN, +200 ppm (``top_sco_start_2k_p200``)
+     - 7.3 ppm off
+     - 1.6 ppm off
+   * - 2K GI 1/32, 25 dB AWGN, −200 ppm (``top_sco_start_2k_m200``)
+     - 16.0 ppm off
+     - 0.7 ppm off
+
+A seed needs continual pilots in at least two sub-bands. The seed and the
+refinement are each held to ±300 ppm, and a warm start or a restore makes
+neither, because the loop words are kept or restored. In a
+frequency-selective channel the sub-band phases are weighted by the
+channel power, which moves the seed (19 ppm in ``plt_modes`` with a random
+four-tap channel) but hardly the refinement, whose step is small (0.8 ppm
+in the same case).
 
 The SCO loop changes its error source without a freeze or a step. The fit
 error stays in use after the gear shift up to the last symbol of the first
