@@ -313,8 +313,15 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        and 1/16. Every output symbol must match its transmitted symbol, the first must carry
        GAP, and the MER over all of them from the first must be within 1 dB of the genie. Each
        of the first eight output symbols is also checked on its own.
-     - Output after a cold start
-     - Known failure
+     - Output after a cold start, SCO seed
+     - Passes
+   * - ``acc_sco_start_8k_p200``, ``_m200`` (accept)
+     - The same checks on the full build in 8K GI 1/4 (2.05 samples of drift per symbol), 36
+       symbols.
+     - SCO seed in 8K
+     - Known failure. Every output symbol matched and the first eight were at worst 0.15 and
+       0.32 dB from the genie, but the CSI of the first output symbol correlates 0.868 and
+       0.871 with the model, under the 0.95 that the scoreboard asks for
    * - ``top_spacing_random``
      - Cold start with input spacing 8 to 14 clocks.
      - Input rate
@@ -593,6 +600,16 @@ angle by the slope), and a noise-only pair is allowed 4·g LSB where g is above 
 noise-only case g is 4.1 and the unit is 13.6 LSB from the model, inside the 16.4 LSB allowed.
 Pairs with signal have g below 0.2 and keep the 4 LSB limit.
 
+``plt_pass1``, ``plt_modes`` and ``plt_flush`` also check the SCO seed of every reliable
+integer search and the refinement of every pilot-phase pair that follows a seed. The model
+forms both in floating point from the same sub-band sums and pilot centroids, and the unit
+must agree within 0.2 % of the model's value plus 200 LSB (0.19 ppm). ``plt_modes`` ends with
+a 2K seed at 0.512 samples of drift and a phase pair with 0.05 samples more, so the
+refinement is checked away from zero. The unit was 0.036 ppm from the model at worst. The
+model itself is up to 27 ppm from the true drift for a seed, because the bench uses a random
+four-tap channel and in one case a second, weaker pattern at another offset, and 0.8 ppm for
+the refinement step.
+
 Acceptance targets
 ------------------
 
@@ -613,7 +630,8 @@ Acceptance targets
        moves between symbols four apart)
    * - MER within 1 dB of the genie at 25 dB with 200 ppm SCO
      - ``top_slip_200ppm_slow``, ``_fast`` (2K), ``top_sco_start_2k_p200``, ``_m200`` (2K, from
-       the first output symbol, known failures), ``acc_mer_8k_p200``, ``_m200`` (accept)
+       the first output symbol), ``acc_mer_8k_p200``, ``_m200``, ``acc_sco_start_8k_p200``,
+       ``_m200`` (accept)
    * - Warm restart back in tracking within 4 symbols
      - ``top_sleep_ret_2k``, ``top_sleep_off_2k``, ``top_dropout``, ``acc_sleep_ret_8k``,
        ``acc_dropout_8k`` (accept)
@@ -621,11 +639,10 @@ Acceptance targets
 The warm-start figure is the number of symbol periods from the first input sample after the
 gap to the start of the first data window of the new burst, taken Ng/8 (at least 8) samples
 before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST`` against the
-true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. Before the SCO
-loop has pulled in, the first output symbols after a cold start at 200 ppm match no
-transmitted symbol, so the 200 ppm tests measure after 80 symbols and tolerate unmatched
-symbols before that point. ``top_sco_start_2k_p200`` and ``_m200`` tolerate none and fail
-for that reason (known issue).
+true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip and
+8K MER tests at 200 ppm measure after 80 symbols and still tolerate unmatched symbols before
+that point, as they did before the SCO seed. ``top_sco_start_2k_p200`` and ``_m200`` and the
+8K cold starts tolerate none and score every output symbol from the first.
 
 Corner cases
 ------------

@@ -258,3 +258,10 @@ $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set sym
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
 $(eval $(call top_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
+
+# Cold start at 200 ppm in 8K GI 1/4 (2.05 samples of drift per symbol), every output symbol
+# matched and within 1 dB of the genie from the first one
+$(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_8k_$(ppm),mer_8k_200ppm,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set guard=3 --set symbols=36)))
+$(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,sco_start_8k_$(ppm),\
+  +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=8000)))
