@@ -43,6 +43,8 @@ module tb_erd_trk;
       .i_loop_reset    (loop_reset),
       .i_track_en      (track_en),
       .i_lock          (1'b1),
+      .i_seed_valid    (1'b0),
+      .i_seed          ('0),
       .i_sp_valid      (1'b0),
       .i_sp            ('0),
       .i_sp_tag        (idle_tag),

@@ -49,6 +49,8 @@ module tb_erd_trk_track;
       .i_loop_reset    (loop_reset),
       .i_track_en      (track_en),
       .i_lock          (lock),
+      .i_seed_valid    (1'b0),
+      .i_seed          ('0),
       .i_sp_valid      (sp_valid),
       .i_sp            (sp),
       .i_sp_tag        (sp_tag),
