@@ -275,3 +275,10 @@ $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +STO
 # tracking after a relock, and a park in the boundary clock
 $(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
+
+# Cold start at 200 ppm in 8K GI 1/4 (2.05 samples of drift per symbol), every output symbol
+# matched and within 1 dB of the genie from the first one
+$(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_8k_$(ppm),mer_8k_200ppm,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set guard=3 --set symbols=36)))
+$(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,sco_start_8k_$(ppm),\
+  +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=8000)))
