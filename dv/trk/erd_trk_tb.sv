@@ -563,11 +563,13 @@ module erd_trk_tb;
     notes = {
       notes,
       $sformatf(
-          "; SCO loop: %0d per-symbol updates, %0d batch updates, %0d batches dropped at the gear change; %0d gear-1 CFO updates on the CPE",
+          "; SCO loop: %0d per-symbol updates, %0d batch updates, %0d batches dropped; %0d gear-1 CFO updates on the CPE; %0d delay steps, %0d symbols held",
           env.model.sco_symbol_updates,
           env.model.sco_batch_updates,
           env.model.sco_batches_dropped,
-          env.model.cfo_cpe_in_gear1
+          env.model.cfo_cpe_in_gear1,
+          env.model.delay_changes,
+          env.model.symbols_skipped
       )
     };
     finish();

@@ -201,6 +201,8 @@ package erd_trk_tb_pkg;
 
     int batch_n;
     real alpha[64][33];
+    bit batch_jump;
+    int skip_left;
 
     bit have_delay;
     real ds;
@@ -219,6 +221,8 @@ package erd_trk_tb_pkg;
     int sco_batch_updates;
     int sco_batches_dropped;
     int cfo_cpe_in_gear1;
+    int delay_changes;
+    int symbols_skipped;
 
     function new();
       reset_loops();
@@ -236,6 +240,8 @@ package erd_trk_tb_pkg;
       store.delete();
       shift_of.delete();
       batch_n = 0;
+      batch_jump = 1'b0;
+      skip_left = 0;
       have_delay = 1'b0;
       ds = 0.0;
       dref = 0.0;
@@ -444,6 +450,8 @@ package erd_trk_tb_pkg;
       bit gear_used;
       bit sco_symbol;
       bit batch_end;
+      bit jump;
+      bit skip;
       real a4 = 0.0;
       real a4_raw = 0.0;
       real b4 = 0.0;
@@ -467,7 +475,10 @@ package erd_trk_tb_pkg;
       end
       gear_used = gear;
       batch_end = batch_n == f + 4 * m - 1;
-      if (batch_n == 0) batch_clean = !fit_drive;
+      if (batch_n == 0) begin
+        batch_clean = !fit_drive;
+        batch_jump  = 1'b0;
+      end
 
       store[s] = t;
       shift_of[s] = int'(t.tag.shift);
@@ -484,30 +495,51 @@ package erd_trk_tb_pkg;
         x.fit_b = b4;
       end
 
-      // CFO loop
-      if (!gear_used || !x.fit_valid) begin
-        if (gear_used) cfo_cpe_in_gear1++;
-        e_turns = real'(t.cpe) / TWO_16;
-        e_tol   = 0.5;
-      end else begin
-        e_turns = ((fault == 2) ? a4_raw : a4) / 4.0;
-        e_tol   = FIT_A_TOL / 4.0 * TWO_16 / real'(period);
+      // A four-symbol drift beyond 800 ppm of the period is a channel delay
+      // step. Neither loop takes this symbol or the next three, and the
+      // batch that holds it gives no estimate.
+      jump = 1'b0;
+      if (x.fit_valid) begin
+        real drift_abs = abs_r(b4 * real'(nfft));
+        real limit = 4.0 * real'(period) * 800.0e-6;
+        if (abs_r(drift_abs - limit) < 0.01 * limit) flag("fit drift within 1% of the delay step limit");
+        jump = drift_abs > limit;
       end
-      e_word = e_turns * TWO_32 / real'((fault == 6) ? nfft : period);
-      kp = gain_q16(cfg.kp[t.tag.mode][LOOP_CFO][gear_used]);
-      ki = gain_q16(cfg.ki[t.tag.mode][LOOP_CFO][gear_used]);
-      du = kp * e_word + ki * ((fault == 4) ? e_word : e_cfo_prev);
-      x.cfo_step = du;
-      u_cfo = clip(u_cfo + du, TWO_31 / real'(nfft));
-      tol_cfo += WORD_STEP_TOL + kp * e_tol + ki * e_tol_prev;
-      e_cfo_prev = e_word;
-      e_tol_prev = e_tol;
+      skip = jump || skip_left > 0;
+      if (skip_left > 0) skip_left--;
+      else if (jump) skip_left = 3;
+      if (jump) begin
+        batch_jump = 1'b1;
+        delay_changes++;
+      end
+      if (skip) symbols_skipped++;
+
+      // CFO loop
+      if (!skip) begin
+        if (!gear_used || !x.fit_valid) begin
+          if (gear_used) cfo_cpe_in_gear1++;
+          e_turns = real'(t.cpe) / TWO_16;
+          e_tol   = 0.5;
+        end else begin
+          e_turns = ((fault == 2) ? a4_raw : a4) / 4.0;
+          e_tol   = FIT_A_TOL / 4.0 * TWO_16 / real'(period);
+        end
+        e_word = e_turns * TWO_32 / real'((fault == 6) ? nfft : period);
+        kp = gain_q16(cfg.kp[t.tag.mode][LOOP_CFO][gear_used]);
+        ki = gain_q16(cfg.ki[t.tag.mode][LOOP_CFO][gear_used]);
+        du = kp * e_word + ki * ((fault == 4) ? e_word : e_cfo_prev);
+        x.cfo_step = du;
+        u_cfo = clip(u_cfo + du, TWO_31 / real'(nfft));
+        tol_cfo += WORD_STEP_TOL + kp * e_tol + ki * e_tol_prev;
+        e_cfo_prev = e_word;
+        e_tol_prev = e_tol;
+      end
 
       // SCO loop from the drift of the D = 4 fit, once its reference comes
       // two or more symbols after the symbol of the last update. In gear 1
       // the fit stops at the end of the first batch, which it taints.
       sco_symbol = 1'b0;
-      if (fit_drive && !(gear_used && batch_end) && x.fit_valid &&
+      if (fit_drive && !(gear_used && batch_end) && x.fit_valid && !skip &&
           (!sco_taken || fault == 11 || s - 4 >= sco_taken_at + 2)) begin
         real drift;
         real word;
@@ -567,7 +599,10 @@ package erd_trk_tb_pkg;
           end
         end
       end
-      if (batch_n == f + 4 * m - 1) begin
+      if (batch_n == f + 4 * m - 1 && batch_jump) begin
+        sco_batches_dropped++;
+        batch_n = 0;
+      end else if (batch_n == f + 4 * m - 1) begin
         real beta[$];
         real est;
         real lo;

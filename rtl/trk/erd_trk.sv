@@ -133,12 +133,51 @@ module erd_trk
   end
 
   logic signed [ALPHA_W-1:0] fit_alpha_r;
+  logic fit_new_r;
 
   always_ff @(posedge i_clk) begin
     if (pair_valid && pair_ready && pair.fit) begin
       o_fit_a <= pair.a;
       o_fit_b <= pair.b;
       fit_alpha_r <= pair.alpha;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      fit_new_r <= 1'b0;
+    end else begin
+      fit_new_r <= pair_valid && pair_ready && pair.fit;
+    end
+  end
+
+  // Delay step: a four-symbol drift beyond 800 ppm of the period cannot be
+  // sampling offset, because the front end stays within 200 ppm and the loop
+  // word within 300 ppm. Such a fit is a channel delay step and must not
+  // reach either loop.
+  localparam int unsigned JUMP_W = BIN_W + 15;
+  // 4 * 800e-6 * 2**21, alpha has 21 fraction bits
+  localparam logic [12:0] JUMP_SCALE = 13'd6711;
+
+  logic [BIN_W:0] jump_period_r;
+  logic signed [JUMP_W-1:0] jump_high_r;
+  logic signed [JUMP_W-1:0] jump_low_r;
+  logic jump_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (job_valid) begin
+      jump_period_r <= (BIN_W + 1)'(fft_n(job.tag.mode) + guard_len(job.tag.mode, job.tag.guard));
+    end
+    jump_high_r <= $signed(JUMP_W'(jump_period_r) * JUMP_W'(JUMP_SCALE));
+    jump_low_r  <= -jump_high_r;
+  end
+
+  // Set by the fit pair, ahead of the symbol's done
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || (done_valid && done_ready)) begin
+      jump_seen_r <= 1'b0;
+    end else if (fit_new_r) begin
+      jump_seen_r <= fit_alpha_r > ALPHA_W'(jump_high_r) || fit_alpha_r < ALPHA_W'(jump_low_r);
     end
   end
 
@@ -155,6 +194,7 @@ module erd_trk
       .i_done_valid(done_valid),
       .i_done_job  (done_job),
       .o_done_ready(done_ready),
+      .i_drop      (jump_seen_r),
       .o_sco_valid (o_sco_valid),
       .o_sco_est   (o_sco_est),
       .o_busy      (sco_busy)
@@ -183,6 +223,25 @@ module erd_trk
       fit_a_r <= done_a;
       last_tag_r <= done_job.tag;
       fit_batch_last_r <= done_job.batch_last;
+    end
+  end
+
+  // Delay step hold: the symbol whose fit reads a delay change and the three
+  // after it, whose pairs all straddle the step
+  logic [1:0] skip_left_r;
+  logic fit_skip_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      skip_left_r <= '0;
+      fit_skip_r  <= 1'b0;
+    end else if (done_valid && done_ready) begin
+      fit_skip_r <= jump_seen_r || skip_left_r != '0;
+      if (skip_left_r != '0) begin
+        skip_left_r <= skip_left_r - 1'b1;
+      end else if (jump_seen_r) begin
+        skip_left_r <= 2'd3;
+      end
     end
   end
 
@@ -222,10 +281,12 @@ module erd_trk
   logic use_fit;
 
   logic fit_match;
+  logic symbol_skip;
 
-  assign cpe_bank  = i_bank[cpe_tag_r.bank];
-  assign fit_match = fit_have_r && fit_index_r == cpe_tag_r.index;
-  assign use_fit   = gear_r && fit_match;
+  assign cpe_bank    = i_bank[cpe_tag_r.bank];
+  assign fit_match   = fit_have_r && fit_index_r == cpe_tag_r.index;
+  assign use_fit     = gear_r && fit_match;
+  assign symbol_skip = fit_skip_r && fit_index_r == cpe_tag_r.index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear || i_loop_reset || !i_lock) begin
@@ -257,7 +318,7 @@ module erd_trk
     if (!i_rst_n || clear) begin
       c1_valid_r <= 1'b0;
     end else begin
-      c1_valid_r <= cfo_fire;
+      c1_valid_r <= cfo_fire && !symbol_skip;
     end
   end
 
@@ -322,7 +383,8 @@ module erd_trk
   logic batch_end_fire;
 
   assign batch_end_fire = cfo_fire && gear_r && fit_index_r == cpe_tag_r.index && fit_batch_last_r;
-  assign sco_take = cfo_fire && fit_drive_r && !batch_end_fire && fit_match && since_update_r >= SCO_HOLD;
+  assign sco_take = cfo_fire && fit_drive_r && !batch_end_fire && fit_match && !symbol_skip
+      && since_update_r >= SCO_HOLD;
   assign drift_shifted = fit_alpha_r >>> (9 + int'(cpe_tag_r.mode));
 
   always_comb begin
@@ -568,6 +630,11 @@ module erd_trk
   a_no_fit_after_batch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_update && !sco_req_batch_r |-> !batch_applied_r)
   else $error("erd_trk: fit update after the first batch update");
+
+  a_no_delay_step_in_sco :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_take |-> fit_alpha_r <= ALPHA_W'(jump_high_r)
+      && fit_alpha_r >= ALPHA_W'(jump_low_r))
+  else $error("erd_trk: SCO loop took a fit that reads a delay step");
 
   a_sco_done_before_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && i_sp.first && i_track_en |-> !sco_busy

@@ -16,6 +16,7 @@ module erd_trk_sco
     input  logic                       i_done_valid,
     input  trk_job_t                   i_done_job,
     output logic                       o_done_ready,
+    input  logic                       i_drop,
     output logic                       o_sco_valid,
     output logic signed  [RATIO_W-1:0] o_sco_est,
     output logic                       o_busy
@@ -240,7 +241,7 @@ module erd_trk_sco
   assign o_done_ready = state_r == ST_IDLE;
   assign take_pair = state_r == ST_IDLE && i_pair_valid;
   assign take_done = state_r == ST_IDLE && i_done_valid && !i_pair_valid;
-  assign hist_ready = !bad_r && finished_r == f_r && f_r != '0;
+  assign hist_ready = !bad_r && !i_drop && finished_r == f_r && f_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -340,11 +341,11 @@ module erd_trk_sco
       finished_r <= '0;
       f_r <= '0;
     end else if (take_done && i_done_job.batch_first) begin
-      bad_r <= 1'b0;
+      bad_r <= i_drop;
       finished_r <= '0;
       f_r <= i_done_job.batch_f;
-    end else if (take_pair && i_pair.sco && i_pair.lag != LAG_W'(1) && i_pair.lag != next_lag_r[i_pair.ref_index[2:0]])
-        begin
+    end else if (i_drop || (take_pair && i_pair.sco && i_pair.lag != LAG_W'(1)
+        && i_pair.lag != next_lag_r[i_pair.ref_index[2:0]])) begin
       bad_r <= 1'b1;
     end else if (state_r == ST_BWRITE) begin
       finished_r <= finished_r + 1'b1;
