@@ -199,6 +199,20 @@ symbol, and every clear, loop reset, restored context or loss of lock
 returns the SCO loop to its fit error. A restored context keeps its gear and
 loop words but starts a new first batch.
 
+A channel delay step looks to the fit like a burst of sampling drift, and
+left alone it runs the SCO loop into its 300 ppm limit and makes the CFO
+word jump. ``erd_trk`` therefore tests every fit against the delay step
+limit of the interface specification (section Tracking) with a multiply
+and no divide. When the fit job enters, the period N + Ng of its tag is
+registered. The bound (N + Ng)·6711 and its negative follow in the next two
+clocks, long before the fit ends (6711 is 4·800·10⁻⁶·2^21, because α̂ has
+21 fraction bits). One clock after the fit pair leaves, α̂ is compared with
+both bounds, so the flag is ready before the symbol's done. A two-bit count
+then holds the marked symbol and the next three. Their CFO update and any
+SCO fit update are skipped, and the flag drops the running batch of
+``erd_trk_sco`` through ``i_drop``. The known shifts are not touched,
+because their ramp is removed in the pair units before the fit.
+
 Window drift management smooths the channel delay that ``erd_che`` measures
 for every data symbol, d_s += (d − d_s)/8 with 16 fraction bits, after
 subtracting the shift of every symbol that carries one. When the smoothed

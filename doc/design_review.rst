@@ -184,7 +184,7 @@ Second review
 Changes made during design
 --------------------------
 
-Three changes to the architecture came out of design and testing, after
+Four changes to the architecture came out of design and testing, after
 both reviews. They were not put through a review of their own. Each row
 gives the case that showed the need, the change and the tests that cover it.
 
@@ -225,6 +225,20 @@ gives the case that showed the need, the change and the tests that cover it.
      - The grid clear is held until the running request ends
      - ``che_unit_2k`` and ``che_unit_8k`` (clears one, two and 700 clocks
        into a request), ``top_auto_guard_2k``
+   * - DC-4
+     - 2K GI 1/32 at 25 dB, the channel delay steps by 48 samples (3/4 of
+       the guard) while tracking. The window followed by slips, but each of
+       the four fits that straddle the step read thousands of ppm, so
+       ``SCO_EST`` ran to its 300 ppm limit and the CFO word jumped. 15 of
+       the 34 judged symbols came out more than 3 dB below the model, with
+       no flag
+     - serious
+     - A fit whose drift is beyond 4·(N + Ng)·800·10⁻⁶ samples marks a
+       delay step. Neither loop takes that data symbol or the next three,
+       and the SCO batch that holds it gives no estimate. Assertion
+       ``a_no_delay_step_in_sco`` in ``erd_trk``
+     - ``top_delay_step_2k``, ``top_drift_2k``, ``trk_drift`` (45- and
+       50-sample jumps against the model)
 
 Review of the changes made during design
 ----------------------------------------

@@ -633,6 +633,19 @@ batch update comes about 241 data symbols after tracking starts, and at
 F = 63, M = 2 about 141. A restart, a loop reset, a restored context or a
 loss of lock goes back to the fit error.
 
+A step of the channel delay must not reach either loop. The four-symbol
+fit reads a delay step exactly as it reads sampling drift, and a 48-sample
+step in 2K GI 1/32 would look like 5,700 ppm. A fit whose drift is larger
+than 4·(N + Ng)·800·10⁻⁶ samples in magnitude therefore marks a delay step.
+The front end stays within 200 ppm and the loop word within 300 ppm, so a
+sampling offset never leaves more than 500 ppm of drift. The limit is 6.76
+samples in 2K GI 1/32 and 32.77 samples in 8K GI 1/4. Neither loop is
+updated on the marked data symbol or on the three after it, because their
+pairs straddle the same step, and the SCO batch that holds a marked symbol
+gives no estimate. Slips are known shifts whose ramp is removed before the
+fit, so they never mark a step. A step smaller than the limit still enters
+the SCO loop as drift.
+
 The window follows the channel. The channel estimator measures the delay of
 every data symbol from the phase slope of its scattered pilots, and the
 tracking unit smooths it with a factor of 1/8 per symbol (``DELAY_EST``).
@@ -844,6 +857,14 @@ without firmware.
    * - ``RETUNE_TIMEOUT``
      - Tuner acknowledge later than 2^18 clocks
      - Keep waiting, parked
+
+After ``DRIFT`` the symbols in flight are flushed and the synchronizer
+starts a warm verify around the boundary that its symbol timer predicts,
+as after a wake. The verify looks for the correlation peak within ±Ng/2 of
+that boundary. A timing that moved well past the guard fails it twice,
+``WARM_FAIL`` is raised and cold acquisition starts. For example, after an
+80-sample timing step in 2K GI 1/32 (2.5 guards) the first data window
+comes 28.9 symbol periods after ``DRIFT``.
 
 Commit
 ------
