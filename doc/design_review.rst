@@ -184,7 +184,7 @@ Second review
 Changes made during design
 --------------------------
 
-Four changes to the architecture came out of design and testing, after
+Six changes to the architecture came out of design and testing, after
 both reviews. They were not put through a review of their own. Each row
 gives the case that showed the need, the change and the tests that cover it.
 
@@ -245,11 +245,46 @@ gives the case that showed the need, the change and the tests that cover it.
        eight each within 1 dB), ``plt_pass1``, ``plt_modes``,
        ``plt_flush`` (seed and refinement against the NumPy model),
        ``acc_sco_start_8k_p200``, ``_m200`` (accept)
+   * - DC-5
+     - 2K GI 1/32 at 25 dB, the channel delay steps by 48 samples (3/4 of
+       the guard) while tracking. The window followed by slips, but each of
+       the four fits that straddle the step read thousands of ppm, so
+       ``SCO_EST`` ran to its 300 ppm limit and the CFO word jumped. 15 of
+       the 34 judged symbols came out more than 3 dB below the model, with
+       no flag
+     - serious
+     - A fit whose drift is beyond 4·(N + Ng)·800·10⁻⁶ samples marks a
+       delay step. Neither loop takes that data symbol or the next three,
+       and the SCO batch that holds it gives no estimate. Assertion
+       ``a_no_delay_step_in_sco`` in ``erd_trk``
+     - ``top_delay_step_2k``, ``top_drift_2k``, ``trk_drift`` (45- and
+       50-sample jumps against the model)
+   * - DC-6
+     - 2K GI 1/4, +200 ppm, 25 dB, 5.2 µs exponential profile with Jakes
+       Doppler at fmTU = 0.015, F/M = 63/2 (``top_sco_2k_jakes_p200``).
+       The pairs unwrapped their phases step by step along k, and across a
+       deep fade the phase of H(s,k)·H*(s − 4,k) can turn by a whole turn
+       between neighbouring pilots. A lost turn in mid-band moves the slope
+       by about 180 ppm, and ``SCO_EST`` ended 109 ppm off (114.8 ppm RMS)
+       after 32 slips
+     - serious
+     - Each angle is unwrapped against a line through the strongest pilot
+       whose slope is the angle of Σ P(k)·P*(k − D), in a second pass over
+       an angle buffer in each pair unit. The case now reads 16.4 ppm RMS,
+       still above 2 ppm because the channel's own mean delay moves between
+       symbols four apart. The −200 ppm case reads 90.4 ppm RMS after a flat
+       fade (7.6 ppm RMS with stepwise unwrapping), not yet traced (known
+       issues)
+     - ``trk_fit``, ``trk_wrap``, ``trk_sco_corners``, ``trk_sco_switch``
+       and ``trk_track`` (models with the same unwrap rule),
+       ``top_sco_2k_jakes_p200`` and ``top_sco_2k_jakes_m200`` (known
+       failures)
 
 Review of the changes made during design
 ----------------------------------------
 
-The changes made during design (DC-1 to DC-3 above) and the one-symbol
+DC-4 to DC-6 have not been reviewed yet. The changes made during design
+(DC-1 to DC-3 above) and the one-symbol
 store-and-forward output buffer were reviewed against the requirements and
 the interface and architecture documents, by reading only. Each row gives the
 failing case, its severity, the fix and the tests that cover it.
@@ -326,23 +361,3 @@ failing case, its severity, the fix and the tests that cover it.
      - ``che_unit_2k`` and ``che_unit_8k`` (single paths at known delays
        behind a window Ng/8 early, every guard in 2K, 4K and 8K, within
        1/32 sample of the true delay)
-   * - DC-R6
-     - 2K GI 1/4, +200 ppm, 25 dB, 5.2 µs exponential profile with Jakes
-       Doppler at fmTU = 0.015, F/M = 63/2 (``top_sco_2k_jakes_p200``).
-       The pairs unwrapped their phases step by step along k, and across a
-       deep fade the phase of H(s,k)·H*(s − 4,k) can turn by a whole turn
-       between neighbouring pilots. A lost turn in mid-band moves the slope
-       by about 180 ppm, and ``SCO_EST`` ended 109 ppm off (114.8 ppm RMS)
-       after 32 slips
-     - serious
-     - Each angle is unwrapped against a line through the strongest pilot
-       whose slope is the angle of Σ P(k)·P*(k − D), in a second pass over
-       an angle buffer in each pair unit. The case now reads 16.4 ppm RMS,
-       still above 2 ppm because the channel's own mean delay moves between
-       symbols four apart. The −200 ppm case reads 90.4 ppm RMS after a flat
-       fade (7.6 ppm RMS with stepwise unwrapping), not yet traced (known
-       issues)
-     - ``trk_fit``, ``trk_wrap``, ``trk_sco_corners``, ``trk_sco_switch``
-       and ``trk_track`` (models with the same unwrap rule),
-       ``top_sco_2k_jakes_p200`` and ``top_sco_2k_jakes_m200`` (known
-       failures)
