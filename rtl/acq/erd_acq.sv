@@ -193,6 +193,8 @@ module erd_acq
   logic coast_end;
   logic rate_valid;
   logic dropout;
+  logic sleep_watch;
+  logic sleep_dropout;
   logic [POS_W-1:0] theta_r;
   logic [POS_W-1:0] jump_pos;
   logic jump_back;
@@ -219,7 +221,7 @@ module erd_acq
       .i_jump           (jump),
       .i_jump_pos       (jump_pos),
       .i_jump_back      (jump_back),
-      .i_watch          (watch),
+      .i_watch          (watch || sleep_watch),
       .i_load           (timer_load),
       .i_load_pos       (load_pos),
       .i_load_clocks8   (load_clocks8),
@@ -339,6 +341,9 @@ module erd_acq
       .i_warm           (sleep_warm),
       .i_sleep          (i_sleep),
       .i_boundary       (at_boundary),
+      .o_watch          (sleep_watch),
+      .i_dropout        (dropout),
+      .o_dropped        (sleep_dropout),
       .i_restart_start  (drain_start),
       .i_restart_abort  (drain_abort),
       .o_restart_drained(restart_drained),
@@ -522,7 +527,7 @@ module erd_acq
       .i_rate_valid     (rate_valid),
       .i_coasting       (coasting),
       .i_coast_end      (coast_end),
-      .i_dropout        (dropout),
+      .i_dropout        (dropout && !sleep_watch),
       .o_measure        (measure),
       .o_measure_restart(measure_restart),
       .o_coast_start    (coast_start),
@@ -554,6 +559,7 @@ module erd_acq
       .o_verify_start   (verify_start),
       .o_verify_abort   (verify_abort),
       .i_drained        (drained),
+      .i_sleep_dropout  (sleep_dropout),
       .i_woken          (woken),
       .o_sleep_start    (sleep_start),
       .o_sleep_warm     (sleep_warm),
@@ -742,6 +748,10 @@ module erd_acq
   a_no_window_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_valid |-> !asleep && !coasting)
   else $error("erd_acq: window sample while asleep or coasting");
+
+  a_one_watch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch && sleep_watch))
+  else $error("erd_acq: dropout watched by the sequencer and the sleep wait at once");
 
   a_sleep_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,7 @@ module erd_acq_break
     input  logic                        i_coarse_valid,
     // Sleep
     input  logic                        i_drained,
+    input  logic                        i_sleep_dropout,
     input  logic                        i_woken,
     input  logic                        i_restart_drained,
     // Scan contexts
@@ -150,10 +151,15 @@ module erd_acq_break
       if (cold || !i_enable) begin
         ctl.wake_cold = 1'b1;
       end
-      if (i_drained) begin
+      if (i_drained || i_sleep_dropout) begin
         ctl.track_en = 1'b0;
         pulse.est_clear = 1'b1;
         pulse.coast_start = !i_coasting;
+      end
+
+      // Input lost before the last window left pass 1
+      if (i_sleep_dropout) begin
+        pulse.flush = 1'b1;
       end
       if (i_woken) begin
         if (i_ctl.sleep_warm && !i_ctl.wake_cold && !cold && i_enable) begin

@@ -63,6 +63,7 @@ module erd_acq_seq
     output logic                        o_verify_abort,
     // Sleep
     input  logic                        i_drained,
+    input  logic                        i_sleep_dropout,
     input  logic                        i_woken,
     output logic                        o_sleep_start,
     output logic                        o_sleep_warm,
@@ -264,6 +265,7 @@ module erd_acq_seq
       .i_coasting       (i_coasting),
       .i_coarse_valid   (i_coarse_valid),
       .i_drained        (i_drained),
+      .i_sleep_dropout  (i_sleep_dropout),
       .i_woken          (i_woken),
       .i_restart_drained(i_restart_drained),
       .i_park_start     (i_park_start),

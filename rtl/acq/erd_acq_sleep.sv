@@ -1,8 +1,11 @@
 // Sleep and wake. A warm sleep lets the last window finish and leave pass 1
 // (two boundaries), drains the held symbols, then asks for SRAM sleep; a cold
-// sleep asks for it at once. Wake lowers the request and ends once every
-// group is on again. A restart commit runs the same wait and drain and then
-// returns to idle without touching the SRAM power.
+// sleep asks for it at once. If the input stops while we wait for the
+// boundaries, the dropout verdict ends the wait and the SRAM sleep follows
+// straight away, with the held symbols flushed by the sequencer. Wake lowers
+// the request and ends once every group is on again. A restart commit runs
+// the same wait and drain and then returns to idle without touching the SRAM
+// power.
 module erd_acq_sleep (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -10,6 +13,10 @@ module erd_acq_sleep (
     input  logic i_warm,
     input  logic i_sleep,
     input  logic i_boundary,
+    // Dropout watch while a warm sleep waits
+    output logic o_watch,
+    input  logic i_dropout,
+    output logic o_dropped,
     // Drain of a restart commit
     input  logic i_restart_start,
     input  logic i_restart_abort,
@@ -69,7 +76,9 @@ module erd_acq_sleep (
           end
         end
         SLP_WAIT: begin
-          if (i_boundary) begin
+          if (o_dropped) begin
+            state_r <= SLP_DOWN;
+          end else if (i_boundary) begin
             boundaries_r <= boundaries_r + 1'b1;
             if (boundaries_r == 2'd1) begin
               state_r <= SLP_DRAIN;
@@ -117,6 +126,11 @@ module erd_acq_sleep (
     end
   end
 
+  // The boundaries come from input samples, so without this watch a burst
+  // that ends with the sleep write would leave us waiting for ever
+  assign o_watch = state_r == SLP_WAIT && !restart_r;
+  assign o_dropped = o_watch && i_dropout;
+
   assign o_drain = drain_r;
   assign o_pwr_sleep = state_r == SLP_DOWN || state_r == SLP_ASLEEP;
   assign o_drained = drained_r;
@@ -137,8 +151,8 @@ module erd_acq_sleep (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> !o_pwr_sleep)
   else $error("erd_acq_sleep: SRAM sleep requested for a restart drain");
 
-  // A cold sleep that cuts a restart drain short comes with a flush of the
-  // held symbols, so it powers down at once like any other cold sleep
+  // A cold sleep that cuts a restart drain short, and a dropout in the wait,
+  // come with a flush of the held symbols, so they power down at once
   a_power_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_pwr_sleep
@@ -148,8 +162,14 @@ module erd_acq_sleep (
       state_r
   ) == SLP_IDLE || $past(
       restart_r && i_start && !i_warm
+  ) || $past(
+      o_dropped
   ))
   else $error("erd_acq_sleep: power down before the drain ended");
+
+  a_dropout_ends_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> o_pwr_sleep && !o_drain)
+  else $error("erd_acq_sleep: dropout in the sleep wait did not go to SRAM sleep");
 
   a_drain_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain |-> state_r == SLP_DRAIN)
