@@ -117,6 +117,8 @@ module erd_acq_sleep_formal
   logic jump_now;
   logic boundary;
   logic dropout;
+  logic sleep_watch;
+  logic sleep_dropout;
 
   erd_acq_seq u_seq (
       .i_clk            (i_clk),
@@ -137,7 +139,7 @@ module erd_acq_sleep_formal
       .i_rate_valid     (rate_valid_r),
       .i_coasting       (coasting_r),
       .i_coast_end      (coast_exit),
-      .i_dropout        (dropout),
+      .i_dropout        (dropout && !sleep_watch),
       .o_measure        (measure),
       .o_measure_restart(measure_restart),
       .o_coast_start    (coast_start),
@@ -169,6 +171,7 @@ module erd_acq_sleep_formal
       .o_verify_start   (verify_start),
       .o_verify_abort   (),
       .i_drained        (drained),
+      .i_sleep_dropout  (sleep_dropout),
       .i_woken          (woken),
       .o_sleep_start    (sleep_start),
       .o_sleep_warm     (sleep_warm),
@@ -222,7 +225,7 @@ module erd_acq_sleep_formal
   assign at_theta = tick && timing_valid && pos_r == i_theta;
   assign jump_now = at_theta && jump && !jumped_r;
   assign boundary = at_theta && !(jump_now && i_jump_back);
-  assign dropout = watch && i_dropout;
+  assign dropout = (watch || sleep_watch) && i_dropout;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !run && !relaunch) begin
@@ -268,6 +271,9 @@ module erd_acq_sleep_formal
       .i_warm           (sleep_warm),
       .i_sleep          (i_sleep),
       .i_boundary       (boundary),
+      .o_watch          (sleep_watch),
+      .i_dropout        (dropout),
+      .o_dropped        (sleep_dropout),
       .i_restart_start  (drain_start),
       .i_restart_abort  (drain_abort),
       .o_restart_drained(restart_drained),
@@ -329,6 +335,7 @@ module erd_acq_sleep_formal
       .i_sleep       (i_sleep),
       .i_run         (run),
       .i_tick        (tick),
+      .i_dropout     (i_dropout),
       .i_data_start  (o_win_start && kind == KIND_DATA),
       .i_flush       (flush),
       .i_lock_valid  (i_lock_valid),

@@ -15,6 +15,7 @@ module erd_acq_sleep_props
     input logic                       i_sleep,
     input logic                       i_run,
     input logic                       i_tick,
+    input logic                       i_dropout,
     input logic                       i_data_start,
     input logic                       i_flush,
     input logic                       i_lock_valid,
@@ -175,7 +176,10 @@ module erd_acq_sleep_props
   logic ready_late;
 
   assign report_stray = i_rst_n && i_lock_valid && reports_owed_r == '0;
-  assign tick_late = i_rst_n && i_run && 32'(tick_wait_r) >= TICK_GAP - 1 && !i_tick;
+  // The input may stop for good, but only under a dropout verdict. Virtual
+  // ticks of a coast never stop.
+  assign tick_late = i_rst_n && i_run && 32'(tick_wait_r) >= TICK_GAP - 1 && !i_tick
+      && (i_coasting || !i_dropout);
   assign drain_late = i_rst_n && draining_r && 32'(drain_wait_r) >= DRAIN_MAX - 1 && !i_drain_done;
   assign drain_stray = i_rst_n && i_drain_done && !draining_r;
   assign down_late = i_rst_n && i_pwr_sleep && pwr_sleep_r && 32'(pwr_wait_r) >= PWR_MAX - 1
@@ -226,7 +230,7 @@ module erd_acq_sleep_props
 
   a_env_tick :
   assert property (@(posedge i_clk) !tick_late)
-  else $error("erd_acq_sleep_props: no tick for %0d clocks", TICK_GAP);
+  else $error("erd_acq_sleep_props: no tick for %0d clocks without a dropout", TICK_GAP);
 
   a_env_drain :
   assert property (@(posedge i_clk) !drain_late && !drain_stray)

@@ -148,6 +148,8 @@ module tb_erd_acq_sleep_formal;
   int unsigned windows = 0;
   bit offset_seen[2*TICK_GAP*PERIOD];
   bit tracking;
+  bit silent = 1'b0;
+  int unsigned dropped_sleeps = 0;
 
   assign tracking = state == ACQ_TRACK || state == ACQ_LOCKED;
 
@@ -156,12 +158,13 @@ module tb_erd_acq_sleep_formal;
     rst_n <= cycle > 4 && !(cycle % 50_000 < 3);
     enable <= cycle > 8 && !(chance(20_000) && enable) || (!enable && chance(200));
 
-    // Samples, with a tick at least every TICK_GAP clocks
-    valid <= chance(2) || 32'(u_wrap.u_props.tick_wait_r) >= TICK_GAP - 1;
+    // Samples, with a tick at least every TICK_GAP clocks. A silent input
+    // sends none and holds the dropout verdict instead.
+    valid <= !silent && (chance(2) || 32'(u_wrap.u_props.tick_wait_r) >= TICK_GAP - 1);
     vtick <= chance(2) || 32'(u_wrap.u_props.tick_wait_r) >= TICK_GAP - 1;
-    in_valid <= chance(2);
+    in_valid <= !silent && chance(2);
     rate_set <= chance(30);
-    dropout <= chance(3000);
+    dropout <= silent || chance(3000);
     rebase_pos <= POS_W'($urandom_range(0, PERIOD - 1));
     jump_pos <= POS_W'($urandom_range(0, PERIOD - 1));
     jump_back <= chance(2);
@@ -207,8 +210,12 @@ module tb_erd_acq_sleep_formal;
       pwr_ready <= 1'b0;
     end
 
-    // Sleep requests
+    // Sleep requests. Some of those written while tracking stop the input
+    // in the same clock, until the block is asleep.
     kick <= 1'b0;
+    if (!rst_n || asleep || !sleep) begin
+      silent <= 1'b0;
+    end
     if (!rst_n) begin
       sleep <= 1'b0;
       armed <= 1'b0;
@@ -247,6 +254,7 @@ module tb_erd_acq_sleep_formal;
         hold_clocks <= chance(4) ? 0 : $urandom_range(0, 40);
         sleeps <= sleeps + 1;
         if (tracking && !anywhere && idle_clocks <= 3000) begin
+          silent <= chance(6);
           offset_seen[offset] = 1'b1;
           if (u_wrap.u_seq.ctl_r.win_plan) plan_pending <= plan_pending + 1;
           if (offset == 0) boundary_clock <= boundary_clock + 1;
@@ -270,6 +278,7 @@ module tb_erd_acq_sleep_formal;
       end
     end
     if (win_start) windows <= windows + 1;
+    if (u_wrap.u_sleep.o_dropped) dropped_sleeps <= dropped_sleeps + 1;
   end
 
   initial begin
@@ -282,8 +291,10 @@ module tb_erd_acq_sleep_formal;
              cold_sleeps, plan_pending);
     $display("%0d in the clock of a boundary, %0d during a wake, %0d of %0d offsets, %0d windows",
              boundary_clock, wake_sleeps, offsets, 2 * TICK_GAP * PERIOD, windows);
+    $display("%0d warm sleeps ended by a dropout in the wait", dropped_sleeps);
     if (warm_sleeps > 200 && cold_sleeps > 50 && plan_pending > 50 && boundary_clock > 5
-        && wake_sleeps > 5 && offsets == 2 * TICK_GAP * PERIOD && windows > 1000) begin
+        && wake_sleeps > 5 && offsets == 2 * TICK_GAP * PERIOD && windows > 1000
+        && dropped_sleeps > 20) begin
       $display("RESULT PASS");
     end else begin
       $display("RESULT FAIL too few sleeps of some kind, offsets or windows");
