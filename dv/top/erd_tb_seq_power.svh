@@ -6,6 +6,8 @@
     bit stall_drain = plusarg_int("STALL_DRAIN", 0);
     bit stop_sink = plusarg_int("STOP_SINK", 0);
     bit wake = plusarg_int("WAKE", 1);
+    bit sleep_at_gap = plusarg_int("SLEEP_AT_GAP", 0);
+    int asleep_limit = plusarg_int("ASLEEP_LIMIT", 0);
     int expect_warm_fail = plusarg_int("EXPECT_WARM_FAIL", 0);
     real warm_limit = plusarg_real("WARM_LIMIT", 4.0);
     real margin = plusarg_real("MER_MARGIN", 1.0);
@@ -21,6 +23,7 @@
     int last_window = -1;
     int last_taken = -1;
     int drops_at_sleep;
+    int dropouts_at_sleep;
     int beats_at_resume;
     longint unsigned sleep_cycle;
     longint unsigned asleep_cycle = 0;
@@ -38,8 +41,12 @@
     firmware.enable();
     start_stream();
 
-    // Sleep two and a half symbols before the burst ends, or after some output
-    if (gap_line >= 0) begin
+    // Sleep two and a half symbols before the burst ends, or when it ends, or after some output
+    if (sleep_at_gap) begin
+      expect_that(gap_line >= 0, "SLEEP_AT_GAP needs a case with a burst gap");
+      while (!driver.in_gap && driver.running) @(posedge clk);
+      cycles(plusarg_int("SLEEP_DELAY", 0));
+    end else if (gap_line >= 0) begin
       while (driver.sent + 5 * symbol_samples() / 2 < gap_line) @(posedge clk);
     end else begin
       wait_symbols(plusarg_int("SLEEP_AT_SYMBOLS", 4), max_cycles);
@@ -70,16 +77,17 @@
       monitor.stop_after_index = (last_window - 1 - model.index_offset) & ((1 << SYM_IDX_W) - 1);
     end
     read_count(2, drops_at_sleep);
+    read_count(3, dropouts_at_sleep);
     checked_at_sleep = scoreboard.checked;
     offset_before = model.index_offset;
     sleep_cycle = cycle;
     firmware.control(1, 1, power_off);
     tb_note("sleep requested");
 
-    // Drain and power down
+    // Drain and power down. The burst-end case polls finely because its limit is short.
     timeout = 4 * (longint'(1) << 17) + 8 * symbol_cycles();
     do begin
-      cycles(256);
+      cycles(sleep_at_gap ? 16 : 256);
       firmware.read_status(status);
       read_count(2, value);
       if (value > 0 && first_drop_cycle == 0) first_drop_cycle = cycle;
@@ -139,6 +147,19 @@
       expect_that(first_drop_cycle >= sleep_cycle + (longint'(1) << 17), $sformatf(
                   "first drop %0d cycles after the sleep request, before the drain timeout",
                   first_drop_cycle - sleep_cycle
+                  ));
+    end else if (sleep_at_gap) begin
+      // The input stopped before the last window left pass 1, so the held symbols are flushed
+      // as for a dropout, and the sleep itself raises no DROPOUT
+      read_count(3, value);
+      expect_that(value == dropouts_at_sleep, $sformatf(
+                  "DROPOUT count %0d after the sleep request, %0d before", value, dropouts_at_sleep));
+      expect_that(drops == 0 && scoreboard.drop_flags == 0, $sformatf(
+                  "%0d symbols dropped by the output buffer", drops));
+      expect_that(asleep_limit > 0 && asleep_cycle - sleep_cycle <= asleep_limit, $sformatf(
+                  "asleep %0d cycles after the request, limit %0d",
+                  asleep_cycle - sleep_cycle,
+                  asleep_limit
                   ));
     end else begin
       expect_that(drained >= 3, $sformatf("%0d symbols drained, the 3 held expected", drained));

@@ -275,3 +275,9 @@ $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +STO
 # tracking after a relock, and a park in the boundary clock
 $(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
+
+# Warm sleep written as the burst ends and the input stops. The dropout verdict ends the wait
+# for boundaries, so the block is asleep within the dropout time, the output buffer and the
+# power handshake, and the wake is still warm.
+$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
