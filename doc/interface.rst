@@ -776,6 +776,18 @@ gap, by the symbol timer. Two failed verifications raise ``WARM_FAIL`` and
 start cold acquisition. Setting ``SLEEP`` while the block is not tracking
 puts it to sleep at once, and the wake is then a cold start.
 
+A warm sleep needs two symbol boundaries after the write before the drain
+can start, and the boundaries come from input samples. When a time-sliced
+burst ends, the front end may stop the input in the same clock as the
+write. We then handle the stop as a dropout in tracking. Once no input
+sample has come for the dropout time of the ``DROPOUT`` event, counted from
+the last sample, the window being captured is abandoned, the held symbols
+are flushed instead of drained, and the SRAM groups go down as after a
+drain. No ``DROPOUT`` is raised, because firmware asked for the sleep. The
+symbol timer coasts through the gap, so the wake is still a warm start and
+the first data window after it carries ``GAP``. The same happens when the
+input stops later, before the second boundary has come.
+
 A power acknowledge that takes longer than 4096 clocks raises
 ``PWR_TIMEOUT`` once and the block keeps waiting, asleep or waking.
 

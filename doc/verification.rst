@@ -438,6 +438,15 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        through the gap, GAP flag, MER after the wake.
      - Time slicing, DR-05, DR-10
      - See results
+   * - ``top_sleep_burst_end_2k``, ``top_sleep_burst_end_off_2k`` (accept)
+     - A warm sleep with retention written in the clock the burst ends, and one with power-off
+       written 3 clocks later. ASLEEP within 4,400 clocks (the 1,024-clock dropout time, one
+       2K symbol of 1,706 beats leaving the output buffer, five acknowledges of at most 320
+       clocks and 64 clocks of polling), every group in retention or off, no DROPOUT and no
+       output drop. After the wake the warm-start figure, index, GAP flag and MER are checked
+       as in ``top_sleep_ret_2k``.
+     - Time slicing, DR-05, DR-10
+     - See results
    * - ``top_wake_drift_2k`` (accept)
      - As ``top_sleep_ret_2k`` with the receiver clock 768 samples (3 Ng) off during the gap.
        Both verifications fail, WARM_FAIL is counted, cold acquisition locks again.
@@ -776,7 +785,8 @@ changes the following:
 The surroundings must keep these rules, which the Verilator run checks as assertions:
 
 * while the timer runs, a tick (a sample, or a virtual sample while coasting) comes at least
-  every 2 clocks;
+  every 2 clocks, except that samples may stop for good while the free dropout verdict is
+  held, which stands for an input that has stopped (virtual samples never stop);
 * a lock report comes only for a data window that opened and was not flushed since, as the
   pilot unit reports one per symbol;
 * a drain ends at most 4 clocks after it starts, and no drain ends that was not started;
@@ -819,9 +829,11 @@ Settling waits for two boundaries, the drain and the power-down.
 The Verilator run ``sim_acq_sleep`` drives the same harness for 400,000 clocks with random
 answers, about one sample per two clocks and the unit assertions on. Every sleep write is
 placed at a random clock from 0 to 23 after a boundary while tracking, or at any clock, or a few
-clocks after a wake. It passes only with more than 200 warm and 50 cold sleeps, 50 written
-while a window plan was pending, 5 in the clock of a boundary, 5 during a wake, all 24 offsets
-and 1,000 windows.
+clocks after a wake. One in six of the writes while tracking stops the input in the same clock
+and holds the dropout verdict until the block is asleep. It passes only with more than 200 warm
+and 50 cold sleeps, 50 written while a window plan was pending, 5 in the clock of a boundary, 5
+during a wake, all 24 offsets, 1,000 windows and 20 warm sleeps whose wait ended by a
+dropout.
 
 The proof and the Verilator run found three faults, now fixed in the RTL:
 
@@ -848,12 +860,17 @@ The run also showed that a cold sleep during a restart drain asks for SRAM sleep
 the wait for the drain. This is intended, since the cold sleep flushes the held symbols, and
 ``a_power_after_drain`` of ``erd_acq_sleep`` now allows it.
 
-Two cases lie outside the proof. A sleep written while a park waits for its drain or for the
+A warm sleep waits for two boundaries of real samples, because the coast starts only after
+the drain. The first harness gave a tick every 2 clocks, so it never let the input stop in
+that wait, and a sleep written as a burst ended (input stopped in the same clock) waited for
+ever. The sleep wait now keeps its own dropout watch and goes on as a dropout would (see the
+Sleep and wake section of the interface specification). The harness lets the input stop under the
+dropout verdict, and with the sleep watch removed from a copy of ``erd_acq_sleep`` both the
+proof and the Verilator run fail ``a_sleep_settled``.
+
+One case lies outside the proof. A sleep written while a park waits for its drain or for the
 tuner is held until the park has reached the scanned channel, so with a tuner that never
-answers it never completes. A warm sleep waits for two boundaries of real samples, because the
-coast starts only after the drain. If the input stops right after ``CTRL.SLEEP`` is written,
-no boundary comes, the dropout watch is off in the sleep state, and the block waits for the
-input. The specification does not say how long the input must run after the write.
+answers it never completes.
 
 Pilot unit limits
 -----------------
