@@ -282,3 +282,9 @@ $(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_8k_$(ppm),mer_8k_200
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set guard=3 --set symbols=36)))
 $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,sco_start_8k_$(ppm),\
   +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=8000)))
+
+# Warm sleep written as the burst ends and the input stops. The dropout verdict ends the wait
+# for boundaries, so the block is asleep within the dropout time, the output buffer and the
+# power handshake, and the wake is still warm.
+$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
