@@ -455,6 +455,12 @@ pass-1 sequencer holds a phase window until the CPE path is done as well.
 same load as a restored context, but leaves the gear, the histories and the
 fit store alone. The resampler runs at the new ratio from the next sample.
 
+``TRK.SEED`` turns the seed off. ``erd_plt`` starts ``erd_plt_seed`` only
+when the field is set in the bank of the integer-search job, and without a
+seed the unit also drops the refinement, so the loop word stays at zero. We
+gate the start rather than the load in ``erd_trk`` because the integer job
+carries the bank tag, while the seed reaches ``erd_trk`` untagged.
+
 DC removal
 ----------
 

@@ -441,10 +441,11 @@ Register map
    * - 0x040
      - ``TRK``
      - shadow, restart
-     - 0x0010_1E01
+     - 0x0110_1E01
      - [6:0] ``F``, [13:8] ``M``. Refused unless 1 ≤ F ≤ 64, 2 ≤ M ≤ 32
        and (F ≤ 4 or M = 2). [23:16] ``GEAR``, locked data symbols before
-       the loops shift to gear 1, where 0 keeps gear 0
+       the loops shift to gear 1, where 0 keeps gear 0. [24] ``SEED``, 1
+       seeds the SCO loop word at a cold start and 0 leaves it at zero
    * - 0x050, 0x054, 0x058
      - ``RATIO_8M``, ``RATIO_7M``, ``RATIO_6M``
      - shadow, restart
@@ -688,6 +689,14 @@ their continual-pilot products (the mean step between neighbouring
 sub-bands, times the number of links) refines the seed with the same
 conversion. The refined word is loaded before the first data window of
 tracking.
+
+The seed and the refinement are made only when ``TRK.SEED`` is 1 in the
+bank of the second integer-search window. With ``TRK.SEED`` = 0 the loop
+word stays at zero after a cold start and the SCO loop pulls in from its
+first fit update, as in blocks without the seed. The pilot-phase windows
+still pass through the CPE path, and only their slope is ignored. Firmware
+can use this to make the window drift on purpose (the slip tests at 200 ppm
+run this way), but normal operation keeps the reset value.
 
 .. list-table::
    :header-rows: 1

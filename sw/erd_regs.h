@@ -188,7 +188,9 @@
 #define ERD_TRK_M_MASK              0x00003F00u
 #define ERD_TRK_GEAR_SHIFT          16
 #define ERD_TRK_GEAR_MASK           0x00FF0000u
-#define ERD_TRK_RESET               0x00101E01u
+#define ERD_TRK_SEED_SHIFT          24
+#define ERD_TRK_SEED_MASK           0x01000000u
+#define ERD_TRK_RESET               0x01101E01u
 #define ERD_TRK_F_MIN               1u
 #define ERD_TRK_F_MAX               64u
 #define ERD_TRK_M_MIN               2u

@@ -82,7 +82,7 @@
     int fir_set;
     logic [31:0] pilot = 32'h0000_030C;
     logic [31:0] boost = 32'h0000_5555;
-    logic [31:0] trk = 32'h0010_1E01;
+    logic [31:0] trk = 32'h0110_1E01;
     logic [31:0] gain[12];
   endclass
 
@@ -146,7 +146,13 @@
 
     // Tracking batch F + 4M and gear threshold
     task automatic set_trk(int f, int m, int gear_symbols = 16);
-      shadow.trk = 32'(f | (m << 8) | (gear_symbols << 16));
+      shadow.trk = 32'(f | (m << 8) | (gear_symbols << 16)) | (shadow.trk & 32'h0100_0000);
+      apb.write_ok(REG_TRK, shadow.trk);
+    endtask
+
+    // SCO seed of a cold acquisition
+    task automatic set_sco_seed(bit enable);
+      shadow.trk[24] = enable;
       apb.write_ok(REG_TRK, shadow.trk);
     endtask
 

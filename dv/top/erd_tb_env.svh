@@ -143,13 +143,15 @@
     reached = int'(status[11:8]) >= low && int'(status[11:8]) <= high;
   endtask
 
-  // Tracking batch and SCO loop gains from plusargs, left at reset values when absent
+  // Tracking batch, SCO seed and SCO loop gains from plusargs, left at reset values when absent
   task automatic configure_tracking();
     int f = plusarg_int("TRK_F", 0);
     int m = plusarg_int("TRK_M", 0);
     int kp = plusarg_int("SCO_KP", -1);
     int ki = plusarg_int("SCO_KI", -1);
+    int seed = plusarg_int("SCO_SEED", -1);
     if (f > 0 && m > 0) firmware.set_trk(f, m, plusarg_int("TRK_GEAR", 16));
+    if (seed >= 0) firmware.set_sco_seed(seed != 0);
     if (kp >= 0 && ki >= 0) firmware.set_loop_gains(LOOP_SCO, kp, ki);
   endtask
 

@@ -24,7 +24,7 @@
     table_values.push_back('{REG_DC, 32'h0000_000F});
     table_values.push_back('{REG_CSI, 32'h0000_0040});
     table_values.push_back('{REG_CHE, 32'h0});
-    table_values.push_back('{REG_TRK, 32'h0010_1E01});
+    table_values.push_back('{REG_TRK, 32'h0110_1E01});
     table_values.push_back('{REG_RATIO, 32'h4000_0000});
     table_values.push_back('{REG_RATIO + 12'h4, 32'h4000_0000});
     table_values.push_back('{REG_RATIO + 12'h8, 32'h4000_0000});
@@ -176,7 +176,8 @@
     expect_accepted(REG_TRK, 32'h0000_0201, "TRK F 1 M 2");
     expect_accepted(REG_TRK, 32'h0000_1E01, "TRK GEAR 0");
     expect_accepted(REG_TRK, 32'h00FF_1E01, "TRK GEAR 255");
-    expect_accepted(REG_TRK, 32'h0010_1E01, "TRK default");
+    expect_accepted(REG_TRK, 32'h0010_1E01, "TRK SEED 0");
+    expect_accepted(REG_TRK, 32'h0110_1E01, "TRK default");
     expect_accepted(REG_ACQ, 32'h0000_F804, "ACQ MON_PERIODS 15");
     expect_accepted(REG_ACQ, 32'h0000_4804, "ACQ default");
     expect_accepted(REG_CP_COUNT, 32'h0100_8040, "CP_COUNT maxima");

@@ -51,8 +51,8 @@ module erd_cfg_commit
         {i_shadow.prbs_poly, i_shadow.prbs_seed} != {active.prbs_poly, active.prbs_seed} ||
         {i_shadow.cp_count_2k, i_shadow.cp_count_4k, i_shadow.cp_count_8k} !=
         {active.cp_count_2k, active.cp_count_4k, active.cp_count_8k} ||
-        {i_shadow.trk_f, i_shadow.trk_m, i_shadow.gear_symbols} !=
-        {active.trk_f, active.trk_m, active.gear_symbols} ||
+        {i_shadow.trk_f, i_shadow.trk_m, i_shadow.gear_symbols, i_shadow.trk_seed} !=
+        {active.trk_f, active.trk_m, active.gear_symbols, active.trk_seed} ||
         i_shadow.ratio != active.ratio || i_shadow.recip != active.recip;
   end
 

@@ -24,6 +24,7 @@ package erd_cfg_pkg;
     bank.trk_f = 7'd1;
     bank.trk_m = 6'd30;
     bank.gear_symbols = 8'd16;
+    bank.trk_seed = 1'b1;
     for (int b = 0; b < 3; b++) begin
       bank.ratio[b] = RATIO_ONE;
       bank.recip[b] = RATIO_ONE;

@@ -36,7 +36,8 @@ module erd_cfg_shadow
           REG_DC: word[3:0] = bank.dc_shift;
           REG_CSI: word[7:0] = bank.csi_gain;
           REG_CHE: word[1:0] = bank.fir_set;
-          REG_TRK: word[23:0] = {bank.gear_symbols, 2'b00, bank.trk_m, 1'b0, bank.trk_f};
+          REG_TRK:
+          word[24:0] = {bank.trk_seed, bank.gear_symbols, 2'b00, bank.trk_m, 1'b0, bank.trk_f};
           default: word = '0;
         endcase
       end
@@ -97,6 +98,7 @@ module erd_cfg_shadow
             next.trk_f = data[6:0];
             next.trk_m = data[13:8];
             next.gear_symbols = data[23:16];
+            next.trk_seed = data[24];
           end
           default: next = bank;
         endcase

@@ -179,6 +179,7 @@ package erd_pkg;
     logic [6:0]                       trk_f;
     logic [5:0]                       trk_m;
     logic [7:0]                       gear_symbols;
+    logic                             trk_seed;
     logic [2:0][1:0][1:0][GAIN_W-1:0] kp;
     logic [2:0][1:0][1:0][GAIN_W-1:0] ki;
   } cfg_bank_t;

@@ -360,7 +360,7 @@ module erd_plt
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_flush       (i_flush),
-      .i_start       (int_done && int_ok),
+      .i_start       (int_done && int_ok && job_bank.trk_seed),
       .i_refine      (refine_valid),
       .i_refine_slope(refine_slope),
       .i_band_last   (band_last),

@@ -178,7 +178,7 @@ module tb_erd_cfg;
       'h34: return 32'h0000_000F;
       'h38: return 32'h0000_00FF;
       'h3C: return 32'h0000_0003;
-      'h40: return 32'h00FF_3F7F;
+      'h40: return 32'h01FF_3F7F;
       default: return 32'h0;
     endcase
   endfunction
@@ -202,7 +202,7 @@ module tb_erd_cfg;
       'h30: return 32'h0000_4804;
       'h34: return 32'h0000_000F;
       'h38: return 32'h0000_0040;
-      'h40: return 32'h0010_1E01;
+      'h40: return 32'h0110_1E01;
       default: return 32'h0;
     endcase
   endfunction
@@ -332,7 +332,8 @@ module tb_erd_cfg;
     if (o.dc_shift != w['h34][3:0]) fail($sformatf("bank %0d DC", b));
     if (o.csi_gain != w['h38][7:0]) fail($sformatf("bank %0d CSI", b));
     if (o.fir_set != w['h3C][1:0]) fail($sformatf("bank %0d CHE", b));
-    if (o.trk_f != w['h40][6:0] || o.trk_m != w['h40][13:8] || o.gear_symbols != w['h40][23:16])
+    if (o.trk_f != w['h40][6:0] || o.trk_m != w['h40][13:8] || o.gear_symbols != w['h40][23:16] ||
+        o.trk_seed != w['h40][24])
       fail($sformatf("bank %0d TRK fields", b));
     for (int i = 0; i < 3; i++) begin
       if (o.ratio[i] != w['h50+4*i]) fail($sformatf("bank %0d RATIO %0d", b, i));
@@ -622,7 +623,7 @@ module tb_erd_cfg;
   endfunction
 
   function automatic bit [31:0] trk_word(int f, int m);
-    return {8'd0, 8'd16, 2'b0, 6'(m), 1'b0, 7'(f)};
+    return {7'd0, 1'b1, 8'd16, 2'b0, 6'(m), 1'b0, 7'(f)};
   endfunction
 
   task automatic idle(input int n);
@@ -663,7 +664,7 @@ module tb_erd_cfg;
     expect_rd('h004, 32'h0000_0000);
     expect_rd('h018, 32'h0000_0000);
     expect_rd('h030, 32'h0000_4804);
-    expect_rd('h040, 32'h0010_1E01);
+    expect_rd('h040, 32'h0110_1E01);
     expect_rd('h0A4, 32'h2000_4000);
     expect_rd('h0A8, 32'h1000_C000);
     expect_rd('h0AC, 32'h1000_8000);
@@ -735,7 +736,13 @@ module tb_erd_cfg;
     expect_rd('h040, 32'h00FF_1E01);
     expect_wr('h040, {8'd0, 8'd255, 2'b0, 6'd30, 1'b0, 7'd0}, 1);
     expect_rd('h040, 32'h00FF_1E01);
-    expect_wr('h040, 32'h0010_1E01, 0);
+
+    // SEED takes either value, the bits above it read zero
+    expect_wr('h040, 32'h0110_1E01, 0);
+    expect_rd('h040, 32'h0110_1E01);
+    expect_wr('h040, 32'hFE10_1E01, 0);
+    expect_rd('h040, 32'h0010_1E01);
+    expect_wr('h040, 32'h0110_1E01, 0);
     // AUTO on its own and with the mode fields
     expect_wr('h018, 32'h0000_0040, 0);
     expect_rd('h018, 32'h0000_0040);
