@@ -410,9 +410,10 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - SCO tracking target in fading, DC-R6
      - Known failures
    * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
-     - 2K GI 1/4 at -200 and +200 ppm. MER within 1 dB of the genie (given the true SCO) over
-       the symbols after 80 of tracking, and around each slip the worst of three symbols no
-       more than 1 dB further below the genie than the symbols 4 to 8 away.
+     - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. MER within 1 dB of the genie
+       (given the true SCO) over the symbols after 80 of tracking, and around each slip the
+       worst of three symbols no more than 1 dB further below the genie than the symbols 4 to
+       8 away.
      - MER target at 200 ppm, slip during drift, DR-04
      - See results
    * - ``top_slip_200ppm_ci``
@@ -890,6 +891,10 @@ model itself is up to 27 ppm from the true drift for a seed, because the bench u
 four-tap channel and in one case a second, weaker pattern at another offset, and 0.8 ppm for
 the refinement step.
 
+``plt_seed_off`` runs the ``plt_pass1`` case with ``TRK.SEED`` = 0 in both banks. Any seed or
+refinement then fails the test, and at least one integer search must still be reliable, so
+the check cannot pass on a case where no seed was due.
+
 Acceptance targets
 ------------------
 
@@ -920,9 +925,10 @@ Acceptance targets
 The warm-start figure is the number of symbol periods from the first input sample after the
 gap to the start of the first data window of the new burst, taken Ng/8 (at least 8) samples
 before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST`` against the
-true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip and
-8K MER tests at 200 ppm measure after 80 symbols and still tolerate unmatched symbols before
-that point, as they did before the SCO seed. ``top_sco_start_2k_p200`` and ``_m200`` and the
+true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip
+tests write ``TRK.SEED`` = 0, because a seeded loop starts within a few ppm of the true ratio
+and the window then does not drift far enough to slip. The slip and 8K MER tests at 200 ppm
+measure after 80 symbols and still tolerate unmatched symbols before that point. ``top_sco_start_2k_p200`` and ``_m200`` and the
 8K cold starts tolerate none and score every output symbol from the first.
 
 Corner cases

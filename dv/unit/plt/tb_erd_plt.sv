@@ -109,6 +109,7 @@ module tb_erd_plt;
   int errors = 0;
   int checks = 0;
   int counts[string];
+  bit seed_off = 1'b0;
   real worst_cpe = 0.0;
   real worst_cpe_share = 0.0;
   real worst_corr = 0.0;
@@ -131,6 +132,10 @@ module tb_erd_plt;
           worst_seed_truth, counts["phase"], counts["pass1"]);
       if (counts["flush"] > 0) begin
         $fdisplay(fd, "%0d flushes, unit state at each:%s", counts["flush"], flush_points);
+      end
+      if (seed_off) begin
+        $fdisplay(fd, "TRK.SEED 0: %0d reliable integer results, %0d seeds", counts["unseeded"],
+                  counts["seed"]);
       end
     end else begin
       $fdisplay(fd, "FAIL");
@@ -390,7 +395,9 @@ module tb_erd_plt;
           check(int_ok && int_offset == INT_OFS_W'(truth), $sformatf(
                 "integer offset %0d reliable %0d, applied offset %0d", int_offset, int_ok, truth));
         end
-        if (int_ok && ok != 0) begin
+        if (int_ok && ok != 0 && seed_off) begin
+          counts["unseeded"]++;
+        end else if (int_ok && ok != 0) begin
           check(exp_seed.size() != 0 && exp_seed[0].substr(0, 0) == "S",
                 "reliable integer result without an expected SCO seed");
           if (exp_seed.size() != 0) seed_pending.push_back(exp_seed.pop_front());
@@ -595,6 +602,7 @@ module tb_erd_plt;
     bank[which].cp_count_2k = 7'd45;
     bank[which].cp_count_4k = 8'd89;
     bank[which].cp_count_8k = 9'd177;
+    bank[which].trk_seed = !seed_off;
   endtask
 
   initial begin
@@ -610,6 +618,7 @@ module tb_erd_plt;
     counts["int"] = 0;
     counts["seed"] = 0;
     counts["refine"] = 0;
+    counts["unseeded"] = 0;
     counts["phase"] = 0;
     counts["pass1"] = 0;
     counts["flush"] = 0;
@@ -620,6 +629,7 @@ module tb_erd_plt;
       pipe_valid[p] = '0;
     end
     fft_done_tag = '0;
+    seed_off = $test$plusargs("SEED_OFF");
     setup_bank(0, 'h7FF);
     setup_bank(1, 'h2A5);
     $readmemh({dir, "/map.hex"}, map_mem);
@@ -628,6 +638,9 @@ module tb_erd_plt;
     read_lines("expect_cpe.txt", exp_cpe);
     read_lines("expect_int.txt", exp_int);
     read_lines("expect_seed.txt", exp_seed);
+
+    // With TRK.SEED at 0 every seed and refinement is unexpected
+    if (seed_off) exp_seed.delete();
     read_lines("expect_phase.txt", exp_phase);
     read_lines("expect_pass1.txt", exp_pass1);
 
@@ -660,6 +673,9 @@ module tb_erd_plt;
     check(exp_seed.size() == 0 && seed_pending.size() == 0, $sformatf(
           "%0d SCO seeds never came", exp_seed.size() + seed_pending.size()));
     check(exp_phase.size() == 0, $sformatf("%0d phase results never came", exp_phase.size()));
+    if (seed_off) begin
+      check(counts["unseeded"] > 0, "no reliable integer result with TRK.SEED at 0");
+    end
     check(exp_pass1.size() == 0, $sformatf("%0d pass-1 completions never came", exp_pass1.size()));
     for (int b = 0; b < int'(FFT_BUFS); b++) begin
       check(!owned[b], $sformatf("buffer %0d never released", b));
