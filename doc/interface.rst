@@ -693,10 +693,12 @@ tracking.
 The seed and the refinement are made only when ``TRK.SEED`` is 1 in the
 bank of the second integer-search window. With ``TRK.SEED`` = 0 the loop
 word stays at zero after a cold start and the SCO loop pulls in from its
-first fit update, as in blocks without the seed. The pilot-phase windows
-still pass through the CPE path, and only their slope is ignored. Firmware
-can use this to make the window drift on purpose (the slip tests at 200 ppm
-run this way), but normal operation keeps the reset value.
+first fit update alone. The pilot-phase windows still pass through the CPE
+path, and only their slope is ignored. Because ``TRK`` is a restart
+register, a change of ``SEED`` causes a restart commit, and the new value
+applies to the cold start that follows. Firmware can clear the field to make
+the window drift on purpose (the slip tests at 200 ppm run this way), but
+normal operation keeps the reset value.
 
 .. list-table::
    :header-rows: 1

@@ -928,8 +928,9 @@ before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST``
 true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip
 tests write ``TRK.SEED`` = 0, because a seeded loop starts within a few ppm of the true ratio
 and the window then does not drift far enough to slip. The slip and 8K MER tests at 200 ppm
-measure after 80 symbols and still tolerate unmatched symbols before that point. ``top_sco_start_2k_p200`` and ``_m200`` and the
-8K cold starts tolerate none and score every output symbol from the first.
+measure after 80 symbols and still tolerate unmatched symbols before that point.
+``top_sco_start_2k_p200`` and ``_m200`` and the 8K cold starts tolerate none and score every
+output symbol from the first.
 
 Corner cases
 ------------
