@@ -88,31 +88,9 @@ blind detection of the mode and guard (see `Blind detection`_).
    |γ(m)| − ρ·Φ(m) of the synchronization thesis (section 2.1, equations
    2.10 to 2.14) with its recursive sums, and takes the running argmax over
    one symbol period.
-2. Fine timing. A fine metric is accumulated over ``L_FINE`` symbols for
-   the N + 1 candidate positions centred on the coarse estimate, and the
-   argmax of the sum is the start of a symbol's guard interval. The fine
-   metric is the full-band metric plus the same metric formed from the
-   low-pass products of step 3 (``erd_cpc_lpsum``). That second half uses
-   the shift-and-add magnitude max(a, a − a/8 + b/2) of the larger and
-   smaller part a and b of γ, and it is scaled by the CORDIC gain so that
-   both halves weigh the same. The low-pass half keeps a clear peak when a
-   sampling clock offset moves the copy of the prefix off the lag, and the
-   full-band half keeps the peak narrow. Taking both coarse and fine timing
-   from the low-pass products alone brought 8K at 200 ppm within a sample,
-   but its broader peak put one 4K GI 1/32 acquisition trial in six a
-   sample off. The fine metric of a position leaves seven positions after
-   the full-band one, so the full-band metrics wait with their positions in
-   a ring of 16, and the first pass starts only once the fine stream has
-   left the coarse period. When the position count jumps (a warm start or
-   a gap), the few positions whose full-band partner is missing are
-   dropped.
-
-   We do not correct the sum for the drift of the boundary over the
-   ``L_FINE`` symbols (2 samples per symbol in 8K GI 1/4 at 200 ppm). Where
-   that drift matters, the full-band peak of a single symbol scatters by
-   tens of samples, so the drift cannot be measured from it, and the error
-   of the sum comes from the weak correlation rather than from the drift.
-   The estimate therefore refers to the middle of the averaged symbols.
+2. Fine timing. The metric is accumulated over ``L_FINE`` symbols for the
+   N + 1 candidate positions centred on the coarse estimate, and the argmax
+   of the sum is the start of a symbol's guard interval.
 3. Fractional CFO. The angle of a lag-N correlation summed over the guard
    window at that position over ``L_FINE`` symbols gives −2π·ε, and the
    derotator takes it from the next symbol boundary. Unlike γ, both samples
@@ -125,8 +103,8 @@ blind detection of the mode and guard (see `Blind detection`_).
    −0.21. The angle then turns by half a carrier (−0.40 carriers on an 8K
    guard 1/4 case whose truth is +0.09) and the integer search fails.
    After the filter the correlation at that distance is +0.64 and the same
-   case gives +0.089 carriers. Coarse timing and blind detection use the
-   full band only.
+   case gives +0.089 carriers. The timing metric and blind detection still
+   use the full band.
 4. Integer CFO. Two consecutive windows are captured and the third is
    skipped, so the FFT holds both. ``erd_plt`` forms the continual-pilot
    correlation W(i) = |Σ Y(l, k+i)·Y*(l−1, k+i)| for i from −32 to 32 and
@@ -529,11 +507,8 @@ full build:
      - product lag lines, one per FFT size
      - (512 + 1024 + 2048) × 48
    * - cpc
-     - low-pass product lag line
-     - 2048 × 48
-   * - cpc
      - fine-timing accumulator
-     - 8192 × 34
+     - 8192 × 32
    * - fft
      - 3 buffers × 4 banks
      - 12 × 2048 × 32
@@ -585,12 +560,8 @@ Where the design departs from the plan
 * The 8K continual-pilot list holds at most 256 entries (``CP_COUNT.N8K``),
   the size of the previous-pilot store in ``erd_plt``. The map region from
   entry 192 has room for 320.
-* The fine-timing accumulator of ``erd_cpc`` is NMAX × 34, not × 24,
-  because it sums up to 15 periods of the 30-bit fine metric (full band
-  plus low pass).
-* Fine timing adds a metric of the low-pass products to the full-band
-  metric of the plan. The low-pass sums need one more product lag line of
-  NMAX/4 words.
+* The fine-timing accumulator of ``erd_cpc`` is NMAX × 32, not × 24,
+  because it sums up to 15 periods of 28-bit metrics.
 * The pilot store of ``erd_trk`` uses one-read one-write RAMs, about 1.36
   times the area of single-port RAMs, so the pilot of the reference can be
   read while the new symbol's pilot is written.

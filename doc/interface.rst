@@ -542,9 +542,7 @@ power-up, and the relaunch after blind detection keeps the count. Number the fro
 cold start from 0. At a ratio of 1, 1x sample j is centred on front-end
 sample 2j − 22, so a guard interval that starts at front-end sample 2B reads
 (B + 11) mod (N + Ng). For example, 4K at guard 1/8 with the first guard at
-front-end sample 40 reads 31. Under a sampling clock offset the boundary
-moves while fine timing averages its ``L_FINE`` symbols, and the estimate
-then refers to the middle of those symbols.
+front-end sample 40 reads 31.
 
 Carrier map and pilots
 ^^^^^^^^^^^^^^^^^^^^^^

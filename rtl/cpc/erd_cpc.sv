@@ -1,14 +1,13 @@
 // Cyclic-prefix correlator. It forms the maximum-likelihood metric
 // |gamma(m)| - rho*Phi(m) of the synchronization thesis (section 2.1) for
-// every 1x sample and takes coarse timing from it. Fine timing adds the same
-// metric of the low-pass products, which stays strong under a sampling clock
-// offset, and on request we sum the low-pass correlation over the guard
-// window at the fine position for L_FINE periods and turn it into the
-// fractional frequency offset. One CORDIC serves both the metric magnitude
-// and the final angle, since samples leave at least seven idle clocks between
-// them. With i_auto the sums of every (N, guard) hypothesis also feed per-size
-// peak trackers, which detect mode and guard blind and then keep reporting
-// each round's winner.
+// every 1x sample, finds coarse and then fine timing in the metric, and on
+// request sums the low-pass correlation over the guard window at the fine
+// position for L_FINE periods and turns it into the fractional frequency
+// offset. One CORDIC serves both the metric magnitude and the final angle,
+// since samples leave at least seven idle clocks between them. With i_auto
+// the sums of every (N, guard) hypothesis also feed per-size peak trackers,
+// which detect mode and guard blind and then keep reporting each round's
+// winner.
 module erd_cpc
   import erd_pkg::*;
 #(
@@ -71,10 +70,6 @@ module erd_cpc
   localparam int unsigned MODES = $clog2(NMAX) - 10;
   localparam int unsigned HYPS = 4 * MODES;
   localparam int unsigned SCORE_W = 16;
-  localparam int unsigned LP_W = GAMMA_W + 1;
-  localparam int unsigned FINE_W = LP_W + 1;
-  localparam int unsigned ALIGN_DEPTH = 16;
-  localparam int unsigned ALIGN_AW = $clog2(ALIGN_DEPTH);
 
   // CORDIC gain 1.64676 in Q2.14. The rho term is scaled by it instead of
   // dividing the magnitude, which keeps the metric at the CORDIC scale.
@@ -165,57 +160,31 @@ module erd_cpc
 
   assign sum_valid = fixed_valid && fixed_run;
 
-  // Low-pass products for the frequency estimate and the fine metric. The
-  // sums above keep the full band because coarse timing and the blind
-  // detection need it.
+  // Low-pass products for the frequency estimate. The sums above keep the
+  // full band because the timing metric and the blind detection need it.
   logic lp_valid;
   logic [POS_W-1:0] lp_pos;
   logic signed [15:0] lp_prod_re;
   logic signed [15:0] lp_prod_im;
-  logic [15:0] lp_prod_energy;
 
   erd_cpc_lowpass #(
       .NMAX(NMAX)
   ) u_lowpass (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (fixed_run),
-      .i_mode       (i_mode),
-      .i_guard      (i_guard),
-      .i_valid      (pair_valid && fixed_run),
-      .i_old_re     (pair_old_re),
-      .i_old_im     (pair_old_im),
-      .i_new_re     (pair_new_re),
-      .i_new_im     (pair_new_im),
-      .i_pos        (pair_pos),
-      .o_valid      (lp_valid),
-      .o_pos        (lp_pos),
-      .o_prod_re    (lp_prod_re),
-      .o_prod_im    (lp_prod_im),
-      .o_prod_energy(lp_prod_energy)
-  );
-
-  logic lp_metric_valid;
-  logic [POS_W-1:0] lp_metric_pos;
-  logic signed [LP_W-1:0] lp_metric;
-
-  erd_cpc_lpsum #(
-      .NMAX(NMAX)
-  ) u_lpsum (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (fixed_run),
-      .i_mode       (i_mode),
-      .i_guard      (i_guard),
-      .i_rho        (i_rho),
-      .i_valid      (lp_valid),
-      .i_pos        (lp_pos),
-      .i_prod_re    (lp_prod_re),
-      .i_prod_im    (lp_prod_im),
-      .i_prod_energy(lp_prod_energy),
-      .o_valid      (lp_metric_valid),
-      .o_pos        (lp_metric_pos),
-      .o_metric     (lp_metric)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_run    (fixed_run),
+      .i_mode   (i_mode),
+      .i_guard  (i_guard),
+      .i_valid  (pair_valid && fixed_run),
+      .i_old_re (pair_old_re),
+      .i_old_im (pair_old_im),
+      .i_new_re (pair_new_re),
+      .i_new_im (pair_new_im),
+      .i_pos    (pair_pos),
+      .o_valid  (lp_valid),
+      .o_pos    (lp_pos),
+      .o_prod_re(lp_prod_re),
+      .o_prod_im(lp_prod_im)
   );
 
   // Window of the guard at the fine position, by centre label. The window of
@@ -435,87 +404,13 @@ module erd_cpc
     end
   end
 
-  // Fine metric, full band plus low pass at the same position. The low-pass
-  // metric of a position leaves seven positions after the full-band one, so
-  // the full-band metrics wait in a ring of 16 with their positions. The
-  // position count can jump (a restart of the timer or a gap), so a partner
-  // is taken only when its stored position matches, and a position without
-  // one is dropped.
-  logic signed [METRIC_W-1:0] align_metric_r[ALIGN_DEPTH];
-  logic [POS_W-1:0] align_pos_r[ALIGN_DEPTH];
-  logic [ALIGN_AW-1:0] align_wr_r;
-  logic [ALIGN_AW:0] align_count_r;
-  logic [POS_W-1:0] align_newest_r;
-  logic [POS_W-1:0] align_lag;
-  logic align_reach;
-  logic pick_valid_r;
-  logic [ALIGN_AW-1:0] pick_slot_r;
-  logic [POS_W-1:0] pick_pos_r;
-  logic signed [LP_W-1:0] pick_lp_r;
-  logic pick_match;
-  logic fine_metric_valid_r;
-  logic [POS_W-1:0] fine_metric_pos_r;
-  logic signed [FINE_W-1:0] fine_metric_r;
-
-  assign align_lag = (align_newest_r >= lp_metric_pos) ? align_newest_r - lp_metric_pos
-                                                       : align_newest_r + period_last + 1'b1 - lp_metric_pos;
-
-  // The newest slot is written again one clock after a pick at lag 15, so we
-  // stop at 14
-  assign align_reach = lp_metric_valid && align_lag < POS_W'(align_count_r) &&
-      align_lag < POS_W'(ALIGN_DEPTH - 1);
-  assign pick_match = pick_valid_r && align_pos_r[pick_slot_r] == pick_pos_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !fixed_run) begin
-      align_wr_r    <= '0;
-      align_count_r <= '0;
-    end else if (metric_valid_r) begin
-      align_wr_r <= align_wr_r + 1'b1;
-      if (align_count_r != (ALIGN_AW + 1)'(ALIGN_DEPTH)) begin
-        align_count_r <= align_count_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (metric_valid_r) begin
-      align_metric_r[align_wr_r] <= metric_r;
-      align_pos_r[align_wr_r]    <= metric_pos_r;
-      align_newest_r             <= metric_pos_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !fixed_run) begin
-      pick_valid_r        <= 1'b0;
-      fine_metric_valid_r <= 1'b0;
-    end else begin
-      pick_valid_r        <= align_reach;
-      fine_metric_valid_r <= pick_match;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (align_reach) begin
-      pick_slot_r <= align_wr_r - 1'b1 - ALIGN_AW'(align_lag);
-      pick_lp_r   <= lp_metric;
-      pick_pos_r  <= lp_metric_pos;
-    end
-    if (pick_match) begin
-      fine_metric_r     <= FINE_W'(align_metric_r[pick_slot_r]) + FINE_W'(pick_lp_r);
-      fine_metric_pos_r <= pick_pos_r;
-    end
-  end
-
   // Coarse and fine timing
   logic fine_valid;
   logic [POS_W-1:0] fine_pos;
 
   erd_cpc_peak #(
       .NMAX    (NMAX),
-      .METRIC_W(METRIC_W),
-      .FINE_W  (FINE_W)
+      .METRIC_W(METRIC_W)
   ) u_peak (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -526,9 +421,6 @@ module erd_cpc
       .i_valid       (metric_valid_r),
       .i_pos         (metric_pos_r),
       .i_metric      (metric_r),
-      .i_fine_valid  (fine_metric_valid_r),
-      .i_fine_pos    (fine_metric_pos_r),
-      .i_fine_metric (fine_metric_r),
       .o_coarse_valid(o_coarse_valid),
       .o_coarse_pos  (o_coarse_pos),
       .o_fine_valid  (fine_valid),

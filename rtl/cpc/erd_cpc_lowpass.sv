@@ -1,8 +1,7 @@
-// Low-pass products for the fractional frequency estimate and the fine timing
-// metric. Both samples of every lag-N pair pass the same 17-tap third-band
-// FIR before the product r(n) r*(n+N) and their energy are formed, so the
-// correlation stays positive when a sampling clock offset moves the copy of
-// the prefix by a sample or two. One
+// Low-pass products for the fractional frequency estimate. Both samples of
+// every lag-N pair pass the same 17-tap third-band FIR before the product
+// r(n) r*(n+N) is formed, so the estimate stays positive when a sampling
+// clock offset moves the copy of the prefix by a sample or two. One
 // multiplier per real lane works through the seven coefficients of the
 // folded filter in the eight clocks between samples.
 module erd_cpc_lowpass
@@ -29,8 +28,7 @@ module erd_cpc_lowpass
     output logic                     o_valid,
     output logic        [ POS_W-1:0] o_pos,
     output logic signed [PROD_W-1:0] o_prod_re,
-    output logic signed [PROD_W-1:0] o_prod_im,
-    output logic        [PROD_W-1:0] o_prod_energy
+    output logic signed [PROD_W-1:0] o_prod_im
 );
 
   localparam int unsigned TAPS = 17;
@@ -224,7 +222,7 @@ module erd_cpc_lowpass
     end
   end
 
-  // Product old * conj(new) and the energy of both, as in the unfiltered sums
+  // Product old * conj(new), as in the unfiltered sums
   function automatic logic signed [PROD_W-1:0] mul(logic signed [SMP_W-1:0] a,
                                                    logic signed [SMP_W-1:0] b);
     return PROD_W'(a) * PROD_W'(b);
@@ -244,16 +242,7 @@ module erd_cpc_lowpass
     if (filtered_valid_r) begin
       o_prod_re <= mul(filtered_r[0], filtered_r[2]) + mul(filtered_r[1], filtered_r[3]);
       o_prod_im <= mul(filtered_r[1], filtered_r[2]) - mul(filtered_r[0], filtered_r[3]);
-      o_prod_energy <= mul(
-          filtered_r[0], filtered_r[0]
-      ) + mul(
-          filtered_r[1], filtered_r[1]
-      ) + mul(
-          filtered_r[2], filtered_r[2]
-      ) + mul(
-          filtered_r[3], filtered_r[3]
-      );
-      o_pos <= filtered_pos_r;
+      o_pos     <= filtered_pos_r;
     end
   end
 

@@ -1,17 +1,15 @@
-// Coarse and fine timing. The coarse position is the running argmax over the
-// first symbol period of the full-band metric. Fine timing then adds the fine
-// metric (full band plus low pass) of the N+1 positions centred on it over
-// L_FINE periods in an accumulator RAM (the last position in a register) and
-// takes a running argmax during the last pass, as in the synchronization
-// thesis, section 2.1.2.
+// Coarse and fine timing from the metric stream. The coarse position is the
+// running argmax over the first symbol period of metrics. Fine timing then
+// adds the metric of the N+1 positions centred on it over L_FINE periods in
+// an accumulator RAM (the last position in a register) and takes a running
+// argmax during the last pass, as in the synchronization thesis, section 2.1.2.
 module erd_cpc_peak
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 8192,
     parameter int unsigned METRIC_W = 28,
-    parameter int unsigned FINE_W = 32,
     localparam int unsigned POS_W = $clog2(NMAX + NMAX / 4),
-    localparam int unsigned ACC_W = FINE_W + 4
+    localparam int unsigned ACC_W = METRIC_W + 4
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -19,14 +17,10 @@ module erd_cpc_peak
     input  mode_e                      i_mode,
     input  guard_e                     i_guard,
     input  logic        [         3:0] i_l_fine,
-    // Full-band metric stream
+    // Metric stream
     input  logic                       i_valid,
     input  logic        [   POS_W-1:0] i_pos,
     input  logic signed [METRIC_W-1:0] i_metric,
-    // Fine metric stream, a few positions behind
-    input  logic                       i_fine_valid,
-    input  logic        [   POS_W-1:0] i_fine_pos,
-    input  logic signed [  FINE_W-1:0] i_fine_metric,
     // Estimates
     output logic                       o_coarse_valid,
     output logic        [   POS_W-1:0] o_coarse_pos,
@@ -95,44 +89,28 @@ module erd_cpc_peak
     end
   end
 
-  // The fine stream still carries the coarse period when coarse timing ends,
-  // so the first pass waits until it wraps. Otherwise a window that starts
-  // in those last positions would begin a period early.
-  logic wrapped_r;
-  logic fine_open;
-
-  assign fine_open = state_r == PEAK_FINE || (state_r == PEAK_WAIT && (wrapped_r || i_fine_pos == '0));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run || state_r == PEAK_COARSE) begin
-      wrapped_r <= 1'b0;
-    end else if (i_fine_valid && i_fine_pos == '0) begin
-      wrapped_r <= 1'b1;
-    end
-  end
-
   // Stage 1: candidate index within the window
   logic signed [POS_W:0] offset;
   logic [POS_W-1:0] index;
   logic f1_valid_r;
   logic [POS_W-1:0] f1_index_r;
-  logic signed [FINE_W-1:0] f1_metric_r;
+  logic signed [METRIC_W-1:0] f1_metric_r;
 
-  assign offset = $signed({1'b0, i_fine_pos}) - $signed({1'b0, start_r});
+  assign offset = $signed({1'b0, i_pos}) - $signed({1'b0, start_r});
   assign index  = (offset < 0) ? POS_W'(offset + $signed({1'b0, period})) : POS_W'(offset);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= i_fine_valid && fine_open && index <= fft_size;
+      f1_valid_r <= i_valid && (state_r == PEAK_WAIT || state_r == PEAK_FINE) && index <= fft_size;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fine_valid) begin
+    if (i_valid) begin
       f1_index_r  <= index;
-      f1_metric_r <= i_fine_metric;
+      f1_metric_r <= i_metric;
     end
   end
 
@@ -172,7 +150,7 @@ module erd_cpc_peak
   logic f2_first_r;
   logic f2_last_r;
   logic [POS_W-1:0] f2_index_r;
-  logic signed [FINE_W-1:0] f2_metric_r;
+  logic signed [METRIC_W-1:0] f2_metric_r;
   logic signed [ACC_W-1:0] acc_rdata;
   logic signed [ACC_W-1:0] acc_end_r;
   logic signed [ACC_W-1:0] acc_prev;
@@ -276,16 +254,12 @@ module erd_cpc_peak
 
 `ifndef SYNTHESIS
   a_one_metric_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_fine_valid |-> !f1_valid_r && !f2_valid_r && !f3_valid_r)
-  else $error("erd_cpc_peak: fine metrics closer than four clocks");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_valid |-> !f1_valid_r && !f2_valid_r && !f3_valid_r)
+  else $error("erd_cpc_peak: metrics closer than four clocks");
 
   a_metric_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_valid |-> i_pos < period)
   else $error("erd_cpc_peak: metric position %0d outside the period", i_pos);
-
-  a_fine_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_fine_valid |-> i_fine_pos < period)
-  else $error("erd_cpc_peak: fine metric position %0d outside the period", i_fine_pos);
 
   a_fine_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) fine_end_r |-> state_r == PEAK_DONE)

@@ -6,14 +6,11 @@ import sys
 import numpy as np
 
 CORDIC_GAIN = float(np.prod(np.sqrt(1.0 + 2.0 ** (-2.0 * np.arange(16)))))
-# The low-pass metric is scaled by the CORDIC gain in Q2.14
-GAIN_Q14 = 26981
 LAG_SHIFT = 6
 CARRIERS = {0: 1705, 1: 3409, 2: 6817}
 # Third-band low-pass of the frequency path in Q10, centre tap first
 LOWPASS = [342, 273, 123, 0, -39, -22, 0, 5, 1]
 LOWPASS_FRAC = 10
-LOWPASS_FIRST = len(LOWPASS) - 1
 
 
 def sizes(mode, guard):
@@ -121,29 +118,8 @@ class Model:
         self.gamma = csum_t[ng:ng + count] - csum_t[:count]
         self.phi = (csum_l[ng:ng + count] - csum_l[:count]) / 2
         self.metric = np.abs(self.gamma) - rho / 256 * self.phi
-        f_re, f_im = lowpass(cut(re)), lowpass(cut(im))
-        self.t_lowpass = (f_re[:-n] + 1j * f_im[:-n]) * (f_re[n:] - 1j * f_im[n:])
-        self.lp_metric = self.lowpass_metric(f_re, f_im)
-        # Fine timing adds both metrics, in the units of self.metric
-        self.fine_metric = self.metric + self.lp_metric / CORDIC_GAIN
-
-    def lowpass_metric(self, f_re, f_im):
-        """Low-pass metric in exact integers: shift-and-add magnitude, rho term, CORDIC gain."""
-        n, ng = self.n, self.ng
-        a_re, a_im, b_re, b_im = f_re[:-n], f_im[:-n], f_re[n:], f_im[n:]
-        t_re = a_re * b_re + a_im * b_im
-        t_im = a_im * b_re - a_re * b_im
-        energy = a_re**2 + a_im**2 + b_re**2 + b_im**2
-
-        def window(values):
-            total = np.concatenate([[0], np.cumsum(values)])
-            return total[ng:] - total[:-ng]
-
-        g_re, g_im, phi = window(t_re), window(t_im), window(energy)
-        large = np.maximum(np.abs(g_re), np.abs(g_im))
-        small = np.minimum(np.abs(g_re), np.abs(g_im))
-        mag = np.maximum(large, large - (large >> 3) + (small >> 1))
-        return ((mag - ((self.rho * phi) >> 9)) * GAIN_Q14) >> 14
+        qf = lowpass(cut(re)) + 1j * lowpass(cut(im))
+        self.t_lowpass = qf[:-n] * np.conj(qf[n:])
 
     def coarse(self):
         return int(np.argmax(self.metric[: self.period]))
@@ -156,7 +132,7 @@ class Model:
         acc = np.zeros(self.n + 1)
         for k in range(passes):
             first = self.period + start + k * self.period
-            acc += self.fine_metric[first: first + self.n + 1]
+            acc += self.metric[first: first + self.n + 1]
         return start, acc
 
     def angle(self, theta, armed_at, passes):
@@ -175,7 +151,7 @@ def check(args):
     truth = dict(line.split() for line in open(args.truth))
     model = Model(re, im, args.mode, args.guard, args.rho)
     passes = max(args.lfine, 1)
-    metrics, lowpass_metrics, coarse, fine, angle, armed = [], [], [], [], [], None
+    metrics, coarse, fine, angle, armed = [], [], [], [], None
     done = False
     for line in open(args.result):
         f = line.split()
@@ -183,8 +159,6 @@ def check(args):
             continue
         if f[0] == "M":
             metrics.append((int(f[1]), int(f[2])))
-        elif f[0] == "L":
-            lowpass_metrics.append((int(f[1]), int(f[2])))
         elif f[0] == "C":
             coarse.append(int(f[1]))
         elif f[0] == "F":
@@ -220,18 +194,6 @@ def check(args):
             errors.append(f"metric {i}: {value} against {expected:.1f}")
             break
     tie = 2 * (48 + 3e-5 * model.rho / 256 * np.max(model.phi)) / CORDIC_GAIN
-
-    # Low-pass metric stream, exact. The first window that the filter fills starts at LOWPASS_FIRST.
-    if len(lowpass_metrics) < model.period:
-        errors.append(f"{len(lowpass_metrics)} low-pass metrics, at least one period expected")
-    for i, (pos, value) in enumerate(lowpass_metrics):
-        index = LOWPASS_FIRST + i
-        if pos != index % model.period:
-            errors.append(f"low-pass metric {i} at position {pos}")
-            break
-        if value != model.lp_metric[index]:
-            errors.append(f"low-pass metric {i}: {value} against {model.lp_metric[index]}")
-            break
 
     # Coarse timing
     expected_coarse = model.coarse()
@@ -272,7 +234,6 @@ def check(args):
         "cfo": f"{cfo:.4f}/{truth['cfo']}",
         "metric_err": f"{worst:.2f} of tolerance",
         "metrics": len(metrics),
-        "lowpass_metrics": len(lowpass_metrics),
     }
     return errors, figures
 

@@ -204,7 +204,6 @@ module tb_erd_cpc;
   always @(posedge clk) begin
     if (rst_n && run) begin
       if (metric_valid) $fdisplay(out_fd, "M %0d %0d", metric_pos, metric);
-      if (u_dut.lp_metric_valid) $fdisplay(out_fd, "L %0d %0d", u_dut.lp_metric_pos, u_dut.lp_metric);
       if (coarse_valid) $fdisplay(out_fd, "C %0d", coarse_pos);
       if (fine_valid) begin
         $fdisplay(out_fd, "F %0d", fine_pos);
