@@ -654,8 +654,17 @@ case. A case is only generated when a CI test uses it.
      - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
-   * - Guard change in automatic mode
+   * - Guard change in automatic mode, with ``MODE_CHANGE``
      - ``top_auto_guard_early_2k``
+   * - Drift past the guard, a channel delay step, a failed integer search
+     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_int_fail_2k``
+   * - Sleep with a sink that stops, sleep written as the input stops
+     - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
+   * - Restart commit and park in the boundary clock
+     - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``
+   * - Register unit with random stimulus
+     - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
+       ``make accept``
 
 ``make accept`` runs everything else: every test that left CI, under its old name, the 100
 timing trials per guard on the assembly and on the full top, the SCO sweep, every 8K and
@@ -690,15 +699,18 @@ from that test, and CI checks the function with a shorter case:
        seventh of the budget, for this one case.
    * - ``top_track_2k``, ``top_track_4k``, ``top_sco_2k_*``, ``top_int_offset_*``,
        ``top_sp_phase_*``, ``top_backpressure``, ``top_dc_offset``, ``top_wake_drift_2k``,
-       ``top_sleep_race_2k``, ``top_bandwidth_2k``, ``top_restart_*``, ``top_pilot_*``
-     - No top-level case. In CI these functions are left to the unit benches: the loops to
-       ``erd_trk`` (``trk_*``), DC removal and the 6 MHz ratio to the resampler bench
-       (``rsmp_*``), the pilot shifts to the estimator bench (``che_unit_*_shift*``) and a
-       failed warm start to the acquisition bench (``acq_2k_g4_warm_fail``).
+       ``top_sleep_race_2k``, ``top_bandwidth_2k``, ``top_restart_*``, ``top_pilot_*``,
+       ``top_sco_start_2k_*``
+     - No top-level case. In CI these functions are left to the unit benches and the proofs:
+       the loops to ``erd_trk`` (``trk_*``), the SCO seed to the pilot bench (``plt_pass1``,
+       ``plt_modes``, ``plt_seed_off``), DC removal and the 6 MHz ratio to the resampler bench
+       (``rsmp_*``), the pilot shifts to the estimator bench (``che_unit_*_shift*``), a
+       failed warm start to the acquisition bench (``acq_2k_g4_warm_fail``) and to
+       ``top_drift_2k``, and a sleep at every clock to the ``erd_acq_sleep`` proof.
 
 The other tests that left CI (``top_cold_2k_full``, ``top_spacing_random``,
 ``top_commit_sweep``, ``top_mode_change``, ``top_commit_nogap_2k``,
-``top_sco_start_2k_*``, ``multi_scan_short_2k``) measure no figure of the README.
+``multi_scan_short_2k``) measure no figure of the README.
 
 ``make cov-report`` reports the coverage of the CI run, and the 90 % line and branch target
 applies to it. The cover bins that only accept tests reach are excluded in

@@ -13,7 +13,7 @@ state information. The chip carries four instances, one per antenna.
                +------+       +-----------------+            | 3 bufs  |
                   ^ freq, ratio      ^ slip, drift            +---------+
                   |                  |               pass 1 |      | pass 2
-               +------+   cpe    +-----+  pilots  +-----+   |   +-----+
+               +------+ cpe,seed +-----+  pilots  +-----+   |   +-----+
                | trk  |<---------| plt |<---------+ che |   |   | sbm | 3-symbol delay, drain
                +------+ pilots,  +-----+--------->+-----+   |   +-----+
                   ^     delay       ^  int, phase,   | H        | Y
@@ -32,16 +32,16 @@ state information. The chip carries four instances, one per antenna.
 | DC removal, cubic Farrow resampler with NCO (two outputs per input slot), half-band 2:1, derotator with 32-bit phase and 16-bit sine and cosine, slip/stuff | built, unit-tested |
 | Cyclic-prefix ML timing metric with recursive sums, fine timing over L symbols, fractional CFO by CORDIC on a low-passed lag-N correlation | built |
 | Blind detection of all twelve mode and guard pairs (four in the 2K build), tracking monitor | built |
-| Cold acquisition: timing, fractional, integer (±32 carriers, continual-pilot correlation), pilot phase, fractional again, then tracking and lock | built |
-| Symbol timer, warm verify, input dropout recovery, drift past the guard, loss of lock and mode change recovery | built |
+| Cold acquisition: timing, fractional, integer (±32 carriers, continual-pilot correlation), pilot phase, fractional again, then tracking and lock, SCO loop seeded from the integer windows and refined on the pilot-phase pair | built |
+| Symbol timer, warm verify, input dropout recovery, drift past the guard, loss of lock and mode change recovery, `MODE_CHANGE` counted when cold acquisition tracks in another pair | built |
 | Sleep and wake with drain passes, SRAM retention or power-off in pipeline order | built |
 | Two scan context slots, park and restore, tuner handshake with timeout | built, top-level and four-branch tests |
 | Memory-based 2K/4K/8K FFT, radix-4 with a final radix-2 stage, block floating point, three rotating buffers, 2K window deferral after a size change | built, own testbench |
 | Pilot extraction, PRBS reference, CPE with window-shift ramp, sub-band continual-pilot correlation | built |
-| Least-squares pilot-phase fits, SCO estimator with programmable F and M and histogram mode, CFO and SCO PI loops with two gears, window drift management | built, own testbench |
+| Least-squares pilot-phase fits on phases unwrapped against a line from neighbour products, SCO estimator with programmable F and M and histogram mode, CFO and SCO PI loops with two gears that hold through a channel delay step, window drift management | built, own testbench |
 | LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate, every scattered-pilot pattern with shift 1 to 4 | built |
 | Zero forcing by Newton-Raphson reciprocal, rounded 8-bit CSI | built |
-| Three-symbol parity-banked delay, output framing, one-symbol store-and-forward buffer, whole-symbol drop with flag | built |
+| Three-symbol parity-banked delay, output framing, one-symbol store-and-forward buffer, whole-symbol drop with flag, buffer emptied with the drops counted when the output group is forced off | built |
 | APB4 registers, shadow and committed banks, double-banked carrier map, epochs, restart commits that drain under the old bank, W1C interrupts, twelve event counters | built |
 
 ## Running
@@ -52,40 +52,49 @@ these targets:
 ```
 make lint       # Verilator -Wall and slang, full and 2K-maximum builds
 make elab       # Yosys reads the whole design, no latch, loop, undriven or multiply driven net
-make test       # unit, FFT, tracking and top-level tests, assertions on
+make test       # unit, FFT, tracking and the short top-level tests, assertions on
 make formal     # SymbiYosys proofs and Verilator runs of the same properties
 make mutants    # the 30 deliberate one-line faults of dv/mutants/mutants.tsv
-make coverage   # line and branch coverage of rtl/ over every simulator test
+make coverage   # line and branch coverage of rtl/ over the CI tests
 ```
 
 CI runs the tests once, with `BUILD=build/cov COVERAGE=1`, and then
 `make cov-report` reads the coverage of that run. `make coverage` alone runs
 the tests again for coverage.
 
+CI has a budget of 150 CPU-minutes. Every recipe line runs under
+`dv/cpu_shell.sh`, which appends its target and wall, user and system
+seconds to `$(BUILD)/cpu.log`, and `.ci/run` ends with `dv/cpu_report.py`,
+which sums the run by stage, lists the largest targets, prints the total
+against the budget and fails the run above 200 CPU-minutes. To stay inside
+it, CI runs every unit, FFT and tracking test and one short top-level case
+per function and error path.
+
+`make accept` runs everything else: the top-level tests that left CI (under
+their own names, so the figures below still name them), the 100 timing
+trials per guard on the acquisition assembly and on the full top, the SCO
+sweep, the 8K and four-branch cases, the placement sweeps and 22 seeds of
+the register unit test. It prints the same summary, honours
+`dv/known_failures.txt` and fails on any other failure (`ACCEPT_JOBS` sets
+the parallel runs, 3 by default). `make accept BUILD=build/acc COVERAGE=1`
+followed by `make accept-cov-report ACCEPT_BUILD=build/acc` reports its
+coverage on its own.
+
 The timing-acquisition trials run on a smaller assembly of the full build
 (`dv/top/erd_acq_path.sv`) that holds the resampler, synchronizer, registers
 and SRAM power control of `erd_top` and stops each trial at the timing
-decision. `make acq-agree` runs the first ten seeds of GI 1/32 and 1/16 on it and on
-the full top and compares the two (see the verification document).
+decision. CI runs the first 20 trials per guard (`top_acq_4k_guard0_ci` to
+`guard2_ci`, 18 needed). `make acq-agree` runs the first ten seeds of GI 1/32
+and 1/16 on the assembly and on the full top and compares the two (see the
+verification document).
 
-Every recipe line runs under `dv/cpu_shell.sh`, which appends its target and
-wall, user and system seconds to `$(BUILD)/cpu.log`. The test summary shows
-each test's CPU seconds, and `dv/cpu_report.py build/cov/cpu.log` sums a run
-by stage (lint and elaboration, simulator builds, case generation, tests,
-formal, mutants) and lists the largest targets. `.ci/run` starts both logs
-afresh and ends with that table for `build/cpu.log` and `build/cov/cpu.log`.
-
-Outside CI, `make accept` runs the long acceptance cases (8K tracking, the
-SCO sweep, 8K MER at 200 ppm, blind starts of all twelve pairs, 8K mode
-changes, sleep and dropout, the 300 timing trials on the full top
-(`acc_acq_4k_guard0/1/2`) and the full four-branch scan (`multi_scan_2k`)),
-and `make synth` synthesizes the full build with
-the OpenROAD flow and reports timing at the slow corner. `make pnr` lays out
-the 2K-maximum build in pieces (see `syn/README.rst`), and `make gate` and
-`make gate-top` simulate synthesized netlists in Icarus Verilog from an all-X
-start.
-Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 and
-GNU make must be on the path. Tests listed in `dv/known_failures.txt` are
+`make synth` synthesizes the full build with the OpenROAD flow and reports
+timing at the slow corner. `make pnr` lays out the 2K-maximum build in
+pieces (see `syn/README.rst`), and `make gate` and `make gate-top` simulate
+synthesized netlists in Icarus Verilog from an all-X start.
+Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with
+NumPy and SciPy, and GNU make must be on the path (`.ci/run` installs the two
+Python packages, `make accept` does not). Tests listed in `dv/known_failures.txt` are
 reported as known failures and do not fail the run.
 `make test TESTS="name ..."` runs a subset.
 
@@ -103,53 +112,66 @@ reported as known failures and do not fail the run.
 
 ## Measured results
 
-Figures from `make test` (test name in brackets), `make accept` (marked
-accept), `make formal`, `make mutants`, `make coverage` and `make synth`. The
-targets are the customer's requirements.
+The Run column says where each figure comes from. CI is the `.ci/run` of
+this design on a clean clone before it landed. Design is a run of the named
+test on this design outside CI. Release is a run of the named test during
+this release's work, on the design of one change before all changes were
+joined. Earlier is a release before this one, on a design without this
+release's changes (SCO seed, line unwrap, delay-step hold, output purge,
+drain flush, mode-change event, sleep dropout watch).
+Tests marked accept run in `make accept`, which has not been run on this
+design. The targets are the customer's requirements.
 
-| Figure | Measured | Target |
-| --- | --- | --- |
-| Equalized MER, 2K, 25 dB AWGN, 16-QAM, 20-sample offset, CFO 2.45 carriers (`top_cold_2k`) | 23.53 dB, genie-synchronized reference 23.65 dB | within 1 dB of the reference |
-| Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k`) | 4K 23.64 dB against 23.67 dB, 8K 23.61 dB against 23.66 dB | within 1 dB |
-| Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`) | 28.52 dB, reference 28.70 dB | within 1 dB |
-| Equalized MER at 25 dB with 200 ppm SCO, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_slow`, `top_slip_200ppm_fast`) | −200 ppm 23.60 dB, +200 ppm 23.56 dB, reference 23.74 and 23.70 dB | within 1 dB |
-| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB |
-| Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept, measured when the trials ran on the full top in `make test`, on the design before the low-passed timing metric) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) | at least 90 % |
-| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), run on the final design outside `.ci/run` with the same make targets | at least 90 % |
-| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`) | 0.14 Hz after 100 symbols (2K), 0.41 Hz after 50 (4K), 0.27 Hz after 25 (8K, `top_track_8k`, accept, on an earlier design) | 2 Hz or less |
-| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`) | +200 ppm 0.212, −200 ppm 0.084 ppm RMS in AWGN, quasi-static −200 ppm 0.679 ppm RMS. Jakes at fmTU = 0.015 +200 ppm 114.8 ppm RMS (known failure). In the `erd_trk` testbench (`trk_sco_switch`) worst 0.29 ppm at 1/30 and 0.13 ppm at 63/2 across the first batch update | 2 ppm RMS or less |
-| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_sleep_off_2k`, `top_dropout`; 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention or power-off, 2.16 after a dropout; 8K 2.53 after sleep, 3.03 after a dropout | 4 or less |
-| Wake with drift beyond the guard (`top_wake_drift_2k`) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware |
-| 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`, accept) | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps |
-| `CTRL.SLEEP` written at every clock from 1 before a 2K GI 1/32 boundary to 4 after it and from 4 before its window start to 1 after it (`top_sleep_race_2k`) | 12 sleeps at 12 distinct offsets (2 at or before the boundary, 9 inside the 896-clock interval, 1 after the window start), each asleep and tracking again, no assertion | every sleep completes, no window opened asleep |
-| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`, accept) | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected |
-| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_2k`, `top_auto_guard_early_2k`), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | no symbol under the wrong mode, LOCK_LOST counted, 19, 19, 15 and 9 symbols in the new mode at 23.64, 23.63, 29.50 and 23.47 dB against 23.77, 23.72, 29.65 and 23.57 dB | recovered without firmware |
-| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`) | each epoch locks, held symbols drain under the old epoch, MER 23.40, 24.02, 24.70 dB against the model's 23.19, 23.76, 24.84 dB | every symbol correct under its epoch |
-| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 and 23.37 dB against 23.07 dB, pilot pattern 23.42 dB against 23.11 dB | every symbol correct under its epoch |
-| Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary in the first two cases and at the next one in the third | as the commit rules say |
-| Front-end DC offset of 5 % of full scale (`top_dc_offset`) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles |
-| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`) | combined 27.48 dB, combined reference 27.97 dB, best branch 14.36 dB | at least 6 dB over the best branch, within 1 dB of the combined reference |
-| Background scan on one branch (`top_scan_2k`, `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`, `top_scan_park_early_2k`) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.22 ppm (true −12.00), first restored symbol 3.85 symbol periods after input resumed (3.90 with the acknowledge 147,456 clocks late), `GAP` and the index counting the gap, nothing of the scanned channel after the restore, live MER 23.47 dB against 23.56 dB, every refusal and the timeout as specified | restored service only, correct estimates |
-| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept, run with `make test` before it moved there) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 and the slot valid in all 565 reads while parked, restored window 3.46 periods after the tuner came back with `GAP` and the index counting the gap, combined 28.27 dB against the model's 28.65 dB, the other three during the scan 26.70 dB against 26.97 dB | other branches unaffected, within 1 dB of the model |
-| FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better |
-| FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better |
-| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 61.1, 60.1, 55.8 dB, where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (8K missed) |
-| FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol |
-| Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample |
-| Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine |
-| Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 |
-| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`, accept, one run) | 23.70 against 23.89, 23.55 against 23.66, 23.83 against 23.95 dB, 8K 23.76 against 23.83 dB | within 1 dB |
-| Slips at 200 ppm with pilot spacings 8 and 16 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm) | −200 ppm with 8/2 23.69 dB against 23.82 dB, +200 ppm with 16/4 23.54 dB against 23.66 dB, 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides |
-| `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (4K and 8K) sample with spacing 12, 0.6/256 with spacing 8 and 0.5/256 with spacing 16 | the specification's origin at the end of the guard |
-| CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`) | lowest symbol 0.9988, mean 0.9993 over 96 symbols, at most 0.9796 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift |
-| Line and branch coverage of `rtl/` over the passing tests (`make cov-report` on the data of the `.ci/run` above) | 98.0 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % |
-| Formal proofs (`make formal`) | 15 of 15 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout and the output group held until the output buffer is empty (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the seven Verilator runs of the same properties | all pass |
-| Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25 proved by eqy in the small build, m29). Rows whose lines moved follow their text, and the two coefficient-store rows whose lines were rewritten were drawn again | every survivor explained |
-| Synthesis, full build, slow corner before placement (`make synth`, on the design before this release's last changes, see the known issues) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns | no negative slack |
-| `.ci/run` on this 8-core machine, clean clone, before the last fixes of the acquisition assembly, the timing metric and the coverage exclusions (one run, a layout and other runs alongside) | 60 minutes, 400 CPU-minutes: 157 tests pass, 4 known failures, 4 failures since fixed or listed (the 300 trials, which stopped at an unconnected assembly port, and the shortened scan case), 15 of 15 formal checks, 28 mutants killed and 2 waived | half an hour, and 90 minutes on 2 cores |
-
-The accept figures (marked accept) were measured on earlier designs, as
-their rows say, and `make accept` has not been run on this one.
+| Figure | Measured | Target | Run |
+| --- | --- | --- | --- |
+| Equalized MER, 2K, 25 dB AWGN, 16-QAM, 20-sample offset, CFO 2.45 carriers (`top_cold_2k`) | 23.47 dB, genie-synchronized reference 23.65 dB, worst symbol 0.49 dB below it, CFO_EST 2.450 carriers | within 1 dB of the reference | CI |
+| Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 32 symbols, `big_cold_8k` accept) | 4K 23.64 dB against 23.67 dB, 8K (32 symbols) 23.49 dB against 23.57 dB; 8K full case 23.61 dB against 23.66 dB (earlier) | within 1 dB | CI, 8K full case earlier |
+| Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.52 dB, reference 28.70 dB | within 1 dB | earlier |
+| Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, refined on the pilot-phase pair to 1.6 and 0.7 ppm | no unmatched symbol, within 1 dB | release |
+| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | release, CI |
+| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB | earlier |
+| Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) on the design at the start of this release (`make accept`, stopped after these trials) | at least 90 % | earlier |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (design, after the CI run) | at least 90 % | earlier, CI |
+| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, release), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | release, earlier |
+| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.4 and −200 ppm 90.4 ppm RMS (release, known failures, see the known issues) | 2 ppm RMS or less | design, release |
+| Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
+| Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
+| Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` twice in 17.3 symbol periods, 3.00 apart, no lock, nothing output; after the map commit `INT_EST` 3 (3.30 carriers sent) and 23.44 dB against 23.53 dB | nothing output, recovered after the right map | CI |
+| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, release); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
+| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 1,122 clocks after the request, nothing drained or dropped, no `DROPOUT`, warm start 2.60, MER 23.52 dB against 23.55 dB (CI); with `PWR_OFF` asleep 1,082 clocks after the request (release) | asleep within 4,400 clocks | CI, release |
+| Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware | earlier |
+| Sink that stops for good during a sleep with `PWR_OFF` (`top_sleep_stop_2k`) | sink stopped after sent symbol 27, 1 symbol dropped and counted at the output-group timeout, no beat of it after the wake, `GAP` and `DROP` on the next header, warm start 2.60, MER 23.50 dB against 23.56 dB | dropped whole, counted and flagged | CI |
+| 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
+| `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, each asleep and tracking again (release) | every sleep completes, no window opened asleep | CI, release |
+| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected | earlier |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 18 symbols in the new guard at 23.61 dB against 23.72 dB (CI); `top_auto_guard_2k` `MODE_CHANGE` 1, `LOCK_LOST` 1, 19 symbols at 23.64 dB against 23.77 dB (release); 8K cases 15 and 9 symbols at 29.50 and 23.47 dB against 29.65 and 23.57 dB, `MODE_CHANGE` not checked (earlier) | recovered without firmware, counted | CI, release, earlier |
+| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.40 dB at 8 MHz (release), 24.02 and 24.70 dB at 7 and 6 MHz against the model's 23.76 and 24.84 dB (earlier) | every symbol correct under its epoch | release, earlier |
+| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 dB (map, release) and 23.37 dB (boost, earlier) against 23.07 dB, pilot pattern 23.42 dB against 23.11 dB (release) | every symbol correct under its epoch | release, earlier |
+| Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, MER 28.51 dB against 28.70 dB | as the commit rules say | CI |
+| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); 8 of 8 commits taken and relocked with no corrupt symbol (release). The design before put out 3 symbols at −7.2 dB | every symbol correct under its epoch | CI, release |
+| Park in the boundary clock (`top_park_race_boundary_2k`) | one retune request, slot valid, restored | one retune request per park | CI |
+| Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
+| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.48 dB, combined reference 27.97 dB, best branch 14.36 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
+| Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.35 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live MER 23.46 dB against 23.56 dB, every refusal and the timeout as specified (CI); with the acknowledge 147,456 clocks late the first restored symbol 3.90 periods after input resumed (earlier) | restored service only, correct estimates | CI, earlier |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.27 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | earlier |
+| The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | design, with the low-passed fine metric |
+| FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better | CI |
+| FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better | CI |
+| FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 61.1, 60.1 dB; 8K fails at its first window with 56.3 dB (55.8 dB worst of 6, earlier), where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (8K missed) | CI |
+| FFT clocks from last sample to result, 2K/4K/8K (`fft_stream_*`) | 3,155, 6,227, 14,432 | within one symbol | CI |
+| Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample | CI |
+| Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine | CI |
+| Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 | CI |
+| Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, known failure, `cpc_8k_g32_m200`) | 8 and 5 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | design |
+| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.70 against 23.89, 23.55 against 23.66, 23.83 against 23.95 dB, 8K 23.76 against 23.83 dB | within 1 dB | earlier |
+| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB (release), 8/2 23.69 dB against 23.82 dB (earlier), 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides | release, earlier |
+| `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
+| CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`, accept) | lowest symbol 0.9988, mean 0.9993 over 96 symbols, at most 0.9796 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | earlier |
+| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.9 % and 97.6 %, every cover bin hit or excluded with a reason | 90 % | CI |
+| Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout, the output group held until the output buffer is empty and the purge in the clock after it leaves on (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr), sleep at any clock in a small build of the sequencer (pdr, three legs of 8, 30 and 40 clocks) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
+| Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` against this design's `erd_out` with the purge, and m29) | every survivor explained | CI |
+| Synthesis, full build, slow corner before placement (`make synth`) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns, on a design of two releases ago | no negative slack | earlier |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 30.5 minutes, 166.6 CPU-minutes (tests 84.2, simulator builds 35.1, mutants 25.2, formal 10.4, other 8.6, case generation 2.2, lint and elaboration 0.8): 121 tests passed, 1 known failure, 1 failure (`top_acq_4k_guard2_ci`, see known issue 5), on the design just before the low-passed fine metric was taken back. No run pinned to two cores finished | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -161,126 +183,148 @@ of tracking at F/M = 1/30, 60 to 160 at 63/2).
 
 Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 
-1. Cold start at ±200 ppm: until the SCO loop's first updates the
-   uncorrected drift turns the pilots that the time interpolation combines
-   by more than a radian at the band edges, so the first output symbols
-   match no transmitted symbol. `top_sco_start_2k_p200` and `_m200` (known
-   failures) accept no unmatched symbol and check the MER of every output
-   symbol from the first one, so they fail until output after a cold start
-   is held or the loop is seeded. A hold that dropped whole symbols until
-   the first small SCO update was tried and left out, because it held
-   output past the point where `top_sleep_ret_2k` requests sleep. The
-   interface document does not yet say when output starts after a cold
-   start, a warm start or a restore.
-2. Fine timing at 200 ppm: in the correlator's unit test at +200 ppm in 8K
+1. The SCO target in Jakes fading is missed. `top_sco_2k_jakes_p200` and
+   `_m200` (accept, known failures, 2K GI 1/4, 25 dB, 5.2 µs exponential
+   profile at fmTU = 0.015, F/M = 63/2, reset gains) read 16.4 and 90.4 ppm RMS.
+   Two causes were found. The pair units unwrapped their phases step by
+   step along the carriers and lost whole turns at deep fades (114.8 ppm
+   RMS at +200 ppm before), which the line unwrap of DC-6 removes. The
+   rest comes from the channel itself, whose mean delay moves between
+   symbols four apart and reads as 60 to 70 ppm RMS of apparent SCO in
+   each four-apart fit (`dv/gen/sco_pair_noise.py` on the generated
+   pilots). Summing the products of a batch per carrier before one fit gave
+   2.5 ppm in that analysis and is not built. The −200 ppm case loses the
+   loop after a flat fade near symbol 80, where it read 7.6 ppm RMS with
+   stepwise unwrapping, and the cause has not been traced. The `acc_sco_*`
+   sweep has not been run on this design, and a Jakes case generates with
+   about 10 GB of memory.
+2. The acquisition SCO seed leaves the loop within about 2 ppm when
+   tracking starts, so at 200 ppm the window no longer drifts far enough to
+   slip. The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`,
+   `_fast`, `top_slip_pilot_*`) clear `TRK.SEED` to test a slip under
+   200 ppm drift. With the seed on, slips come only from a moving channel
+   delay (`top_delay_step_2k`). `top_slip_200ppm_slow` and
+   `top_slip_pilot_8_2_2k` have not been run with the seed off.
+3. 8K cold start at ±200 ppm (`acc_sco_start_8k_p200`, `_m200`, accept,
+   known failures): every output symbol matched and the first eight were
+   within 0.32 dB of the genie, but the CSI of the first output symbol
+   correlates 0.868 and 0.871 with the model, under the 0.95 that the
+   scoreboard asks for. The cause has not been found.
+4. The SCO seed follows the power-weighted centres of the sub-bands, so in
+   frequency-selective channels the integer-window seed was 19 to 27 ppm off
+   in the unit cases, and the refinement on the pilot-phase pair 0.8 ppm in
+   the one case run. No top-level cold start in a fading channel at 200 ppm
+   has been run.
+5. Fine timing at 200 ppm: in the correlator's unit test at +200 ppm in 8K
    GI 1/4 (`cpc_8k_g4_p200`, known failure) the fine timing is 8 samples
    off where 6.1 is allowed, because the full-band timing metric is weak at
-   that offset. Taking coarse and fine timing from the low-passed products
-   brought it to 1 sample, but the broader peak put one trial in six of the
-   4K GI 1/32 acquisition target a sample off (50 of 60 acquired), so that
-   change was taken back. The timing over L symbols still does not account
-   for the drift it averages.
-3. 8K guard 1/4 at +200 ppm and 10 dB from cold start
-   (`top_track_8k_g4_200ppm`, accept) has not been run since the SCO gains
-   got their new reset values (KP, KI = 3/4, 1/16 on the fit error and 1/2,
-   1/16 on the batch error in every mode). With the old reset gains it
-   reached tracking and slipped, but none of its 25 scored symbols matched
-   a transmitted symbol.
-4. The SCO target in Jakes fading is missed. `top_sco_2k_jakes_p200`
-   (known failure, 2K GI 1/4, +200 ppm, 25 dB, exponential 5.2 µs profile
-   at fmTU = 0.015, F/M = 63/2, reset gains) ends with `SCO_EST` about
-   109 ppm from the truth, 114.8 ppm RMS over its window, with 32 slips.
-   The quasi-static case with the same settings passes at 0.68 ppm RMS, and
-   the `erd_trk` testbench holds the loop within 0.13 ppm across the first
-   batch update at 63/2 with three Doppler taps (`trk_sco_switch`), so the
-   loss comes from the top-level path (most likely the fit error of
-   pilots four symbols apart under Doppler). The `acc_sco_*` sweep has not
-   been run.
-5. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
-   (55.8 dB, `fft_sqnr_offtone_8k`, known failure). Rounding the exact
-   spectrum of those windows once to 16-bit mantissas with the best common
-   exponent gives 58.5 dB, so no 16-bit output can pass this case, and the
-   design is 2.7 dB below that bound. The 4K case passes with 60.1 dB
-   against a bound of 61.8 dB.
-6. The park placement test (`acc_park_race_2k`, accept, known failure)
-   stops after its first write. A park placed in the clock of a boundary
-   drained and raised the retune request, but a second request followed
-   264 clocks after the first, and slot 0 was no longer valid when the
-   test came to restore it. No `SCAN` write of the testbench lies in
-   between, and the cause (testbench or design) has not been found. The
-   restore placement test (`acc_restore_race_2k`, accept) has not been
-   run.
-7. The restart-commit placement test (`acc_commit_race_2k`, accept, known
-   failure) places 8 commits that flip `MODE.AUTO`, each about two symbol
-   periods after the branch reached tracking. Every commit is taken and
-   the branch relocks each time, but after 2 of the 8 (access phase in the
-   boundary clock and one clock after it) the three drained symbols come
-   out at about −7 dB MER, the first with `GAP` and matching no
-   transmitted symbol. They are the first data symbols after the cold
-   start before. Whether the design or the model of the test is wrong for
-   a drain that early in tracking has not been found.
-8. `top_sleep_race_2k` places `CTRL.SLEEP` at each clock from 1 before a
-   2K GI 1/32 boundary to 4 after it and from 4 before the window start to
-   1 after it, 12 of the 898 clocks from the boundary to just past the
-   window start. Every clock of that interval would need about 900 sleeps
-   of about 7 symbol periods each. The sequencer decides on the registered
-   window plan, which does not change between the two edges.
-9. `cfg_unit` passes on its fixed seed, but with 6 of 22 other seeds it
-   reads a `MAP` word that differs from its model (seed 9: 0x820 reads
-   0x1786 where the model expects 0). Whether the bench or the map RAM is
-   wrong has not been found.
-10. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
-   and 15 carriers, a 16-word buffer). At the real carrier counts the
-   bounded run sees no output, because a symbol leaves only once it is
-   whole, so order there is checked in simulation. The proof assumes at
-   most two symbols between their pass-2 start and their first beat. The
-   assertion `a_out_upstream_bound` of `erd_top` checks that bound in every
-   top-level test, and it is not proved.
-11. `make pnr` has routed one piece so far. `make pnr-size` splits the
-    2K-maximum build into 46 pieces of at most 40,000 generic gates (listed
-    in `syn/README.rst`). `erd_out` is routed with no DRC violation and no
-    unrouted net, +1,293.6 ps setup slack at WC and +12.8 ps hold slack at
-    BC. Seven more can go through the flow today (`erd_sbm`, `erd_cfg`,
-    `erd_eqz` and the four large `erd_rsmp` stages). `erd_cfg` reached
-    global routing with +453 ps setup slack at WC, and its process was then
-    killed from outside the flow, for a reason not found. The others must wait,
-    because the flow sets no parameters on a piece below a split unit and
-    cannot yet take child pieces as blocks for the 12 own-logic pieces. No
-    top-level test runs on a netlist. `make gate` runs one 2K symbol through
-    the `erd_out` netlist, and `make gate-top` checks reset, an APB read and
-    power-up of the full-build netlist only.
-12. The synthesis figures come from an older design. The split `erd_cfg`,
-    the pilot grid sized for every pilot shift
-    (three times the old grid), the wider FFT lanes, the delay unit for
-    every spacing and the SCO error switch have not been synthesized.
-13. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
+   that offset (the copy of the prefix sits 1.64 samples off the lag). A
+   model study found that correcting the drift over the L averaged symbols
+   cannot fix it, because the single-symbol peak scatters by about 70
+   samples RMS there. Adding a low-passed metric to the full-band one
+   brought the case to 4 samples, but one more GI 1/8 timing trial of the
+   first 20 came out a sample late (17 of 20 acquired where 18 are needed,
+   against 18 without it) in the CI run of the joined design, so it was
+   taken back. Every failed trial of the CI set, with and without it, is
+   one sample late. Coarse and fine
+   timing from the low-passed products alone had failed the GI 1/32 trials
+   in the release before.
+6. A channel delay step below the hold limit of 4·(N + Ng)·800·10⁻⁶
+   samples (6.7 samples in 2K GI 1/32, 32.8 in 8K GI 1/4) still enters the
+   SCO loop as drift, and no test covers one. A step within the first four
+   symbols of an SCO batch also drops that batch.
+7. After `DRIFT` the warm verify searches ±Ng/2 around the predicted
+   boundary, where the peak no longer is, so both verifications fail and
+   the branch recovers by a cold start (28.9 symbol periods to the first
+   window in `top_drift_2k`). The interface document gives no retry rule
+   for `INT_FAIL`; the design retries the integer step every 3 symbol
+   periods (`top_int_fail_2k`).
+8. When the output group is forced off after 2^17 clocks with nothing
+   taken, a beat waiting on the stream is withdrawn (`o_m_axis_tvalid` falls
+   without a transfer) and a symbol that the sink had started is cut short
+   without `o_m_axis_tlast`. The interface document lists both as
+   exceptions of the stream rules, as for a reset. The top-level test
+   (`top_sleep_stop_2k`) stops the sink between two symbols, and the cut
+   case is checked in `out_unit` only. No proof covers the purge.
+   `top_drain_slow_8k` and `acc_drain_slow_ret_8k` have not been run since.
+9. A `MAP` read whose access phase began in reset waits one clock. The
+   interface document says so, and the design was not changed.
+10. A park written as the input stops may wait for symbol boundaries until
+    the input resumes, because its drain needs them and the dropout watch
+    is off in the scan state. A sleep written while a park waits for its
+    drain or the tuner is held until the park ends, so with a tuner that
+    never answers it never completes. Neither is tested. Both were found
+    by reasoning.
+11. `acc_park_race_2k` (accept, known failure) took its retune-request
+    count before the last restore's request rose, so its next park read
+    `SCAN` while that park was still draining. The test is fixed and its
+    short CI case `top_park_race_boundary_2k` passes, but the sweep has not
+    been run again. `acc_restore_race_2k` (accept, known failure) stops on
+    the assertion `a_window_with_timing` at the restore placed one clock
+    before a window start. The cause has not been found.
+12. No four-branch case runs in CI, because the four-branch simulator takes
+    about 20 CPU-minutes to build. `multi_scan_short_2k` (accept) now has
+    76 symbols, because the park comes about 31 symbol periods in and the
+    scanned channel needs up to 32 to lock, and its state check applies only
+    with `LOCK`. It passed on this design before the low-passed fine metric
+    was taken back. `multi_scan_2k` and `multi_mrc_2k` were last run before
+    the SCO and pilot changes of the previous release.
+13. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
+    (55.8 dB, `fft_sqnr_offtone_8k`, known failure). Rounding the exact
+    spectrum of those windows once to 16-bit mantissas with the best common
+    exponent gives 58.5 dB, so no 16-bit output can pass this case, and the
+    design is 2.7 dB below that bound.
+14. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
+    and 15 carriers, a 16-word buffer). At the real carrier counts the
+    bounded run sees no output, because a symbol leaves only once it is
+    whole, so order there is checked in simulation. The proof assumes at
+    most two symbols between their pass-2 start and their first beat,
+    which the assertion `a_out_upstream_bound` of `erd_top` checks in every
+    top-level test. The new scan assertions `a_one_request_per_command`
+    and `a_request_before_drop` are checked in simulation only, because
+    the context proof reads the RTL with `SYNTHESIS` defined.
+15. `make pnr` has routed one piece (`erd_out`, no DRC violation, no
+    unrouted net, +1,293.6 ps setup slack at WC, +12.8 ps hold slack at BC).
+    `make pnr-size` splits the 2K-maximum build into 46 pieces of at most
+    40,000 generic gates (listed in `syn/README.rst`). Seven more can go
+    through the flow today (`erd_sbm`, `erd_cfg`, `erd_eqz` and the four
+    large `erd_rsmp` stages). The others must wait, because the flow sets
+    no parameters on a piece below a split unit and cannot yet take child
+    pieces as blocks for the 12 own-logic pieces. No layout was run in this
+    release. No top-level test runs on a netlist. `make gate` runs one 2K
+    symbol through the `erd_out` netlist, and `make gate-top` checks reset,
+    an APB read and power-up of the full-build netlist only.
+16. The synthesis figures come from a design of two releases ago. A `make
+    synth` of the design at the start of this release was stopped without a
+    result after 2 h 40 min, 1 h 20 min of it in the technology mapping,
+    when the acceptance run that shared its process group was ended. The
+    split `erd_cfg`, the pilot grid sized for every pilot shift, the wider
+    FFT lanes, the delay unit for every spacing, the SCO error switch and
+    every RTL change of this release have not been synthesized.
+17. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
     Farrow interpolator, 17 × 18 in the blind-detection decision and 16 × 19
-    in the channel-delay weights). The last has not been timed.
-14. The cover points have no bin for slips and stuffs by size, because
-    neither the size nor the direction of a window shift is visible at the
-    ports. No test raises `DRIFT`, `INT_FAIL` or `MODE_CHANGE`, so those
-    three event bins are excluded with that reason in `cov/exclusions.txt`.
-15. The acceptance run (`make accept`) has not been made on this design.
-    The accept figures in the table above come from earlier designs or
-    from the test runs named beside them.
-16. `.ci/run` is above both time aims. Its one run on the final design
-    before the last fixes (a clean clone on this 8-core machine, with a
-    layout on two of the cores and other test runs alongside for part of
-    it) took 60 minutes and 400 CPU-minutes: tests 290, simulator builds
-    43, mutants 27, case generation 21, formal 8 and the rest 12. The run
-    has not been made pinned to two cores, where that much work would take
-    more than three hours. What was cut (the timing trials on the
-    acquisition assembly, the shorter four-branch scan case, six output
-    groups per simulator build, SciPy's Bessel function in the generator,
-    module-level waits in the testbench) was more than taken up by the new
-    SCO, pilot, slip and race tests. The largest items left are the
-    top-level tests, whose profile shows Verilator's assertion control at
-    about 15 % and the three twiddle ROMs of the FFT at about 7 % each.
-17. The shortened four-branch scan case (`multi_scan_short_2k`, known
-    failure) runs out of stimulus. The scanned channel locks 32.01 symbol
-    periods after the retune, just past the test's bound of 32, the read
-    that first sees `LOCK` shows `ACQ_STATE` 9 where the test expects 8, and
-    the 56-symbol stream ends before the restore completes, so the watchdog
-    expires. The other three branches stay bit-identical to the run without
-    the scan. The 80-symbol case (`multi_scan_2k`, accept) passed on the
-    design before the SCO and pilot changes and has not been run since.
+    in the channel-delay weights), and this release adds a 40-bit compare in
+    the delay-step check and the sequential reciprocal of the SCO seed. None
+    of these has been timed.
+18. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
+    coverage, because the CI tests move the window earlier only by one
+    sample (the slip case) or by four (the guard change). Slips of 1 to 4
+    samples and stuffs of 1 and 4 are reached in CI.
+19. The three architecture changes of this release (DC-4 to DC-6 in the
+    design review document), the output purge, the drain that flushes
+    before the fourth data symbol and the dropout watch of a warm sleep
+    have not been through a review of their own.
+20. `.ci/run` spends 166.6 CPU-minutes, above its budget of 150 and below
+    the 200 at which it fails. The largest items are the top-level tests
+    (84 CPU-minutes), the three top-level simulator builds (24), the mutants
+    (25) and the formal checks (10, 3 of them the new sleep proof). A run
+    pinned to two cores was started twice during this release and stopped
+    each time (after 79 and 27 minutes, with 72 and 36 CPU-minutes used) on a
+    machine that other runs loaded to 15 to 38, so the 90-minute aim on two
+    cores is not shown.
+21. `make accept` has not been run on this design. The run started on the
+    design at the start of this release was stopped after 2 h 40 min on a
+    machine loaded to 15 to 38, once the 300 timing trials on the full top
+    had finished (94, 97 and 97 %). Its first three cases
+    (`track_8k_100hz`, `track_8k_g4_200ppm`, `multi_scan_2k`) had failed to
+    generate, because SciPy was installed only after the run had started.
