@@ -149,7 +149,7 @@ design. The targets are the customer's requirements.
 | Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 dB (map, release) and 23.37 dB (boost, earlier) against 23.07 dB, pilot pattern 23.42 dB against 23.11 dB (release) | every symbol correct under its epoch | release, earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, MER 28.51 dB against 28.70 dB | as the commit rules say | CI |
 | Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); 8 of 8 commits taken and relocked with no corrupt symbol (release). The design before put out 3 symbols at −7.2 dB | every symbol correct under its epoch | CI, release |
-| Park in the boundary clock (`top_park_race_boundary_2k`) | one retune request, slot valid, restored | one retune request per park | CI |
+| Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); 8 parks at 8 distinct offsets, 2 at or before the boundary, 5 inside the interval to the window start, 1 after it, each restored (design) | one retune request per park | CI, design |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.48 dB, combined reference 27.97 dB, best branch 14.36 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.35 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live MER 23.46 dB against 23.56 dB, every refusal and the timeout as specified (CI); with the acknowledge 147,456 clocks late the first restored symbol 3.90 periods after input resumed (earlier) | restored service only, correct estimates | CI, earlier |
@@ -255,13 +255,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     drain or the tuner is held until the park ends, so with a tuner that
     never answers it never completes. Neither is tested. Both were found
     by reasoning.
-11. `acc_park_race_2k` (accept, known failure) took its retune-request
-    count before the last restore's request rose, so its next park read
-    `SCAN` while that park was still draining. The test is fixed and its
-    short CI case `top_park_race_boundary_2k` passes, but the sweep has not
-    been run again. `acc_restore_race_2k` (accept, known failure) stops on
-    the assertion `a_window_with_timing` at the restore placed one clock
-    before a window start. The cause has not been found.
+11. `acc_restore_race_2k` (accept, known failure) stops on the assertion
+    `a_window_with_timing` at the restore placed one clock before a window
+    start. The cause has not been found. The park sweep
+    (`acc_park_race_2k`) had taken its retune-request count before the last
+    restore's request rose, and passes since that test fix (8 parks at 8
+    offsets, run on this design).
 12. No four-branch case runs in CI, because the four-branch simulator takes
     about 20 CPU-minutes to build. `multi_scan_short_2k` (accept) now has
     76 symbols, because the park comes about 31 symbol periods in and the
