@@ -167,11 +167,11 @@ design. The targets are the customer's requirements.
 | Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB (release), 8/2 23.69 dB against 23.82 dB (earlier), 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides | release, earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
 | CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`, accept) | lowest symbol 0.9988, mean 0.9993 over 96 symbols, at most 0.9796 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | earlier |
-| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.9 % and 97.6 %, every cover bin hit or excluded with a reason | 90 % | CI |
+| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.9 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout, the output group held until the output buffer is empty and the purge in the clock after it leaves on (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr), sleep at any clock in a small build of the sequencer (pdr, three legs of 8, 30 and 40 clocks) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` against this design's `erd_out` with the purge, and m29) | every survivor explained | CI |
 | Synthesis, full build, slow corner before placement (`make synth`) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns, on a design of two releases ago | no negative slack | earlier |
-| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 30.5 minutes, 166.6 CPU-minutes (tests 84.2, simulator builds 35.1, mutants 25.2, formal 10.4, other 8.6, case generation 2.2, lint and elaboration 0.8): 121 tests passed, 1 known failure, 1 failure (`top_acq_4k_guard2_ci`, see known issue 5), on the design just before the low-passed fine metric was taken back. No run pinned to two cores finished | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 25.3 minutes, 176.4 CPU-minutes (tests 89.5, simulator builds 34.8, mutants 26.7, formal 13.2, other 8.8, case generation 2.4, lint and elaboration 0.8): 121 tests passed, 2 known failures, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run pinned to two cores finished | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -313,12 +313,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     design review document), the output purge, the drain that flushes
     before the fourth data symbol and the dropout watch of a warm sleep
     have not been through a review of their own.
-20. `.ci/run` spends 166.6 CPU-minutes, above its budget of 150 and below
-    the 200 at which it fails. The largest items are the top-level tests
-    (84 CPU-minutes), the three top-level simulator builds (24), the mutants
-    (25) and the formal checks (10, 3 of them the new sleep proof). A run
-    pinned to two cores was started twice during this release and stopped
-    each time (after 79 and 27 minutes, with 72 and 36 CPU-minutes used) on a
+20. `.ci/run` spends 176.4 CPU-minutes, above its budget of 150 and below
+    the 200 at which it fails (166.6 in a run of the design just before
+    its last change). The largest items are the top-level tests (about 85
+    CPU-minutes), the three top-level simulator builds (24), the mutants (27)
+    and the formal checks (13, 3 of them the new sleep proof). A run pinned
+    to two cores was started twice during this release and stopped each
+    time (after 79 and 27 minutes, with 72 and 36 CPU-minutes used) on a
     machine that other runs loaded to 15 to 38, so the 90-minute aim on two
     cores is not shown.
 21. `make accept` has not been run on this design. The run started on the
