@@ -131,7 +131,7 @@ design. The targets are the customer's requirements.
 | Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | release, CI |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB | earlier |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) on the design at the start of this release (`make accept`, stopped after these trials) | at least 90 % | earlier |
-| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (design, after the CI run) | at least 90 % | earlier, CI |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, release), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | release, earlier |
 | SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.4 and −200 ppm 90.4 ppm RMS (release, known failures, see the known issues) | 2 ppm RMS or less | design, release |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
@@ -144,7 +144,7 @@ design. The targets are the customer's requirements.
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
 | `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, each asleep and tracking again (release) | every sleep completes, no window opened asleep | CI, release |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected | earlier |
-| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 18 symbols in the new guard at 23.61 dB against 23.72 dB (CI); `top_auto_guard_2k` `MODE_CHANGE` 1, `LOCK_LOST` 1, 19 symbols at 23.64 dB against 23.77 dB (release); 8K cases 15 and 9 symbols at 29.50 and 23.47 dB against 29.65 and 23.57 dB, `MODE_CHANGE` not checked (earlier) | recovered without firmware, counted | CI, release, earlier |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 19 symbols in the new guard at 23.62 dB against 23.72 dB (CI); `top_auto_guard_2k` `MODE_CHANGE` 1, `LOCK_LOST` 1, 19 symbols at 23.64 dB against 23.77 dB (release); 8K cases 15 and 9 symbols at 29.50 and 23.47 dB against 29.65 and 23.57 dB, `MODE_CHANGE` not checked (earlier) | recovered without firmware, counted | CI, release, earlier |
 | Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.40 dB at 8 MHz (release), 24.02 and 24.70 dB at 7 and 6 MHz against the model's 23.76 and 24.84 dB (earlier) | every symbol correct under its epoch | release, earlier |
 | Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 dB (map, release) and 23.37 dB (boost, earlier) against 23.07 dB, pilot pattern 23.42 dB against 23.11 dB (release) | every symbol correct under its epoch | release, earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, MER 28.51 dB against 28.70 dB | as the commit rules say | CI |
