@@ -27,7 +27,7 @@ PNR_PIECES := erd_top \
 	u_rsmp u_rsmp.u_farrow u_rsmp.u_hb u_rsmp.u_nco u_rsmp.u_rot \
 	u_sbm
 
-PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(abspath syn/flow_deps.mk) \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK)/flow ERD_NMAX=$(PNR_NMAX)
 PNR_FLOW = $(PNR_FLOW_BASE) ERD_UNIT=$*
 pnr_dir = $(PNR_WORK)/flow/$(1)/asap7/$(2)_$(PNR_NMAX)/base
