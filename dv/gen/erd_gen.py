@@ -178,19 +178,21 @@ class Doppler:
         self.rate = 2 * np.pi * doppler_per_sample * np.cos(angles)
         self.phase = 2 * np.pi * rng.random((taps, self.SINUSOIDS))
 
-    def gains_at(self, time):
+    def gains_at(self, time, taps=slice(None)):
         time = np.atleast_1d(np.asarray(time, dtype=float))
-        phases = self.rate[:, :, None] * time[None, None, :] + self.phase[:, :, None]
-        return self.scale[:, None] * np.exp(1j * phases).sum(axis=1)
+        phases = self.rate[taps, :, None] * time[None, None, :] + self.phase[taps, :, None]
+        return self.scale[taps, None] * np.exp(1j * phases).sum(axis=1)
 
     def apply(self, signal):
+        # One tap at a time, because the whole grid of every tap and sinusoid
+        # takes gigabytes for a long case
         length = len(signal)
         grid = np.arange(0, length + self.GRID, self.GRID)
-        coarse = self.gains_at(grid)
         times = np.arange(length)
         out = np.zeros(length, dtype=complex)
-        for tap in range(coarse.shape[0]):
-            gain = np.interp(times, grid, coarse[tap].real) + 1j * np.interp(times, grid, coarse[tap].imag)
+        for tap in range(len(self.scale)):
+            coarse = self.gains_at(grid, slice(tap, tap + 1))[0]
+            gain = np.interp(times, grid, coarse.real) + 1j * np.interp(times, grid, coarse.imag)
             out[tap:] += gain[tap:] * signal[:length - tap]
         return out
 
