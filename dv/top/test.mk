@@ -1,16 +1,18 @@
 # Top-level tests of erd_top on both builds
 
 TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_slip_cover.sv dv/top/erd_tb_top.sv
+# Bound into erd_trk, so only the full-top builds take it
+TOP_TRACE_SOURCES := dv/top/erd_tb_sco_trace.sv
 TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top
 TOP_RUN := dv/top/run_top.sh
 
 # One simulator per build. A failed build leaves "failed" in its stamp, so every
 # test that needs it reports FAIL instead of stopping make.
-$(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES)
+$(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP_TRACE_SOURCES) $(TOP_TB_INCLUDES)
 	@mkdir -p $(@D)
 	@if $(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) $(TOP_TB_FLAGS) -GNMAX=$(NMAX_$*) -f $(TOP_F) \
-	    $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
+	    $(TOP_TB_SOURCES) $(TOP_TRACE_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
 	then echo ok > $@; else echo failed > $@; fi
 
 $(BUILD)/top/%/stamp: VL_OPT_FAST = $(VL_OPT_TOP)
