@@ -169,16 +169,108 @@ the first batch leave ``SCO_EST`` about 15 ppm off in that case, and most of
 the test window (symbols 60 to 160 of tracking) lies before the first batch
 update at about symbol 141.
 
-The same case at −200 ppm (``top_sco_2k_jakes_m200``) reads 90.4 ppm RMS,
-where the design with stepwise unwrapping read 7.6 ppm RMS on the same
-stimulus. On that stimulus the line still lowers the per-symbol slope error
-from 91 to 57 ppm RMS and the fits more than 100 ppm off from 49 to 22 of
-186, so the result of the loop depends on which few fits drive it. In the
-run with the line the MER falls from about symbol 84 of tracking, a few
-symbols after a flat fade in which even the genie receiver reaches only 2 dB, and stays near
-2 dB while ``SCO_EST`` sits about 86 ppm off. We suspect that a fit across
-that fade, which has no usable slope, moved the loop, because nothing in the
-unit tells such a fit from a good one, but this has not been traced.
+The same case at −200 ppm (``top_sco_2k_jakes_m200``) reads 90.4 ppm RMS
+(89.8 in a rerun on this design), and the cause is the same single-fit
+update, only larger. The run with ``+SCO_TRACE`` shows it, with symbols
+numbered by their tag index (tracking starts at symbol 20 and the window
+covers symbols 80 to 179). The seed puts the loop word 1.1 ppm from the
+truth, and the fit updates keep it within 11.5 ppm up to symbol 83. Symbol
+80 lies in a deep flat fade (genie MER 2.1 dB), around which the path
+gains, and with them the channel's mean delay, change fast. Six fits of
+symbols 74 to 83 read −87 to −161 ppm, well inside the delay-step limit.
+The fit of symbol 83 reads −143 ppm and is taken, and 0.75 of it takes
+``SCO_EST`` from 205.1 ppm to the 300 ppm limit. Symbol 89 is the last
+symbol of the first batch that ends in gear 1, so the fit source stops
+before the five-symbol spacing allows another fit update, and that batch
+is dropped because it saw fit updates. The loop word then stays 100 ppm
+off until the first batch update, every fit of that time reads about
++100 ppm, and the MER stays near 2 dB from symbol 84. The batch update
+comes at window symbol 83, reads 105.8 ppm and halves the error with the
+gear-1 gain. The +200 ppm case
+fails the same way with a milder last fit (+23 ppm at symbol 83, which
+leaves the word 18.4 ppm off). Which fit comes last before the hand-over
+decides the figure, so a change of seed or timing moves it a lot.
+
+A reliability gate on single fits cannot help. On both cases the
+neighbour coherence |Σ P(k)·P*(k − D)| / Σ |P(k)·P(k − D)| of the
+four-apart pairs lies between 0.93 and 0.98 both for the fits that are
+more than 50 ppm off (34 of 186 at −200 ppm, 59 at +200 ppm) and for the
+others, because those pilots are strong and consistent. Only their mean
+delay has moved.
+
+What does help is summing the products per carrier.
+``dv/gen/sco_loop_model.py`` closes a floating-point model of the loop on
+the pilots of a generated case. It applies the timing error that the loop
+leaves to the true channel, so it models the estimator and the loop but not
+the fixed-point datapath, and it has no window shifts and no seed error.
+The loop as built is modelled with one fit per update, the five-symbol
+spacing and the fit source ending at symbol 70, without the batch update
+that follows at about symbol 141. The summed estimator keeps, per
+scattered-pilot carrier, the sum of the four-apart products of every data
+symbol, each rotated to take out the drift of the loop word against a
+reference ratio over the pair (the four loop words of the pair less the
+reference, times N + Ng). In the design the ramp of the window shifts
+would come out in the same rotation. With that drift taken out the sums
+stay valid while the loop moves, so they can keep growing. At every batch
+boundary (71 symbols at F/M = 63/2) the sums are halved and rotated onto
+the loop word of that moment, which becomes the new reference. From the
+gear shift on, every five symbols, each of the four pilot phases is fitted
+on its own with the line unwrap, and the loop takes the reference plus the
+mean slope, less its own word, as the error, with the gear-1 gains. The
+fit drives gear 0 as today.
+
+The reference matters. Sums against the absolute ratio turn by about 1.7
+turns across the band at 200 ppm, and on the quasi-static case the line
+unwrap then lost a turn at a channel notch in one of the four phases,
+which left the loop 15 ppm off. A gate on the coherence of the sums held
+no update on the Jakes cases at ±200 ppm at thresholds up to 0.95.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Loop as built (model), tracking starting at symbols 6, 8, 10, 12, 14
+     - Summed estimator (model), same starts
+   * - ``top_sco_2k_jakes_p200``
+     - 96.31, 56.36, 96.07, 37.61, 13.13 ppm RMS
+     - 0.21, 0.26, 0.30, 0.36, 0.39 ppm RMS
+   * - ``top_sco_2k_jakes_m200``
+     - 3.53, 5.70, 95.90, 3.31, 94.48 ppm RMS
+     - 1.68, 1.63, 1.58, 1.51, 1.45 ppm RMS
+   * - ``acc_sco_2k_jakes_p50``
+     - 90.98, 48.28, 54.52, 27.31, 108.10 ppm RMS
+     - 0.52, 0.56, 0.56, 0.56, 0.56 ppm RMS
+   * - ``acc_sco_2k_jakes_m50``
+     - 12.27, 9.46, 6.53, 77.35, 5.36 ppm RMS
+     - 6.22, 8.45, 7.91, 8.99, 8.25 ppm RMS
+   * - ``acc_sco_2k_jakes_p10``
+     - 18.38, 34.02, 21.09, 4.41, 43.76 ppm RMS
+     - 1.22, 1.22, 1.26, 1.28, 1.29 ppm RMS
+   * - ``top_sco_2k_static_m200``
+     - 0.62, 0.29, 0.36, 0.30, 0.73 ppm RMS
+     - 0.03, 0.03, 0.03, 0.03, 0.02 ppm RMS
+
+The window is symbols 60 to 160 of tracking, as in the tests, and each
+case has its own channel. The summed estimator is not enough on every
+channel. At −50 ppm the loop word runs up to 25 ppm off around tracking
+symbol 65, and over 64-symbol windows the slope of the summed products has
+4.4 ppm RMS on that channel against 1.1 ppm at −200 ppm. Using the loop
+word of the previous interval for the drift (a one-symbol error in where an
+update lands) changes the figures by at most 0.12 ppm, except at −50 ppm
+(up to 1.3 ppm).
+
+The summed products need a line fit per phase. The differential form, the
+angle of Σ A(k + D)·A*(k) over the summed products A, weights each carrier
+by its power twice. Over 64-symbol windows (``dv/gen/sco_pair_noise.py``)
+it has 10.7 ppm RMS at −200 ppm and 28.6 ppm RMS at +200 ppm, where the
+line fit of the same sums has 1.1 and 2.5 ppm RMS.
+
+The summed estimator is not built. It needs a per-carrier accumulator of
+the four pilot phases in an ``erd_ram_1r1w`` (4 × 576 words in the full
+build), a rotation of every product, a read-out pass with a CORDIC and a
+fit per phase, and a new hand-over from the fit to the sums. That changes
+the meaning of F and M and the reference model of the ``erd_trk``
+testbench.
 
 ``erd_trk_fit`` forms the denominator n·Σx² − (Σx)² and inverts it by
 the shared sequential Newton–Raphson reciprocal ``erd_recip`` (4 steps), so

@@ -272,9 +272,10 @@ gives the case that showed the need, the change and the tests that cover it.
        whose slope is the angle of Σ P(k)·P*(k − D), in a second pass over
        an angle buffer in each pair unit. The case now reads 16.4 ppm RMS,
        still above 2 ppm because the channel's own mean delay moves between
-       symbols four apart. The −200 ppm case reads 90.4 ppm RMS after a flat
-       fade (7.6 ppm RMS with stepwise unwrapping), not yet traced (known
-       issues)
+       symbols four apart. The −200 ppm case reads 90.4 ppm RMS, because
+       the last fit update before the hand-over to the batch estimate came
+       from a pair next to a flat fade and put the loop word at its 300 ppm
+       limit (known issues)
      - ``trk_fit``, ``trk_wrap``, ``trk_sco_corners``, ``trk_sco_switch``
        and ``trk_track`` (models with the same unwrap rule),
        ``top_sco_2k_jakes_p200`` and ``top_sco_2k_jakes_m200`` (known

@@ -84,6 +84,7 @@ def main():
     for window in (8, 16, 32, 64):
         mean_slope = []
         summed_slope = []
+        differential = []
         for start in range(order[0], order[-1] - window + 2, 4):
             members = range(start, start + window)
             mean_slope.append(np.mean([line[s - order[0]] for s in members]))
@@ -94,8 +95,12 @@ def main():
                     sums[s % 4] = [x, np.zeros(len(product), complex)]
                 sums[s % 4][1] += product
             summed_slope.append(np.mean([line_slope(x, total, spacing) for x, total in sums.values()]) * to_ppm)
-        print("window %2d symbols, ppm RMS: mean of slopes %.2f, slope of summed products %.2f" % (
-            window, np.sqrt(np.mean(np.square(mean_slope))), np.sqrt(np.mean(np.square(summed_slope)))))
+            neighbours = sum(np.sum(total[1:] * np.conj(total[:-1])) for x, total in sums.values())
+            differential.append(np.angle(neighbours) / spacing * to_ppm)
+        print("window %2d symbols, ppm RMS: mean of slopes %.2f, slope of summed products %.2f, "
+              "differential form %.2f" % (window, np.sqrt(np.mean(np.square(mean_slope))),
+                                          np.sqrt(np.mean(np.square(summed_slope))),
+                                          np.sqrt(np.mean(np.square(differential)))))
 
 
 if __name__ == "__main__":

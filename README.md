@@ -186,18 +186,28 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 1. The SCO target in Jakes fading is missed. `top_sco_2k_jakes_p200` and
    `_m200` (accept, known failures, 2K GI 1/4, 25 dB, 5.2 µs exponential
    profile at fmTU = 0.015, F/M = 63/2, reset gains) read 16.4 and 90.4 ppm RMS.
-   Two causes were found. The pair units unwrapped their phases step by
-   step along the carriers and lost whole turns at deep fades (114.8 ppm
-   RMS at +200 ppm before), which the line unwrap of DC-6 removes. The
-   rest comes from the channel itself, whose mean delay moves between
-   symbols four apart and reads as 60 to 70 ppm RMS of apparent SCO in
-   each four-apart fit (`dv/gen/sco_pair_noise.py` on the generated
-   pilots). Summing the products of a batch per carrier before one fit gave
-   2.5 ppm in that analysis and is not built. The −200 ppm case loses the
-   loop after a flat fade near symbol 80, where it read 7.6 ppm RMS with
-   stepwise unwrapping, and the cause has not been traced. The `acc_sco_*`
-   sweep has not been run on this design, and a Jakes case generates with
-   about 10 GB of memory.
+   The pair units once unwrapped their phases step by step along the
+   carriers and lost whole turns at deep fades (114.8 ppm RMS at +200 ppm
+   before), which the line unwrap of DC-6 removes. What is left comes from
+   the channel itself, whose mean delay moves between symbols four apart
+   and reads as 60 to 70 ppm RMS of apparent SCO in each four-apart fit
+   (`dv/gen/sco_pair_noise.py` on the generated pilots). The fit-driven
+   loop takes one such fit per update, and the last fit update before the
+   hand-over to the batch estimate stays in the loop word until the first
+   batch update, about 70 symbols later. At −200 ppm that fit came from a
+   pair next to a deep flat fade, read −143 ppm and moved the word 95 ppm
+   to the 300 ppm limit, where it stayed until the batch update at window
+   symbol 83 (traced with `+SCO_TRACE`, see the architecture document). At
+   +200 ppm the last fit left the word 18.4 ppm off. A coherence gate on
+   single fits cannot tell those fits apart. A closed-loop model
+   (`dv/gen/sco_loop_model.py`) of an estimator that sums the products per
+   carrier, with the loop's own drift rotated out, reads 1.45 to 1.68 ppm
+   RMS at −200 ppm and 0.21 to 0.39 ppm RMS at +200 ppm, where the same
+   model of the loop as built reads 3 to 96 ppm depending on where tracking
+   starts. On the −50 ppm Jakes case of the sweep the same estimator still
+   reads 6.2 to 9.0 ppm RMS, so it is not enough on every channel. It is
+   not built. A rerun on this design read 89.8 and 16.3 ppm RMS. The
+   `acc_sco_*` sweep has not been run on this design.
 2. The acquisition SCO seed leaves the loop within about 2 ppm when
    tracking starts, so at 200 ppm the window no longer drifts far enough to
    slip. The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`,
