@@ -179,10 +179,10 @@ truth, and the fit updates keep it within 11.5 ppm up to symbol 83. Symbol
 gains, and with them the channel's mean delay, change fast. Six fits of
 symbols 74 to 83 read −87 to −161 ppm, well inside the delay-step limit.
 The fit of symbol 83 reads −143 ppm and is taken, and 0.75 of it takes
-``SCO_EST`` from 205.1 ppm to the 300 ppm limit. Symbol 89 is the last
-symbol of the first batch that ends in gear 1, so the fit source stops
-before the five-symbol spacing allows another fit update, and that batch
-is dropped because it saw fit updates. The loop word then stays 100 ppm
+``SCO_EST`` from 205.1 ppm to the 300 ppm limit. Symbol 89 is the first
+that the five-symbol spacing allows after that, but it is the last symbol
+of the first batch that ends in gear 1, so its fit is not used and the fit
+source stops there. That batch is dropped because it saw fit updates. The loop word then stays 100 ppm
 off until the first batch update, every fit of that time reads about
 +100 ppm, and the MER stays near 2 dB from symbol 84. The batch update
 comes at window symbol 83, reads 105.8 ppm and halves the error with the
