@@ -322,11 +322,19 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - DR-05
      - Passes
    * - ``top_sco_start_2k_p200``, ``_m200`` (accept)
-     - Cold start in 2K GI 1/32 at +200 and -200 ppm, 25 dB AWGN, F = 8, M = 2, SCO gains 3/4
-       and 1/16. Every output symbol must match its transmitted symbol, the first must carry
-       GAP, and the MER over all of them from the first must be within 1 dB of the genie. Each
-       of the first eight output symbols is also checked on its own.
+     - Cold start in 2K GI 1/32 at +200 and -200 ppm, 25 dB AWGN, with the reset loop settings
+       (F = 1, M = 30, SCO gains 3/4 and 1/16 in gear 0) and the seed on. Every output symbol
+       must match its transmitted symbol, the first must carry GAP, and the MER over all of them
+       from the first must be within 1 dB of the genie. Each of the first eight output symbols
+       is also checked on its own. The seed and the word at the start of tracking are reported.
      - Output after a cold start, SCO seed
+     - Passes
+   * - ``top_sco_start_static_2k_p200``, ``_m200`` (accept), ``top_sco_start_static_2k_ci``
+     - The same checks in 2K GI 1/4 through the quasi-static 5.2 us exponential channel, 84
+       symbols. The CSI of every output symbol must also follow the model across the carriers
+       (correlation 0.95 or more, best at no shift), as in every multipath case. The CI case
+       runs -200 ppm on a channel of its own draw with 40 symbols.
+     - SCO seed in a frequency-selective channel
      - Passes
    * - ``acc_sco_start_8k_p200``, ``_m200`` (accept)
      - The same checks on the full build in 8K GI 1/4 (2.05 samples of drift per symbol), 36
@@ -599,6 +607,24 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        the other symbols is not judged.
      - Window following a delay step
      - See results
+   * - ``top_delay_step_small_2k``, ``top_delay_step_small_late_2k`` (accept)
+     - The channel delay steps by 4 samples, under the hold limit of 6.76 samples, in a 2K GI 1/32
+       stream at 25 dB with the receiver clock 100 ppm fast, the reset loop settings and the seed
+       on. The step comes after 30 symbols, about 7 symbol periods into tracking, and in the
+       accept case after 34, about 11 periods in. Both cases share their seed, so only the
+       step moves. SCO_EST is read once per symbol period from the start of tracking to the end
+       of the stream, and every read must lie within 2 ppm of the true ratio, at least 4 of them
+       before the step and 16 after it. Slips must follow the step, DELAY_EST must end within
+       1.5 samples of 0, and neither DRIFT nor LOCK_LOST may count. Every output symbol must
+       match its transmitted symbol and none may fall more than 3 dB below the model. The MER
+       on each side of the step must be within 1 dB of the model. The three symbols before the
+       step and the three from it are only reported, because their channel estimates mix pilots
+       from both sides of the step, as the model's do (-9 dB and below on four of them).
+     - A delay step below the hold limit, slips kept out of the SCO error
+     - Known failures. After 30 symbols SCO_EST steps to the -300 ppm bound 5 periods after the
+       step and 15 symbols fall more than 3 dB below the model (down to -4.2 dB). After 34
+       symbols SCO_EST stays within 0.52 ppm, but 4 symbols fall 3.2 to 4.7 dB below the model
+       and the MER after the step is 1.33 dB below it
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
        INT_FAIL must count twice within 40 symbol periods, with its status bit set, while LOCK
@@ -656,8 +682,11 @@ case. A case is only generated when a CI test uses it.
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode, with ``MODE_CHANGE``
      - ``top_auto_guard_early_2k``
-   * - Drift past the guard, a channel delay step, a failed integer search
-     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_int_fail_2k``
+   * - Drift past the guard, channel delay steps above and below the hold limit, a failed
+       integer search
+     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k``, ``top_int_fail_2k``
+   * - Cold start at 200 ppm in a quasi-static multipath channel
+     - ``top_sco_start_static_2k_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
      - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
    * - Restart commit and park in the boundary clock
@@ -684,6 +713,8 @@ from that test, and CI checks the function with a shorter case:
      - ``top_slip_200ppm_ci``
    * - ``big_cold_8k``
      - ``big_cold_8k_ci``
+   * - ``top_sco_start_static_2k_p200``, ``_m200``
+     - ``top_sco_start_static_2k_ci``
    * - ``top_acq_4k_guard0`` to ``guard2`` (100 trials)
      - ``top_acq_4k_guard0_ci`` to ``guard2_ci`` (20 trials)
    * - ``top_first_symbols_2k``
@@ -992,7 +1023,8 @@ Corner cases
    * - A wake with drift beyond the guard
      - ``top_wake_drift_2k``
    * - A timing step past half the guard while tracking, and a channel delay step within it
-     - ``top_drift_2k``, ``top_delay_step_2k``
+     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k`` (below the hold
+       limit)
    * - An integer search that fails its reliability test
      - ``top_int_fail_2k``
 

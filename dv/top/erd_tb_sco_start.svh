@@ -1,5 +1,27 @@
 // Cold start at a large sampling clock offset, every output symbol checked
 
+bit seed_watch_stop;
+real seed_ppm;
+
+function automatic real true_ratio_ppm();
+  return (1.0 / (1.0 + stimulus.param["sco_ppm"] * 1e-6) - 1.0) * 1e6;
+endfunction
+
+// The first nonzero SCO_EST of the acquisition is the seed from the integer windows. The
+// refinement comes only after the two pilot-phase windows, so 16 reads a period catch the seed.
+task automatic watch_seed();
+  logic [31:0] data;
+  seed_ppm = 0.0;
+  while (!seed_watch_stop) begin
+    cycles(symbol_cycles() / 16);
+    read_register(REG_SCO_EST, data);
+    if (data != 0) begin
+      seed_ppm = real'($signed(data)) / 1073.741824;
+      break;
+    end
+  end
+endtask
+
 task automatic test_sco_start();
   int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
   int first_symbols = plusarg_int("FIRST_SYMBOLS", 8);
@@ -17,10 +39,22 @@ task automatic test_sco_start();
   firmware.commit();
   firmware.enable();
   start_stream();
+  fork
+    watch_seed();
+  join_none
   wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
   expect_that(reached, "tracking never reached");
   if (!reached) return;
   track_cycle = cycle;
+  seed_watch_stop = 1;
+  read_register(REG_SCO_EST, data);
+  if (seed_ppm == 0.0) figures.push_back("no SCO seed seen before tracking");
+  else
+    figures.push_back($sformatf(
+                      "SCO_EST %.2f ppm from the true ratio when the seed is loaded, %.2f ppm when tracking starts",
+                      seed_ppm - true_ratio_ppm(),
+                      real'($signed(data)) / 1073.741824 - true_ratio_ppm()
+                      ));
 
   // Run to the end of the stimulus, the last symbols through pass 2
   while (driver.running) @(posedge clk);

@@ -145,6 +145,176 @@
     figures.push_back(scoreboard.mer_summary());
   endtask
 
+  // A channel delay step below the hold limit while tracking. The fit reads such a step as
+  // drift, so SCO_EST is read once per symbol period and held to the SCO target of the truth
+  // across the step and the slips that follow it.
+  task automatic test_delay_step_sco();
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    real limit = plusarg_real("SCO_LIMIT_PPM", 2.0);
+    int settle = plusarg_int("SETTLE_SYMBOLS", 4);
+    int step_index = stimulus.segment_first[1];
+    int unsigned step_line = stimulus.segment_sample[1];
+    real truth = (1.0 / (1.0 + stimulus.param["sco_ppm"] * 1e-6) - 1.0) * 1e6;
+    real period = real'(symbol_samples());
+    int unsigned read_lines[$];
+    real read_errors[$];
+    real worst_before = 0;
+    real worst_after = 0;
+    real worst_at_slip = 0;
+    int worst_read = -1;
+    int before_reads = 0;
+    int after_reads = 0;
+    int drifts;
+    int losses;
+    int slips;
+    int count;
+    int poor = 0;
+    real mer;
+    real genie_mer;
+    real signal_sum = 0;
+    real error_sum = 0;
+    real genie_sum = 0;
+    real delay_end;
+    string summary;
+    bit reached;
+    logic [31:0] data;
+
+    scoreboard.csi_skip_first = step_index - 3;
+    scoreboard.csi_skip_last = step_index + 2;
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+    fork
+      poll_slips();
+    join_none
+    wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
+    expect_that(reached, "tracking never reached");
+    if (!reached) return;
+    cycles(settle * symbol_cycles());
+
+    // SCO_EST once per symbol period
+    while (driver.running) begin
+      read_register(REG_SCO_EST, data);
+      read_lines.push_back(driver.sent);
+      read_errors.push_back(real'($signed(data)) / (2.0 ** 30) * 1e6 - truth);
+      if ($test$plusargs("SCO_TRACE"))
+        tb_note($sformatf("input line %0d: SCO_EST %.3f ppm from the truth", driver.sent,
+                          read_errors[$]));
+      cycles(symbol_cycles());
+    end
+    cycles(4 * symbol_cycles());
+    pollers_stop = 1;
+    read_count(4, drifts);
+    read_count(1, losses);
+    read_count(8, slips);
+    read_register(REG_DELAY_EST, data);
+    delay_end = real'($signed(data[15:0])) / 256.0;
+
+    // Loop word before and after the step
+    foreach (read_errors[i]) begin
+      real size = read_errors[i] < 0 ? -read_errors[i] : read_errors[i];
+      if (read_lines[i] < step_line) begin
+        before_reads++;
+        if (size > worst_before) worst_before = size;
+      end else begin
+        after_reads++;
+        if (size > worst_after) begin
+          worst_after = size;
+          worst_read  = i;
+        end
+      end
+    end
+    figures.push_back($sformatf(
+                      "SCO_EST from the true %.2f ppm: at most %.2f ppm over %0d periods before the step, %.2f ppm over %0d after it (%.1f periods after the step)",
+                      truth,
+                      worst_before,
+                      before_reads,
+                      worst_after,
+                      after_reads,
+                      worst_read < 0 ? -1.0 : real'(read_lines[worst_read] - step_line) / period
+                      ));
+    expect_that(before_reads >= 4, $sformatf(
+                "%0d SCO_EST reads in tracking before the step, at least 4 needed", before_reads));
+    expect_that(worst_before <= limit, $sformatf(
+                "SCO_EST %.2f ppm from the truth before the step, limit %.1f", worst_before, limit));
+    expect_that(after_reads >= 16, $sformatf(
+                "%0d SCO_EST reads after the step, at least 16 needed", after_reads));
+    expect_that(worst_after <= limit, $sformatf(
+                "SCO_EST %.2f ppm from the truth %.1f symbol periods after a delay step below the hold limit, limit %.1f",
+                worst_after,
+                worst_read < 0 ? -1.0 : real'(read_lines[worst_read] - step_line) / period,
+                limit
+                ));
+
+    // Slips that the delay estimate commands after the step
+    foreach (slip_lines[n]) begin
+      real worst = 0;
+      foreach (read_errors[i]) begin
+        real size = read_errors[i] < 0 ? -read_errors[i] : read_errors[i];
+        if (read_lines[i] >= slip_lines[n] && read_lines[i] < slip_lines[n] + 4 * symbol_samples() &&
+            size > worst)
+          worst = size;
+      end
+      if (worst > worst_at_slip) worst_at_slip = worst;
+      tb_note($sformatf(
+              "slip seen at input line %0d, %.1f periods after the step: SCO_EST up to %.2f ppm from the truth in the next four periods",
+              slip_lines[n],
+              (real'(slip_lines[n]) - real'(step_line)) / period,
+              worst
+              ));
+    end
+    figures.push_back($sformatf(
+                      "SLIP %0d, SCO_EST up to %.2f ppm from the truth within four periods of a slip, DELAY_EST %.2f samples at the end, DRIFT %0d, LOCK_LOST %0d",
+                      slips,
+                      worst_at_slip,
+                      delay_end,
+                      drifts,
+                      losses
+                      ));
+    expect_that(slips > 0, "no slip after a delay step");
+    expect_that(delay_end <= 1.5 && delay_end >= -1.5, $sformatf(
+                "DELAY_EST %.2f samples at the end, the window did not follow", delay_end));
+    expect_that(drifts == 0, $sformatf("DRIFT %0d after a delay step inside the guard", drifts));
+    expect_that(losses == 0, $sformatf("LOCK_LOST %0d after a delay step", losses));
+
+    // Every symbol out carries its own data. The channel estimates of the three symbols before
+    // the step and the three from it mix pilots of both channels, as the model's do, so those
+    // six are only reported.
+    expect_that(scoreboard.unmatched == 0, $sformatf(
+                "%0d output symbols match no transmitted symbol", scoreboard.unmatched));
+    foreach (scoreboard.results[i]) begin
+      erd_result result = scoreboard.results[i];
+      if (result.tx_index >= step_index - 3 && result.tx_index <= step_index + 2) begin
+        signal_sum += result.signal;
+        error_sum += result.error;
+        genie_sum += result.genie_error;
+        tb_note($sformatf("sent symbol %0d next to the step: MER %.2f dB, model %.2f dB",
+                          result.tx_index, result.mer, result.genie_mer));
+        continue;
+      end
+      if (result.mer < result.genie_mer - 3.0) begin
+        poor++;
+        tb_error($sformatf("sent symbol %0d: MER %.2f dB, model %.2f dB", result.tx_index,
+                           result.mer, result.genie_mer));
+      end
+    end
+    expect_that(poor == 0, $sformatf("%0d symbols more than 3 dB below the model", poor));
+    summary = mer_side(step_index, 0, mer, genie_mer, count);
+    figures.push_back({"before the step: ", summary});
+    expect_that(count >= 4 && mer >= genie_mer - margin, {"before the step: ", summary});
+    summary = mer_side(step_index, 1, mer, genie_mer, count);
+    figures.push_back({"after the step: ", summary});
+    expect_that(count >= 8 && mer >= genie_mer - margin, {"after the step: ", summary});
+    figures.push_back($sformatf(
+                      "the six symbols whose estimates span the step (not judged): MER %.2f dB, model %.2f dB",
+                      error_sum > 0 ? db(signal_sum / error_sum) : 0.0,
+                      genie_sum > 0 ? db(signal_sum / genie_sum) : 0.0
+                      ));
+    figures.push_back(scoreboard.mer_summary());
+  endtask
+
   // The transmitter's timing steps later by more than the guard while tracking, at the first
   // symbol of the case's second segment. The symbols between the step and the event see the
   // previous symbol in their window, so only those before and after are judged.

@@ -164,6 +164,7 @@ module erd_tb_top
       "commit_nogap": test_commit_nogap();
       "drift": test_drift();
       "delay_step": test_delay_step();
+      "delay_step_sco": test_delay_step_sco();
       "int_fail": test_int_fail();
       default: finish_test({"unknown test ", test_name});
     endcase

@@ -80,6 +80,15 @@ $(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_2k_$(ppm),sco_2k_awg
 $(foreach ppm,p200 m200,$(eval $(call accept_test,top_sco_start_2k_$(ppm),2k,sco_start_2k_$(ppm),\
   +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=3600)))
 
+# The same cold start in the quasi-static 5.2 us exponential channel at GI 1/4. The seed
+# follows the power-weighted centres of the sub-bands there, so it starts further off.
+$(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_static_2k_$(ppm),sco_2k_static,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=84)))
+$(foreach ppm,p200 m200,$(eval $(call accept_test,top_sco_start_static_2k_$(ppm),2k,sco_start_static_2k_$(ppm),\
+  +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=4200)))
+$(eval $(call gen_variant,sco_start_static_2k_ci,sco_2k_static,--set sco_ppm=-200 --set symbols=40))
+$(eval $(call top_test,top_sco_start_static_2k_ci,2k,sco_start_static_2k_ci,+TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=2200))
+
 # Output backpressure, stall and drop
 $(eval $(call accept_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_stall_drop,2k,traffic_2k_64qam,+STALL_AT_SYMBOL=3 +STALL_SYMBOLS=4 +MAX_KCYCLES=3500))
@@ -269,6 +278,11 @@ $(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park
 # follows, and integer searches against a carrier map the transmitter does not use
 $(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3100))
 $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=2900))
+# A 4-sample delay step, under the hold limit, about 7 and 11 symbol periods into tracking, with
+# SCO_EST read from the start of tracking
+DELAY_STEP_SCO_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=2900
+$(eval $(call top_test,top_delay_step_small_2k,2k,delay_step_small_2k,$(DELAY_STEP_SCO_RUN)))
+$(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_2k,$(DELAY_STEP_SCO_RUN)))
 $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +MAX_KCYCLES=3000))
 
 # Output group forced off by a sink that stops during the drain, then a wake with the sink

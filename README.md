@@ -128,6 +128,7 @@ design. The targets are the customer's requirements.
 | Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 32 symbols, `big_cold_8k` accept) | 4K 23.64 dB against 23.67 dB, 8K (32 symbols) 23.49 dB against 23.57 dB; 8K full case 23.61 dB against 23.66 dB (earlier) | within 1 dB | CI, 8K full case earlier |
 | Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.52 dB, reference 28.70 dB | within 1 dB | earlier |
 | Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, refined on the pilot-phase pair to 1.6 and 0.7 ppm | no unmatched symbol, within 1 dB | release |
+| Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_p200`, `_m200`, accept; `top_sco_start_static_2k_ci`, −200 ppm on another channel draw, 40 symbols) | none unmatched, the first out is sent symbol 23, MER 14.46 and 12.40 dB against the genie's 14.67 and 11.07 dB, each of the first eight within 0.15 and 0.03 dB, CSI correlation 0.9969 and 0.9949 at worst. SCO seed 12.6 and 26.6 ppm off, 2.8 and 2.4 ppm off when tracking starts. CI case 14.09 dB against 7.85 dB, first eight within 0.86 dB, seed 12.6 ppm off and 0.2 ppm at tracking | no unmatched symbol, within 1 dB | design |
 | Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | release, CI |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB | earlier |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) on the design at the start of this release (`make accept`, stopped after these trials) | at least 90 % | earlier |
@@ -135,6 +136,7 @@ design. The targets are the customer's requirements.
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, release), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | release, earlier |
 | SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.4 and −200 ppm 90.4 ppm RMS (release, known failures, see the known issues) | 2 ppm RMS or less | design, release |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
+| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, +100 ppm, about 7 symbol periods into tracking (`top_delay_step_small_2k`) and 11 periods in (`top_delay_step_small_late_2k`, accept), known failures | 7 periods in: `SCO_EST` at the −300 ppm bound (200.01 ppm from the truth) 5 periods after the step and still 3.65 ppm off 23 periods later, 15 symbols more than 3 dB below the model, down to −4.2 dB, 3 slips, no `DRIFT` or `LOCK_LOST`. 11 periods in: `SCO_EST` within 0.52 ppm, 4 symbols 3.2 to 4.7 dB below the model, 22.39 dB against 23.72 dB after the step | `SCO_EST` within 2 ppm of the truth, every symbol correct | design |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
 | Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` twice in 17.3 symbol periods, 3.00 apart, no lock, nothing output; after the map commit `INT_EST` 3 (3.30 carriers sent) and 23.44 dB against 23.53 dB | nothing output, recovered after the right map | CI |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, release); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
@@ -213,8 +215,15 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 4. The SCO seed follows the power-weighted centres of the sub-bands, so in
    frequency-selective channels the integer-window seed was 19 to 27 ppm off
    in the unit cases, and the refinement on the pilot-phase pair 0.8 ppm in
-   the one case run. No top-level cold start in a fading channel at 200 ppm
-   has been run.
+   the one case run. At the top level in the quasi-static 5.2 µs channel at
+   ±200 ppm (`top_sco_start_static_2k_*`) the seed was 12.6 and 26.6 ppm off
+   and the word 2.8 and 2.4 ppm off when tracking started, and every output
+   symbol passed. In that channel the genie's own MER falls to −2.4 dB on
+   single symbols (a deep fade on its pilot estimate), which raises the
+   design's aggregate above the genie's, so there the aggregate check is
+   weaker than the check of each of the first eight. Later symbols were up
+   to 1.9 dB below the genie one by one, which no check covers. No Jakes
+   cold start has been run.
 5. Fine timing at 200 ppm: in the correlator's unit test at +200 ppm in 8K
    GI 1/4 (`cpc_8k_g4_p200`, known failure) the fine timing is 8 samples
    off where 6.1 is allowed, because the full-band timing metric is weak at
@@ -231,8 +240,20 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    in the release before.
 6. A channel delay step below the hold limit of 4·(N + Ng)·800·10⁻⁶
    samples (6.7 samples in 2K GI 1/32, 32.8 in 8K GI 1/4) still enters the
-   SCO loop as drift, and no test covers one. A step within the first four
-   symbols of an SCO batch also drops that batch.
+   SCO loop as drift. A 4-sample step about 7 symbol periods into tracking
+   (`top_delay_step_small_2k`, known failure), which a four-apart fit reads
+   as about 470 ppm, drives `SCO_EST` to the −300 ppm bound and spoils 15
+   symbols. The same step 4 periods later (`top_delay_step_small_late_2k`,
+   known failure) leaves `SCO_EST` within 0.52 ppm, but 4 symbols still fall
+   more than 3 dB below the model. The loop word changed once every six
+   symbol periods in both runs, so whether the step reaches it seems to
+   depend on where the step falls in that cadence. The cause has not been
+   traced further. A run of that case
+   with the `delay_step` sequence, which logs `CFO_EST` once per symbol,
+   showed `CFO_EST` falling from 0.200 to 0.155 carriers after the step and
+   recovering over about 15 symbols, so the step reaches the CFO loop as
+   well. A step within the first four symbols of an SCO batch also drops
+   that batch.
 7. After `DRIFT` the warm verify searches ±Ng/2 around the predicted
    boundary, where the peak no longer is, so both verifications fail and
    the branch recovers by a cold start (28.9 symbol periods to the first
