@@ -614,7 +614,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        accept case after 34, about 11 periods in. Both cases share their seed, so only the
        step moves. SCO_EST is read once per symbol period from the start of tracking to the end
        of the stream, and every read must lie within 2 ppm of the true ratio, at least 4 of them
-       before the step and 16 after it. Slips must follow the step, DELAY_EST must end within
+       before the step and 16 after it. CFO_EST is read with it, and its largest distance from
+       the true offset on each side of the step is reported but not judged. Slips must follow the step, DELAY_EST must end within
        1.5 samples of 0, and neither DRIFT nor LOCK_LOST may count. Every output symbol must
        match its transmitted symbol and none may fall more than 3 dB below the model. The MER
        on each side of the step must be within 1 dB of the model. The three symbols before the
@@ -624,7 +625,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Known failures. After 30 symbols SCO_EST steps to the -300 ppm bound 5 periods after the
        step and 15 symbols fall more than 3 dB below the model (down to -4.2 dB). After 34
        symbols SCO_EST stays within 0.52 ppm, but 4 symbols fall 3.2 to 4.7 dB below the model
-       and the MER after the step is 1.33 dB below it
+       and the MER after the step is 1.33 dB below it. In both, CFO_EST moves about 0.044
+       carriers from the truth after the step
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
        INT_FAIL must count twice within 40 symbol periods, with its status bit set, while LOCK

@@ -158,6 +158,9 @@
     real period = real'(symbol_samples());
     int unsigned read_lines[$];
     real read_errors[$];
+    real cfo_errors[$];
+    real cfo_worst_before = 0;
+    real cfo_worst_after = 0;
     real worst_before = 0;
     real worst_after = 0;
     real worst_at_slip = 0;
@@ -194,14 +197,21 @@
     if (!reached) return;
     cycles(settle * symbol_cycles());
 
-    // SCO_EST once per symbol period
+    // SCO_EST and CFO_EST once per symbol period
     while (driver.running) begin
       read_register(REG_SCO_EST, data);
       read_lines.push_back(driver.sent);
       read_errors.push_back(real'($signed(data)) / (2.0 ** 30) * 1e6 - truth);
+      read_register(REG_CFO_EST, data);
+      cfo_errors.push_back(real'($signed(data)) / (2.0 ** 32) * stimulus.param["fft_size"] -
+                           stimulus.param["cfo_carriers"]);
       if ($test$plusargs("SCO_TRACE"))
-        tb_note($sformatf("input line %0d: SCO_EST %.3f ppm from the truth", driver.sent,
-                          read_errors[$]));
+        tb_note($sformatf(
+                "input line %0d: SCO_EST %.3f ppm, CFO_EST %.4f carriers from the truth",
+                read_lines[$],
+                read_errors[$],
+                cfo_errors[$]
+                ));
       cycles(symbol_cycles());
     end
     cycles(4 * symbol_cycles());
@@ -212,13 +222,16 @@
     read_register(REG_DELAY_EST, data);
     delay_end = real'($signed(data[15:0])) / 256.0;
 
-    // Loop word before and after the step
+    // Loop words before and after the step
     foreach (read_errors[i]) begin
       real size = read_errors[i] < 0 ? -read_errors[i] : read_errors[i];
+      real cfo_size = cfo_errors[i] < 0 ? -cfo_errors[i] : cfo_errors[i];
       if (read_lines[i] < step_line) begin
         before_reads++;
         if (size > worst_before) worst_before = size;
+        if (cfo_size > cfo_worst_before) cfo_worst_before = cfo_size;
       end else begin
+        if (cfo_size > cfo_worst_after) cfo_worst_after = cfo_size;
         after_reads++;
         if (size > worst_after) begin
           worst_after = size;
@@ -234,6 +247,12 @@
                       worst_after,
                       after_reads,
                       worst_read < 0 ? -1.0 : real'(read_lines[worst_read] - step_line) / period
+                      ));
+    figures.push_back($sformatf(
+                      "CFO_EST from the true %.3f carriers: at most %.4f carriers before the step, %.4f after it (not judged)",
+                      stimulus.param["cfo_carriers"],
+                      cfo_worst_before,
+                      cfo_worst_after
                       ));
     expect_that(before_reads >= 4, $sformatf(
                 "%0d SCO_EST reads in tracking before the step, at least 4 needed", before_reads));

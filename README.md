@@ -136,7 +136,7 @@ design. The targets are the customer's requirements.
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, release), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | release, earlier |
 | SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.4 and −200 ppm 90.4 ppm RMS (release, known failures, see the known issues) | 2 ppm RMS or less | design, release |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
-| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, +100 ppm, about 7 symbol periods into tracking (`top_delay_step_small_2k`) and 11 periods in (`top_delay_step_small_late_2k`, accept), known failures | 7 periods in: `SCO_EST` at the −300 ppm bound (200.01 ppm from the truth) 5 periods after the step and still 3.65 ppm off 23 periods later, 15 symbols more than 3 dB below the model, down to −4.2 dB, 3 slips, no `DRIFT` or `LOCK_LOST`. 11 periods in: `SCO_EST` within 0.52 ppm, 4 symbols 3.2 to 4.7 dB below the model, 22.39 dB against 23.72 dB after the step | `SCO_EST` within 2 ppm of the truth, every symbol correct | design |
+| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, +100 ppm, about 7 symbol periods into tracking (`top_delay_step_small_2k`) and 11 periods in (`top_delay_step_small_late_2k`, accept), known failures | 7 periods in: `SCO_EST` at the −300 ppm bound (200.01 ppm from the truth) 5 periods after the step and still 3.65 ppm off 23 periods later, 15 symbols more than 3 dB below the model, down to −4.2 dB, 3 slips, no `DRIFT` or `LOCK_LOST`. 11 periods in: `SCO_EST` within 0.52 ppm, 4 symbols 3.2 to 4.7 dB below the model, 22.39 dB against 23.72 dB after the step. `CFO_EST` up to 0.044 and 0.045 carriers off after the step, 0.0001 before | `SCO_EST` within 2 ppm of the truth, every symbol correct | design |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
 | Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` twice in 17.3 symbol periods, 3.00 apart, no lock, nothing output; after the map commit `INT_EST` 3 (3.30 carriers sent) and 23.44 dB against 23.53 dB | nothing output, recovered after the right map | CI |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, release); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
@@ -219,11 +219,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    ±200 ppm (`top_sco_start_static_2k_*`) the seed was 12.6 and 26.6 ppm off
    and the word 2.8 and 2.4 ppm off when tracking started, and every output
    symbol passed. In that channel the genie's own MER falls to −2.4 dB on
-   single symbols (a deep fade on its pilot estimate), which raises the
-   design's aggregate above the genie's, so there the aggregate check is
-   weaker than the check of each of the first eight. Later symbols were up
-   to 1.9 dB below the genie one by one, which no check covers. No Jakes
-   cold start has been run.
+   single symbols, apparently where its pilot estimate sits in a deep fade.
+   That can put the design's aggregate above the genie's (14.09 against
+   7.85 dB in the CI case), so there the aggregate check is weaker than the
+   check of each of the first eight. Later symbols were up to 1.9 dB below
+   the genie one by one, which no check covers. No Jakes cold start has
+   been run.
 5. Fine timing at 200 ppm: in the correlator's unit test at +200 ppm in 8K
    GI 1/4 (`cpc_8k_g4_p200`, known failure) the fine timing is 8 samples
    off where 6.1 is allowed, because the full-band timing metric is weak at
@@ -247,13 +248,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    known failure) leaves `SCO_EST` within 0.52 ppm, but 4 symbols still fall
    more than 3 dB below the model. The loop word changed once every six
    symbol periods in both runs, so whether the step reaches it seems to
-   depend on where the step falls in that cadence. The cause has not been
-   traced further. A run of that case
-   with the `delay_step` sequence, which logs `CFO_EST` once per symbol,
-   showed `CFO_EST` falling from 0.200 to 0.155 carriers after the step and
-   recovering over about 15 symbols, so the step reaches the CFO loop as
-   well. A step within the first four symbols of an SCO batch also drops
-   that batch.
+   depend on where the step falls in that cadence. The step reaches the
+   CFO loop in both cases. `CFO_EST`, 0.0001 carriers from the true 0.200
+   before the step, moves 0.044 and 0.045 carriers away after it and decays
+   over about 20 symbols, which matches the MER loss of the later case. The cause has not been traced further. A step within the first
+   four symbols of an SCO batch also drops that batch.
 7. After `DRIFT` the warm verify searches ±Ng/2 around the predicted
    boundary, where the peak no longer is, so both verifications fail and
    the branch recovers by a cold start (28.9 symbol periods to the first
