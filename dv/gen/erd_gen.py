@@ -220,7 +220,10 @@ def load_case(path, overrides=()):
         case.update(json.load(handle))
     for item in overrides:
         key, value = item.split("=", 1)
-        case[key] = json.loads(value) if value[:1] in "-0123456789[{tf" else value
+        try:
+            case[key] = json.loads(value)
+        except json.JSONDecodeError:
+            case[key] = value
     case["name"] = pathlib.Path(path).stem
     return case
 
