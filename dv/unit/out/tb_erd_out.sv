@@ -4,6 +4,8 @@ module tb_erd_out;
 
   parameter int unsigned NMAX = 8192;
   parameter int unsigned SEED = 1;
+  // Adds the purge that meets the sink taking the last beat of a symbol
+  parameter bit PURGE_RACE = 1'b0;
 
   // Words of the prefetch FIFO and the read in flight, which the admission
   // check may already count as free, plus one clock of sampling skew
@@ -82,6 +84,7 @@ module tb_erd_out;
   int unsigned resets;
   int unsigned purges;
   int unsigned purge_drops_owed;
+  logic race_taken;
   longint unsigned words_admitted;
   longint unsigned words_accepted;
   logic drop_pending;
@@ -333,6 +336,7 @@ module tb_erd_out;
       // A purge drops every admitted symbol, the one on the output included,
       // after the beat taken in its own clock
       if (purge) begin
+        race_taken = tvalid && tready;
         last_decide_cycle = cycle;
         if (expected_q.size() != 0) drop_pending = 1'b1;
         purge_drops_owed += expected_q.size();
@@ -692,6 +696,48 @@ module tb_erd_out;
            ));
     end
 
+    // Purge in the clock in which the sink takes the last beat of a symbol.
+    // That symbol has left whole, so it must not count as a drop, and the
+    // next header must not carry DROP.
+    if (PURGE_RACE) begin
+      $display("phase: purge race");
+      wait_drained();
+      drops_before   = drops_seen;
+      outs_before    = symbols_out;
+      ready_hold_low = 1'b1;
+      sym            = make_symbol(MODE_2K);
+      ready_budget   = sym.words() - 1;
+      send(sym, 0);
+      while (ready_budget != 0) @(negedge clk);
+      idle(20);
+      if (!tvalid || !tlast) begin
+        fail("sink not stalled on the last beat before the purge");
+      end
+      @(negedge clk);
+      #1 ready_budget = 1;
+      @(negedge clk);
+      purge <= 1'b1;
+      @(negedge clk);
+      purge <= 1'b0;
+      idle(20);
+      if (!race_taken) begin
+        fail("last beat not taken in the purge clock");
+      end
+      if (symbols_out != outs_before + 1 || drops_seen != drops_before) begin
+        fail($sformatf(
+             "purge race: %0d symbols out and %0d dropped, expected 1 and 0",
+             symbols_out - outs_before,
+             drops_seen - drops_before
+             ));
+      end
+      ready_hold_low = 1'b0;
+      ready_percent  = 100;
+      sym = make_symbol(random_mode());
+      send(sym, 0);
+      idle(10);
+      wait_drained();
+    end
+
     // Reset while a symbol is coming in, then a symbol in the first clock after
     $display("phase: reset in traffic");
     ready_percent = 60;
@@ -750,7 +796,7 @@ module tb_erd_out;
         "sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d purges, %0d free checks, lowest free %0d",
         symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, purges, free_checks,
         free_lowest);
-    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4 && purges == 2)
+    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4 && purges == (PURGE_RACE ? 3 : 2))
     begin
       $display("TEST PASSED");
     end else begin

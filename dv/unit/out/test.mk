@@ -3,13 +3,13 @@
 OUT_UNIT_SOURCES := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv \
 	$(shell cat rtl/out/files.f) dv/unit/out/tb_erd_out.sv
 
-TESTS += out_unit out_unit_2k
+TESTS += out_unit out_unit_2k out_unit_purge_race
 
-# $(1) test name, $(2) NMAX, $(3) seed
+# $(1) test name, $(2) NMAX, $(3) seed, $(4) further parameters
 define out_unit_test
 $(BUILD)/out/$(1)/Vtb_erd_out: $(OUT_UNIT_SOURCES) dv/unit/out/test.mk
 	@mkdir -p $$(@D)
-	$(VERILATOR) $(VL_SIM_FLAGS) $$(VL_COV_FLAGS) --top-module tb_erd_out -GNMAX=$(2) -GSEED=$(3) \
+	$(VERILATOR) $(VL_SIM_FLAGS) $$(VL_COV_FLAGS) --top-module tb_erd_out -GNMAX=$(2) -GSEED=$(3) $(4) \
 	  -Mdir $$(@D)/obj -o ../Vtb_erd_out $(OUT_UNIT_SOURCES) > $$(@D)/build.log 2>&1 \
 	  || { rm -f $$@; cat $$(@D)/build.log; }
 
@@ -29,3 +29,4 @@ endef
 
 $(eval $(call out_unit_test,out_unit,8192,1))
 $(eval $(call out_unit_test,out_unit_2k,2048,2))
+$(eval $(call out_unit_test,out_unit_purge_race,2048,3,-GPURGE_RACE=1))
