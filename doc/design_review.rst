@@ -284,11 +284,11 @@ gives the case that showed the need, the change and the tests that cover it.
 Review of the changes made during design
 ----------------------------------------
 
-DC-4 to DC-6 have not been reviewed yet. The changes made during design
-(DC-1 to DC-3 above) and the one-symbol
-store-and-forward output buffer were reviewed against the requirements and
-the interface and architecture documents, by reading only. Each row gives the
-failing case, its severity, the fix and the tests that cover it.
+The first three changes made during design (DC-1 to DC-3 above) and the
+one-symbol store-and-forward output buffer were reviewed against the
+requirements and the interface and architecture documents, by reading only.
+Each row gives the failing case, its severity, the fix and the tests that
+cover it. DC-4 to DC-6 were reviewed later, in the next section.
 
 .. list-table::
    :header-rows: 1
@@ -362,3 +362,193 @@ failing case, its severity, the fix and the tests that cover it.
      - ``che_unit_2k`` and ``che_unit_8k`` (single paths at known delays
        behind a window Ng/8 early, every guard in 2K, 4K and 8K, within
        1/32 sample of the true delay)
+
+Review of DC-4 to DC-6 and three later changes
+----------------------------------------------
+
+DC-4 to DC-6 were reviewed together with three changes of the same release
+that had not been reviewed either: the purge of the output buffer when group
+4 is forced off after 2^17 clocks with nothing taken, the flush of a drain
+that would start before the fourth data window of tracking, and the dropout
+watch of a warm sleep. For each change we asked whether the design does what
+the interface and architecture documents say at every clock (reset during
+it, the event on the boundary clock, two events in one clock, a counter at
+its limit) and which test would fail if it were wrong. The review was done
+by reading. DC-R6 was also shown by a run of the ``erd_out`` unit bench with
+one added case, which is now the test ``out_unit_purge_race``. No top-level
+test was rerun, so the top-level tests named below are as the verification
+document describes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Change
+     - Read in full
+     - Read in part
+   * - DC-4, SCO seed
+     - ``erd_plt_seed``, ``erd_trk``, ``erd_trk_loop``
+     - The seed changes of ``erd_plt``, ``erd_plt_int`` and ``erd_plt_cpe``,
+       the symbol plan of ``erd_acq_flow``, the SCO seed section of the
+       architecture document
+   * - DC-5, delay-step hold
+     - ``erd_trk``
+     - The state machines of ``erd_trk_fit`` and ``erd_trk_sco``, the delay
+       step paragraph of the architecture document
+   * - DC-6, line unwrap
+     - ``erd_trk_pair``
+     - The thinning and input acceptance of ``erd_trk_pilot``
+   * - Output purge
+     - ``erd_sbm_pwr``
+     - ``erd_out`` (purge, output and symbol bookkeeping), the purge case of
+       ``tb_erd_out``, the output buffer section of the interface
+       specification
+   * - Drain flush
+     - ``erd_acq_break``
+     - ``erd_acq`` (all but the window and index bookkeeping), the pass, slot
+       and drain logic of ``erd_sbm``, the park wait of ``erd_acq_scan``, the
+       first-output-symbol section of the interface specification
+   * - Sleep dropout watch
+     - ``erd_acq_sleep``, ``erd_acq_break``
+     - The dropout watch and coast of ``erd_acq_timer``, the watch of
+       ``erd_acq_seq``, the sleep and wake section of the interface
+       specification
+
+No fault was found in the drain flush. The count of data windows is cleared
+by every estimator clear and flush, every drain comes two boundaries after
+its request, once the last window has left pass 1, and a drain pulse that
+meets its own flush ends two clocks later with nothing held, so the sleep,
+park and restart sequences go on. ``top_commit_race_boundary_2k`` covers it in CI. The flush has no
+assertion of its own, and one that no drain pass starts before four data
+windows would make a fault visible in every top-level test. The line unwrap
+of ``erd_trk_pair`` matches its description, and its widths hold for the
+thinned spacings 12 and 16 in both builds. Its unit tests compare the RTL with
+models that use the same rule, so only ``top_sco_2k_jakes_*`` (known
+failures) judge the rule itself. In the seed path a refinement that arrives
+while the seed is still being computed would be lost, but the pilot-phase
+pair comes at least two boundaries after the integer result, and the seed
+takes well under 100 clocks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix proposed
+     - Covered by
+   * - DC-R6
+     - Shown by a run. A purge in the clock in which the sink takes the last
+       beat of a symbol, for instance a sink that resumes just as group 4
+       leaves on. The symbol leaves whole, but ``erd_out`` counts the
+       symbols that it held before that clock, so it raises an
+       ``OUT_DROP`` for the symbol and flags the next header with ``DROP``.
+       The bench reports a drop event without a symbol, and the next header
+       reads ``000241c00035`` where ``000041c00035`` is expected (bit 33,
+       ``DROP``)
+     - minor
+     - Leave a symbol whose last beat is taken in the purge clock out of the
+       purge count (``symbol_count_r`` less ``take_back`` and
+       ``symbol_leave``), and set ``drop_pending_r`` only if that count is
+       not zero
+     - ``out_unit_purge_race`` (known failure until the fix)
+   * - DC-R7
+     - By reading. Group 4 forced off behind a sink that stopped inside a
+       symbol. The waiting beat is withdrawn and the symbol ends without
+       ``o_m_axis_tlast``, which breaks the AXI4-Stream rule that TVALID
+       stays up until its transfer and puts a partial symbol on the output,
+       where the requirements allow drops of whole symbols only. The
+       interface lists both as exceptions (README known issue 8). Note also
+       that a beat can still transfer in the clock in which ``o_pwr_req[4]``
+       leaves on, which the interface text does not say
+     - minor
+     - Purge only symbols whose header has not been taken. Behind a sink that
+       stopped inside a symbol, keep group 4 on and complete the sleep with
+       a status bit that says so. Otherwise state the transfer in the purge
+       clock in the interface
+     - ``out_unit`` (cut symbol). ``top_sleep_stop_2k`` stops the sink
+       between two symbols, and no proof covers the purge in ``erd_out``
+   * - DC-R8
+     - By reading. ``SCAN.PARK`` behind a sink that takes nothing for 2^17
+       clocks. ``erd_acq`` raises the retune request with the drained
+       symbols still in the output buffer, and nothing purges them, because
+       only group 4 leaving on triggers the purge. When the sink takes
+       again, headers of the parked channel leave after the retune request,
+       which the wait for an empty buffer was meant to prevent
+     - minor
+     - Purge the buffer when the park wait times out, counted and flagged as
+       for group 4, or state in the interface that these symbols can leave
+       after the retune request
+     - none
+   * - DC-R9
+     - By reading. Time slicing with ``CTRL.SLEEP`` written as the burst ends
+       and the input stopping in the same clock, or at any time before the
+       second boundary. The dropout verdict flushes the held symbols instead
+       of draining them (three symbols, and the last window as well if it
+       was still in the FFT), so the tail of every such burst is lost. The
+       loss is neither counted nor flagged apart from ``GAP`` after the wake.
+       The held symbols could be drained, because a drain uses only the
+       pilots already held and needs no input. The design does what the
+       interface says, and ``top_sleep_burst_end_2k`` expects the loss
+     - serious
+     - At the dropout verdict abandon only the window being captured (window
+       unit and FFT input), then drain the held symbols and power down after
+       the drain as in any warm sleep
+     - none. ``top_sleep_burst_end_2k`` and the sleep proof check the present
+       behaviour
+   * - DC-R10
+     - By reading. 2K GI 1/32, the channel delay steps by 3 samples while the
+       fit error drives the SCO loop (about the first 120 symbols of
+       tracking at F/M = 1/30). The four fits that straddle the step read
+       about 355 ppm each (3/(4·2112)), below the hold limit of 800 ppm
+       (6.76 samples). The loop takes one of them unless an update fell just
+       before the step, and with KP = 3/4 the word moves by about 270 ppm.
+       In gear 1 a step inside an SCO batch enters that batch's estimate
+       as well.
+       README known issue 6 names the gap
+     - serious
+     - Also mark a step when a fit differs from the last accepted fit by more
+       than a limit above the fit noise (for example 250 ppm, against the 60
+       to 70 ppm RMS of the Jakes pairs), since a step moves exactly four
+       consecutive fits
+     - none
+   * - DC-R11
+     - By reading. 2K GI 1/4, 12/3 pattern, a channel delay step of 174
+       samples. The pair pilots are 12 carriers apart, so a step of N/12
+       (170.7 samples) turns every neighbour product by a whole turn and
+       reads as no drift. The fits read only the remainder of 3.3 samples
+       (325 ppm), below the hold limit of 8.2 samples, and the loop takes
+       one as in DC-R10. Steps within 8 samples of N/12 pass the hold in
+       this way, and likewise in 8K (683 samples) and at N/16 with spacing 16
+     - minor
+     - Hold the loops also when ``DELAY_EST``, whose ambiguity is N/3, moves
+       by more than a few samples between symbols four apart
+     - none
+   * - DC-R12
+     - By reading, not shown reachable. ``have_seed_r`` of ``erd_plt_seed``
+       is cleared only by a flush, a new seed or a refinement, and the cold
+       start after a restart drain has no flush. If a cold start with
+       ``TRK.SEED`` = 1 ever entered tracking without a refinement (no slope
+       from the pilot-phase pair), a later restart commit that clears
+       ``TRK.SEED`` would let the next pilot-phase pair refine the stale seed
+       and load it, although the architecture document says the loop word
+       then stays at zero. We found no path that skips the refinement
+     - minor
+     - Clear ``have_seed_r`` on the loop reset of every launch, and gate the
+       refinement with ``TRK.SEED`` of the job's bank as the start is gated
+     - none
+   * - DC-R13
+     - By reading. No CI test runs a cold start at 200 ppm with the seed on.
+       ``top_slip_200ppm_ci`` clears ``TRK.SEED``, the only other CI cold
+       start with an SCO is the scanned channel of the scan tests at 12 ppm,
+       and ``top_sco_start_2k_*`` run in ``make accept`` and were last run on
+       the design of one change.
+       A fault between ``erd_plt`` and the SCO loop word, such as a seed that
+       is never loaded, would pass CI, because ``plt_pass1``, ``plt_modes``
+       and ``plt_flush`` check the seed only at the pilot unit
+     - minor
+     - A short CI variant of ``top_sco_start_2k_p200`` that stops after the
+       first eight output symbols, or an assertion in ``erd_top`` that the
+       SCO loop word equals the seed after it is loaded
+     - ``top_sco_start_2k_p200``, ``_m200`` (accept)

@@ -255,7 +255,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    without `o_m_axis_tlast`. The interface document lists both as
    exceptions of the stream rules, as for a reset. The top-level test
    (`top_sleep_stop_2k`) stops the sink between two symbols, and the cut
-   case is checked in `out_unit` only. No proof covers the purge.
+   case is checked in `out_unit` only. No proof covers the purge. A purge
+   in the clock in which the sink takes the last beat of a symbol counts
+   that whole symbol as an `OUT_DROP` and flags the next header with `DROP`
+   (`out_unit_purge_race`, known failure, DC-R6 of the design review).
    `top_drain_slow_8k` and `acc_drain_slow_ret_8k` have not been run since.
 9. A `MAP` read whose access phase began in reset waits one clock. The
    interface document says so, and the design was not changed.
@@ -322,7 +325,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 19. The three architecture changes of this release (DC-4 to DC-6 in the
     design review document), the output purge, the drain that flushes
     before the fourth data symbol and the dropout watch of a warm sleep
-    have not been through a review of their own.
+    were reviewed by reading only, and DC-R6 was shown by a unit test. None
+    of the findings (DC-R6 to DC-R13) is fixed. The most serious are the
+    loss of the held symbols when the input stops during a warm sleep wait
+    (DC-R9) and channel delay steps that pass the delay-step hold (DC-R10,
+    DC-R11).
 20. `.ci/run` spends 176.4 CPU-minutes, above its budget of 150 and below
     the 200 at which it fails (166.6 in a run of the design just before
     its last change). The largest items are the top-level tests (about 85
