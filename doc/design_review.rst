@@ -418,9 +418,10 @@ No fault was found in the drain flush. The count of data windows is cleared
 by every estimator clear and flush, every drain comes two boundaries after
 its request, once the last window has left pass 1, and a drain pulse that
 meets its own flush ends two clocks later with nothing held, so the sleep,
-park and restart sequences go on. ``top_commit_race_boundary_2k`` covers it in CI. The flush has no
-assertion of its own, and one that no drain pass starts before four data
-windows would make a fault visible in every top-level test. The line unwrap
+park and restart sequences go on. ``top_commit_race_boundary_2k`` covers it
+in CI. The flush has no assertion of its own, and one that no drain pass
+starts before four data windows would make a fault visible in every
+top-level test. The line unwrap
 of ``erd_trk_pair`` matches its description, and its widths hold for the
 thinned spacings 12 and 16 in both builds. Its unit tests compare the RTL with
 models that use the same rule, so only ``top_sco_2k_jakes_*`` (known
