@@ -422,20 +422,20 @@ park and restart sequences go on. ``top_commit_race_boundary_2k`` covers it
 in CI. The flush has no assertion of its own, and one that no drain pass
 starts before four data windows would make a fault visible in every
 top-level test. The sleep dropout watch ends the wait in every case we
-worked through (verdict on a boundary clock, restart drain turned into a sleep, wake
-written in the wait), and the sleep proof and ``top_sleep_burst_end_2k``
-would fail without it. DC-R9 is about what it does with the held symbols.
-The delay-step hold skips exactly the marked symbol and the next three,
-the mark is ready one clock before the symbol's done, and
-``top_delay_step_2k`` with ``a_no_delay_step_in_sco`` would fail without
-it. DC-R10 and DC-R11 are steps that it does not mark. The line unwrap
-of ``erd_trk_pair`` matches its description, and its widths hold for the
-thinned spacings 12 and 16 in both builds. Its unit tests compare the RTL with
-models that use the same rule, so only ``top_sco_2k_jakes_*`` (known
-failures) judge the rule itself. In the seed path a refinement that arrives
-while the seed is still being computed would be lost, but the pilot-phase
-pair comes at least two boundaries after the integer result, and the seed
-takes well under 100 clocks.
+worked through (verdict on a boundary clock, restart drain turned into a
+sleep, wake written in the wait), and the sleep proof and
+``top_sleep_burst_end_2k`` would fail without it. DC-R9 is about what it
+does with the held symbols. The delay-step hold skips exactly the marked
+symbol and the next three, the mark is ready one clock before the symbol's
+done, and ``top_delay_step_2k`` with ``a_no_delay_step_in_sco`` would fail
+without it. DC-R10 and DC-R11 are steps that it does not mark. The line
+unwrap of ``erd_trk_pair`` matches its description, and its widths hold for
+the thinned spacings 12 and 16 in both builds. Its unit tests compare the
+RTL with models that use the same rule, so only ``top_sco_2k_jakes_*``
+(known failures) judge the rule itself. In the seed path a refinement that
+arrives while the seed is still being computed would be lost, but the
+pilot-phase pair comes at least two boundaries after the integer result, and
+the seed takes well under 100 clocks.
 
 .. list-table::
    :header-rows: 1
