@@ -426,8 +426,8 @@ worked through (verdict on a boundary clock, restart drain turned into a
 sleep, wake written in the wait), and the sleep proof and
 ``top_sleep_burst_end_2k`` would fail without it. DC-R9 is about what it
 does with the held symbols. The delay-step hold skips exactly the marked
-symbol and the next three, the mark is ready one clock before the symbol's
-done, and ``top_delay_step_2k`` with ``a_no_delay_step_in_sco`` would fail
+symbol and the next three, the mark is set by the clock of the symbol's
+done at the latest (two clocks after the fit pair), and ``top_delay_step_2k`` with ``a_no_delay_step_in_sco`` would fail
 without it. DC-R10 and DC-R11 are steps that it does not mark. The line
 unwrap of ``erd_trk_pair`` matches its description, and its widths hold for
 the thinned spacings 12 and 16 in both builds. Its unit tests compare the
