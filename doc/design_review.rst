@@ -460,7 +460,7 @@ the seed takes well under 100 clocks.
        purge count (``symbol_count_r`` less ``take_back`` and
        ``symbol_leave``), and set ``drop_pending_r`` only if that count is
        not zero
-     - ``out_unit_purge_race`` (known failure until the fix)
+     - Fixed as proposed. ``out_unit_purge_race`` passes
    * - DC-R7
      - By reading. Group 4 forced off behind a sink that stopped inside a
        symbol. The waiting beat is withdrawn and the symbol ends without

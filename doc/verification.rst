@@ -420,7 +420,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        Doppler at fmTU = 0.015, F = 63, M = 2 and the reset SCO gains. SCO_EST is read once
        per symbol over 100 symbols after 60 of tracking, and its RMS against the true ratio
        must be 2 ppm or less. Each run takes 8,500 kcycles.
-     - SCO tracking target in fading, DC-R6
+     - SCO tracking target in fading, DC-6
      - Known failures
    * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
      - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. MER within 1 dB of the genie

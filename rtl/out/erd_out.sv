@@ -231,8 +231,8 @@ module erd_out
   // Purge drops
   // A purge can drop several symbols, so their OUT_DROP events go out one per
   // clock, and an admission drop in the same clock goes first. A symbol that a
-  // flush takes back in the purge clock is not counted.
-  assign purge_drops = symbol_count_r - SYMBOL_CW'(take_back);
+  // flush takes back or whose last beat leaves in the purge clock is not counted.
+  assign purge_drops = symbol_count_r - SYMBOL_CW'(take_back) - SYMBOL_CW'(symbol_leave);
   assign purge_any   = i_purge && purge_drops != '0;
 
   always_ff @(posedge i_clk) begin

@@ -275,10 +275,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    without `o_m_axis_tlast`. The interface document lists both as
    exceptions of the stream rules, as for a reset. The top-level test
    (`top_sleep_stop_2k`) stops the sink between two symbols, and the cut
-   case is checked in `out_unit` only. No proof covers the purge. A purge
-   in the clock in which the sink takes the last beat of a symbol counts
-   that whole symbol as an `OUT_DROP` and flags the next header with `DROP`
-   (`out_unit_purge_race`, known failure, DC-R6 of the design review).
+   case is checked in `out_unit` only. No proof covers the purge.
    `top_drain_slow_8k` and `acc_drain_slow_ret_8k` have not been run since.
 9. A `MAP` read whose access phase began in reset waits one clock. The
    interface document says so, and the design was not changed.
@@ -345,8 +342,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 19. The three architecture changes of this release (DC-4 to DC-6 in the
     design review document), the output purge, the drain that flushes
     before the fourth data symbol and the dropout watch of a warm sleep
-    were reviewed by reading only, and DC-R6 was shown by a unit test. None
-    of the findings (DC-R6 to DC-R13) is fixed. The most serious are the
+    were reviewed by reading only, and DC-R6 was shown by a unit test. DC-R6
+    (a symbol whose last beat leaves in the purge clock was counted as
+    dropped) is fixed, and `out_unit_purge_race` passes. The other findings
+    (DC-R7 to DC-R13) are not fixed. The most serious are the
     loss of the held symbols when the input stops during a warm sleep wait
     (DC-R9) and channel delay steps that pass the delay-step hold (DC-R10,
     DC-R11).
