@@ -506,6 +506,14 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        in the boundary clock (``RACE_LANDED``).
      - Background scan, restart commit
      - See results
+   * - ``top_restore_race_start_2k``
+     - One park and one restore, the restore with its access phase one clock before a window
+       start of the scanned channel (``RACE_LANDED_START`` = −1). There the restore stops the
+       branch in the clock of the window's first sample, which the window unit must hold
+       back, so ``a_window_with_timing`` must stay silent and the live channel must track
+       again.
+     - Background scan
+     - See results
    * - ``top_power_handshake``
      - Power-up with acknowledges up to 2 us late, handshake rules.
      - Power handshake
@@ -660,8 +668,9 @@ case. A case is only generated when a CI test uses it.
      - ``top_drift_2k``, ``top_delay_step_2k``, ``top_int_fail_2k``
    * - Sleep with a sink that stops, sleep written as the input stops
      - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
-   * - Restart commit and park in the boundary clock
-     - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``
+   * - Restart commit and park in the boundary clock, restore one clock before a window start
+     - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``,
+       ``top_restore_race_start_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``

@@ -202,12 +202,14 @@
   // as soon as it has retuned, a restore is written once the scanned channel tracks, and
   // each restart commit flips MODE.AUTO. A short case starts the offsets at RACE_FIRST and
   // names with RACE_LANDED where its last write must land, instead of sweeping the edges.
+  // RACE_LANDED_START names that offset from the window start instead of the boundary.
   task automatic test_control_race(string kind);
     int writes = plusarg_int("RACE_WRITES", 8);
     int edge_clocks = plusarg_int("RACE_EDGE", 2);
     int first = plusarg_int("RACE_FIRST", 0);
     int landed_last = plusarg_int("RACE_LANDED", -1000);
-    bit sweep = landed_last == -1000;
+    int landed_start = plusarg_int("RACE_LANDED_START", -1000);
+    bit sweep = landed_last == -1000 && landed_start == -1000;
     int latency;
     int landed;
     int span;
@@ -286,7 +288,14 @@
     expect_that(reached, {"no tracking after the last ", kind});
     cycles(4 * symbol_cycles());
     race_summary(kind, writes, edge_clocks, sweep);
-    if (!sweep)
+    if (landed_last != -1000)
       expect_that(landed == landed_last, $sformatf(
                   "last %s write landed at offset %0d, the case needs %0d", kind, landed, landed_last));
+    if (landed_start != -1000)
+      expect_that(landed - span == landed_start, $sformatf(
+                  "last %s write landed %0d clocks from the window start, the case needs %0d",
+                  kind,
+                  landed - span,
+                  landed_start
+                  ));
   endtask

@@ -279,6 +279,8 @@ $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +STO
 # tracking after a relock, and a park in the boundary clock
 $(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
+# A restore one clock before a window start of the scanned channel
+$(eval $(call top_test,top_restore_race_start_2k,2k,race_2k,+TEST=restore_race +RACE_WRITES=1 +RACE_FIRST=5 +RACE_EDGE=2 +RACE_LANDED_START=-1 +MAX_KCYCLES=4000))
 
 # Cold start at 200 ppm in 8K GI 1/4 (2.05 samples of drift per symbol), every output symbol
 # matched and within 1 dB of the genie from the first one

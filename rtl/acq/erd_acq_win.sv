@@ -140,10 +140,13 @@ module erd_acq_win
     end
   end
 
+  // A stop decided in the clock of a window sample (a restore, a cold restart
+  // or a cold sleep) clears i_run in the clock in which that sample leaves,
+  // along with the flush. We hold the sample back, because timing is gone.
   assign o_start = start;
   assign o_boundary = boundary_r;
-  assign o_win_valid = valid_r;
-  assign o_win_first = first_r;
+  assign o_win_valid = valid_r && i_run;
+  assign o_win_first = first_r && i_run;
   assign o_win_data = data_r;
   assign o_win_tag = tag_r;
 
