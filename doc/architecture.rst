@@ -306,10 +306,10 @@ Breaks in the symbol sequence
 The synchronizer keeps a symbol timer in clocks. While tracking it measures
 the clocks of 8 symbol periods between real boundaries in a 24-bit count,
 and starts the measurement again after a slip or a re-alignment. When the
-input stops (sleep, a dropout, later a parked scan) the timer coasts: a rate
-accumulator adds 8·period every clock against the measured 8-period clock
-count, so the predicted sample position, the boundaries and the symbol index
-go on as if the samples were still arriving. Coasting ends with the first
+input stops (sleep, a dropout, a park written as the input stops) the timer
+coasts: a rate accumulator adds 8·period every clock against the measured
+8-period clock count, so the predicted sample position, the boundaries and
+the symbol index go on as if the samples were still arriving. Coasting ends with the first
 real 1x sample after the input resumes, and the samples that were missed are
 caught up then. A gap before the first measurement starts cold acquisition
 instead.

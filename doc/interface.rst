@@ -896,6 +896,19 @@ channel cold, with the mode of ``MODE`` or detected blind with ``AUTO``. Its
 offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
 ``INT_EST``, ``SCO_EST`` and ``DETECT``.
 
+Like a warm sleep, a park needs two symbol boundaries after the write before
+its drain can start, and the boundaries come from input samples. When the
+input stops as the park is written, or before the second boundary, we treat
+the stop as in the sleep wait. Once no input sample has come for the dropout
+time of the ``DROPOUT`` event, counted from the last sample, the window being
+captured is abandoned and the held symbols are flushed instead of drained.
+``DROPOUT`` is not raised. The symbol timer coasts from the last sample at the
+measured rate, and the slot is saved once the coast has caught up, so the
+slot's timer still predicts the parked channel's boundaries and symbol index.
+The park then goes on as after a drain, with the retune request once the
+output buffer is empty. In ``top_scan_park_stop_2k`` the request rises
+1,089 clocks after a park written as the input stops.
+
 While a park or a restore waits for its drain or for the tuner,
 ``STATUS.ACQ_STATE`` reads 11 (scan). Once the tuner has acknowledged a
 park, ``ACQ_STATE`` follows the cold acquisition of the scanned channel
@@ -905,7 +918,19 @@ drift on the scanned channel is handled as on a live one, so ``ACQ_STATE``
 reads 9 while that channel is verified again. Whether the branch is parked is read in
 ``SCAN``. The valid bit of the slot is set when the park drain ends and
 stays set until a restore loads the slot, and ``BUSY`` is set while a park
-or restore runs.
+or restore runs, up to the fall of the acknowledge.
+
+A sleep that is written while a park waits for its boundaries or its drain is
+held until the drain has ended. While a park or a restore waits for the tuner, ``CTRL.SLEEP``
+is taken at once as a sleep outside tracking, so the wake is a cold start with
+the mode of ``MODE``. The tuner handshake goes on by itself. The request stays
+high until the acknowledge comes, ``RETUNE_TIMEOUT`` is raised as usual, and
+``BUSY`` stays set until the handshake ends, so every park and restore is
+refused until then. An acknowledge that comes after the sleep was taken
+starts nothing. A park keeps its slot valid, and a restore loads nothing and
+leaves its slot valid for a later restore. With a tuner that never answers,
+the block is therefore asleep once the SRAM groups have acknowledged, as
+after any sleep outside tracking.
 
 .. list-table::
    :header-rows: 1
@@ -976,6 +1001,10 @@ without firmware.
    * - ``WARM_FAIL``
      - Two failed warm verifications
      - Cold acquisition, ``GAP``
+   * - ``INT_FAIL``
+     - Integer search whose answer fails its reliability test
+     - Search again from the next boundary, cold acquisition after the
+       fourth failure
    * - ``RESTART``
      - Restart commit
      - Drain under the old bank, cold acquisition under the new bank,
@@ -998,6 +1027,17 @@ that boundary. A timing that moved well past the guard fails it twice,
 ``WARM_FAIL`` is raised and cold acquisition starts. For example, after an
 80-sample timing step in 2K GI 1/32 (2.5 guards) the first data window
 comes 28.9 symbol periods after ``DRIFT``.
+
+The integer search of a cold acquisition takes two windows planned at two
+consecutive boundaries. When its answer fails the reliability test,
+``INT_FAIL`` is raised and two new windows are planned from the first
+boundary after the failure. In 2K the answer comes in the symbol period after
+the second window, so the failures of one acquisition come exactly three
+symbol periods apart. The fourth failure since the cold start begins cold
+acquisition again in the clock of its event, with blind detection first if
+``AUTO`` is set. For example, with a carrier map that the
+transmitter does not use, ``INT_FAIL`` counts 4 in 23.3 symbol periods
+and the branch never tracks until firmware commits the right map.
 
 Commit
 ------

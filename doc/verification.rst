@@ -551,6 +551,22 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        RETUNE_TIMEOUT, the interrupt and error status, and the branch stays parked.
      - Scan refusals, tuner handshake
      - See results
+   * - ``top_scan_park_stop_2k``
+     - As ``top_scan_2k``, with the front end silent from the park write until the tuner has
+       moved. The retune request must rise within half a symbol period of the write without
+       a ``DROPOUT``, and the restore must find the live channel where the slot timer
+       predicts it (no WARM_FAIL, an index that counts the gap, the first four symbols within
+       1 dB of the genie).
+     - Park as the input stops
+     - See results
+   * - ``top_scan_sleep_2k``
+     - ``CTRL.SLEEP`` written just after a park, with a tuner that never acknowledges. At
+       least three symbols drain, ASLEEP must follow within 4,400 clocks of the retune request
+       with the request still high and ``SCAN`` reading busy with slot 0 valid. After the wake
+       a cold start on the live channel must output four symbols, the first with GAP and each
+       within 1 dB of the genie, RETUNE_TIMEOUT must count once and a new park is refused.
+     - Sleep during a park
+     - See results
    * - ``top_bandwidth_2k`` (accept)
      - The transmitter goes from 8 to 7 to 6 MHz under traffic with the front end at the 8 MHz
        rate. Firmware follows with restart commits. Each epoch locks and outputs, the held
@@ -609,9 +625,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - See results
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
-       INT_FAIL must count twice within 40 symbol periods, with its status bit set, while LOCK
-       stays clear, tracking is never reached and no symbol is output. A restart commit of the
-       right map then leads to output with INT_EST exact and MER within 1 dB of the model.
+       INT_FAIL must count four times within 40 symbol periods, with its status bit set, while
+       LOCK stays clear, tracking is never reached and no symbol is output. The retry rule is
+       checked on the synchronizer's own boundaries: the four failures must come exactly three
+       boundaries apart with no cold launch between them, and the fourth must launch cold
+       acquisition in the clock of its event. A restart commit of the right map then leads to
+       output with INT_EST exact and MER within 1 dB of the model.
      - Integer search failure
      - See results
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
@@ -660,6 +679,8 @@ case. A case is only generated when a CI test uses it.
      - ``top_sleep_ret_2k``, ``top_drain_stall_2k``, ``top_power_handshake``
    * - Background scan with restore, refused scan writes, retune timeout
      - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
+   * - Park written as the input stops, sleep behind a park whose tuner never answers
+     - ``top_scan_park_stop_2k``, ``top_scan_sleep_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode, with ``MODE_CHANGE``

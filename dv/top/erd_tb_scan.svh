@@ -13,6 +13,7 @@
   erd_scoreboard scan_board;
   bit tuned_away;
   bit feed_running;
+  bit feed_paused;
   int unsigned live_line;
   int unsigned scan_line;
   int unsigned resume_line;
@@ -93,6 +94,8 @@
   // also while the scanned channel is delivered. The first slot after a channel change is
   // left empty, so that the first sample of a channel never meets the acknowledge in the
   // synchronizer and the count of accepted samples starts at line 0 of the new channel.
+  // While paused the front end sends nothing and the live transmitter goes on, and a channel
+  // change ends the pause.
   task automatic tuner_feed();
     bit away = 0;
     feed_running = 1;
@@ -102,8 +105,10 @@
       if (tuned_away != away) begin
         away = tuned_away;
         send = 0;
+        feed_paused = 0;
         if (!away) resume_line = live_line + 1;
       end
+      if (feed_paused) send = 0;
       if (away) begin
         if (scan_line >= scan_case.samples.size()) break;
         sample = send ? scan_case.samples[scan_line][2*IN_W-1:0] : '0;
@@ -275,11 +280,16 @@
   endtask
 
   // Park the live channel, acquire the scanned one, restore. With a late acknowledge the
-  // tuner stays on the scanned channel for several symbol periods after the restore.
+  // tuner stays on the scanned channel for several symbol periods after the restore. With
+  // STOP_AT_PARK the front end stops in the clock of the park write and stays silent until the
+  // tuner has moved, so the park must end on the dropout time and the slot timer must carry
+  // the live channel through the silence.
   task automatic test_scan();
     int scan_symbols = plusarg_int("SCAN_SYMBOLS", 10);
     int after_symbols = plusarg_int("AFTER_SYMBOLS", 6);
     bit late = plusarg_int("LATE_ACK", 0);
+    bit stop = plusarg_int("STOP_AT_PARK", 0);
+    int dropouts_before;
     real margin = plusarg_real("MER_MARGIN", 1.0);
     int offset_before;
     int headers_at_park;
@@ -304,9 +314,11 @@
     // Park: the held symbols drain, then the request rises
     read_count(0, locks_before);
     read_count(8, slips_before_scan);
+    read_count(3, dropouts_before);
     offset_before = model.index_offset;
     headers_at_park = monitor.headers;
     park_cycle = cycle;
+    feed_paused = stop;
     scan_write(SCAN_PARK, error);
     expect_that(!error, "PARK in tracking refused");
     wait_request(1, 8 * symbol_cycles(), "the park");
@@ -317,7 +329,20 @@
                       drained,
                       request_cycle - park_cycle
                       ));
-    expect_that(drained >= 3, $sformatf("%0d symbols drained before the retune request", drained));
+    if (stop) begin
+      int dropouts;
+      read_count(3, dropouts);
+      expect_that(dropouts == dropouts_before, $sformatf(
+                  "DROPOUT counted %0d times for the park as the input stopped",
+                  dropouts - dropouts_before
+                  ));
+      expect_that(request_cycle - park_cycle < longint'(symbol_cycles() / 2), $sformatf(
+                  "retune request %0d cycles after the park as the input stopped",
+                  request_cycle - park_cycle
+                  ));
+    end else begin
+      expect_that(drained >= 3, $sformatf("%0d symbols drained before the retune request", drained));
+    end
     firmware.read_status(status);
     expect_that(status[11:8] == ACQ_SCAN, $sformatf("ACQ_STATE %0d while parked", status[11:8]));
     switch_board(scan_board);
@@ -591,5 +616,96 @@
     expect_scan_refused(SCAN_PARK, "PARK before the symbol rate is measured");
     apb.read_ok(REG_SCAN, data);
     expect_that(data[2:1] == 0, $sformatf("SCAN 0x%02h after the refused park", data[4:0]));
+    feed_running = 0;
+  endtask
+
+  // CTRL.SLEEP written just after a park, with a tuner that never acknowledges. The sleep waits
+  // for the park drain and is taken once the park waits for the tuner. The request stays high
+  // through the sleep, and the wake is a cold start on the live channel, where the tuner stayed.
+  task automatic test_scan_sleep();
+    int asleep_limit = plusarg_int("ASLEEP_LIMIT", 4400);
+    int after_symbols = plusarg_int("AFTER_SYMBOLS", 4);
+    int headers_at_park;
+    int live_before;
+    int first;
+    int value;
+    longint unsigned asleep_cycle;
+    longint unsigned wake_cycle;
+    logic [31:0] data;
+    logic [31:0] status;
+    bit error;
+
+    scan_setup(1);
+    scan_wait_tracking(6);
+    headers_at_park = monitor.headers;
+    scan_write(SCAN_PARK, error);
+    expect_that(!error, "PARK in tracking refused");
+    firmware.control(1, 1, 0);
+    wait_request(1, 8 * symbol_cycles(), "the park");
+    if (retune_requests < 1) return;
+    expect_that(headers_at_request - headers_at_park >= 3, $sformatf(
+                "%0d symbols drained before the retune request",
+                headers_at_request - headers_at_park
+                ));
+
+    // Asleep while the request waits
+    do firmware.read_status(status);
+    while (!status[7] && cycle - request_cycle < RETUNE_TIMEOUT_CLKS);
+    asleep_cycle = cycle;
+    apb.read_ok(REG_SCAN, data);
+    figures.push_back($sformatf(
+                      "%0d symbols drained, asleep %0d clocks after the retune request, request %0d, SCAN 0x%02h",
+                      headers_at_request - headers_at_park,
+                      asleep_cycle - request_cycle,
+                      tb_if.retune_req,
+                      data[4:0]
+                      ));
+    expect_that(status[7], "not asleep with the park waiting for the tuner");
+    if (!status[7]) return;
+    expect_that(asleep_cycle - request_cycle <= longint'(asleep_limit), $sformatf(
+                "asleep %0d clocks after the retune request, %0d allowed",
+                asleep_cycle - request_cycle,
+                asleep_limit
+                ));
+    expect_that(tb_if.retune_req === 1'b1, "retune request dropped without an acknowledge");
+    expect_that(data[0] && data[1], $sformatf(
+                "SCAN reads 0x%02h asleep, the handshake busy and slot 0 valid expected", data[4:0]));
+
+    // Wake: cold start on the live channel, the handshake still open
+    live_before = live_board.checked;
+    firmware.control(1, 0, 0);
+    wake_cycle = cycle;
+    while (live_board.checked < live_before + after_symbols && feed_running &&
+           cycle - wake_cycle < 40 * symbol_cycles())
+      @(posedge clk);
+    expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
+                "%0d live symbols after the wake, %0d expected",
+                live_board.checked - live_before,
+                after_symbols
+                ));
+    first = -1;
+    foreach (live_board.results[i])
+      if (first < 0 && live_board.results[i].first_cycle > wake_cycle) first = i;
+    if (first >= 0) begin
+      expect_that(live_board.results[first].gap, "first symbol after the wake without GAP");
+      check_first_after(first, after_symbols, 1.0, "after the wake");
+    end
+    read_count(EVENT_RETUNE_TIMEOUT, value);
+    apb.read_ok(REG_SCAN, data);
+    figures.push_back($sformatf(
+                      "after the wake: %0d live symbols, RETUNE_TIMEOUT %0d, request %0d, SCAN 0x%02h, %s",
+                      live_board.checked - live_before,
+                      value,
+                      tb_if.retune_req,
+                      data[4:0],
+                      live_board.mer_summary()
+                      ));
+    expect_that(value == 1, $sformatf("RETUNE_TIMEOUT count %0d", value));
+    expect_that(tb_if.retune_req === 1'b1 && data[0] && data[1], $sformatf(
+                "request %0d, SCAN 0x%02h after the wake, the open handshake expected",
+                tb_if.retune_req,
+                data[4:0]
+                ));
+    expect_scan_refused(SCAN_PARK, "PARK while the last park waits for the tuner");
     feed_running = 0;
   endtask

@@ -270,6 +270,57 @@
     figures.push_back(scoreboard.mer_summary());
   endtask
 
+  // Boundaries with valid timing, failed integer searches and cold launches, as the
+  // synchronizer sees them
+  int int_boundaries;
+  int int_fail_boundaries[$];
+  longint unsigned int_fail_cycles[$];
+  longint unsigned launch_cycles[$];
+
+  always @(posedge clk) begin
+    if (tb_if.rst_n === 1'b1) begin
+      if (dut.u_acq.at_boundary === 1'b1 && dut.u_acq.timing_valid === 1'b1) int_boundaries++;
+      if (dut.u_acq.o_events.int_fail === 1'b1) begin
+        int_fail_boundaries.push_back(int_boundaries);
+        int_fail_cycles.push_back(cycle);
+      end
+      if (dut.u_acq.launch === 1'b1) launch_cycles.push_back(cycle);
+    end
+  end
+
+  // The retry rule: a failed search is searched again from the next boundary, so failures of
+  // one acquisition come exactly three boundaries apart, and the fourth failure in a row
+  // launches a cold acquisition in the clock of its event
+  function automatic void check_int_retries(int fails);
+    string spacing = "";
+    int launches_between = 0;
+    longint launch_after = -1;
+    for (int i = 1; i < fails && i < int_fail_boundaries.size(); i++) begin
+      int apart = int_fail_boundaries[i] - int_fail_boundaries[i-1];
+      spacing = {spacing, $sformatf(" %0d", apart)};
+      expect_that(apart == 3, $sformatf(
+                  "INT_FAIL %0d came %0d boundaries after the one before, 3 expected", i + 1, apart));
+    end
+    if (int_fail_cycles.size() < fails) return;
+    foreach (launch_cycles[l]) begin
+      if (launch_cycles[l] > int_fail_cycles[0] && launch_cycles[l] < int_fail_cycles[fails-1])
+        launches_between++;
+      if (launch_cycles[l] >= int_fail_cycles[fails-1] && launch_after < 0)
+        launch_after = longint'(launch_cycles[l] - int_fail_cycles[fails-1]);
+    end
+    figures.push_back($sformatf(
+                      "INT_FAIL boundaries apart:%s, cold launch %0d clocks after INT_FAIL %0d",
+                      spacing,
+                      launch_after,
+                      fails
+                      ));
+    expect_that(launches_between == 0, $sformatf(
+                "%0d cold launches between the first and INT_FAIL %0d", launches_between, fails));
+    if (fails == 4)
+      expect_that(launch_after == 0, $sformatf(
+                  "cold launch %0d clocks after the fourth INT_FAIL, 0 expected", launch_after));
+  endfunction
+
   // Integer search against a carrier map that the transmitter does not use, then a restart
   // commit of the right map
   task automatic test_int_fail();
@@ -332,6 +383,7 @@
                 fail_periods,
                 fails_wanted
                 ));
+    check_int_retries(fails_wanted);
     expect_that(sticky[7], "IRQ_STATUS.INT_FAIL not set");
     expect_that(!lock_seen && locks == 0, "LOCK set with a carrier map the transmitter does not use");
     expect_that(!states_seen[ACQ_TRACK] && !states_seen[ACQ_LOCKED],

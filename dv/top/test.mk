@@ -251,7 +251,8 @@ $(eval $(call accept_test,acc_pilot_dense_8k,full,pilot_dense_8k,+MIN_SYMBOLS=8 
 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
-SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k
+SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k \
+	top_scan_park_stop_2k top_scan_sleep_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 $(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
@@ -264,12 +265,16 @@ $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set sym
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
 $(eval $(call accept_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
 $(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
+# A park written as the front end stops, which ends on the dropout time, and a sleep written
+# behind a park whose tuner never acknowledges
+$(eval $(call top_test,top_scan_park_stop_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 $(SCAN_RUN) +MAX_KCYCLES=3500))
+$(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3000))
 
 # Recovery events: a timing step past half the guard, a channel delay step that the window
 # follows, and integer searches against a carrier map the transmitter does not use
 $(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3100))
 $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=2900))
-$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +MAX_KCYCLES=3000))
 
 # Output group forced off by a sink that stops during the drain, then a wake with the sink
 # taking again

@@ -191,10 +191,13 @@ module erd_acq
   logic at_boundary;
   logic coasting;
   logic coast_end;
+  logic behind;
   logic rate_valid;
   logic dropout;
   logic sleep_watch;
   logic sleep_dropout;
+  logic scan_watch;
+  logic scan_dropout;
   logic [POS_W-1:0] theta_r;
   logic [POS_W-1:0] jump_pos;
   logic jump_back;
@@ -221,7 +224,7 @@ module erd_acq
       .i_jump           (jump),
       .i_jump_pos       (jump_pos),
       .i_jump_back      (jump_back),
-      .i_watch          (watch || sleep_watch),
+      .i_watch          (watch || sleep_watch || scan_watch),
       .i_load           (timer_load),
       .i_load_pos       (load_pos),
       .i_load_clocks8   (load_clocks8),
@@ -230,6 +233,7 @@ module erd_acq
       .o_boundary       (at_boundary),
       .o_coasting       (coasting),
       .o_coast_end      (coast_end),
+      .o_behind         (behind),
       .o_rate_valid     (rate_valid),
       .o_clocks8        (clocks8),
       .o_dropout        (dropout)
@@ -362,6 +366,7 @@ module erd_acq
   logic retune_timeout;
   logic park_start;
   logic park_drained;
+  logic tuner_wait;
   logic scan_cold;
   logic restore_start;
   logic tracking_steady;
@@ -397,23 +402,33 @@ module erd_acq
 
   logic park_draining_r;
   logic park_passes_done_r;
+  logic park_coast_r;
   logic [OUT_WAIT_W-1:0] out_wait_r;
   logic park_drain_done;
 
+  // After a dropout in the park wait the held symbols are flushed instead of
+  // drained, and the timer coasts. The slot is saved only once the coast has
+  // paid the ticks owed since the last sample, because the slot timer starts
+  // from the position saved with it.
   assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done))
-      && (i_out_empty || out_wait_r == OUT_WAIT_W'(OUT_WAIT_CLKS));
+      && (i_out_empty || out_wait_r == OUT_WAIT_W'(OUT_WAIT_CLKS))
+      && (!park_coast_r || coasting && !behind);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || park_drain_done) begin
       park_draining_r    <= 1'b0;
       park_passes_done_r <= 1'b0;
+      park_coast_r       <= 1'b0;
       out_wait_r         <= '0;
     end else begin
       if (scan_drain) begin
         park_draining_r <= 1'b1;
       end
-      if (park_draining_r && i_drain_done) begin
+      if (park_draining_r && i_drain_done || scan_dropout) begin
         park_passes_done_r <= 1'b1;
+      end
+      if (scan_dropout) begin
+        park_coast_r <= 1'b1;
       end
       if (park_passes_done_r) begin
         out_wait_r <= out_wait_r + 1'b1;
@@ -430,7 +445,11 @@ module erd_acq
       .i_restore          (i_scan_restore && state != ACQ_SLEEP && !i_sleep),
       .i_slot             (i_scan_slot),
       .i_tracking         (tracking_steady),
+      .i_parked           (state == ACQ_SCAN && !(i_sleep && tuner_wait)),
       .i_boundary         (at_boundary),
+      .o_watch            (scan_watch),
+      .i_dropout          (dropout),
+      .o_dropped          (scan_dropout),
       .o_drain            (scan_drain),
       .i_drain_done       (park_drain_done),
       .o_retune_req       (o_retune_req),
@@ -451,6 +470,7 @@ module erd_acq
       .o_restore_start    (restore_start),
       .o_restore_load     (restore_load),
       .o_timer_load       (timer_load),
+      .o_tuner_wait       (tuner_wait),
       .o_load_freq_acq    (load_freq_acq),
       .o_load_freq_trk    (o_ctx_freq),
       .o_load_ratio_adj   (o_ctx_ratio),
@@ -527,7 +547,7 @@ module erd_acq
       .i_rate_valid     (rate_valid),
       .i_coasting       (coasting),
       .i_coast_end      (coast_end),
-      .i_dropout        (dropout && !sleep_watch),
+      .i_dropout        (dropout && !sleep_watch && !scan_watch),
       .o_measure        (measure),
       .o_measure_restart(measure_restart),
       .o_coast_start    (coast_start),
@@ -569,6 +589,8 @@ module erd_acq
       .o_restart_drain  (restart_drain),
       .i_park_start     (park_start),
       .i_park_drained   (park_drained),
+      .i_scan_dropout   (scan_dropout),
+      .i_tuner_wait     (tuner_wait),
       .i_scan_cold      (scan_cold),
       .i_restore_start  (restore_start),
       .i_restore_load   (restore_load),
@@ -750,8 +772,9 @@ module erd_acq
   else $error("erd_acq: window sample while asleep or coasting");
 
   a_one_watch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(watch && sleep_watch))
-  else $error("erd_acq: dropout watched by the sequencer and the sleep wait at once");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(watch && sleep_watch) && !(watch && scan_watch) && !(sleep_watch && scan_watch))
+  else $error("erd_acq: dropout watched by more than one of the sequencer, the sleep wait and the park wait");
 
   a_sleep_handshake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

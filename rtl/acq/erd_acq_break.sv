@@ -23,6 +23,8 @@ module erd_acq_break
     // Scan contexts
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
+    input  logic                        i_scan_dropout,
+    input  logic                        i_tuner_wait,
     input  logic                        i_scan_cold,
     input  logic                        i_restore_start,
     input  logic                        i_restore_load,
@@ -43,8 +45,11 @@ module erd_acq_break
   logic scanning;
   logic warm_ok;
 
+  // A sleep waits for a park drain, which also ends when the input stops, and
+  // is taken at once while a park or restore waits for the tuner, because the
+  // tuner may never answer. The handshake then goes on by itself.
   assign tracking = i_ctl.state == ACQ_TRACK || i_ctl.state == ACQ_LOCKED;
-  assign scanning = i_ctl.state == ACQ_SCAN;
+  assign scanning = i_ctl.state == ACQ_SCAN && !(i_sleep && i_tuner_wait);
   assign warm_ok  = i_rate_valid && (tracking || i_ctl.state == ACQ_VERIFY);
 
   // Only a few current fields matter here
@@ -132,6 +137,14 @@ module erd_acq_break
       if (i_park_drained) begin
         ctl.track_en = 1'b0;
         pulse.est_clear = 1'b1;
+      end
+
+      // Input lost before the last window left pass 1
+      if (i_scan_dropout) begin
+        ctl.track_en = 1'b0;
+        pulse.flush = 1'b1;
+        pulse.est_clear = 1'b1;
+        pulse.coast_start = !i_coasting;
       end
       go_cold = !i_enable || i_scan_cold;
       if (i_restore_load && i_enable) begin

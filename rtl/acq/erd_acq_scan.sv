@@ -3,7 +3,9 @@
 // four-phase request and acknowledge. Each parked slot runs its own copy of
 // the symbol timer at the measured rate, so a restore knows where the parked
 // channel's boundaries and symbol index have got to. A restore asks the
-// tuner back and loads the slot two clocks after the acknowledge.
+// tuner back and loads the slot two clocks after the acknowledge. When the
+// input stops while a park waits for its boundaries, the dropout verdict ends
+// the wait and the park goes on without a drain.
 module erd_acq_scan
   import erd_pkg::*;
 #(
@@ -20,7 +22,12 @@ module erd_acq_scan
     input  logic                        i_slot,
     // Branch state
     input  logic                        i_tracking,
+    input  logic                        i_parked,
     input  logic                        i_boundary,
+    // Dropout watch while a park waits for its boundaries
+    output logic                        o_watch,
+    input  logic                        i_dropout,
+    output logic                        o_dropped,
     // Drain
     output logic                        o_drain,
     input  logic                        i_drain_done,
@@ -45,6 +52,7 @@ module erd_acq_scan
     output logic                        o_restore_start,
     output logic                        o_restore_load,
     output logic                        o_timer_load,
+    output logic                        o_tuner_wait,
     // Context being restored
     output logic signed [  PHASE_W-1:0] o_load_freq_acq,
     output logic signed [  PHASE_W-1:0] o_load_freq_trk,
@@ -111,6 +119,7 @@ module erd_acq_scan
   logic restore_go;
   logic save;
   logic load;
+  logic abandon;
   logic timer_load_r;
   logic drain_r;
   logic restored_r;
@@ -122,7 +131,10 @@ module erd_acq_scan
   assign park_go = state_r == SCN_IDLE && i_park && i_tracking;
   assign restore_go = state_r == SCN_IDLE && !park_go && i_restore && valid_r[i_slot];
   assign save = state_r == SCN_DRAIN && i_drain_done;
-  assign load = state_r == SCN_RESTORE_REQ && req_r && ack;
+  // A restore that a sleep has overtaken loads nothing, and the slot stays
+  // valid for a later restore
+  assign load = state_r == SCN_RESTORE_REQ && req_r && ack && i_parked;
+  assign abandon = state_r == SCN_RESTORE_REQ && req_r && ack && !i_parked;
   assign o_ready = state_r == SCN_IDLE && i_tracking;
 
   always_ff @(posedge i_clk) begin
@@ -167,7 +179,9 @@ module erd_acq_scan
         end
         SCN_WAIT: begin
           // The window in flight finishes pass 1 within two boundaries
-          if (i_boundary) begin
+          if (o_dropped) begin
+            state_r <= SCN_DRAIN;
+          end else if (i_boundary) begin
             boundaries_r <= boundaries_r + 1'b1;
             if (boundaries_r == 2'd1) begin
               state_r <= SCN_DRAIN;
@@ -204,6 +218,10 @@ module erd_acq_scan
             wait_r <= '0;
             valid_r[slot_r] <= 1'b0;
             restored_r <= 1'b1;
+          end else if (abandon) begin
+            state_r <= SCN_RESTORE_DROP;
+            req_r   <= 1'b0;
+            wait_r  <= '0;
           end
         end
         default: begin
@@ -272,6 +290,10 @@ module erd_acq_scan
     end
   end
 
+  // The boundaries come from input samples, as in the sleep wait
+  assign o_watch = state_r == SCN_WAIT;
+  assign o_dropped = o_watch && i_dropout;
+
   assign o_drain = drain_r;
   assign o_retune_req = req_r;
   assign o_park_start = park_go;
@@ -280,6 +302,7 @@ module erd_acq_scan
   assign o_restore_start = restore_go;
   assign o_restore_load = load;
   assign o_timer_load = timer_load_r;
+  assign o_tuner_wait = state_r == SCN_PARK_REQ || state_r == SCN_RESTORE_REQ;
   assign o_load_freq_acq = slot_q[slot_r].freq_acq;
   assign o_load_freq_trk = slot_q[slot_r].freq_trk;
   assign o_load_ratio_adj = slot_q[slot_r].ratio_adj;
@@ -374,6 +397,14 @@ module erd_acq_scan
   a_timer_after_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_load |=> o_timer_load)
   else $error("erd_acq_scan: symbol timer not loaded in the clock after the context");
+
+  a_dropout_skips_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> state_r == SCN_DRAIN && !drain_r)
+  else $error("erd_acq_scan: park drain started after the input stopped");
+
+  a_abandon_keeps_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> valid_r[slot_r] && !restored_r)
+  else $error("erd_acq_scan: restore overtaken by a sleep consumed its slot");
 
   a_restore_valid_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_start |-> valid_r[i_slot])

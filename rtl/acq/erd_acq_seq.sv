@@ -75,6 +75,8 @@ module erd_acq_seq
     // Scan contexts
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
+    input  logic                        i_scan_dropout,
+    input  logic                        i_tuner_wait,
     input  logic                        i_scan_cold,
     input  logic                        i_restore_start,
     input  logic                        i_restore_load,
@@ -138,7 +140,7 @@ module erd_acq_seq
   assign tracking = ctl_r.state == ACQ_TRACK || ctl_r.state == ACQ_LOCKED;
   assign scanning = ctl_r.state == ACQ_SCAN;
   assign verify_wait = ctl_r.state == ACQ_VERIFY && ctl_r.step == STEP_A;
-  assign sleep_enter = i_sleep && !scanning && ctl_r.state != ACQ_SLEEP;
+  assign sleep_enter = i_sleep && (!scanning || i_tuner_wait) && ctl_r.state != ACQ_SLEEP;
 
   // Slip handshake
   logic slip_issue;
@@ -270,6 +272,8 @@ module erd_acq_seq
       .i_restart_drained(i_restart_drained),
       .i_park_start     (i_park_start),
       .i_park_drained   (i_park_drained),
+      .i_scan_dropout   (i_scan_dropout),
+      .i_tuner_wait     (i_tuner_wait),
       .i_scan_cold      (i_scan_cold),
       .i_restore_start  (i_restore_start),
       .i_restore_load   (i_restore_load),
@@ -413,7 +417,7 @@ module erd_acq_seq
 
   a_coast_from_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pulse_r.coast_start |-> ctl_r.state inside {ACQ_VERIFY, ACQ_SLEEP} && ctl_r.timing_valid)
+      pulse_r.coast_start |-> ctl_r.state inside {ACQ_VERIFY, ACQ_SLEEP, ACQ_SCAN} && ctl_r.timing_valid)
   else $error("erd_acq_seq: coast outside a warm gap");
 
   a_one_restart_event :

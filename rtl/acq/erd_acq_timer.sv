@@ -42,6 +42,7 @@ module erd_acq_timer
     output logic               o_boundary,
     output logic               o_coasting,
     output logic               o_coast_end,
+    output logic               o_behind,
     output logic               o_rate_valid,
     output logic   [     23:0] o_clocks8,
     output logic               o_dropout
@@ -233,6 +234,7 @@ module erd_acq_timer
   assign o_boundary = at_boundary;
   assign o_coasting = coasting_r;
   assign o_coast_end = coast_exit;
+  assign o_behind = owed_r != '0;
   assign o_rate_valid = rate_valid_r;
   assign o_clocks8 = clocks8_r;
   assign o_dropout = i_watch && idle_r == IDLE_W'(DROPOUT_CLKS);
