@@ -567,6 +567,14 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        within 1 dB of the genie, RETUNE_TIMEOUT must count once and a new park is refused.
      - Sleep during a park
      - See results
+   * - ``top_scan_sleep_restore_2k`` (accept)
+     - ``CTRL.SLEEP`` written while a restore waits for the tuner, which acknowledges 20,000
+       clocks after the request, once the block is asleep. The restore must load nothing, so
+       the block stays asleep with ``SCAN`` idle and slot 0 still valid. After the wake a
+       cold start on the live channel must output four symbols, the first with GAP and each
+       within 1 dB of the genie, without WARM_FAIL.
+     - Sleep during a restore
+     - See results
    * - ``top_bandwidth_2k`` (accept)
      - The transmitter goes from 8 to 7 to 6 MHz under traffic with the front end at the 8 MHz
        rate. Firmware follows with restart commits. Each epoch locks and outputs, the held

@@ -709,3 +709,96 @@
     expect_scan_refused(SCAN_PARK, "PARK while the last park waits for the tuner");
     feed_running = 0;
   endtask
+
+  // CTRL.SLEEP written while a restore waits for a tuner that answers only after the block is
+  // asleep. The restore must load nothing and keep its slot, and the wake is a cold start on
+  // the live channel, to which the tuner has come back.
+  task automatic test_scan_sleep_restore();
+    int after_symbols = plusarg_int("AFTER_SYMBOLS", 4);
+    int live_before;
+    int first;
+    int value;
+    longint unsigned wake_cycle;
+    logic [31:0] data;
+    logic [31:0] status;
+    bit error;
+
+    scan_setup(1);
+    scan_wait_tracking(6);
+    scan_write(SCAN_PARK, error);
+    expect_that(!error, "PARK in tracking refused");
+    wait_request(1, 8 * symbol_cycles(), "the park");
+    if (retune_requests < 1) return;
+    switch_board(scan_board);
+    while (retune_acks < 1) @(posedge clk);
+    do apb.read_ok(REG_SCAN, data);
+    while (data[0] && cycle - ack_cycle < 4 * symbol_cycles());
+    expect_that(!data[0] && data[1], $sformatf("SCAN reads 0x%02h after the park", data[4:0]));
+
+    // Restore, then a sleep before the acknowledge
+    scan_write(SCAN_RESTORE, error);
+    expect_that(!error, "RESTORE of slot 0 refused");
+    wait_request(2, 4 * symbol_cycles(), "the restore");
+    if (retune_requests < 2) return;
+    firmware.control(1, 1, 0);
+    do firmware.read_status(status);
+    while (!status[7] && retune_acks < 2);
+    expect_that(status[7] && retune_acks < 2, $sformatf(
+                "ASLEEP %0d with %0d acknowledges, asleep before the restore's acknowledge expected",
+                status[7],
+                retune_acks
+                ));
+
+    // The late acknowledge ends the handshake and loads nothing
+    while (retune_acks < 2) @(posedge clk);
+    do apb.read_ok(REG_SCAN, data);
+    while (data[0] && cycle - ack_cycle < symbol_cycles());
+    firmware.read_status(status);
+    read_count(EVENT_WARM_FAIL, value);
+    figures.push_back($sformatf(
+                      "restore acknowledged while asleep: SCAN 0x%02h, ASLEEP %0d, ACQ_STATE %0d, request %0d",
+                      data[4:0],
+                      status[7],
+                      status[11:8],
+                      tb_if.retune_req
+                      ));
+    expect_that(!data[0] && data[1], $sformatf(
+                "SCAN reads 0x%02h after the overtaken restore, slot 0 valid and idle expected",
+                data[4:0]
+                ));
+    expect_that(status[7] && status[11:8] == ACQ_SLEEP, $sformatf(
+                "STATUS 0x%08h after the overtaken restore, still asleep expected", status));
+    expect_that(!tb_if.retune_req, "retune request high after the acknowledge");
+
+    // Wake: cold start on the live channel
+    switch_board(live_board);
+    live_before = live_board.checked;
+    firmware.control(1, 0, 0);
+    wake_cycle = cycle;
+    while (live_board.checked < live_before + after_symbols && feed_running &&
+           cycle - wake_cycle < 40 * symbol_cycles())
+      @(posedge clk);
+    expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
+                "%0d live symbols after the wake, %0d expected",
+                live_board.checked - live_before,
+                after_symbols
+                ));
+    first = -1;
+    foreach (live_board.results[i])
+      if (first < 0 && live_board.results[i].first_cycle > wake_cycle) first = i;
+    if (first >= 0) begin
+      expect_that(live_board.results[first].gap, "first symbol after the wake without GAP");
+      check_first_after(first, after_symbols, 1.0, "after the wake");
+    end
+    read_count(EVENT_WARM_FAIL, value);
+    expect_that(value == 0, $sformatf("WARM_FAIL count %0d, the overtaken restore verified", value));
+    apb.read_ok(REG_SCAN, data);
+    figures.push_back($sformatf(
+                      "after the wake: %0d live symbols, SCAN 0x%02h, %s",
+                      live_board.checked - live_before,
+                      data[4:0],
+                      live_board.mer_summary()
+                      ));
+    expect_that(data[1], $sformatf("SCAN reads 0x%02h after the wake, slot 0 lost", data[4:0]));
+    feed_running = 0;
+  endtask

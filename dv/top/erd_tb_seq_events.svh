@@ -301,6 +301,11 @@
       expect_that(apart == 3, $sformatf(
                   "INT_FAIL %0d came %0d boundaries after the one before, 3 expected", i + 1, apart));
     end
+    expect_that(int_fail_cycles.size() >= fails, $sformatf(
+                "%0d INT_FAIL pulses seen at the synchronizer, %0d expected",
+                int_fail_cycles.size(),
+                fails
+                ));
     if (int_fail_cycles.size() < fails) return;
     foreach (launch_cycles[l]) begin
       if (launch_cycles[l] > int_fail_cycles[0] && launch_cycles[l] < int_fail_cycles[fails-1])

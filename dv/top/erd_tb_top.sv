@@ -158,6 +158,7 @@ module erd_tb_top
       "scan_refuse": test_scan_refuse();
       "scan_park_early": test_scan_park_early();
       "scan_sleep": test_scan_sleep();
+      "scan_sleep_restore": test_scan_sleep_restore();
       "bandwidth": test_bandwidth();
       "commit_boundary": test_commit_boundary();
       "restart_map": test_restart(1);

@@ -252,7 +252,7 @@ $(eval $(call accept_test,acc_pilot_dense_8k,full,pilot_dense_8k,+MIN_SYMBOLS=8 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
 SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k \
-	top_scan_park_stop_2k top_scan_sleep_2k
+	top_scan_park_stop_2k top_scan_sleep_2k top_scan_sleep_restore_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 $(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
@@ -269,6 +269,8 @@ $(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park
 # behind a park whose tuner never acknowledges
 $(eval $(call top_test,top_scan_park_stop_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 $(SCAN_RUN) +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3000))
+# The restore's acknowledge comes about 0.6 symbol periods after the request, once asleep
+$(eval $(call accept_test,top_scan_sleep_restore_2k,2k,scan_live_2k,+TEST=scan_sleep_restore +RESTORE_ACK_CYCLES=20000 $(SCAN_RUN) +MAX_KCYCLES=3000))
 
 # Recovery events: a timing step past half the guard, a channel delay step that the window
 # follows, and integer searches against a carrier map the transmitter does not use
