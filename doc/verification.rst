@@ -519,6 +519,14 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        in the boundary clock (``RACE_LANDED``).
      - Background scan, restart commit
      - See results
+   * - ``top_restore_race_start_2k``
+     - One park and one restore, the restore with its access phase one clock before a window
+       start of the scanned channel (``RACE_LANDED_START`` = −1). There the restore stops the
+       branch in the clock of the window's first sample, which the window unit must hold
+       back, so ``a_window_with_timing`` must stay silent and the live channel must track
+       again.
+     - Background scan
+     - See results
    * - ``top_power_handshake``
      - Power-up with acknowledges up to 2 us late, handshake rules.
      - Power handshake
@@ -555,6 +563,30 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        before the symbol rate is measured). An acknowledge that never comes raises
        RETUNE_TIMEOUT, the interrupt and error status, and the branch stays parked.
      - Scan refusals, tuner handshake
+     - See results
+   * - ``top_scan_park_stop_2k``
+     - As ``top_scan_2k``, with the front end silent from the park write until the tuner has
+       moved. The retune request must rise within half a symbol period of the write without
+       a ``DROPOUT``, and the restore must find the live channel where the slot timer
+       predicts it (no WARM_FAIL, an index that counts the gap, the first four symbols within
+       1 dB of the genie).
+     - Park as the input stops
+     - See results
+   * - ``top_scan_sleep_2k``
+     - ``CTRL.SLEEP`` written just after a park, with a tuner that never acknowledges. At
+       least three symbols drain, ASLEEP must follow within 4,400 clocks of the retune request
+       with the request still high and ``SCAN`` reading busy with slot 0 valid. After the wake
+       a cold start on the live channel must output four symbols, the first with GAP and each
+       within 1 dB of the genie, RETUNE_TIMEOUT must count once and a new park is refused.
+     - Sleep during a park
+     - See results
+   * - ``top_scan_sleep_restore_2k`` (accept)
+     - ``CTRL.SLEEP`` written while a restore waits for the tuner, which acknowledges 20,000
+       clocks after the request, once the block is asleep. The restore must load nothing, so
+       the block stays asleep with ``SCAN`` idle and slot 0 still valid. After the wake a
+       cold start on the live channel must output four symbols, the first with GAP and each
+       within 1 dB of the genie, without WARM_FAIL.
+     - Sleep during a restore
      - See results
    * - ``top_bandwidth_2k`` (accept)
      - The transmitter goes from 8 to 7 to 6 MHz under traffic with the front end at the 8 MHz
@@ -634,9 +666,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        carriers from the truth after the step
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
-       INT_FAIL must count twice within 40 symbol periods, with its status bit set, while LOCK
-       stays clear, tracking is never reached and no symbol is output. A restart commit of the
-       right map then leads to output with INT_EST exact and MER within 1 dB of the model.
+       INT_FAIL must count four times within 40 symbol periods, with its status bit set, while
+       LOCK stays clear, tracking is never reached and no symbol is output. The retry rule is
+       checked on the synchronizer's own boundaries: the four failures must come exactly three
+       boundaries apart with no cold launch between them, and the fourth must launch cold
+       acquisition in the clock of its event. A restart commit of the right map then leads to
+       output with INT_EST exact and MER within 1 dB of the model.
      - Integer search failure
      - See results
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
@@ -685,6 +720,8 @@ case. A case is only generated when a CI test uses it.
      - ``top_sleep_ret_2k``, ``top_drain_stall_2k``, ``top_power_handshake``
    * - Background scan with restore, refused scan writes, retune timeout
      - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
+   * - Park written as the input stops, sleep behind a park whose tuner never answers
+     - ``top_scan_park_stop_2k``, ``top_scan_sleep_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode, with ``MODE_CHANGE``
@@ -696,8 +733,9 @@ case. A case is only generated when a CI test uses it.
      - ``top_sco_start_static_2k_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
      - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
-   * - Restart commit and park in the boundary clock
-     - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``
+   * - Restart commit and park in the boundary clock, restore one clock before a window start
+     - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``,
+       ``top_restore_race_start_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``

@@ -262,7 +262,8 @@ $(eval $(call accept_test,acc_pilot_dense_8k,full,pilot_dense_8k,+MIN_SYMBOLS=8 
 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
-SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k
+SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k \
+	top_scan_park_stop_2k top_scan_sleep_2k top_scan_sleep_restore_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 $(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
@@ -275,6 +276,12 @@ $(eval $(call gen_variant,scan_other_g4_2k,scan_other_2k,--set guard=3 --set sym
 $(BUILD)/results/top_scan_auto_2k.result: $(BUILD)/gen/scan_other_g4_2k/stamp
 $(eval $(call accept_test,top_scan_auto_2k,2k,scan_live_2k,+TEST=scan +AUTO=1 +SCAN_SYMBOLS=8 $(subst scan_other_2k,scan_other_g4_2k,$(SCAN_RUN)) +MAX_KCYCLES=4500))
 $(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park_early $(SCAN_RUN) +MAX_KCYCLES=1500))
+# A park written as the front end stops, which ends on the dropout time, and a sleep written
+# behind a park whose tuner never acknowledges
+$(eval $(call top_test,top_scan_park_stop_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 $(SCAN_RUN) +MAX_KCYCLES=3500))
+$(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3000))
+# The restore's acknowledge comes about 0.6 symbol periods after the request, once asleep
+$(eval $(call accept_test,top_scan_sleep_restore_2k,2k,scan_live_2k,+TEST=scan_sleep_restore +RESTORE_ACK_CYCLES=20000 $(SCAN_RUN) +MAX_KCYCLES=3000))
 
 # Recovery events: a timing step past half the guard, a channel delay step that the window
 # follows, and integer searches against a carrier map the transmitter does not use
@@ -285,7 +292,7 @@ $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_
 DELAY_STEP_SCO_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=2900
 $(eval $(call top_test,top_delay_step_small_2k,2k,delay_step_small_2k,$(DELAY_STEP_SCO_RUN)))
 $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_2k,$(DELAY_STEP_SCO_RUN)))
-$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +MAX_KCYCLES=3000))
 
 # Output group forced off by a sink that stops during the drain, then a wake with the sink
 # taking again
@@ -295,6 +302,8 @@ $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +STO
 # tracking after a relock, and a park in the boundary clock
 $(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
+# A restore one clock before a window start of the scanned channel
+$(eval $(call top_test,top_restore_race_start_2k,2k,race_2k,+TEST=restore_race +RACE_WRITES=1 +RACE_FIRST=5 +RACE_EDGE=2 +RACE_LANDED_START=-1 +MAX_KCYCLES=4000))
 
 # Cold start at 200 ppm in 8K GI 1/4 (2.05 samples of drift per symbol), every output symbol
 # matched and within 1 dB of the genie from the first one
