@@ -131,6 +131,16 @@ def sample_at(stream, positions, half=32, cutoff=0.4, beta=9.0):
     return (stream[index] * kernel).sum(axis=1)
 
 
+def cubic_at(stream, positions):
+    """Cubic Lagrange interpolation from the four samples around each position."""
+    base = np.floor(positions).astype(np.int64)
+    mu = positions - base
+    before, here, after, next_after = (stream[np.clip(base + offset, 0, len(stream) - 1)]
+                                       for offset in (-1, 0, 1, 2))
+    return (-mu * (mu - 1) * (mu - 2) / 6 * before + (mu + 1) * (mu - 1) * (mu - 2) / 2 * here
+            - (mu + 1) * mu * (mu - 2) / 2 * after + (mu + 1) * mu * (mu - 1) / 6 * next_after)
+
+
 def prbs_reference(count, poly, seed, boost):
     """Pilot values from the recurrence w(k+11) = xor of the taps that POLY selects."""
     bits = [(seed >> i) & 1 for i in range(11)]
@@ -152,6 +162,33 @@ def receive(stream, params, symbol):
     else:
         tx_positions = useful_tx + stretch * np.arange(2 * size)
     window = sample_at(stream, tx_positions * rate)
+    cycles = params["cfo_hz"] * params["period_us"] * 1e-6 / 2.0
+    window = window * np.exp(-2j * np.pi * cycles * tx_positions)
+    spectrum = np.fft.fft(window) / (2 * size)
+    count = len(symbol["values"])
+    bins = (np.arange(count) - (count - 1) // 2) % (2 * size)
+    return spectrum[bins]
+
+
+def receive_as_receiver(stream, params, symbol):
+    """The carriers of one symbol as the receiver takes them, for the CSI model.
+
+    The receiver's window starts Ng/8 samples (at least 8) before the end of the guard, and
+    its resampler is a cubic Lagrange interpolator. Both change the estimate that the CSI is
+    formed from: the earlier window holds partly other noise samples, and at a large sampling
+    clock offset the interpolator's droop towards the band edges reaches 7 % in power. The
+    phase ramp of the earlier window is left in, as the receiver leaves it in its estimate.
+    """
+    size = FFT_SIZE[symbol["mode"]]
+    advance = max((size >> (5 - symbol["guard"])) // 8, 8)
+    rate = 1.0 + params["sco_ppm"] * 1e-6
+    useful_tx = symbol["useful"] * 2.0 / rate
+    stretch = symbol.get("stretch", 1.0)
+    if stretch == 1.0:
+        tx_positions = np.round(useful_tx) + np.arange(-2 * advance, 2 * (size - advance))
+    else:
+        tx_positions = useful_tx + stretch * np.arange(-2 * advance, 2 * (size - advance))
+    window = cubic_at(stream, tx_positions * rate)
     cycles = params["cfo_hz"] * params["period_us"] * 1e-6 / 2.0
     window = window * np.exp(-2j * np.pi * cycles * tx_positions)
     spectrum = np.fft.fft(window) / (2 * size)
@@ -244,10 +281,12 @@ def run(case_dir):
 
     # Received carriers and scattered-pilot grids; history restarts when the mode or segment changes
     received = []
+    as_receiver = []
     grids = {}
     first = []
     for position, symbol in enumerate(symbols):
         received.append(receive(stream, params, symbol) / params["amplitude"])
+        as_receiver.append(receive_as_receiver(stream, params, symbol) / params["amplitude"])
         grids[symbol["index"]] = pilot_grid(received[-1], params, symbol, boost)
         if position == 0 or symbol["mode"] != symbols[position - 1]["mode"] or \
                 symbol["segment"] != symbols[position - 1]["segment"]:
@@ -307,7 +346,9 @@ def run(case_dir):
             handle.write(f"S {symbol['index']}\n")
             np.savetxt(handle, np.column_stack([received[position].real, received[position].imag,
                                                 equalized.real, equalized.imag,
-                                                perfect.real, perfect.imag]), fmt="%.7f")
+                                                perfect.real, perfect.imag,
+                                                as_receiver[position].real,
+                                                as_receiver[position].imag]), fmt="%.7f")
 
     result = {"mer_db": float(10 * np.log10(signal / error)),
               "theory_db": float(10 * np.log10(signal / expected_pilot_error)),

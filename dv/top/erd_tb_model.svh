@@ -69,7 +69,8 @@
 
     // Genie-synchronized receiver with pilot-based estimation. Pilots are LS estimates at the
     // scattered pilots of symbols first..index+3, interpolated linearly in time between the two
-    // latest four symbols apart and in frequency by the programmed polyphase FIR.
+    // latest four symbols apart and in frequency by the programmed polyphase FIR. The same
+    // interpolation over the pilots as the receiver takes them gives the estimate for the CSI.
     function automatic void genie_equalize(int position, int first, int set = -1);
       erd_tx_symbol tx = stimulus.symbols[position];
       int count = tx.kind.size();
@@ -79,6 +80,8 @@
       int coefficient[FIR_PHASES][FIR_TAPS];
       real grid_re[] = new[grid_size];
       real grid_im[] = new[grid_size];
+      real view_re[] = new[grid_size];
+      real view_im[] = new[grid_size];
       if (set < 0) set = stimulus.fir_set;
       if (set == 0 && !firmware.fir_written[0]) begin
         foreach (coefficient[phase, tap])
@@ -94,6 +97,8 @@
         int latest[2];
         real value_re[2];
         real value_im[2];
+        real seen_re[2];
+        real seen_im[2];
         for (int l = last; l >= first && l >= tx.index - 12 && found < 2; l--) begin
           int source = stimulus.find(l);
           erd_tx_symbol pilot_symbol;
@@ -103,6 +108,8 @@
           latest[found]   = l;
           value_re[found] = pilot_symbol.rx_re[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
           value_im[found] = pilot_symbol.rx_im[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
+          seen_re[found]  = pilot_symbol.receiver_re[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
+          seen_im[found]  = pilot_symbol.receiver_im[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
           found++;
         end
         if (found == 0) begin
@@ -110,10 +117,14 @@
         end else if (found == 1 || latest[0] - latest[1] != 4) begin
           grid_re[m] = value_re[0];
           grid_im[m] = value_im[0];
+          view_re[m] = seen_re[0];
+          view_im[m] = seen_im[0];
         end else begin
           real older = real'(latest[0] - tx.index) / 4.0;
           grid_re[m] = older * value_re[1] + (1.0 - older) * value_re[0];
           grid_im[m] = older * value_im[1] + (1.0 - older) * value_im[0];
+          view_re[m] = older * seen_re[1] + (1.0 - older) * seen_re[0];
+          view_im[m] = older * seen_im[1] + (1.0 - older) * seen_im[0];
         end
       end
 
@@ -122,9 +133,13 @@
       tx.model_im = new[count];
       tx.estimate_re = new[count];
       tx.estimate_im = new[count];
+      tx.csi_estimate_re = new[count];
+      tx.csi_estimate_im = new[count];
       for (int c = 0; c < count; c++) begin
         real estimate_re = 0;
         real estimate_im = 0;
+        real csi_re = 0;
+        real csi_im = 0;
         real power;
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
           int  m = c / shift - 3 + tap;
@@ -133,9 +148,13 @@
           if (m > grid_size - 1) m = grid_size - 1;
           estimate_re += weight * grid_re[m];
           estimate_im += weight * grid_im[m];
+          csi_re += weight * view_re[m];
+          csi_im += weight * view_im[m];
         end
         tx.estimate_re[c] = estimate_re;
         tx.estimate_im[c] = estimate_im;
+        tx.csi_estimate_re[c] = csi_re;
+        tx.csi_estimate_im[c] = csi_im;
         power = estimate_re ** 2 + estimate_im ** 2 + 1e-30;
         tx.model_re[c] = (tx.rx_re[c] * estimate_re + tx.rx_im[c] * estimate_im) / power;
         tx.model_im[c] = (tx.rx_im[c] * estimate_re - tx.rx_re[c] * estimate_im) / power;
@@ -217,7 +236,7 @@
         expected.csi = new[expected.tx.kind.size()];
         foreach (expected.csi[k]) begin
           real power = (scale ** 2) *
-              (expected.tx.estimate_re[k] ** 2 + expected.tx.estimate_im[k] ** 2);
+              (expected.tx.csi_estimate_re[k] ** 2 + expected.tx.csi_estimate_im[k] ** 2);
           expected.csi[k] = real'(config_used.csi_gain) * power / (2.0 ** 36);
           if (expected.csi[k] > 255.0) expected.csi[k] = 255.0;
         end

@@ -17,10 +17,14 @@
     real eq_im[];
     real perfect_re[];
     real perfect_im[];
+    real receiver_re[];
+    real receiver_im[];
     real model_re[];
     real model_im[];
     real estimate_re[];
     real estimate_im[];
+    real csi_estimate_re[];
+    real csi_estimate_im[];
     int model_first = -1;
     int model_last;
     int model_set;
@@ -128,6 +132,8 @@
         symbol.eq_im = new[count];
         symbol.perfect_re = new[count];
         symbol.perfect_im = new[count];
+        symbol.receiver_re = new[count];
+        symbol.receiver_im = new[count];
         for (int k = 0; k < count; k++)
         void'($fscanf(
             fd,
@@ -153,17 +159,25 @@
         int index;
         void'($fscanf(fd, "S %d\n", index));
         if (index != symbols[s].index) tb_error("genie.txt does not follow symbols.txt");
-        foreach (symbols[s].eq_re[k])
-        void'($fscanf(
-            fd,
-            "%f %f %f %f %f %f\n",
-            symbols[s].rx_re[k],
-            symbols[s].rx_im[k],
-            symbols[s].eq_re[k],
-            symbols[s].eq_im[k],
-            symbols[s].perfect_re[k],
-            symbols[s].perfect_im[k]
-        ));
+        foreach (symbols[s].eq_re[k]) begin
+          if ($fscanf(
+                  fd,
+                  "%f %f %f %f %f %f %f %f\n",
+                  symbols[s].rx_re[k],
+                  symbols[s].rx_im[k],
+                  symbols[s].eq_re[k],
+                  symbols[s].eq_im[k],
+                  symbols[s].perfect_re[k],
+                  symbols[s].perfect_im[k],
+                  symbols[s].receiver_re[k],
+                  symbols[s].receiver_im[k]
+              ) != 8) begin
+            tb_error($sformatf("genie.txt: carrier %0d of symbol %0d is not a row of eight values", k,
+                               symbols[s].index));
+            $fclose(fd);
+            return 0;
+          end
+        end
       end
       $fclose(fd);
       tb_note($sformatf("case %s: %0d samples, %0d symbols", dir, samples.size(), symbols.size()));
