@@ -99,8 +99,10 @@
 
     // Only a symbol whose model CSI spreads by csi_spread_min units or more is judged. In AWGN
     // the spread is estimation noise of a few units, which the design's rounding blurs (0.96 in
-    // top_dropout at 2 units). The best correlation must also be at shift 0, because a smooth
-    // channel can pass the bound with CSI one carrier off.
+    // top_dropout at 2 units). In 8K the first output symbol's noise alone can pass the bound
+    // (about 9 units), and then only a model of the receiver's own window and interpolator
+    // matches it. The best correlation must also be at shift 0, because a smooth channel can
+    // pass the bound with CSI one carrier off.
     function automatic void check_csi_carriers(erd_symbol symbol, erd_expectation expected);
       real spread;
       real aligned = csi_correlation(symbol, expected, 0, spread);
