@@ -16,6 +16,7 @@ $(BUILD)/multi/sim/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(MULTI_TB_SOURCES) $(w
 
 $(BUILD)/multi/sim/stamp: VL_OPT_FAST = $(VL_OPT_TOP)
 $(BUILD)/multi/sim/stamp: VL_OPT_GLOBAL = $(VL_OPT_TOP)
+$(BUILD)/multi/sim/stamp: VL_ONE_FILE = 0
 
 $(BUILD)/multi/gen/%/stamp: $(GEN_CASES)/%.json $(GEN_SOURCES) dv/multi/gen_multi.py
 	@mkdir -p $(@D)

@@ -15,6 +15,7 @@ $(BUILD)/top/sim_%/stamp: $(shell cat $(TOP_F)) $(TOP_F) $(TOP_TB_SOURCES) $(TOP
 
 $(BUILD)/top/%/stamp: VL_OPT_FAST = $(VL_OPT_TOP)
 $(BUILD)/top/%/stamp: VL_OPT_GLOBAL = $(VL_OPT_TOP)
+$(BUILD)/top/%/stamp: VL_ONE_FILE = 0
 
 # $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
 define top_test

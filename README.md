@@ -68,7 +68,9 @@ seconds to `$(BUILD)/cpu.log`, and `.ci/run` ends with `dv/cpu_report.py`,
 which sums the run by stage, lists the largest targets, prints the total
 against the budget and fails the run above 200 CPU-minutes. To stay inside
 it, CI runs every unit, FFT and tracking test and one short top-level case
-per function and error path.
+per function and error path. The simulator builds take the Verilator runtime
+from one copy per set of compiler flags (`dv/vl_runtime_cache.sh`, kept in
+`$(BUILD)/vl_runtime`), and a unit bench compiles as a single file.
 
 `make accept` runs everything else: the top-level tests that left CI (under
 their own names, so the figures below still name them), the 100 timing
