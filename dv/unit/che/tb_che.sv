@@ -1,11 +1,13 @@
 // Unit testbench of erd_che: runs a command file and dumps every estimate for the model
 module tb_che #(
-    parameter int unsigned NMAX = 2048,
-    parameter int unsigned SP_SHIFT = 3
+    parameter int unsigned NMAX = 2048
 );
   import erd_pkg::*;
 
   localparam int unsigned WATCHDOG = 2_000_000;
+
+  // The pilot shift is a plusarg, so that one build serves every shift
+  int unsigned        sp_shift = 3;
 
   logic               clk = 1'b0;
   logic               rst_n;
@@ -65,7 +67,7 @@ module tb_che #(
   always_ff @(posedge clk) coef <= coef_table[coef_set][coef_phase][coef_tap];
 
   a_coef_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) h_valid |-> coef_shift == 3'(SP_SHIFT))
+  assert property (@(posedge clk) disable iff (!rst_n) h_valid |-> coef_shift == 3'(sp_shift))
   else $error("tb_che: coefficient shift %0d", coef_shift);
 
   always_comb begin
@@ -73,8 +75,8 @@ module tb_che #(
     bank[0].fir_set = 2'd1;
     bank[1].fir_set = 2'd2;
     for (int b = 0; b < 2; b++) begin
-      bank[b].sp_shift   = 5'(SP_SHIFT);
-      bank[b].sp_spacing = 5'(4 * SP_SHIFT);
+      bank[b].sp_shift   = 5'(sp_shift);
+      bank[b].sp_spacing = 5'(4 * sp_shift);
     end
   end
 
@@ -138,6 +140,8 @@ module tb_che #(
     int guard = 0;
     logic [31:0] gap_random;
 
+    void'($value$plusargs("SP_SHIFT=%d", sp_shift));
+
     rst_n = 1'b0;
     clear = 1'b0;
     sp_valid = 1'b0;
@@ -189,7 +193,7 @@ module tb_che #(
             sp.value.re = 16'(value_re);
             sp.value.im = 16'(value_im);
             sp.exponent = 6'(exponent);
-            sp.carrier = 13'(SP_SHIFT * (index % 4) + 4 * SP_SHIFT * i);
+            sp.carrier = 13'(sp_shift * (index % 4) + 4 * sp_shift * i);
             sp.first = i == 0;
             sp.last = i == pilots - 1;
             sp_tag = '0;
