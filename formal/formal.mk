@@ -72,31 +72,44 @@ $(eval $(call formal_proof,erd_out_whole,erd_out_whole,prove,$(FORMAL_WHOLE_SRC)
 $(eval $(call formal_proof,erd_out_whole_cover,erd_out_whole,cover,$(FORMAL_WHOLE_SRC),\
 	$(call small_pkg,cover)))
 
-# One Verilator run: $(1) result name, $(2) testbench, $(3) sources, $(4) run options,
-# $(5) build options, $(6) setup command
+# One Verilator build: $(1) build name, $(2) testbench, $(3) sources, $(4) build options,
+# $(5) setup command. A failed build leaves "failed" in its stamp and its log in every run.
+define formal_sim_build
+$(FORMAL_DIR)/$(1)/stamp: formal/$(2).sv $(patsubst $(FORMAL_SMALL_PKG),rtl/common/erd_pkg.sv,$(3)) \
+		formal/formal.mk
+	@mkdir -p $$(@D)
+	@$(5)
+	@if $(VERILATOR) $(VL_SIM_FLAGS) $(4) --top-module $(2) -Mdir $$(@D)/obj -o $(2) \
+		$(3) formal/$(2).sv > $$(@D)/build.log 2>&1; then echo ok > $$@; else echo failed > $$@; fi
+endef
+
+# One run of a build: $(1) result name, $(2) build name, $(3) testbench, $(4) run options
 define formal_sim
-$(FORMAL_DIR)/results/$(1).result: formal/$(2).sv \
-		$(patsubst $(FORMAL_SMALL_PKG),rtl/common/erd_pkg.sv,$(3)) formal/formal.mk
-	@mkdir -p $$(@D) $(FORMAL_DIR)/$(1)
-	@$(6)
-	@( $(VERILATOR) $(VL_SIM_FLAGS) $(5) --top-module $(2) -Mdir $(FORMAL_DIR)/$(1)/obj -o $(2) \
-		$(3) formal/$(2).sv && \
-	  timeout 600 $(FORMAL_DIR)/$(1)/obj/$(2) $(VL_RUN_FLAGS) $(4) ) \
+$(FORMAL_DIR)/results/$(1).result: $(FORMAL_DIR)/$(2)/stamp
+	@mkdir -p $$(@D)
+	@( cat $(FORMAL_DIR)/$(2)/build.log && grep -qx ok $$< && \
+	  timeout 600 $(FORMAL_DIR)/$(2)/obj/$(3) $(VL_RUN_FLAGS) $(4) ) \
 		> $(FORMAL_DIR)/results/$(1).log 2>&1; \
 	if grep -q '^RESULT PASS' $(FORMAL_DIR)/results/$(1).log; then \
 	  printf 'PASS\n%s\n' "$$$$(grep -m1 -B1 '^RESULT' $(FORMAL_DIR)/results/$(1).log | head -1)" > $$@; \
 	else \
-	  printf 'FAIL\n%s\n' "$$$$(grep -m1 '%Error\|RESULT' $(FORMAL_DIR)/results/$(1).log)" > $$@; \
+	  printf 'FAIL\n%s\n' "$$$$(grep -m1 '%Error\|RESULT' $(FORMAL_DIR)/results/$(1).log | grep . || \
+	    echo 'build failed')" > $$@; \
 	fi
 endef
 
-$(eval $(call formal_sim,sim_cfg,tb_erd_cfg_formal,$(FORMAL_CFG_SRC),))
-$(eval $(call formal_sim,sim_cfg_reset,tb_erd_cfg_formal,$(FORMAL_CFG_SRC),+resets))
-$(eval $(call formal_sim,sim_sbm_pwr,tb_erd_sbm_pwr_formal,$(FORMAL_PWR_SRC),))
-$(eval $(call formal_sim,sim_out,tb_erd_out_formal,$(FORMAL_OUT_SRC),))
-$(eval $(call formal_sim,sim_out_reset,tb_erd_out_formal,$(FORMAL_OUT_SRC),+resets))
-$(eval $(call formal_sim,sim_out_small,tb_erd_out_formal,$(FORMAL_WHOLE_SIM_SRC),+resets,\
+# The runs with and without resets share one build
+$(eval $(call formal_sim_build,sim_cfg,tb_erd_cfg_formal,$(FORMAL_CFG_SRC)))
+$(eval $(call formal_sim_build,sim_sbm_pwr,tb_erd_sbm_pwr_formal,$(FORMAL_PWR_SRC)))
+$(eval $(call formal_sim_build,sim_out,tb_erd_out_formal,$(FORMAL_OUT_SRC)))
+$(eval $(call formal_sim_build,sim_out_small,tb_erd_out_formal,$(FORMAL_WHOLE_SIM_SRC),\
 	-GNMAX=16 -GTAGGED=1,$(call small_pkg,sim)))
+$(eval $(call formal_sim,sim_cfg,sim_cfg,tb_erd_cfg_formal,))
+$(eval $(call formal_sim,sim_cfg_reset,sim_cfg,tb_erd_cfg_formal,+resets))
+$(eval $(call formal_sim,sim_sbm_pwr,sim_sbm_pwr,tb_erd_sbm_pwr_formal,))
+$(eval $(call formal_sim,sim_out,sim_out,tb_erd_out_formal,))
+$(eval $(call formal_sim,sim_out_reset,sim_out,tb_erd_out_formal,+resets))
+$(eval $(call formal_sim,sim_out_small,sim_out_small,tb_erd_out_formal,+resets))
 
 # Scan contexts: bounded restore and the tuner handshake
 FORMAL_CTX_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/acq/erd_acq_scan.sv \
@@ -104,7 +117,8 @@ FORMAL_CTX_SRC := rtl/common/erd_pkg.sv rtl/common/erd_sync.sv rtl/acq/erd_acq_s
 FORMAL_CHECKS += erd_acq_ctx sim_acq_ctx
 
 $(eval $(call formal_proof,erd_acq_ctx,erd_acq_ctx,,$(FORMAL_CTX_SRC)))
-$(eval $(call formal_sim,sim_acq_ctx,tb_erd_acq_ctx_formal,$(FORMAL_CTX_SRC),))
+$(eval $(call formal_sim_build,sim_acq_ctx,tb_erd_acq_ctx_formal,$(FORMAL_CTX_SRC)))
+$(eval $(call formal_sim,sim_acq_ctx,sim_acq_ctx,tb_erd_acq_ctx_formal,))
 formal: $(FORMAL_DIR)/results/erd_acq_ctx.result $(FORMAL_DIR)/results/sim_acq_ctx.result
 
 
@@ -116,5 +130,6 @@ FORMAL_SLEEP_SRC := rtl/common/erd_pkg.sv rtl/acq/erd_acq_pkg.sv rtl/acq/erd_acq
 FORMAL_CHECKS += erd_acq_sleep sim_acq_sleep
 
 $(eval $(call formal_proof,erd_acq_sleep,erd_acq_sleep,prove,$(FORMAL_SLEEP_SRC)))
-$(eval $(call formal_sim,sim_acq_sleep,tb_erd_acq_sleep_formal,$(FORMAL_SLEEP_SRC),))
+$(eval $(call formal_sim_build,sim_acq_sleep,tb_erd_acq_sleep_formal,$(FORMAL_SLEEP_SRC)))
+$(eval $(call formal_sim,sim_acq_sleep,sim_acq_sleep,tb_erd_acq_sleep_formal,))
 formal: $(FORMAL_DIR)/results/erd_acq_sleep.result $(FORMAL_DIR)/results/sim_acq_sleep.result
