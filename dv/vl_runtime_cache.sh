@@ -32,15 +32,18 @@ key=$( { "$1" --version; printf '%s\n' "${key_args[@]}"; cat "$source" \
 cached=$cache/$(basename "$output" .o)-$key
 depend=${output%.o}.d
 
+# Builds that start together wait on a lock for the first one to compile the file, which
+# costs them no CPU time
+mkdir -p "$cache"
+exec 9> "$cached.lock"
+flock 9
 if [ -f "$cached.o" ] && [ -f "$cached.d" ]; then
   cp "$cached.o" "$output"
   cp "$cached.d" "$depend"
   exit 0
 fi
 
-# Two builds can miss at once, so each stores under a name of its own and renames
 "$@"
-mkdir -p "$cache"
 cp "$output" "$cached.o.$$"
 mv "$cached.o.$$" "$cached.o"
 if [ -f "$depend" ]; then
