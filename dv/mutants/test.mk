@@ -9,6 +9,10 @@ MUTANT_TIMEOUT ?= 1200
 # without optimization.
 MUTANT_MAKE_FLAGS ?= VL_OPT_FAST=-O0 VL_OPT_GLOBAL=-O0 VL_BUILD_JOBS=2
 
+# A row can name a cheaper CI test than the bench of its unit once that test has been seen
+# to kill the mutant. fft_stream_2k_n2k kills m12 and m28 in about 30 CPU-seconds, where
+# fft_mixed took about 107, because the mutant fails every window and the test runs them all.
+
 # Rows as id:test, the slowest tests first
 MUTANT_ORDER := fft_mixed trk_track acq_2k_g16_breaks cfg_unit sbm_unit plt_pass1
 MUTANT_ROWS := $(shell awk -F'\t' '/^m[0-9]/ {print $$1 ":" $$7}' $(MUTANT_TABLE))
