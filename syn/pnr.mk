@@ -100,3 +100,75 @@ gate-top: dv/gate/erd_top_gate_tb.sv $(wildcard syn/models/*.sv)
 	$(VVP) -n $(GATE_DIR)/erd_top.vvp > $(GATE_DIR)/erd_top.log 2>&1
 	@tail -3 $(GATE_DIR)/erd_top.log
 	@grep -q '^PASS' $(GATE_DIR)/erd_top.log
+
+# Cells for Verilator: the library's combinational models and our own flip-flops
+GATE_VL_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) dv/gate/asap7_flops.v
+
+# The erd_out netlist beside its RTL in Verilator. The netlist module is renamed
+# in a copy, because both carry the name erd_out.
+GATE_LOCK_DIR := $(BUILD)/gate/out_lockstep
+
+$(GATE_LOCK_DIR)/stamp: $(GATE_NETLIST) dv/gate/erd_out_lockstep_tb.sv $(GATE_VL_CELLS) $(wildcard syn/models/*.sv)
+	@mkdir -p $(@D)
+	sed 's/^module erd_out(/module erd_out_gate(/' $(GATE_NETLIST) > $(@D)/erd_out_gate.v
+	$(VERILATOR) $(VL_SIM_FLAGS) -Wno-SPECIFYIGN --top-module erd_out_lockstep_tb -Mdir $(@D)/obj \
+		rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram_1r1w.sv rtl/out/erd_out.sv \
+		$(wildcard syn/models/*.sv) $(GATE_VL_CELLS) $(@D)/erd_out_gate.v dv/gate/erd_out_lockstep_tb.sv \
+		> $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+	@touch $@
+
+.PHONY: gate-lockstep
+
+gate-lockstep: $(GATE_LOCK_DIR)/stamp
+	$(GATE_LOCK_DIR)/obj/Verd_out_lockstep_tb $(VL_RUN_FLAGS) > $(GATE_LOCK_DIR)/run.log 2>&1
+	@grep -E '^(FIGURE|PASS|FAIL)' $(GATE_LOCK_DIR)/run.log
+	@grep -q '^PASS' $(GATE_LOCK_DIR)/run.log
+
+# Top-level testbench on the 2K-maximum netlist: the cold start of top_cold_2k
+# in Verilator and the reset check from X in Icarus. Neither is in CI, because
+# the netlist alone takes one to two hours to synthesize.
+GATE_2K_WORK ?= $(PNR_WORK)/flow
+GATE_2K_NETLIST := $(GATE_2K_WORK)/results/asap7/erd_top_$(PNR_NMAX)/base/1_2_yosys.v
+GATE_2K_SIM := $(BUILD)/top/sim_gate2k
+GATE_2K_TESTS := gate_reset_2k gate_cold_2k
+
+$(GATE_2K_NETLIST): $(shell cat $(TOP_F))
+	@test -n "$(FLOW_HOME)" || { echo "gate-top2k: FLOW_HOME is not set"; exit 1; }
+	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(abspath syn/flow_deps.mk) \
+		DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GATE_2K_WORK) ERD_NMAX=$(PNR_NMAX) \
+		ERD_UNIT=erd_top synth
+
+# ERD_TB_GATE leaves out the probes of RTL signals, which the flat netlist lacks
+$(GATE_2K_SIM)/stamp: $(GATE_2K_NETLIST) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(GATE_VL_CELLS) \
+    $(wildcard syn/models/*.sv)
+	@mkdir -p $(@D)
+	@if $(VERILATOR) $(VL_SIM_FLAGS) -Wno-SPECIFYIGN --timescale 1ps/1ps --top-module erd_tb_top \
+	    -GNMAX=$(PNR_NMAX) +define+ERD_TB_GATE rtl/common/erd_pkg.sv $(wildcard syn/models/*.sv) \
+	    $(GATE_VL_CELLS) $(GATE_2K_NETLIST) $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
+
+$(BUILD)/results/gate_cold_2k.result: $(GATE_2K_SIM)/stamp $(BUILD)/gen/cold_2k_16qam/stamp $(TOP_RUN)
+	@$(TOP_RUN) $(BUILD) gate2k cold_2k_16qam gate_cold_2k '$(VL_RUN_FLAGS)' \
+		+CHECK_CFO=1 +FIRST_SYMBOLS=4 +MAX_KCYCLES=2500
+
+# Icarus keeps X in every flop and macro word until reset clears it
+$(BUILD)/results/gate_reset_2k.result: $(GATE_2K_NETLIST) dv/gate/erd_top_gate_tb.sv $(wildcard syn/models/*.sv)
+	@mkdir -p $(BUILD)/gate $(@D)
+	@if ! $(IVERILOG) -g2012 -s erd_top_gate_tb -o $(BUILD)/gate/erd_top_2k.vvp rtl/common/erd_pkg.sv \
+	    $(wildcard syn/models/*.sv) $(GATE_CELLS) $(GATE_2K_NETLIST) dv/gate/erd_top_gate_tb.sv \
+	    > $(BUILD)/gate/erd_top_2k.build.log 2>&1; then \
+	  printf 'FAIL Icarus build failed\nsee %s\n' $(BUILD)/gate/erd_top_2k.build.log > $@; \
+	elif ! $(VVP) -n $(BUILD)/gate/erd_top_2k.vvp > $(@D)/gate_reset_2k.log 2>&1; then \
+	  printf 'FAIL simulator exit status\n\n' > $@; \
+	elif grep -q '^PASS' $(@D)/gate_reset_2k.log; then \
+	  printf 'PASS reset from X\n%s\n' "$$(sed -n 's/^FIGURE //p' $(@D)/gate_reset_2k.log)" > $@; \
+	else \
+	  printf 'FAIL %s\n%s\n' "$$(grep -m1 -E '^(ERROR|FAIL)' $(@D)/gate_reset_2k.log)" \
+	    "$$(sed -n 's/^FIGURE //p' $(@D)/gate_reset_2k.log)" > $@; \
+	fi
+
+.PHONY: gate-top2k
+
+gate-top2k: $(foreach t,$(GATE_2K_TESTS),$(BUILD)/results/$(t).result)
+	@for t in $(GATE_2K_TESTS); do printf '%s: %s\n' "$$t" "$$(sed -n 2p $(BUILD)/results/$$t.result)"; done
+	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(GATE_2K_TESTS)

@@ -76,12 +76,18 @@ module erd_top_gate_tb
   wire [$bits(pwr_req)+4:0] control = {pready, pslverr, irq, m_tvalid, retune_req, pwr_req};
 
   int unsigned errors = 0;
+  int unsigned checked_edges = 0;
+  int unsigned unknown_edges = 0;
   bit checking = 1'b0;
 
   always @(negedge clk) begin
-    if (checking && $isunknown(control)) begin
-      errors++;
-      if (errors <= 10) $display("ERROR: %0t control outputs %b", $time, control);
+    if (checking) begin
+      checked_edges++;
+      if ($isunknown(control)) begin
+        errors++;
+        unknown_edges++;
+        if (errors <= 10) $display("ERROR: %0t control outputs %b", $time, control);
+      end
     end
   end
 
@@ -164,6 +170,8 @@ module erd_top_gate_tb
       errors++;
     end
 
+    $display("FIGURE %0d control output bits known at %0d of %0d clocks from the first reset clock",
+             $bits(control), checked_edges - unknown_edges, checked_edges);
     if (errors == 0) $display("PASS erd_top gate-level reset, register access and power-up");
     else $display("FAIL erd_top gate-level reset, %0d errors", errors);
     $finish;

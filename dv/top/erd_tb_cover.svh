@@ -211,11 +211,13 @@
   endfunction
 
   // COMMIT requests whose access phase falls in the boundary clock
+`ifndef ERD_TB_GATE
   always @(posedge clk) begin
     if (rst_n && tb_if.psel && tb_if.penable && tb_if.pwrite && tb_if.paddr == REG_COMMIT &&
         tb_if.pwdata[0] && dut.boundary === 1'b1)
       cover_commit(COMMIT_ON_BOUNDARY);
   end
+`endif
 
   function automatic bit all_power(logic [PWR_GROUPS-1:0][1:0] states, pwr_state_e state);
     for (int g = 0; g < PWR_GROUPS; g++) if (states[g] != state) return 0;

@@ -52,9 +52,11 @@
 
   always @(posedge clk) begin
     if (tb_if.rst_n === 1'b1) begin
+`ifndef ERD_TB_GATE
       if (dut.u_acq.at_boundary === 1'b1 && dut.u_acq.timing_valid === 1'b1)
         race_boundary_cycles.push_back(cycle);
       if (dut.u_acq.at_win_start === 1'b1) race_start_cycles.push_back(cycle);
+`endif
       if (tb_if.psel && tb_if.penable && tb_if.pwrite) race_write_cycles.push_back(cycle);
     end
   end

@@ -7,10 +7,12 @@
   longint unsigned commit_access_cycles[$];
 
   always @(posedge clk) begin
+`ifndef ERD_TB_GATE
     if (rst_n && dut.boundary === 1'b1) begin
       boundary_cycles.push_back(cycle);
       boundary_sent.push_back(driver.sent);
     end
+`endif
     if (rst_n && tb_if.psel && tb_if.penable && tb_if.pwrite && tb_if.paddr == REG_COMMIT)
       commit_access_cycles.push_back(cycle);
   end

@@ -18,9 +18,11 @@ module erd_tb_slip_cover (
 
 endmodule
 
+`ifndef ERD_TB_GATE
 bind erd_rsmp_slip erd_tb_slip_cover u_slip_cover (
     .i_clk       (i_clk),
     .i_clear     (i_clear),
     .i_slip_valid(i_slip_valid),
     .i_slip_count(i_slip_count)
 );
+`endif

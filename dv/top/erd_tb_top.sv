@@ -17,9 +17,14 @@ module erd_tb_top
 `ifndef ERD_TB_DUT
   `define ERD_TB_DUT erd_top
 `endif
+  // The netlist is flattened for one NMAX and has no parameter left
+`ifdef ERD_TB_GATE
+  `ERD_TB_DUT dut (
+`else
   `ERD_TB_DUT #(
       .NMAX(NMAX)
   ) dut (
+`endif
       .i_clk          (clk),
       .i_rst_n        (tb_if.rst_n),
       .i_s_axis_tvalid(tb_if.s_tvalid),
@@ -131,6 +136,10 @@ module erd_tb_top
     apply_reset(20);
     cycles(2);
     tb_note($sformatf("test %s, case %s, NMAX %0d", test_name, case_dir, NMAX));
+`ifdef ERD_TB_GATE
+    if (test_name inside {"commit_boundary", "sleep_race", "park_race", "restore_race", "commit_race"})
+      finish_test({"test ", test_name, " times its writes from RTL signals, which the gate build lacks"});
+`endif
     case (test_name)
       "cold": test_cold();
       "track": test_track();
