@@ -730,6 +730,60 @@ An accept run made with ``make accept BUILD=build/acc COVERAGE=1`` can be report
 with ``make accept-cov-report ACCEPT_BUILD=build/acc``. That report gives the figures and the
 bins of the accept set and fails only on a failed test, missing data or a broken exclusion.
 
+Gate-level runs
+---------------
+
+Four targets simulate netlists from the flow's synthesis. They take the ASAP7 cell models of
+the platform and our own models of the fake macros (``syn/models/``), and the netlists have no
+delays. None of them is part of CI or ``make accept``, because each needs a synthesis run that
+takes from minutes (``erd_out``) to one or two hours (``erd_top``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 14 46
+
+   * - Target
+     - Netlist
+     - Simulator
+     - Checks
+   * - ``make gate``
+     - ``erd_out``, 2K-maximum
+     - Icarus
+     - Control outputs known from reset, out of an all-X start, and one 2K symbol through the
+       buffer with the right count of beats, headers and last beats
+   * - ``make gate-lockstep``
+     - ``erd_out``, 2K-maximum
+     - Verilator
+     - Every output against the RTL on every clock over 400,000 clocks of random 2K traffic,
+       with stalls that fill the buffer and drop symbols
+   * - ``make gate-top``
+     - ``erd_top``, full build from ``make synth``
+     - Icarus
+     - Reset from X, ID and CTRL reads, power-up of every SRAM group
+   * - ``make gate-top2k``
+     - ``erd_top``, 2K-maximum
+     - Icarus and Verilator
+     - ``gate_reset_2k``, the ``make gate-top`` check on this netlist, and ``gate_cold_2k``,
+       the case and checks of ``top_cold_2k`` in the top-level testbench
+
+``make gate-top2k`` synthesizes ``erd_top`` at ``NMAX`` = 2048 into ``$(PNR_WORK)/flow`` when
+the netlist is missing or older than the RTL (``GATE_2K_WORK`` points it at another flow
+folder). The cold start builds the testbench of ``dv/top/`` against the netlist with
+``ERD_TB_GATE`` defined. That define takes out everything that reads RTL signals: the
+``cg_slip`` cover group bound into ``erd_rsmp_slip``, the ``dut.boundary`` and
+``dut.u_acq`` probes and the ``NMAX`` parameter of the instance, which the flat netlist no
+longer has. The placement tests that time their writes from those probes
+(``commit_boundary``, ``sleep_race``, ``park_race``, ``restore_race``, ``commit_race``) fail
+at once in this build. The assertions inside the RTL are gone as well, so the gate run checks
+what the testbench sees at the ports: the scoreboard against the genie, ``CFO_EST`` and
+``INT_EST``, the first four symbols each within 1 dB, and the port assertions.
+
+In Verilator the flip-flops are the plain models of ``dv/gate/asap7_flops.v``, and every other
+cell is the library's own model. The library's UDP flops simulate correctly in Verilator but ran
+five times slower in the lockstep run. Verilator starts every flop at a random value, so it
+cannot show X, and the reset check therefore runs in Icarus with the library models, where
+every flop and macro word starts at X.
+
 Background scan and live reconfiguration
 ----------------------------------------
 

@@ -138,6 +138,10 @@ $(GATE_2K_NETLIST): $(shell cat $(TOP_F))
 		DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GATE_2K_WORK) ERD_NMAX=$(PNR_NMAX) \
 		ERD_UNIT=erd_top synth
 
+# The flat netlist compiles to far more C++ than the RTL, so it stays at -O1
+$(GATE_2K_SIM)/stamp: VL_OPT_FAST = -O1
+$(GATE_2K_SIM)/stamp: VL_OPT_GLOBAL = -O1
+
 # ERD_TB_GATE leaves out the probes of RTL signals, which the flat netlist lacks
 $(GATE_2K_SIM)/stamp: $(GATE_2K_NETLIST) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(GATE_VL_CELLS) \
     $(wildcard syn/models/*.sv)

@@ -92,6 +92,12 @@ verification document).
 timing at the slow corner. `make pnr` lays out the 2K-maximum build in
 pieces (see `syn/README.rst`), and `make gate` and `make gate-top` simulate
 synthesized netlists in Icarus Verilog from an all-X start.
+`make gate-top2k` runs the top-level testbench on the 2K-maximum netlist: the
+`top_cold_2k` case in Verilator (`gate_cold_2k`) and the reset check from X in
+Icarus (`gate_reset_2k`). It synthesizes the netlist first when it is missing,
+which takes one to two hours, so neither CI nor `make accept` runs it.
+`make gate-lockstep` compares the `erd_out` netlist with its RTL on every
+clock. The verification document describes these runs.
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with
 NumPy and SciPy, and GNU make must be on the path (`.ci/run` installs the two
 Python packages, `make accept` does not). Tests listed in `dv/known_failures.txt` are
