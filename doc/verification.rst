@@ -784,6 +784,33 @@ five times slower in the lockstep run. Verilator starts every flop at a random v
 cannot show X, and the reset check therefore runs in Icarus with the library models, where
 every flop and macro word starts at X.
 
+The 2K-maximum netlist of this design holds 576,728 standard cells, 52,111 of them flip-flops,
+and 118 macros (20 ``fakeram7_128x64``, 2 ``fakeram7_2048x39``, 62 ``fakeram7_256x32`` and 34
+``fakeregfile_128x64``). Its synthesis took 1 h 50 min on a shared machine, 72 CPU-minutes, most
+of it in ABC. The results below come from one run of each target on this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Run
+     - Result
+     - Time
+   * - ``gate-lockstep``
+     - Passes. No mismatch in 400,000 clocks, 106,585 beats out, 90 symbols dropped. With one
+       ``AND2`` of the read-word mux changed to ``OR2`` in a copy of the netlist, 322,022 of
+       the clocks mismatch.
+     - Build 104 s, run 8 s
+   * - ``gate_reset_2k``
+     - Passes. The control outputs are X before the first clock and all 15 bits are known at
+       every one of the 212 clocks from the first reset clock on. ID, CTRL and power-up as in
+       ``make gate-top``.
+     - Icarus build and run 6 min, 184 CPU-seconds
+   * - ``gate_cold_2k``
+     - Not run to its end. The Verilator build of the netlist and testbench had not finished
+       by the end of this run.
+     - Build over 30 min
+
 Background scan and live reconfiguration
 ----------------------------------------
 

@@ -296,9 +296,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     large `erd_rsmp` stages). The others must wait, because the flow sets
     no parameters on a piece below a split unit and cannot yet take child
     pieces as blocks for the 12 own-logic pieces. No layout was run in this
-    release. No top-level test runs on a netlist. `make gate` runs one 2K
-    symbol through the `erd_out` netlist, and `make gate-top` checks reset,
-    an APB read and power-up of the full-build netlist only.
+    release. The 2K-maximum netlist of this design (576,728 cells, 118
+    macros) leaves reset with every control output known from an all-X
+    start in Icarus (`gate_reset_2k`), and the `erd_out` netlist matches its
+    RTL on every clock (`make gate-lockstep`). The cold start on that netlist
+    (`gate_cold_2k`) has not run to its end, because its Verilator build
+    alone took longer than the time left after synthesis.
 16. The synthesis figures come from a design of two releases ago. A `make
     synth` of the design at the start of this release was stopped without a
     result after 2 h 40 min, 1 h 20 min of it in the technology mapping,
