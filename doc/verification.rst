@@ -807,9 +807,9 @@ of it in ABC. The results below come from one run of each target on this design.
        ``make gate-top``.
      - Icarus build and run 6 min, 184 CPU-seconds
    * - ``gate_cold_2k``
-     - Not run to its end. The Verilator build of the netlist and testbench had not finished
-       by the end of this run.
-     - Build over 30 min
+     - Not run yet. Verilator was still converting the netlist and testbench after 34 min and
+       31 CPU-minutes (5.4 GB), before writing any C++, when this run was recorded.
+     - Build over 34 min
 
 Background scan and live reconfiguration
 ----------------------------------------
