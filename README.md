@@ -122,49 +122,53 @@ reported as known failures and do not fail the run.
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
 this design on a clean clone before it landed. Design is a run of the named
-test on this design outside CI. Release is a run of the named test during
-this release's work, on the design of one change before all changes were
-joined. Earlier is a release before this one, on a design without this
-release's changes (SCO seed, line unwrap, delay-step hold, output purge,
-drain flush, mode-change event, sleep dropout watch).
-Tests marked accept run in `make accept`, which has not been run on this
-design. The targets are the customer's requirements.
+test on this design, or on its state before the last testbench or scan
+change, outside CI. Accept is the `make accept` run started on the design
+of the previous release, which this release changed only in the scan and
+restore paths (window output gated at a stop, park and sleep during the
+tuner wait), the purge count of `erd_out` and the testbench's CSI model.
+That run had not finished when this release landed (see the known issues).
+Earlier is a release before this one. Tests marked accept run in
+`make accept`. The targets are the customer's requirements.
 
 | Figure | Measured | Target | Run |
 | --- | --- | --- | --- |
 | Equalized MER, 2K, 25 dB AWGN, 16-QAM, 20-sample offset, CFO 2.45 carriers (`top_cold_2k`) | 23.47 dB, genie-synchronized reference 23.65 dB, worst symbol 0.49 dB below it, CFO_EST 2.450 carriers | within 1 dB of the reference | CI |
-| Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 32 symbols, `big_cold_8k` accept) | 4K 23.64 dB against 23.67 dB, 8K (32 symbols) 23.49 dB against 23.57 dB; 8K full case 23.61 dB against 23.66 dB (earlier) | within 1 dB | CI, 8K full case earlier |
+| Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 32 symbols, `big_cold_8k` accept) | 4K 23.64 dB against 23.67 dB, 8K (32 symbols) 23.49 dB against 23.57 dB; 8K full case 23.60 dB against 23.66 dB, CSI correlation 0.9858 (design) | within 1 dB | CI, 8K full case design |
 | Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.52 dB, reference 28.70 dB | within 1 dB | earlier |
-| Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, refined on the pilot-phase pair to 1.6 and 0.7 ppm | no unmatched symbol, within 1 dB | release |
+| Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 dB (earlier, 0.34 and 0.33 dB on this design). SCO seed from the integer windows 7.3 and 16.0 ppm off, refined on the pilot-phase pair to 1.6 and 0.7 ppm | no unmatched symbol, within 1 dB | earlier, design |
+| 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst | no unmatched symbol, within 1 dB | design |
 | Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_p200`, `_m200`, accept; `top_sco_start_static_2k_ci`, −200 ppm on another channel draw, 40 symbols) | none unmatched, the first out is sent symbol 23, MER 14.46 and 12.40 dB against the genie's 14.67 and 11.07 dB, each of the first eight within 0.15 and 0.03 dB, CSI correlation 0.9969 and 0.9949 at worst. SCO seed 12.6 and 26.6 ppm off, 2.8 and 2.4 ppm off when tracking starts. CI case 14.09 dB against 7.85 dB, first eight within 0.86 dB, seed 12.6 ppm off and 0.2 ppm at tracking | no unmatched symbol, within 1 dB | design |
-| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | release, CI |
+| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | earlier, CI |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB | earlier |
-| Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) on the design at the start of this release (`make accept`, stopped after these trials) | at least 90 % | earlier |
+| Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | accept |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
-| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, release), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | release, earlier |
-| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.4 and −200 ppm 90.4 ppm RMS (release, known failures, see the known issues) | 2 ppm RMS or less | design, release |
+| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, earlier), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
+| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS (accept), quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.3 and −200 ppm 89.8 ppm RMS (design, known failures, see the known issues) | 2 ppm RMS or less | accept, design |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
 | Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, +100 ppm, about 7 symbol periods into tracking (`top_delay_step_small_2k`) and 11 periods in (`top_delay_step_small_late_2k`, accept), known failures | 7 periods in: `SCO_EST` at the −300 ppm bound (200.01 ppm from the truth) 5 periods after the step and still 3.65 ppm off 23 periods later, 15 symbols more than 3 dB below the model, down to −4.2 dB, 3 slips, no `DRIFT` or `LOCK_LOST`. 11 periods in: `SCO_EST` within 0.52 ppm, 4 symbols 3.2 to 4.7 dB below the model, 22.39 dB against 23.72 dB after the step. `CFO_EST` up to 0.044 and 0.045 carriers off after the step, 0.0001 before | `SCO_EST` within 2 ppm of the truth, every symbol correct | design |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
-| Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` twice in 17.3 symbol periods, 3.00 apart, no lock, nothing output; after the map commit `INT_EST` 3 (3.30 carriers sent) and 23.44 dB against 23.53 dB | nothing output, recovered after the right map | CI |
-| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, release); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
-| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 1,122 clocks after the request, nothing drained or dropped, no `DROPOUT`, warm start 2.60, MER 23.52 dB against 23.55 dB (CI); with `PWR_OFF` asleep 1,082 clocks after the request (release) | asleep within 4,400 clocks | CI, release |
+| Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` 4 times in 23.3 symbol periods, 3 boundaries apart, cold acquisition started in the clock of the fourth, no lock, nothing output; recovered after the map commit | nothing output, retries as the interface document says, recovered after the right map | design |
+| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, earlier); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
+| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 1,122 clocks after the request, nothing drained or dropped, no `DROPOUT`, warm start 2.60, MER 23.52 dB against 23.55 dB (CI); with `PWR_OFF` asleep 1,082 clocks after the request (earlier) | asleep within 4,400 clocks | CI, earlier |
 | Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware | earlier |
 | Sink that stops for good during a sleep with `PWR_OFF` (`top_sleep_stop_2k`) | sink stopped after sent symbol 27, 1 symbol dropped and counted at the output-group timeout, no beat of it after the wake, `GAP` and `DROP` on the next header, warm start 2.60, MER 23.50 dB against 23.56 dB | dropped whole, counted and flagged | CI |
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
-| `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, each asleep and tracking again (release) | every sleep completes, no window opened asleep | CI, release |
+| `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, each asleep and tracking again (earlier) | every sleep completes, no window opened asleep | CI, earlier |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.12 dB (2K build) and 0.23 dB (full build) of the reference | detected | earlier |
-| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 19 symbols in the new guard at 23.62 dB against 23.72 dB (CI); `top_auto_guard_2k` `MODE_CHANGE` 1, `LOCK_LOST` 1, 19 symbols at 23.64 dB against 23.77 dB (release); 8K cases 15 and 9 symbols at 29.50 and 23.47 dB against 29.65 and 23.57 dB, `MODE_CHANGE` not checked (earlier) | recovered without firmware, counted | CI, release, earlier |
-| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.40 dB at 8 MHz (release), 24.02 and 24.70 dB at 7 and 6 MHz against the model's 23.76 and 24.84 dB (earlier) | every symbol correct under its epoch | release, earlier |
-| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 dB (map, release) and 23.37 dB (boost, earlier) against 23.07 dB, pilot pattern 23.42 dB against 23.11 dB (release) | every symbol correct under its epoch | release, earlier |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 19 symbols in the new guard at 23.62 dB against 23.72 dB (CI); `top_auto_guard_2k` `MODE_CHANGE` 1, `LOCK_LOST` 1, 19 symbols at 23.64 dB against 23.77 dB (earlier); 8K cases 15 and 9 symbols at 29.50 and 23.47 dB against 29.65 and 23.57 dB, `MODE_CHANGE` not checked (earlier) | recovered without firmware, counted | CI, earlier |
+| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.40 dB at 8 MHz (earlier), 24.02 and 24.70 dB at 7 and 6 MHz against the model's 23.76 and 24.84 dB (earlier) | every symbol correct under its epoch | earlier |
+| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER 23.41 dB (map, earlier) and 23.37 dB (boost, earlier) against 23.07 dB, pilot pattern 23.42 dB against 23.11 dB (earlier) | every symbol correct under its epoch | earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, MER 28.51 dB against 28.70 dB | as the commit rules say | CI |
-| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); 8 of 8 commits taken and relocked with no corrupt symbol (release). The design before put out 3 symbols at −7.2 dB | every symbol correct under its epoch | CI, release |
+| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); 8 of 8 commits taken and relocked with no corrupt symbol (earlier). The design before put out 3 symbols at −7.2 dB | every symbol correct under its epoch | CI, earlier |
 | Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); 8 parks at 8 distinct offsets, 2 at or before the boundary, 5 inside the interval to the window start, 1 after it, each restored (design) | one retune request per park | CI, design |
+| Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), 8 placements (`acc_restore_race_2k`, accept) | no window leaves without timing, 8 restores at 8 offsets, each back in service | every restore completes | design |
+| Park written as the input stops (`top_scan_park_stop_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) and of a restore (`top_scan_sleep_restore_2k`, accept) | retune request 1,089 clocks after the park, no `DROPOUT`, restored with `WARM_FAIL` 0 and the gap counted; asleep 51 clocks after the retune request, `RETUNE_TIMEOUT` 1, cold wake and 4 live symbols | park and sleep complete without input or tuner | design |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.48 dB, combined reference 27.97 dB, best branch 14.36 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.35 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live MER 23.46 dB against 23.56 dB, every refusal and the timeout as specified (CI); with the acknowledge 147,456 clocks late the first restored symbol 3.90 periods after input resumed (earlier) | restored service only, correct estimates | CI, earlier |
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.27 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | earlier |
-| The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | design, with the low-passed fine metric |
+| The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier, with the low-passed fine metric |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better | CI |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better | CI |
 | FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 61.1, 60.1 dB; 8K fails at its first window with 56.3 dB (55.8 dB worst of 6, earlier), where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (8K missed) | CI |
@@ -174,9 +178,9 @@ design. The targets are the customer's requirements.
 | Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 | CI |
 | Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, known failure, `cpc_8k_g32_m200`) | 8 and 5 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | design |
 | Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.70 against 23.89, 23.55 against 23.66, 23.83 against 23.95 dB, 8K 23.76 against 23.83 dB | within 1 dB | earlier |
-| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB (release), 8/2 23.69 dB against 23.82 dB (earlier), 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides | release, earlier |
+| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB (earlier), 8/2 23.69 dB against 23.82 dB (earlier), 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides | earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
-| CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`, accept) | lowest symbol 0.9988, mean 0.9993 over 96 symbols, at most 0.9796 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | earlier |
+| CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`, accept) | lowest symbol 0.9986 over 96 symbols, with the model taking the carriers as the receiver does (window Ng/8 early, cubic interpolation); at most 0.9796 against the model shifted by 1 to 3 carriers (earlier) | correlation 0.95, best at no carrier shift | design, earlier |
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.9 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout, the output group held until the output buffer is empty and the purge in the clock after it leaves on (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr), sleep at any clock in a small build of the sequencer (pdr, three legs of 8, 30 and 40 clocks) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` against this design's `erd_out` with the purge, and m29) | every survivor explained | CI |
