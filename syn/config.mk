@@ -6,14 +6,26 @@ ERD_UNIT ?= erd_top
 # Units without an NMAX parameter are the same in every build
 ERD_FIXED_UNITS := erd_cfg erd_rsmp% erd_eqz%
 
+# A piece of the 2K-maximum build takes its module, parameters and removed
+# children from the generated table
+include $(ERD_ROOT)/syn/pnr_pieces.mk
+ERD_PIECE := $(filter $(ERD_UNIT),$(PNR_TABLE_UNITS))
+ifneq ($(ERD_PIECE),)
+ifneq ($(ERD_NMAX),$(PNR_TABLE_NMAX))
+$(error $(ERD_UNIT) is a piece of the NMAX = $(PNR_TABLE_NMAX) build only)
+endif
+endif
+
 export PLATFORM = asap7
-export DESIGN_NAME = $(ERD_UNIT)
+export DESIGN_NAME = $(if $(ERD_PIECE),$($(ERD_PIECE).module),$(ERD_UNIT))
 export DESIGN_NICKNAME = $(ERD_UNIT)_$(ERD_NMAX)
 
 # Sources
 export VERILOG_FILES = $(addprefix $(ERD_ROOT)/,$(shell cat $(ERD_ROOT)/rtl/erd_top.f))
 export VERILOG_DEFINES = -D ERD_MACROS
-export VERILOG_TOP_PARAMS = $(if $(filter $(ERD_FIXED_UNITS),$(ERD_UNIT)),,NMAX $(ERD_NMAX))
+export VERILOG_TOP_PARAMS = $(if $(ERD_PIECE),$($(ERD_PIECE).params),$(if \
+	$(filter $(ERD_FIXED_UNITS),$(ERD_UNIT)),,NMAX $(ERD_NMAX)))
+export ERD_REMOVE = $(if $(ERD_PIECE),$($(ERD_PIECE).remove))
 export SDC_FILE = $(ERD_ROOT)/syn/constraint.sdc
 
 # Synthesis
@@ -40,3 +52,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Die and macro settings of one piece
+-include $(ERD_ROOT)/syn/pieces/$(ERD_UNIT).mk

@@ -2,14 +2,14 @@
 PNR_WORK ?= /tmp/erd_pnr
 PNR_NMAX := 2048
 
-# Pieces that go through the flow today, smallest first
-PNR_UNITS ?= erd_out erd_sbm erd_rsmp_nco erd_cfg erd_rsmp_hb erd_rsmp_rot erd_rsmp_farrow \
-	erd_eqz
+# Flow units, one per distinct piece, from the generated table. Equal
+# instances (the three multiplying FFT lanes, the two pilot pairs and the two
+# tracking loops) share one layout.
+include syn/pnr_pieces.mk
+PNR_UNITS ?= $(PNR_TABLE_UNITS)
 
 # Every piece of the 2K-maximum build, by instance path below erd_top, as make
-# pnr-size chooses them. The pieces below a split unit and the own-logic pieces
-# are not in PNR_UNITS yet, because the flow cannot set instance parameters or
-# take a child piece as a block.
+# pnr-size chooses them
 PNR_PIECES := erd_top \
 	u_acq u_acq.u_corr u_acq.u_corr.u_cpc u_acq.u_corr.u_cpc.g_track[0].u_track \
 	u_acq.u_corr.u_cpc.u_cordic u_acq.u_corr.u_cpc.u_detect u_acq.u_corr.u_cpc.u_lowpass \
@@ -32,19 +32,36 @@ PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(abspa
 PNR_FLOW = $(PNR_FLOW_BASE) ERD_UNIT=$*
 pnr_dir = $(PNR_WORK)/flow/$(1)/asap7/$(2)_$(PNR_NMAX)/base
 
-.PHONY: pnr pnr-size
+.PHONY: pnr pnr-size pnr-pieces pnr-pieces-check
 
-pnr: synth-check $(foreach u,$(PNR_UNITS),$(PNR_WORK)/$(u).sta)
+# The summary covers every piece in the table, so a piece left out of
+# PNR_UNITS or not laid out yet shows as missing
+pnr: synth-check pnr-pieces-check $(foreach u,$(PNR_UNITS),$(PNR_WORK)/$(u).sta)
 	$(PYTHON) syn/pnr_summary.py --work $(PNR_WORK) --nmax $(PNR_NMAX) \
-		--out $(PNR_WORK)/summary.txt $(PNR_UNITS)
+		--table syn/pnr_pieces.mk --out $(PNR_WORK)/summary.txt
+
+# Module, parameters and removed children of every piece
+PNR_PIECES_GEN = $(PYTHON) syn/pnr_pieces.py --filelist $(TOP_F) --nmax $(PNR_NMAX)
+
+pnr-pieces:
+	$(PNR_PIECES_GEN) --out syn/pnr_pieces.mk $(foreach piece,$(PNR_PIECES),'$(piece)')
+
+pnr-pieces-check:
+	@mkdir -p $(PNR_WORK)
+	$(PNR_PIECES_GEN) --out $(PNR_WORK)/pnr_pieces.mk $(foreach piece,$(PNR_PIECES),'$(piece)')
+	@cmp -s $(PNR_WORK)/pnr_pieces.mk syn/pnr_pieces.mk || \
+		{ echo "pnr: syn/pnr_pieces.mk is out of date, run make pnr-pieces"; exit 1; }
 
 # The flow stops after its final report, because the fake macros have no GDS
-$(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pnr_sta.tcl
+$(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pnr_sta.tcl \
+		syn/pnr_pieces.mk syn/canonicalize.tcl
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) $(call pnr_dir,logs,$*)/6_report.log
 	rm -f $@
 	ERD_PNR_OUT=$@ $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=erd_pnr_sta
+
+$(foreach file,$(wildcard syn/pieces/*.mk),$(eval $(PNR_WORK)/$(notdir $(file:.mk=.sta)): $(file)))
 
 # Generic gate count of every instance of the 2K-maximum build, to choose the pieces
 PNR_MACRO_LIBS = $(foreach m,fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \

@@ -9,7 +9,7 @@ import sys
 STA_LINE = re.compile(
     r"^(WC|BC) (setup|hold) wns (-?[\d.]+|-?[Ii][Nn][Ff]) tns (-?[\d.]+) failing (\d+)$"
 )
-UNIT_WIDTH = 18
+UNIT_WIDTH = 19
 STA_KEYS = ("cells", "macros", "cell_area", "signal_nets", "unrouted_nets", "design_is_routed")
 
 
@@ -164,9 +164,29 @@ def choose_pieces(modules, name, limit, small, depth=0):
     return rows
 
 
-def unit_result(work, unit, nmax):
+def read_table(path):
+    """Units, with module and pieces, from the table that pnr_pieces.py writes."""
+    units, values = [], {}
+    for line in read(path).splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = re.match(r"^(\S+)\s*:=\s*(.*)$", line)
+        if not match:
+            raise Missing(f"{path}: unparsed line '{line}'")
+        values[match.group(1)] = match.group(2).split()
+    if "PNR_TABLE_UNITS" not in values:
+        raise Missing(f"{path}: PNR_TABLE_UNITS")
+    for unit in values["PNR_TABLE_UNITS"]:
+        module, pieces = values.get(f"{unit}.module"), values.get(f"{unit}.pieces")
+        if not module or not pieces:
+            raise Missing(f"{path}: module or pieces of {unit}")
+        units.append((unit, module[0], pieces))
+    return units
+
+
+def unit_result(work, unit, module, copies, nmax):
     reports, logs = unit_dirs(work, unit, nmax)
-    _, macros, _ = read_stat(f"{reports}/synth_stat.txt", unit)
+    _, macros, _ = read_stat(f"{reports}/synth_stat.txt", module)
     sta = read_sta(f"{work}/{unit}.sta")
     drc = read_drc(f"{reports}/5_route_drc.rpt", f"{logs}/5_2_route.log")
     utilization = read_utilization(f"{logs}/6_report.json")
@@ -174,7 +194,7 @@ def unit_result(work, unit, nmax):
     problems = []
     final_cells, final_macros = int(sta["cells"]), int(sta["macros"])
     unrouted = int(sta["unrouted_nets"])
-    if sta.get("unit") != unit:
+    if sta.get("unit") != module:
         problems.append(f"timing report is for {sta.get('unit')}")
     if final_macros != macros:
         problems.append(f"{final_macros} macros placed, {macros} synthesized")
@@ -192,9 +212,9 @@ def unit_result(work, unit, nmax):
     hold_bc = sta[("BC", "hold")][0]
     line = (
         f"{unit:{UNIT_WIDTH}s} {final_cells:7d} {final_macros:6d} {utilization:10.1f} "
-        f"{setup_wc:13.1f} {hold_bc:12.1f} {drc:5d} {unrouted:8d}"
+        f"{setup_wc:13.1f} {hold_bc:12.1f} {drc:5d} {unrouted:8d} {copies:6d}"
     )
-    return line, problems
+    return line, problems, final_cells * copies, final_macros * copies
 
 
 def main():
@@ -202,6 +222,7 @@ def main():
     parser.add_argument("--work", required=True)
     parser.add_argument("--nmax", required=True)
     parser.add_argument("--out")
+    parser.add_argument("--table", help="piece table of pnr_pieces.py, every unit is reported")
     parser.add_argument("--size", metavar="TOP", help="choose the pieces of TOP after synthesis")
     parser.add_argument("--limit", type=int, default=40000, help="largest piece in generic gates")
     parser.add_argument("--small", type=int, default=2000, help="smallest child laid out apart")
@@ -242,20 +263,40 @@ def main():
             return 1
         return 0
 
+    if not args.table:
+        parser.error("--table is needed for the layout summary")
+    try:
+        units = read_table(args.table)
+    except Missing as error:
+        print(f"Missing: {error}")
+        return 1
+    unknown = sorted(set(args.units) - {unit for unit, _, _ in units})
+    if unknown:
+        print("Not in the piece table: " + " ".join(unknown))
+        return 1
+
     lines = [
         f"Place and route, NMAX = {args.nmax}, ASAP7, 3125 ps clock, slack in ps",
         "",
-        f"{'piece':{UNIT_WIDTH}s}   cells macros util (%) WNS setup WC  WNS hold BC   DRC unrouted",
+        f"{'piece':{UNIT_WIDTH}s}   cells macros util (%) WNS setup WC  WNS hold BC"
+        "   DRC unrouted copies",
     ]
     failed = []
-    for unit in args.units:
+    cells = macros = 0
+    for unit, module, pieces in units:
         try:
-            line, problems = unit_result(args.work, unit, args.nmax)
+            line, problems, unit_cells, unit_macros = unit_result(
+                args.work, unit, module, len(pieces), args.nmax)
+            cells += unit_cells
+            macros += unit_macros
         except Missing as error:
             line, problems = f"{unit:{UNIT_WIDTH}s} missing", [f"missing or unparsed: {error}"]
         lines.append(line)
         failed += [f"{unit}: {problem}" for problem in problems]
 
+    instances = sum(len(pieces) for _, _, pieces in units)
+    lines += ["", f"{len(units)} layouts for {instances} pieces. The layouts read hold "
+              f"{cells} cells and {macros} macros, counting every copy."]
     lines += [""] + (["FAIL"] + [f"  {problem}" for problem in failed] if failed else ["PASS"])
     text = "\n".join(lines) + "\n"
     if args.out:
