@@ -17,9 +17,13 @@ PNR_PIECES := erd_top \
 	u_cfg u_eqz \
 	u_est.u_che u_est.u_che.u_delay u_est.u_che.u_fir u_est.u_che.u_time \
 	u_est.u_plt u_est.u_plt.u_cordic u_est.u_plt.u_cpe u_est.u_plt.u_cpe.u_band \
-	u_est.u_plt.u_cpe.u_rot u_est.u_plt.u_int u_est.u_plt.u_phase u_est.u_plt.u_walk \
+	u_est.u_plt.u_cpe.u_rot u_est.u_plt.u_int u_est.u_plt.u_phase u_est.u_plt.u_seed \
+	u_est.u_plt.u_walk \
 	u_est.u_trk u_est.u_trk.u_cfo_loop u_est.u_trk.u_fit u_est.u_trk.u_pilot \
-	u_est.u_trk.u_pilot.g_pair[0].u_pair u_est.u_trk.u_pilot.g_pair[1].u_pair \
+	u_est.u_trk.u_pilot.g_pair[0].u_pair u_est.u_trk.u_pilot.g_pair[0].u_pair.u_conj \
+	u_est.u_trk.u_pilot.g_pair[0].u_pair.u_cordic \
+	u_est.u_trk.u_pilot.g_pair[1].u_pair u_est.u_trk.u_pilot.g_pair[1].u_pair.u_conj \
+	u_est.u_trk.u_pilot.g_pair[1].u_pair.u_cordic \
 	u_est.u_trk.u_sco u_est.u_trk.u_sco_loop \
 	u_fft u_fft.u_engine u_fft.u_engine.g_lane[1].u_lane u_fft.u_engine.g_lane[2].u_lane \
 	u_fft.u_engine.g_lane[3].u_lane u_fft.u_engine.u_butterfly \

@@ -1,0 +1,6 @@
+# Die of erd_acq_own, sized by its 2845 port bits rather than its cells
+# We give each port two tracks on M4 or M5 and keep the edge under 70% full,
+# so place_pins can always find a slot near the logic that uses the port.
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 100 100
+export CORE_AREA = 1.08 1.08 98.92 98.92
