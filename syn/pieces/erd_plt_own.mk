@@ -2,5 +2,5 @@
 # We give each port two tracks on M4 or M5 and keep the edge under 70% full,
 # so place_pins can always find a slot near the logic that uses the port.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 150 150
-export CORE_AREA = 1.08 1.08 148.92 148.92
+export DIE_AREA = 0 0 160 160
+export CORE_AREA = 1.08 1.08 158.92 158.92

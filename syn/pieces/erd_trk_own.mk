@@ -2,5 +2,5 @@
 # We give each port two tracks on M4 or M5 and keep the edge under 70% full,
 # so place_pins can always find a slot near the logic that uses the port.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 200 200
-export CORE_AREA = 1.08 1.08 198.92 198.92
+export DIE_AREA = 0 0 215 215
+export CORE_AREA = 1.08 1.08 213.92 213.92
