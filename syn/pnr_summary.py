@@ -83,6 +83,19 @@ def unit_dirs(work, unit, nmax):
     return base % "reports", base % "logs"
 
 
+def flow_stage(work, unit, nmax):
+    """The last step the flow finished and the one it is in, from the log names."""
+    _, logs = unit_dirs(work, unit, nmax)
+    if not os.path.isdir(logs):
+        return "not started"
+    names = sorted(os.listdir(logs))
+    done = [name[:-4] for name in names if name.endswith(".log") and not name.endswith(".tmp.log")
+            and name[0].isdigit()]
+    running = [name[:-8] for name in names if name.endswith(".tmp.log")]
+    text = f"done {done[-1]}" if done else "nothing done"
+    return text + (f", in {running[-1]}" if running else "")
+
+
 def read_hierarchy(path):
     """Local gates, macros, flops and child instances of every module in a stat report."""
     modules = {}
@@ -290,7 +303,8 @@ def main():
             cells += unit_cells
             macros += unit_macros
         except Missing as error:
-            line, problems = f"{unit:{UNIT_WIDTH}s} missing", [f"missing or unparsed: {error}"]
+            line = f"{unit:{UNIT_WIDTH}s} missing ({flow_stage(args.work, unit, args.nmax)})"
+            problems = [f"missing or unparsed: {error}"]
         lines.append(line)
         failed += [f"{unit}: {problem}" for problem in problems]
 
