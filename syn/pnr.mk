@@ -45,7 +45,7 @@ pnr: synth-check pnr-pieces-check $(foreach u,$(PNR_UNITS),$(PNR_WORK)/$(u).sta)
 		--table syn/pnr_pieces.mk --out $(PNR_WORK)/summary.txt
 
 # Module, parameters and removed children of every piece
-PNR_PIECES_GEN = $(PYTHON) syn/pnr_pieces.py --filelist $(TOP_F) --nmax $(PNR_NMAX)
+PNR_PIECES_GEN = $(PYTHON) syn/pnr_pieces.py --slang $(SLANG) --filelist $(TOP_F) --nmax $(PNR_NMAX)
 
 pnr-pieces:
 	$(PNR_PIECES_GEN) --out syn/pnr_pieces.mk $(foreach piece,$(PNR_PIECES),'$(piece)')

@@ -27,12 +27,12 @@ def integer(text):
     return -value if sign else value
 
 
-def elaborate(files, top, nmax, defines):
+def elaborate(slang, files, top, nmax, defines):
     """The slang AST of the build as JSON."""
     with tempfile.TemporaryDirectory() as folder:
         path = os.path.join(folder, "ast.json")
         # The fake macros have no Verilog, and the flow reads them from Liberty
-        command = ["slang", "-q", "--compat=vcs", "--ignore-unknown-modules", "--top", top,
+        command = [slang, "-q", "--compat=vcs", "--ignore-unknown-modules", "--top", top,
                    "-G", f"NMAX={nmax}", "--ast-json", path]
         command += [f"-D{define}" for define in defines] + files
         result = subprocess.run(command, capture_output=True, text=True)
@@ -180,6 +180,7 @@ def write_table(units, nmax, out):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--filelist", required=True)
+    parser.add_argument("--slang", default="slang")
     parser.add_argument("--top", default="erd_top")
     parser.add_argument("--nmax", type=int, required=True)
     parser.add_argument("--define", action="append", default=["SYNTHESIS", "ERD_MACROS"])
@@ -189,7 +190,7 @@ def main():
 
     files = [line.strip() for line in open(args.filelist) if line.strip()]
     try:
-        ast = elaborate(files, args.top, args.nmax, args.define)
+        ast = elaborate(args.slang, files, args.top, args.nmax, args.define)
         tree = instance_tree(ast, args.top)
         units = build_units(tree, args.pieces, args.top)
     except Failure as error:
