@@ -58,7 +58,7 @@ pnr-pieces-check:
 
 # The flow stops after its final report, because the fake macros have no GDS
 $(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pnr_sta.tcl \
-		syn/pnr_pieces.mk syn/canonicalize.tcl
+		syn/pnr_pieces.mk syn/canonicalize.tcl syn/remove_children.tcl
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	$(PNR_FLOW) $(call pnr_dir,logs,$*)/6_report.log
