@@ -56,6 +56,15 @@ pnr-pieces-check:
 	@cmp -s $(PNR_WORK)/pnr_pieces.mk syn/pnr_pieces.mk || \
 		{ echo "pnr: syn/pnr_pieces.mk is out of date, run make pnr-pieces"; exit 1; }
 
+# Own-logic pieces with their children put back, against the split unit
+PNR_EQUIV_UNITS ?= $(foreach unit,$(PNR_TABLE_UNITS),$(if $($(unit).remove),$(unit)))
+
+.PHONY: pnr-equiv
+
+pnr-equiv:
+	$(PYTHON) syn/pnr_equiv.py --yosys $(YOSYS) --table syn/pnr_pieces.mk --filelist $(TOP_F) \
+		--work $(PNR_WORK)/equiv $(PNR_EQUIV_UNITS)
+
 # The flow stops after its final report, because the fake macros have no GDS
 $(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pnr_sta.tcl \
 		syn/pnr_pieces.mk syn/canonicalize.tcl syn/remove_children.tcl
