@@ -107,12 +107,20 @@ def rebuild(text, module, removed):
     return text[:own.start()] + body + text[own.end():]
 
 
+def run(command, timeout):
+    try:
+        return subprocess.run(command, timeout=timeout).returncode
+    except subprocess.TimeoutExpired:
+        return f"timeout after {timeout} s"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--work", required=True)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per yosys run")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -135,16 +143,18 @@ def main():
                 module=module, params=params, files=files, root=root,
                 remove=" ".join(table[f"{unit}.remove"]), out=dump))
             log = os.path.join(folder, "dump.log")
-            if subprocess.run([args.yosys, "-q", "-l", log, "-c", script]).returncode:
-                raise Failure(f"yosys failed, see {log}")
+            result = run([args.yosys, "-q", "-l", log, "-c", script], args.timeout)
+            if result:
+                raise Failure(f"yosys failed ({result}), see {log}")
 
             rebuilt = os.path.join(folder, "rebuilt.v")
             open(rebuilt, "w").write(rebuild(open(dump).read(), module, table[f"{unit}.remove"]))
             script = os.path.join(folder, "prove.ys")
             open(script, "w").write(PROVE.format(rebuilt=rebuilt))
             log = os.path.join(folder, "prove.log")
-            if subprocess.run([args.yosys, "-q", "-l", log, "-s", script]).returncode:
-                raise Failure(f"not proven, see {log}")
+            result = run([args.yosys, "-q", "-l", log, "-s", script], args.timeout)
+            if result:
+                raise Failure(f"not proven ({result}), see {log}")
             print(f"{unit:20s} PASS")
         except Failure as error:
             print(f"{unit:20s} FAIL {error}")
