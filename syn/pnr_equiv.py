@@ -13,6 +13,7 @@ yosys hierarchy -check -top {module}
 yosys copy {module} erd_gold
 source {root}/syn/remove_children.tcl
 erd_remove_children {module} {{{remove}}}
+yosys bwmuxmap
 yosys write_verilog -noattr {out}
 """
 
@@ -59,6 +60,8 @@ def module_block(text, name):
 
 def ports(block):
     """Direction, range and name of every port of one module."""
+    # write_verilog puts helper functions with their own inputs into the module
+    block = re.sub(r"^\s*function\b.*?^\s*endfunction\b", "", block, flags=re.M | re.S)
     return [(direction, width.strip(), name) for direction, width, name in
             re.findall(r"^\s*(input|output)\s+(?:signed\s+)?(\[[^\]]*\]\s*)?(\S+)\s*;", block, re.M)]
 
