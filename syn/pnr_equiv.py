@@ -14,7 +14,7 @@ yosys copy {module} erd_gold
 source {root}/syn/remove_children.tcl
 erd_remove_children {module} {{{remove}}}
 yosys bwmuxmap
-yosys write_verilog -noattr {out}
+yosys write_verilog -noattr -norename {out}
 """
 
 # The children are flattened into both sides under the same instance names, so
