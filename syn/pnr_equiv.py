@@ -19,14 +19,17 @@ yosys write_verilog -noattr -norename {out}
 
 # The children are flattened into both sides under the same instance names, so
 # every internal signal has a partner and equiv_simple only has to match the
-# wiring around them
+# wiring around them. Memories stay whole and equiv_struct merges each pair
+# with equal inputs. A pair that does not merge stops equiv_simple, which has
+# no model of a memory, and so fails the proof.
 PROVE = """read_verilog -sv {rebuilt}
 hierarchy -check
 proc
-memory
+memory -nomap
 flatten
 opt_clean
 equiv_make erd_gold erd_rebuilt erd_equiv
+equiv_struct
 hierarchy -top erd_equiv
 equiv_simple -seq 2
 equiv_induct
