@@ -220,8 +220,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    model of the loop as built reads 3 to 96 ppm depending on where tracking
    starts. On the −50 ppm Jakes case of the sweep the same estimator still
    reads 6.2 to 9.0 ppm RMS, so it is not enough on every channel. It is
-   not built. A rerun on this design read 89.8 and 16.3 ppm RMS. The
-   `acc_sco_*` sweep has not been run on this design.
+   not built. A rerun on this design read 89.8 and 16.3 ppm RMS. Of the
+   `acc_sco_*` sweep only the AWGN ±200 ppm cases had finished in the
+   acceptance run when this release landed.
 2. The acquisition SCO seed leaves the loop within about 2 ppm when
    tracking starts, so at 200 ppm the window no longer drifts far enough to
    slip. The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`,
@@ -229,11 +230,17 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    200 ppm drift. With the seed on, slips come only from a moving channel
    delay (`top_delay_step_2k`). `top_slip_200ppm_slow` and
    `top_slip_pilot_8_2_2k` have not been run with the seed off.
-3. 8K cold start at ±200 ppm (`acc_sco_start_8k_p200`, `_m200`, accept,
-   known failures): every output symbol matched and the first eight were
-   within 0.32 dB of the genie, but the CSI of the first output symbol
-   correlates 0.868 and 0.871 with the model, under the 0.95 that the
-   scoreboard asks for. The cause has not been found.
+3. The testbench forms the expected CSI from the carriers as the receiver
+   takes them (window Ng/8 before the end of the guard, cubic
+   interpolation), not from the genie's own FFT. Against the genie's
+   carriers the first output symbol of `acc_sco_start_8k_p200` and `_m200`
+   correlated only 0.868 and 0.871, because its single-pilot estimate saw
+   the noise of 256 other samples and, at 200 ppm, the interpolator's edge
+   droop of up to 7 % in power. The per-carrier check judges only symbols
+   whose model CSI spreads by 8 units or more, so in 2K AWGN it judges none
+   and in 8K AWGN it judges noise. The four-branch model
+   (`dv/multi/gen_multi.py`) still weights its combiner by the genie's own
+   estimate.
 4. The SCO seed follows the power-weighted centres of the sub-bands, so in
    frequency-selective channels the integer-window seed was 19 to 27 ppm off
    in the unit cases, and the refinement on the pilot-phase pair 0.8 ppm in
@@ -278,9 +285,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 7. After `DRIFT` the warm verify searches ±Ng/2 around the predicted
    boundary, where the peak no longer is, so both verifications fail and
    the branch recovers by a cold start (28.9 symbol periods to the first
-   window in `top_drift_2k`). The interface document gives no retry rule
-   for `INT_FAIL`; the design retries the integer step every 3 symbol
-   periods (`top_int_fail_2k`).
+   window in `top_drift_2k`). The `INT_FAIL` spacing of 3 boundaries is
+   exact in 2K only. In 4K and 8K it holds only if the answer arrives
+   before the next boundary, which no test checks.
 8. When the output group is forced off after 2^17 clocks with nothing
    taken, a beat waiting on the stream is withdrawn (`o_m_axis_tvalid` falls
    without a transfer) and a symbol that the sink had started is cut short
@@ -291,18 +298,22 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    `top_drain_slow_8k` and `acc_drain_slow_ret_8k` have not been run since.
 9. A `MAP` read whose access phase began in reset waits one clock. The
    interface document says so, and the design was not changed.
-10. A park written as the input stops may wait for symbol boundaries until
-    the input resumes, because its drain needs them and the dropout watch
-    is off in the scan state. A sleep written while a park waits for its
-    drain or the tuner is held until the park ends, so with a tuner that
-    never answers it never completes. Neither is tested. Both were found
-    by reasoning.
-11. `acc_restore_race_2k` (accept, known failure) stops on the assertion
-    `a_window_with_timing` at the restore placed one clock before a window
-    start. The cause has not been found. The park sweep
-    (`acc_park_race_2k`) had taken its retune-request count before the last
-    restore's request rose, and passes since that test fix (8 parks at 8
-    offsets, run on this design).
+10. A park written as the input stops ends its wait on the dropout time.
+    The held symbols are flushed, the timer coasts, and the slot is saved
+    once the coast has caught up (`top_scan_park_stop_2k`). A sleep written
+    during a park waits for the drain, and is taken at once while a park or
+    restore waits for the tuner (`top_scan_sleep_2k`,
+    `top_scan_sleep_restore_2k`). Only a stop at the park write is tested,
+    not one between the two boundaries of the wait, and neither path is
+    tested in 4K or 8K. The context proof ties the new dropout and park
+    inputs off, so these paths are checked in simulation only.
+11. A stop decided in the clock of a window sample let that sample leave
+    the window unit one clock later without valid timing
+    (`acc_restore_race_2k` stopped on `a_window_with_timing`). The window
+    output is now gated with the run flag that the stop clears, and
+    `top_restore_race_start_2k` covers that placement in CI. A cold restart
+    or a cold sleep on a window sample takes the same gate, and no test
+    places one there.
 12. No four-branch case runs in CI, because the four-branch simulator takes
     about 20 CPU-minutes to build. `multi_scan_short_2k` (accept) now has
     76 symbols, because the park comes about 31 symbol periods in and the
