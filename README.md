@@ -135,16 +135,16 @@ Earlier is a release before this one. Tests marked accept run in
 | --- | --- | --- | --- |
 | Equalized MER, 2K, 25 dB AWGN, 16-QAM, 20-sample offset, CFO 2.45 carriers (`top_cold_2k`) | 23.47 dB, genie-synchronized reference 23.65 dB, worst symbol 0.49 dB below it, CFO_EST 2.450 carriers | within 1 dB of the reference | CI |
 | Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 32 symbols, `big_cold_8k` accept) | 4K 23.64 dB against 23.67 dB, 8K (32 symbols) 23.49 dB against 23.57 dB; 8K full case 23.60 dB against 23.66 dB, CSI correlation 0.9858 (design) | within 1 dB | CI, 8K full case design |
-| Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.52 dB, reference 28.70 dB | within 1 dB | earlier |
+| Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.51 dB, reference 28.70 dB | within 1 dB | accept |
 | Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 dB (earlier, 0.34 and 0.33 dB on this design). SCO seed from the integer windows 7.3 and 16.0 ppm off, refined on the pilot-phase pair to 1.6 and 0.7 ppm | no unmatched symbol, within 1 dB | earlier, design |
 | 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst | no unmatched symbol, within 1 dB | design |
 | Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_p200`, `_m200`, accept; `top_sco_start_static_2k_ci`, −200 ppm on another channel draw, 40 symbols) | none unmatched, the first out is sent symbol 23, MER 14.46 and 12.40 dB against the genie's 14.67 and 11.07 dB, each of the first eight within 0.15 and 0.03 dB, CSI correlation 0.9969 and 0.9949 at worst. SCO seed 12.6 and 26.6 ppm off, 2.8 and 2.4 ppm off when tracking starts. CI case 14.09 dB against 7.85 dB, first eight within 0.86 dB, seed 12.6 ppm off and 0.2 ppm at tracking | no unmatched symbol, within 1 dB | design |
 | Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | earlier, CI |
-| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.39 dB of the reference | acquired, MER within 1 dB | earlier |
+| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference | acquired, MER within 1 dB | accept |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | accept |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
-| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K, earlier), 0.41 Hz after 50 (4K, earlier), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
-| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS (accept), quasi-static −200 ppm 0.716 ppm RMS (design). Jakes +200 ppm 16.3 and −200 ppm 89.8 ppm RMS (design, known failures, see the known issues) | 2 ppm RMS or less | accept, design |
+| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | accept, earlier |
+| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`, `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS. Jakes +200 ppm 16.3 and −200 ppm 89.8 ppm RMS (known failures, see the known issues). The same in the `acc_sco_*` sweep at ±200 ppm; its 10 and 50 ppm cases had not run | 2 ppm RMS or less | accept |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
 | Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, +100 ppm, about 7 symbol periods into tracking (`top_delay_step_small_2k`) and 11 periods in (`top_delay_step_small_late_2k`, accept), known failures | 7 periods in: `SCO_EST` at the −300 ppm bound (200.01 ppm from the truth) 5 periods after the step and still 3.65 ppm off 23 periods later, 15 symbols more than 3 dB below the model, down to −4.2 dB, 3 slips, no `DRIFT` or `LOCK_LOST`. 11 periods in: `SCO_EST` within 0.52 ppm, 4 symbols 3.2 to 4.7 dB below the model, 22.39 dB against 23.72 dB after the step. `CFO_EST` up to 0.044 and 0.045 carriers off after the step, 0.0001 before | `SCO_EST` within 2 ppm of the truth, every symbol correct | design |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
@@ -165,9 +165,9 @@ Earlier is a release before this one. Tests marked accept run in
 | Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), 8 placements (`acc_restore_race_2k`, accept) | no window leaves without timing, 8 restores at 8 offsets, each back in service | every restore completes | design |
 | Park written as the input stops (`top_scan_park_stop_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) and of a restore (`top_scan_sleep_restore_2k`, accept) | retune request 1,089 clocks after the park, no `DROPOUT`, restored with `WARM_FAIL` 0 and the gap counted; asleep 51 clocks after the retune request, `RETUNE_TIMEOUT` 1, cold wake and 4 live symbols | park and sleep complete without input or tuner | design |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
-| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.48 dB, combined reference 27.97 dB, best branch 14.36 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
+| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | accept |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.35 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live MER 23.46 dB against 23.56 dB, every refusal and the timeout as specified (CI); with the acknowledge 147,456 clocks late the first restored symbol 3.90 periods after input resumed (earlier) | restored service only, correct estimates | CI, earlier |
-| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.27 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | earlier |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.26 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | accept |
 | The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier, with the low-passed fine metric |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better | CI |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better | CI |
@@ -184,8 +184,8 @@ Earlier is a release before this one. Tests marked accept run in
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.9 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout, the output group held until the output buffer is empty and the purge in the clock after it leaves on (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr), sleep at any clock in a small build of the sequencer (pdr, three legs of 8, 30 and 40 clocks) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` against this design's `erd_out` with the purge, and m29) | every survivor explained | CI |
-| Synthesis, full build, slow corner before placement (`make synth`) | 566,444 cells, 198 macros, worst setup slack +783 ps at 3.125 ns, on a design of two releases ago | no negative slack | earlier |
-| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 25.3 minutes, 176.4 CPU-minutes (tests 89.5, simulator builds 34.8, mutants 26.7, formal 13.2, other 8.8, case generation 2.4, lint and elaboration 0.8): 121 tests passed, 2 known failures, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run pinned to two cores finished | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
+| Synthesis, full build, slow corner before placement (`make synth`) | 632,060 cells, 244 macros, worst setup slack +812 ps at 3.125 ns, no failing endpoint, reset paths +1,504 ps (see `syn/README.rst`) | no negative slack | design |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 65 minutes on a machine loaded by other runs, 168.2 CPU-minutes (tests 98.0, simulator builds 34.6, formal 14.6, mutants 12.1, other 5.1, case generation 2.9, lint and elaboration 0.7): 126 tests passed, 3 known failures, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -228,8 +228,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    slip. The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`,
    `_fast`, `top_slip_pilot_*`) clear `TRK.SEED` to test a slip under
    200 ppm drift. With the seed on, slips come only from a moving channel
-   delay (`top_delay_step_2k`). `top_slip_200ppm_slow` and
-   `top_slip_pilot_8_2_2k` have not been run with the seed off.
+   delay (`top_delay_step_2k`). With the seed off, the loop starts from
+   zero, and at 200 ppm the first 6 output symbols match no transmitted
+   symbol in all four slip tests (accept). The scoreboard judges them
+   only from 80 symbols of tracking on, so these tests pass, but with
+   `TRK.SEED` = 0 those symbols are corrupt output.
 3. The testbench forms the expected CSI from the carriers as the receiver
    takes them (window Ng/8 before the end of the guard, cubic
    interpolation), not from the genie's own FFT. Against the genie's
@@ -295,7 +298,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    exceptions of the stream rules, as for a reset. The top-level test
    (`top_sleep_stop_2k`) stops the sink between two symbols, and the cut
    case is checked in `out_unit` only. No proof covers the purge.
-   `top_drain_slow_8k` and `acc_drain_slow_ret_8k` have not been run since.
+   `acc_drain_slow_ret_8k` passed in the acceptance run, and
+   `top_drain_slow_8k` has not been run since.
 9. A `MAP` read whose access phase began in reset waits one clock. The
    interface document says so, and the design was not changed.
 10. A park written as the input stops ends its wait on the dropout time.
@@ -315,12 +319,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     or a cold sleep on a window sample takes the same gate, and no test
     places one there.
 12. No four-branch case runs in CI, because the four-branch simulator takes
-    about 20 CPU-minutes to build. `multi_scan_short_2k` (accept) now has
-    76 symbols, because the park comes about 31 symbol periods in and the
-    scanned channel needs up to 32 to lock, and its state check applies only
-    with `LOCK`. It passed on this design before the low-passed fine metric
-    was taken back. `multi_scan_2k` and `multi_mrc_2k` were last run before
-    the SCO and pilot changes of the previous release.
+    about 20 CPU-minutes to build. `multi_scan_short_2k`, `multi_scan_2k`
+    and `multi_mrc_2k` passed in the acceptance run, on the design before
+    this release's scan and restore fixes.
 13. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
     (55.8 dB, `fft_sqnr_offtone_8k`, known failure). Rounding the exact
     spectrum of those windows once to 16-bit mantissas with the best common
@@ -335,32 +336,33 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     top-level test. The new scan assertions `a_one_request_per_command`
     and `a_request_before_drop` are checked in simulation only, because
     the context proof reads the RTL with `SYNTHESIS` defined.
-15. `make pnr` has routed one piece (`erd_out`, no DRC violation, no
-    unrouted net, +1,293.6 ps setup slack at WC, +12.8 ps hold slack at BC).
-    `make pnr-size` splits the 2K-maximum build into 46 pieces of at most
-    40,000 generic gates (listed in `syn/README.rst`). Seven more can go
-    through the flow today (`erd_sbm`, `erd_cfg`, `erd_eqz` and the four
-    large `erd_rsmp` stages). The others must wait, because the flow sets
-    no parameters on a piece below a split unit and cannot yet take child
-    pieces as blocks for the 12 own-logic pieces. No layout was run in this
-    release. The 2K-maximum netlist of this design (576,728 cells, 118
-    macros) leaves reset with every control output known from an all-X
-    start in Icarus (`gate_reset_2k`), and the `erd_out` netlist matches its
-    RTL on every clock (`make gate-lockstep`). The cold start on that netlist
-    (`gate_cold_2k`) has not run to its end, because its Verilator build
-    alone took longer than the time left after synthesis.
-16. The synthesis figures come from a design of two releases ago. A `make
-    synth` of the design at the start of this release was stopped without a
-    result after 2 h 40 min, 1 h 20 min of it in the technology mapping,
-    when the acceptance run that shared its process group was ended. The
-    split `erd_cfg`, the pilot grid sized for every pilot shift, the wider
-    FFT lanes, the delay unit for every spacing, the SCO error switch and
-    every RTL change of this release have not been synthesized.
-17. Some pipeline stages multiply wider than 16 × 16 (up to 22 × 17 in the
-    Farrow interpolator, 17 × 18 in the blind-detection decision and 16 × 19
-    in the channel-delay weights), and this release adds a 40-bit compare in
-    the delay-step check and the sequential reciprocal of the SCO seed. None
-    of these has been timed.
+15. `make pnr` fails. The flow now takes every piece of the 2K-maximum
+    build: `syn/pnr_pieces.py` writes the piece table (51 pieces in 45
+    layouts, with module parameters), own-logic pieces are cut from their
+    units with Yosys `expose -evert`, and `make pnr-equiv` proves 10 of the
+    13 cut pieces equal to their units (`erd_fft_own` timed out at 900 s,
+    `erd_trk_own` and `erd_top_own` did not finish). Two pieces are routed,
+    `erd_rsmp_farrow` (18,083 cells, no DRC violation, no unrouted net,
+    +1,153.1 ps setup slack at WC, +32.2 ps hold slack at BC) and
+    `erd_acq_corr_own`. The other 37 new layouts reached floorplan with
+    macros placed, and `erd_eqz` was in detailed routing (5,397 violations
+    after the first iteration, peak 10.9 GB) when the layouts were stopped
+    for time. The wiring between pieces and the clock tree above them are
+    not laid out, every piece port takes the full 625 ps budget, and
+    feed-through nets of the own-logic pieces become buffers (5,668 of the
+    6,907 cells of `erd_top_own`). The 2K-maximum netlist (576,728 cells,
+    118 macros) leaves reset with every control output known from an all-X
+    start in Icarus (`make gate-top2k`, `gate_reset_2k`), and the `erd_out`
+    netlist matches its RTL on every clock (`make gate-lockstep`). The cold
+    start on that netlist (`gate_cold_2k`) has not run, because its
+    Verilator build did not finish in 34 minutes.
+16. Timing before placement is met at the slow corner (`make synth`,
+    +812 ps), including the wide products of the Farrow interpolator, the
+    blind-detection decision and the channel-delay weights, the delay-step
+    compare and the SCO seed reciprocal. After placement it is shown only
+    for the two routed pieces.
+17. The trace of the SCO loop (`+SCO_TRACE`) is bound into the full-top
+    builds only, not into the acquisition assembly.
 18. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
     coverage, because the CI tests move the window earlier only by one
     sample (the slip case) or by four (the guard change). Slips of 1 to 4
@@ -375,18 +377,20 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     loss of the held symbols when the input stops during a warm sleep wait
     (DC-R9) and channel delay steps that pass the delay-step hold (DC-R10,
     DC-R11).
-20. `.ci/run` spends 176.4 CPU-minutes, above its budget of 150 and below
-    the 200 at which it fails (166.6 in a run of the design just before
-    its last change). The largest items are the top-level tests (about 85
-    CPU-minutes), the three top-level simulator builds (24), the mutants (27)
-    and the formal checks (13, 3 of them the new sleep proof). A run pinned
-    to two cores was started twice during this release and stopped each
-    time (after 79 and 27 minutes, with 72 and 36 CPU-minutes used) on a
-    machine that other runs loaded to 15 to 38, so the 90-minute aim on two
-    cores is not shown.
-21. `make accept` has not been run on this design. The run started on the
-    design at the start of this release was stopped after 2 h 40 min on a
-    machine loaded to 15 to 38, once the 300 timing trials on the full top
-    had finished (94, 97 and 97 %). Its first three cases
-    (`track_8k_100hz`, `track_8k_g4_200ppm`, `multi_scan_2k`) had failed to
-    generate, because SciPy was installed only after the run had started.
+20. `.ci/run` spends 168.2 CPU-minutes, above its budget of 150 and below
+    the 200 at which it fails. Shared simulator runtimes and builds and
+    cheaper mutant kills took the mutants from 26.7 to 12.1 CPU-minutes,
+    but this release adds eight short top-level tests (about 17
+    CPU-minutes). The largest items are the top-level tests (98.0), the
+    three top-level simulator builds (about 27) and the formal checks
+    (14.6). The run took 65 minutes on 8 cores loaded to 13 to 37 by other
+    runs, so neither the half hour nor the 90-minute aim on two cores is
+    shown.
+21. `make accept` was started on the design of the previous release and
+    had finished 48 of its tests when this release landed, with no failure
+    other than the known ones. The 300 timing trials on the full top, the
+    four-branch cases, the ±200 ppm SCO cases, the slip and commit cases
+    and the 2K and 4K tracking cases are among them. The other 8K cases, the
+    10 and 50 ppm SCO sweep, `top_track_8k_g4_200ppm`, the blind detection
+    of 4K and 8K and the other placement sweeps had not run, so their
+    figures above are earlier ones.
