@@ -167,7 +167,7 @@ Earlier is a release before this one. Tests marked accept run in
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | accept |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.35 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live MER 23.46 dB against 23.56 dB, every refusal and the timeout as specified (CI); with the acknowledge 147,456 clocks late the first restored symbol 3.90 periods after input resumed (earlier) | restored service only, correct estimates | CI, earlier |
-| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.26 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | accept |
+| Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.26 dB against the model's 28.65 dB, the same on this design | other branches unaffected, within 1 dB of the model | accept, design |
 | The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier, with the low-passed fine metric |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better | CI |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better | CI |
@@ -321,7 +321,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 12. No four-branch case runs in CI, because the four-branch simulator takes
     about 20 CPU-minutes to build. `multi_scan_short_2k`, `multi_scan_2k`
     and `multi_mrc_2k` passed in the acceptance run, on the design before
-    this release's scan and restore fixes.
+    this release's scan and restore fixes, and `multi_scan_2k` passed again
+    on this design with the same figures.
 13. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
     (55.8 dB, `fft_sqnr_offtone_8k`, known failure). Rounding the exact
     spectrum of those windows once to 16-bit mantissas with the best common
