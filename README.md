@@ -298,8 +298,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    exceptions of the stream rules, as for a reset. The top-level test
    (`top_sleep_stop_2k`) stops the sink between two symbols, and the cut
    case is checked in `out_unit` only. No proof covers the purge.
-   `acc_drain_slow_ret_8k` passed in the acceptance run, and
-   `top_drain_slow_8k` has not been run since.
+   `acc_drain_slow_ret_8k` and `top_drain_slow_8k` passed in the
+   acceptance run.
 9. A `MAP` read whose access phase began in reset waits one clock. The
    interface document says so, and the design was not changed.
 10. A park written as the input stops ends its wait on the dropout time.
@@ -388,10 +388,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     runs, so neither the half hour nor the 90-minute aim on two cores is
     shown.
 21. `make accept` was started on the design of the previous release and
-    had finished 48 of its tests when this release landed, with no failure
+    had finished 63 of its tests when this release landed, with no failure
     other than the known ones. The 300 timing trials on the full top, the
     four-branch cases, the ±200 ppm SCO cases, the slip and commit cases
-    and the 2K and 4K tracking cases are among them. The other 8K cases, the
+    the 2K and 4K tracking cases, the 2K blind detection, the pilot patterns,
+    the restart commits and both 8K drain cases are among them. The other 8K cases, the
     10 and 50 ppm SCO sweep, `top_track_8k_g4_200ppm`, the blind detection
     of 4K and 8K and the other placement sweeps had not run, so their
     figures above are earlier ones.
