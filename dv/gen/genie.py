@@ -153,21 +153,7 @@ def prbs_reference(count, poly, seed, boost):
 
 def receive(stream, params, symbol):
     """Genie FFT of one symbol at the active carriers, in front-end LSB per unit carrier."""
-    size = FFT_SIZE[symbol["mode"]]
-    rate = 1.0 + params["sco_ppm"] * 1e-6
-    useful_tx = symbol["useful"] * 2.0 / rate
-    stretch = symbol.get("stretch", 1.0)
-    if stretch == 1.0:
-        tx_positions = np.round(useful_tx) + np.arange(2 * size)
-    else:
-        tx_positions = useful_tx + stretch * np.arange(2 * size)
-    window = sample_at(stream, tx_positions * rate)
-    cycles = params["cfo_hz"] * params["period_us"] * 1e-6 / 2.0
-    window = window * np.exp(-2j * np.pi * cycles * tx_positions)
-    spectrum = np.fft.fft(window) / (2 * size)
-    count = len(symbol["values"])
-    bins = (np.arange(count) - (count - 1) // 2) % (2 * size)
-    return spectrum[bins]
+    return window_spectrum(stream, params, symbol, 0, sample_at)
 
 
 def receive_as_receiver(stream, params, symbol):
@@ -181,14 +167,21 @@ def receive_as_receiver(stream, params, symbol):
     """
     size = FFT_SIZE[symbol["mode"]]
     advance = max((size >> (5 - symbol["guard"])) // 8, 8)
+    return window_spectrum(stream, params, symbol, -2 * advance, cubic_at)
+
+
+def window_spectrum(stream, params, symbol, start, interpolate):
+    """Active carriers of a window of 2N input samples that starts start samples from the useful part."""
+    size = FFT_SIZE[symbol["mode"]]
     rate = 1.0 + params["sco_ppm"] * 1e-6
     useful_tx = symbol["useful"] * 2.0 / rate
     stretch = symbol.get("stretch", 1.0)
+    offsets = np.arange(start, start + 2 * size)
     if stretch == 1.0:
-        tx_positions = np.round(useful_tx) + np.arange(-2 * advance, 2 * (size - advance))
+        tx_positions = np.round(useful_tx) + offsets
     else:
-        tx_positions = useful_tx + stretch * np.arange(-2 * advance, 2 * (size - advance))
-    window = cubic_at(stream, tx_positions * rate)
+        tx_positions = useful_tx + stretch * offsets
+    window = interpolate(stream, tx_positions * rate)
     cycles = params["cfo_hz"] * params["period_us"] * 1e-6 / 2.0
     window = window * np.exp(-2j * np.pi * cycles * tx_positions)
     spectrum = np.fft.fft(window) / (2 * size)
