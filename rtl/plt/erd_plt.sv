@@ -16,6 +16,10 @@ module erd_plt
     input  logic                                          i_flush,
     input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
+    input  logic                                          i_loop_reset,
+    // Pair fit of every tracked symbol, four symbols apart
+    input  logic                                          i_fit_valid,
+    input  logic signed [                31:0]                i_fit_b,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
     output logic                                          o_map_rd_bank,
@@ -360,8 +364,9 @@ module erd_plt
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_flush       (i_flush),
+      .i_loop_reset  (i_loop_reset),
       .i_start       (int_done && int_ok && job_bank.trk_seed),
-      .i_refine      (refine_valid),
+      .i_refine      (refine_valid && job_bank.trk_seed),
       .i_refine_slope(refine_slope),
       .i_band_last   (band_last),
       .i_guard       (job_tag_r.guard),
@@ -498,6 +503,76 @@ module erd_plt
     end
   end
 
+  // Output hold of an unseeded cold start. The SCO loop then starts from
+  // zero, and at 200 ppm the window drifts by two samples across the four
+  // symbols of the time interpolation, which spoils every estimate. No data
+  // symbol goes to pass 2 until two fits in a row read less than 1/8 sample
+  // over four symbols, and a held buffer is handed straight back. Its pilots
+  // still reach the estimator and the loops.
+  localparam logic signed [31:0] SETTLED_FIT = 32'sd262144;
+
+  logic fit_valid_r;
+  logic signed [31:0] fit_b_r;
+  logic fit_judged_r;
+  logic fit_settled_r;
+  logic signed [31:0] settled_limit_r;
+  logic data_hold_r;
+  logic settled_once_r;
+  logic data_skipped_r;
+  logic held_release;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fit_valid_r  <= 1'b0;
+      fit_judged_r <= 1'b0;
+    end else begin
+      fit_valid_r  <= i_fit_valid;
+      fit_judged_r <= fit_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fit_valid) begin
+      fit_b_r <= i_fit_b;
+    end
+    if (fit_valid_r) begin
+      fit_settled_r <= fit_b_r < settled_limit_r && fit_b_r > -settled_limit_r;
+    end
+  end
+
+  // The fit slope carries 2**mode fewer fraction bits than the drift
+  always_ff @(posedge i_clk) begin
+    if (int_done && int_ok) begin
+      settled_limit_r <= SETTLED_FIT >>> int'(job_tag_r.mode);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_hold_r <= 1'b0;
+      settled_once_r <= 1'b0;
+    end else if (int_done && int_ok) begin
+      data_hold_r <= !job_bank.trk_seed;
+      settled_once_r <= 1'b0;
+    end else if (data_hold_r && fit_judged_r) begin
+      settled_once_r <= fit_settled_r;
+      if (fit_settled_r && settled_once_r) begin
+        data_hold_r <= 1'b0;
+      end
+    end
+  end
+
+  // The first symbol after a held one opens a new sequence
+  assign held_release = state_r == ST_DONE && kind_data && data_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_skipped_r <= 1'b0;
+    end else if (state_r == ST_DONE && kind_data) begin
+      data_skipped_r <= data_hold_r;
+    end
+  end
+
   // Buffer release and pass 1 hand-over
   always_comb begin
     o_fft_release = 1'b0;
@@ -511,7 +586,7 @@ module erd_plt
         o_fft_release = a_held_r;
         o_fft_release_buf = a_buf_r;
       end
-      ST_DONE: o_fft_release = kind_phase;
+      ST_DONE: o_fft_release = kind_phase || held_release;
       ST_RELEASE_B: o_fft_release = 1'b1;
       ST_RELEASE_A: begin
         o_fft_release = 1'b1;
@@ -521,9 +596,13 @@ module erd_plt
     endcase
   end
 
-  assign o_pass1_done = state_r == ST_DONE && kind_data;
+  assign o_pass1_done = state_r == ST_DONE && kind_data && !data_hold_r;
   assign o_pass1_buf  = job_buf_r;
-  assign o_pass1_tag  = job_tag_r;
+
+  always_comb begin
+    o_pass1_tag = job_tag_r;
+    o_pass1_tag.gap = job_tag_r.gap || data_skipped_r;
+  end
 
   // Bank holds of every tag kept here
   always_comb begin

@@ -16,6 +16,7 @@ module erd_plt_seed
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_flush,
+    input  logic                       i_loop_reset,
     // Result of a reliable integer search
     input  logic                       i_start,
     input  guard_e                     i_guard,
@@ -241,10 +242,10 @@ module erd_plt_seed
     end
   end
 
-  // Valid chain. A flush drops a seed in progress, since it belongs to a
-  // search that the synchronizer has abandoned.
+  // Valid chain. A flush or a loop reset drops a seed in progress, since it
+  // belongs to a search that the synchronizer has abandoned.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n || i_flush || i_loop_reset) begin
       t1_valid_r <= 1'b0;
       t2_valid_r <= 1'b0;
       t3_valid_r <= 1'b0;
@@ -278,10 +279,11 @@ module erd_plt_seed
   assign seed_busy = t1_valid_r || t2_valid_r || t3_valid_r || t4_valid_r || recip_start_r || waiting_r
       || t5_valid_r || t6_valid_r || t7_valid_r || t8_valid_r;
 
-  // A refinement needs the quotient of a seed since the last flush, and only
-  // one refinement is taken per seed
+  // A refinement needs the quotient of a seed of the same launch, and only
+  // one refinement is taken per seed. The cold start after a restart drain
+  // has no flush, so the loop reset of the launch must clear the seed too.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_start) begin
+    if (!i_rst_n || i_flush || i_loop_reset || i_start) begin
       have_seed_r <= 1'b0;
     end else if (t8_valid_r && !refine_r) begin
       have_seed_r <= 1'b1;

@@ -77,7 +77,7 @@ module erd_est
   logic signed [DELAY_W-1:0] delay;
   sym_tag_t delay_tag;
 
-  // Fit and SCO observation points, seen by the unit testbench only
+  // Pair fits, and the SCO observation points seen by the unit testbench
   logic fit_valid;
   logic signed [ANGLE_W-1:0] fit_a;
   logic signed [31:0] fit_b;
@@ -94,6 +94,9 @@ module erd_est
       .i_flush          (i_flush),
       .i_bank           (i_bank),
       .i_clear          (i_clear),
+      .i_loop_reset     (i_loop_reset),
+      .i_fit_valid      (fit_valid),
+      .i_fit_b          (fit_b),
       .o_map_rd_en      (o_map_rd_en),
       .o_map_rd_bank    (o_map_rd_bank),
       .o_map_rd_addr    (o_map_rd_addr),
@@ -170,7 +173,7 @@ module erd_est
   );
 
   logic unused_observation;
-  assign unused_observation = ^{fit_valid, fit_a, fit_b, sco_valid, sco_est};
+  assign unused_observation = ^{fit_a, sco_valid, sco_est};
 
   // Channel estimation
   erd_che #(

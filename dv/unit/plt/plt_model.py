@@ -22,6 +22,8 @@ ANGLE_FULL = 65536
 INV_RATIO = 16.0 / 9.0
 INT_RANGE_MAX = 32
 SUBBANDS = {0: 2, 1: 4, 2: 8}
+# A fit under 1/8 sample of drift over four symbols, in the 2K fit scale
+SETTLED_FIT = 1 << 18
 
 
 def centre(mode):
@@ -129,7 +131,7 @@ def sp_carriers(mode, phase):
 
 
 class Writer:
-    def __init__(self, out, rng, cp_lists):
+    def __init__(self, out, rng, cp_lists, seed_on=True):
         self.out = out
         self.rng = rng
         self.cp = cp_lists
@@ -144,6 +146,11 @@ class Writer:
         self.pass1 = []
         self.next_buf = 0
         self.prev = None
+        self.trk_seed = {0: seed_on, 1: seed_on}
+        self.hold = False
+        self.settled_once = False
+        self.hold_limit = SETTLED_FIT
+        self.skipped = False
 
     def buffer(self):
         buf = self.next_buf
@@ -197,6 +204,24 @@ class Writer:
         self.script.append("clear")
         self.prev = None
 
+    def loop_reset(self):
+        self.script.append("loop_reset")
+        self.seed = None
+
+    def set_trk_seed(self, bank, on):
+        self.script.append(f"trk_seed {bank} {int(on)}")
+        self.trk_seed[bank] = on
+
+    def fit(self, slope):
+        """One pair fit with slope b. An unseeded start holds its data symbols until two fits in
+        a row stay under the settled drift."""
+        self.script.append(f"fit {slope}")
+        if self.hold:
+            settled = -self.hold_limit < slope < self.hold_limit
+            if settled and self.settled_once:
+                self.hold = False
+            self.settled_once = settled
+
     def flush(self, delay, clear=False):
         """Flush delay clocks after the last symbol was handed over, optionally with a clear.
 
@@ -248,7 +273,8 @@ class Writer:
             if self.prev is not None and self.prev["index"] + 1 == index:
                 self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase, signal) + f" {index}")
             self.prev = {"index": index, "pilots": cur, "exp": exponent, "phase": phase, "signal": signal}
-            self.pass1.append(f"{buf} {index}")
+            self.pass1.append(f"{int(self.hold)} {int(self.skipped)} {buf} {index}")
+            self.skipped = self.hold
             if step in flush_at:
                 self.flush(*flush_at[step])
 
@@ -325,13 +351,17 @@ class Writer:
         truth = f"{offsets[0]} 1" if drift != 0.0 or must else "0 0"
         self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f} {truth}")
         if ok:
+            self.hold = not self.trk_seed[0]
+            self.settled_once = False
+            self.hold_limit = SETTLED_FIT >> mode
+        if ok and self.trk_seed[0]:
             bins = (cps + cand[order[0]] - centre(mode)) % n
             expected = sco_seed(mode, cps, mant_b[bins] * np.conj(mant_a[bins]))
             self.seeds.append(f"S {expected:.1f} {drift / (n + n // 32) * 2.0**30:.1f}")
             self.seed = (expected, seed_factor(mode, cps))
 
     # Pilot-phase pairs
-    def phase_pair(self, mode, phase, exp_a, exp_b, flush=None, drift=0.0):
+    def phase_pair(self, mode, phase, exp_a, exp_b, flush=None, drift=0.0, bank=0):
         """Two windows for the pilot-phase test. Window B is drift samples later than A, and the
         continual-pilot slope of the pair refines the last SCO seed since a flush."""
         cps = np.array(self.cp[mode])
@@ -344,15 +374,15 @@ class Writer:
             sp = sp_carriers(mode, (phase + step) % 4)
             x = self.transmit(mode, np.union1d(sp, cps), 0)
             mants.append(self.quantize(self.spectrum(mode, h * x) * ramp ** step, 4000.0 * 16, exponent))
-        self.emit("phase_a", mode, 0, 0, exp_a, mants[0], wait=1)
+        self.emit("phase_a", mode, 0, 0, exp_a, mants[0], bank, wait=1)
         if flush is not None and flush[0] == "a":
             self.flush(flush[1])
             return
-        self.emit("phase_b", mode, 1, 0, exp_b, mants[1], wait=0)
+        self.emit("phase_b", mode, 1, 0, exp_b, mants[1], bank, wait=0)
         if flush is not None:
             self.flush(flush[1])
             return
-        if self.seed is not None:
+        if self.seed is not None and self.trk_seed[bank]:
             seed, factor = self.seed
             bins = (cps - kc) % n
             a = mants[0][bins] * 2.0 ** exp_a
@@ -612,11 +642,50 @@ def flush_cases(gen):
     gen.data_block(0, 500, [0, 0, 0], [4, 4, 4], [0.4, 0.45, 0.5])
 
 
+def stale_cases(gen):
+    """The seed flag across launches, TRK.SEED per bank, and the hold of an unseeded start."""
+    # A seeded start that reached tracking without a refinement, then the next launch
+    gen.clear()
+    gen.int_pair(0, [-19], [1.0], drift=0.512)
+    gen.loop_reset()
+    gen.phase_pair(0, 1, 4, 4, drift=0.05)
+
+    # A seed in bank 0, and the pilot-phase pair in bank 1 with TRK.SEED at 0
+    gen.int_pair(0, [11], [1.0], drift=0.512)
+    gen.set_trk_seed(1, False)
+    gen.phase_pair(0, 2, 4, 4, drift=0.05, bank=1)
+
+    # Unseeded start: held until two settled fits in a row
+    gen.set_trk_seed(0, False)
+    gen.int_pair(0, [5], [1.0], must=True)
+    gen.clear()
+    # Each block has its own channel, so the blocks are not consecutive and have no CPE between them
+    gen.data_block(0, 600, [0, 0], [4, 4], [0.1, 0.2])
+    gen.fit(40000)
+    gen.fit(-300000)
+    gen.fit(-200000)
+    gen.data_block(0, 610, [0], [4], [0.3])
+    gen.fit(262143)
+    gen.data_block(0, 620, [0, 0], [4, 4], [0.4, 0.5])
+    gen.fit(900000)
+    gen.data_block(0, 630, [0], [4], [0.6])
+
+    # A seeded search ends a hold that never settled
+    gen.int_pair(0, [-8], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 700, [0], [4], [0.1])
+    gen.set_trk_seed(0, True)
+    gen.int_pair(0, [9], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 710, [0, 0], [4, 4], [0.2, 0.3])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out")
     parser.add_argument("--seed", type=int, default=20261220)
-    parser.add_argument("--set", choices=("pass1", "modes", "flush"), default="pass1")
+    parser.add_argument("--set", choices=("pass1", "modes", "flush", "stale"), default="pass1")
+    parser.add_argument("--seed-off", action="store_true", help="TRK.SEED at 0 in both banks")
     parser.add_argument("--margins", metavar="RESULT", help="measure the sub-band margins instead")
     parser.add_argument("--map", default="dv/tests/cases/carrier_map.json")
     args = parser.parse_args()
@@ -629,15 +698,13 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(args.seed)
     cp_lists = carrier_map(rng)
-    if args.set in ("modes", "flush"):
-        gen = Writer(out, np.random.default_rng(args.seed + (1 if args.set == "modes" else 2)), cp_lists)
-        if args.set == "modes":
-            modes_cases(gen)
-        else:
-            flush_cases(gen)
+    if args.set in ("modes", "flush", "stale"):
+        offset = {"modes": 1, "flush": 2, "stale": 3}[args.set]
+        gen = Writer(out, np.random.default_rng(args.seed + offset), cp_lists, not args.seed_off)
+        {"modes": modes_cases, "flush": flush_cases, "stale": stale_cases}[args.set](gen)
         gen.write(cp_lists)
         return
-    gen = Writer(out, rng, cp_lists)
+    gen = Writer(out, rng, cp_lists, not args.seed_off)
 
     # 2K data with window shifts in both directions, every pilot phase and changing exponents
     gen.clear()
@@ -673,6 +740,9 @@ def main():
     # 8K guard 1/4 at 117 ppm and 200 ppm: untagged drift of 1.2 and 2.05 samples per symbol
     gen.clear()
     gen.data_block(2, 20, [0, 0, 0, 0], [5, 5, 5, 5], [0.2, 0.25, 0.3, 0.35], drift=1.2)
+    # Pair fits, which release the data of an unseeded start after two settled ones in a row
+    for slope in (20000, -90000, -65535, 30000):
+        gen.fit(slope)
     gen.clear()
     gen.data_block(2, 30, [0, 0, 2, 0], [5, 5, 5, 6], [-0.1, -0.05, 0.0, 0.05], drift=2.05)
     gen.clear()

@@ -19,6 +19,9 @@ module tb_erd_plt;
   cfg_bank_t [1:0] bank;
   logic clear = 1'b0;
   logic flush = 1'b0;
+  logic loop_reset = 1'b0;
+  logic fit_valid = 1'b0;
+  logic signed [31:0] fit_b = '0;
 
   logic map_rd_en;
   logic map_rd_bank;
@@ -65,6 +68,9 @@ module tb_erd_plt;
       .i_flush          (flush),
       .i_bank           (bank),
       .i_clear          (clear),
+      .i_loop_reset     (loop_reset),
+      .i_fit_valid      (fit_valid),
+      .i_fit_b          (fit_b),
       .o_map_rd_en      (map_rd_en),
       .o_map_rd_bank    (map_rd_bank),
       .o_map_rd_addr    (map_rd_addr),
@@ -126,10 +132,10 @@ module tb_erd_plt;
       $fdisplay(fd, "PASS");
       $fdisplay(
           fd,
-          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d SCO seeds and %0d refinements (worst %0.3f ppm from the model, model at most %0.2f ppm from the true drift), %0d phase, %0d pass-1",
+          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d SCO seeds and %0d refinements (worst %0.3f ppm from the model, model at most %0.2f ppm from the true drift), %0d phase, %0d pass-1, %0d held",
           checks, counts["sp"], counts["cpe"], worst_cpe, worst_cpe_share, worst_truth, worst_corr,
           worst_noise, counts["int"], counts["seed"] - counts["refine"], counts["refine"], worst_seed,
-          worst_seed_truth, counts["phase"], counts["pass1"]);
+          worst_seed_truth, counts["phase"], counts["pass1"], counts["held"]);
       if (counts["flush"] > 0) begin
         $fdisplay(fd, "%0d flushes, unit state at each:%s", counts["flush"], flush_points);
       end
@@ -209,6 +215,7 @@ module tb_erd_plt;
   logic [31:0] load_mem[NMAX];
   bit owned[FFT_BUFS];
   bit search_open = 1'b0;
+  bit search_bank = 1'b0;
   logic [FFT_RD_LAT-1:0] pipe_valid[FFT_RD_PORTS];
   cplx_t pipe_data[FFT_RD_PORTS][FFT_RD_LAT];
 
@@ -247,27 +254,43 @@ module tb_erd_plt;
       if (release_valid) begin
         check(owned[release_buf], $sformatf("release of buffer %0d, which is not held", release_buf
               ));
-        check(buf_kind[release_buf] != KIND_DATA, "data buffer released by pass 1");
         owned[release_buf] <= 1'b0;
         if (buf_kind[release_buf] == KIND_PHASE_A || buf_kind[release_buf] == KIND_PHASE_B) begin
+          outstanding <= outstanding - 1;
+        end
+
+        // A data buffer comes back here only while an unseeded start holds the output
+        if (buf_kind[release_buf] == KIND_DATA) begin
+          string line;
+          int held, gap, buf_id, index;
+          counts["held"]++;
+          check(exp_pass1.size() > 0, $sformatf("data buffer %0d released, no symbol expected",
+                                                release_buf));
+          if (exp_pass1.size() > 0) begin
+            line = exp_pass1.pop_front();
+            void'($sscanf(line, "%d %d %d %d", held, gap, buf_id, index));
+            check(held != 0 && release_buf == FFT_BUF_W'(buf_id), $sformatf(
+                  "data buffer %0d released, expected %s", release_buf, line));
+            data_in_flight.delete(index);
+          end
           outstanding <= outstanding - 1;
         end
       end
       if (pass1_done) begin
         string line;
-        int buf_id;
-        int index;
+        int held, gap, buf_id, index;
         counts["pass1"]++;
         check(exp_pass1.size() > 0, "unexpected pass-1 done");
         if (exp_pass1.size() > 0) begin
           line = exp_pass1.pop_front();
-          void'($sscanf(line, "%d %d", buf_id, index));
-          check(pass1_buf == FFT_BUF_W'(buf_id) && pass1_tag.index == SYM_IDX_W'(index), $sformatf(
-                "pass 1 of buffer %0d index %0d, expected %0d %0d",
+          void'($sscanf(line, "%d %d %d %d", held, gap, buf_id, index));
+          check(held == 0 && pass1_buf == FFT_BUF_W'(buf_id) && pass1_tag.index == SYM_IDX_W'(index)
+                && pass1_tag.gap == gap[0], $sformatf(
+                "pass 1 of buffer %0d index %0d gap %0d, expected %s",
                 pass1_buf,
                 pass1_tag.index,
-                buf_id,
-                index
+                pass1_tag.gap,
+                line
                 ));
         end
         check(pass1_tag.kind == KIND_DATA, "pass-1 done for a symbol that is not data");
@@ -395,7 +418,7 @@ module tb_erd_plt;
           check(int_ok && int_offset == INT_OFS_W'(truth), $sformatf(
                 "integer offset %0d reliable %0d, applied offset %0d", int_offset, int_ok, truth));
         end
-        if (int_ok && ok != 0 && seed_off) begin
+        if (int_ok && ok != 0 && (seed_off || !bank[search_bank].trk_seed)) begin
           counts["unseeded"]++;
         end else if (int_ok && ok != 0) begin
           check(exp_seed.size() != 0 && exp_seed[0].substr(0, 0) == "S",
@@ -574,6 +597,7 @@ module tb_erd_plt;
     buf_kind[buf_id] <= tag.kind;
     if (tag.kind == KIND_INT_B) begin
       search_open <= 1'b1;
+      search_bank = tag.bank;
     end
     fft_done <= 1'b1;
     fft_done_buf <= FFT_BUF_W'(buf_id);
@@ -622,6 +646,7 @@ module tb_erd_plt;
     counts["phase"] = 0;
     counts["pass1"] = 0;
     counts["flush"] = 0;
+    counts["held"] = 0;
     for (int b = 0; b < int'(FFT_BUFS); b++) begin
       owned[b] = 1'b0;
     end
@@ -655,6 +680,29 @@ module tb_erd_plt;
         clear <= 1'b1;
         @(posedge clk);
         clear <= 1'b0;
+      end else if (script[i].substr(0, 9) == "loop_reset") begin
+        // A launch comes long after the seed of the search before it
+        wait_idle();
+        for (int n = 0; n < 500 && seed_pending.size() != 0; n++) @(posedge clk);
+        @(posedge clk);
+        loop_reset <= 1'b1;
+        @(posedge clk);
+        loop_reset <= 1'b0;
+      end else if (script[i].substr(0, 7) == "trk_seed") begin
+        int which, on;
+        void'($sscanf(script[i], "trk_seed %d %d", which, on));
+        wait_idle();
+        bank[which].trk_seed = on[0];
+      end else if (script[i].substr(0, 2) == "fit") begin
+        int slope;
+        void'($sscanf(script[i], "fit %d", slope));
+        wait_idle();
+        @(posedge clk);
+        fit_valid <= 1'b1;
+        fit_b <= slope;
+        @(posedge clk);
+        fit_valid <= 1'b0;
+        repeat (4) @(posedge clk);
       end else if (script[i].substr(0, 4) == "flush") begin
         int delay, with_clear;
         void'($sscanf(script[i], "flush %d %d", delay, with_clear));

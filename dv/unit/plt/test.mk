@@ -43,13 +43,14 @@ $(BUILD)/results/plt_modes.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.p
 	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
 	@head -n 1 $@ | sed 's/^/plt_modes: /'
 
-# TRK.SEED at 0: the pass-1 case with no SCO seed and no refinement after any integer search
+# TRK.SEED at 0: the pass-1 case with no SCO seed and no refinement after any integer search,
+# and the data after it held until two pair fits in a row have settled
 TESTS += plt_seed_off
 
 $(BUILD)/results/plt_seed_off.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.py
 	@mkdir -p $(BUILD)/results $(PLT_OUT)/seed_off
 	@rm -f $@
-	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --out $(PLT_OUT)/seed_off && \
+	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --seed-off --out $(PLT_OUT)/seed_off && \
 	  test -x $(PLT_BIN) && \
 	  $(PLT_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +dir=$(PLT_OUT)/seed_off +result=$@ +SEED_OFF ; } \
 		> $(BUILD)/results/plt_seed_off.log 2>&1 || true
@@ -57,6 +58,22 @@ $(BUILD)/results/plt_seed_off.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_mode
 	@if grep -q '%Error' $(BUILD)/results/plt_seed_off.log; then \
 	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
 	@head -n 1 $@ | sed 's/^/plt_seed_off: /'
+
+# A seed left from an earlier launch, TRK.SEED of the pilot-phase windows' bank, and the output
+# hold of an unseeded start and its release
+TESTS += plt_seed_stale
+
+$(BUILD)/results/plt_seed_stale.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.py
+	@mkdir -p $(BUILD)/results $(PLT_OUT)/stale
+	@rm -f $@
+	@{ $(PYTHON) $(PLT_DIR)/plt_model.py --set stale --out $(PLT_OUT)/stale && \
+	  test -x $(PLT_BIN) && \
+	  $(PLT_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +dir=$(PLT_OUT)/stale +result=$@ ; } \
+		> $(BUILD)/results/plt_seed_stale.log 2>&1 || true
+	@test -s $@ || printf 'FAIL\nno verdict (build, stimulus or simulation failed)\n' > $@
+	@if grep -q '%Error' $(BUILD)/results/plt_seed_stale.log; then \
+	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
+	@head -n 1 $@ | sed 's/^/plt_seed_stale: /'
 
 # False-lock rate, 2K integer margin and drift held, in NumPy on the team's carrier map
 TESTS += plt_margins
