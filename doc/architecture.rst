@@ -540,10 +540,49 @@ same load as a restored context, but leaves the gear, the histories and the
 fit store alone. The resampler runs at the new ratio from the next sample.
 
 ``TRK.SEED`` turns the seed off. ``erd_plt`` starts ``erd_plt_seed`` only
-when the field is set in the bank of the integer-search job, and without a
-seed the unit also drops the refinement, so the loop word stays at zero. We
-gate the start rather than the load in ``erd_trk`` because the integer job
-carries the bank tag, while the seed reaches ``erd_trk`` untagged.
+when the field is set in the bank of the integer-search job, and passes a
+refinement only when it is set in the bank of the pilot-phase job, so the
+loop word stays at zero. We gate the start rather than the load in
+``erd_trk`` because the jobs carry the bank tag, while the seed reaches
+``erd_trk`` untagged. The loop reset of every launch clears the seed that a
+refinement would build on. Without that, a seeded start that reached
+tracking with no refinement would leave its seed armed, and the next launch
+(after a restart drain, which has no flush) could refine and load it.
+
+Output hold without a seed
+--------------------------
+
+With the seed off the loop starts from zero. At 200 ppm in 2K GI 1/4 the
+window then drifts by 0.51 samples per symbol, and over the four symbols
+that the time interpolation spans a pilot at the band edge turns by about
+5 radians, so the interpolated estimate is useless. In the short slip
+test the first six output symbols used to match no transmitted symbol, and
+the next seven were 1.8 to 13.6 dB below the genie.
+
+So ``erd_plt`` holds the data of such a start back. A reliable integer
+search in a bank with ``TRK.SEED`` = 0 sets the hold, and one with the seed
+on clears it. While the hold is set, a data symbol still goes through pass
+1, so its pilots reach the channel estimator, the CPE and the loops, but its
+FFT buffer is handed straight back instead of going to pass 2. The hold ends
+when two fits in a row read less than 1/8 sample of drift over their four
+symbols. The fit slope b of ``erd_trk`` is that drift in 1x samples times
+2^(21 − mode), so the limit is 2^18 >> mode on b. The first symbol that
+passes is tagged ``GAP``.
+
+We chose 1/8 sample because a drift d over four symbols turns a band-edge
+pilot by 2π·0.42·d, about 0.33 radian for d = 1/8, and linear interpolation
+of a phasor that turns by θ errs by about θ²/8. The estimate error then
+stays near −37 dB at the edge. The residual ratio at that point (12 ppm in 2K GI 1/4,
+3 ppm in 8K GI 1/4) leaves inter-carrier interference below −34 dB. The
+fits lag the loop by up to four symbols, which costs a few clean symbols
+but keeps the rule simple. The symbol released first uses pilots from at
+most three symbols before it, all inside the span of the last two fits.
+
+A channel whose own delay moves between symbols four apart scatters the
+fits, and in Jakes fading single fits read 60 to 70 ppm RMS of apparent
+SCO in 2K, so an unseeded start there can stay held for a long time. We
+have not run such a case. Normal operation keeps the seed on, where the
+hold never starts.
 
 DC removal
 ----------

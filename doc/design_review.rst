@@ -543,9 +543,11 @@ the seed takes well under 100 clocks.
        and load it, although the architecture document says the loop word
        then stays at zero. We found no path that skips the refinement
      - minor
-     - Clear ``have_seed_r`` on the loop reset of every launch, and gate the
-       refinement with ``TRK.SEED`` of the job's bank as the start is gated
-     - none
+     - Fixed as proposed. The loop reset of every launch clears
+       ``have_seed_r`` and drops a seed in progress, and the refinement is
+       gated with ``TRK.SEED`` of the pilot-phase job's bank as the start is
+       gated
+     - ``plt_seed_stale``, which fails with either change undone
    * - DC-R13
      - By reading. No CI test runs a cold start at 200 ppm with the seed on.
        ``top_slip_200ppm_ci`` clears ``TRK.SEED``, the only other CI cold

@@ -275,8 +275,25 @@ block. The first symbol that leaves is set by how tracking started.
        passed
 
 That symbol carries ``GAP``, and no earlier symbol of the same start is
-output. After a cold start the SCO loop is already seeded when tracking
-starts (see `Tracking`_), so the first symbol needs no hold at 200 ppm.
+output. After a cold start with ``TRK.SEED`` = 1 (the reset value) the SCO
+loop is already seeded when tracking starts (see `Tracking`_), so the first
+symbol needs no hold at 200 ppm.
+
+With ``TRK.SEED`` = 0 the loop starts from zero, and until it has pulled
+in, the window drift spoils the channel estimate. A reliable integer search
+in a bank with ``TRK.SEED`` = 0 therefore holds the output of that start
+back until two consecutive SCO fits (one per data symbol, over the pair four
+symbols apart) each read a drift of less than 1/8 sample over the four
+symbols. That is 12 ppm in 2K GI 1/4 and 3 ppm in 8K GI 1/4. The first
+symbol output is then the first data symbol whose pass 1 ends after the
+second of those fits, and it carries ``GAP``. The held symbols are not
+counted as dropped. A reliable integer search with ``TRK.SEED`` = 1 ends the
+hold, and a warm start or a restore keeps it. For example, at ±200 ppm in
+2K GI 1/4 with F/M = 8/2 and the loop gains of the slip tests, the first
+symbol left 20.1 symbol periods after tracking started, where a seeded
+start outputs after about 4. In a channel whose delay moves between
+symbols, such as Jakes fading, the fits scatter and the hold can last much
+longer.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
@@ -688,13 +705,15 @@ sub-bands, times the number of links) refines the seed with the same
 conversion. The refined word is loaded before the first data window of
 tracking.
 
-The seed and the refinement are made only when ``TRK.SEED`` is 1 in the
-bank of the second integer-search window. With ``TRK.SEED`` = 0 the loop
-word stays at zero after a cold start and the SCO loop pulls in from its
-first fit update alone. The pilot-phase windows still pass through the CPE
-path, and only their slope is ignored. Because ``TRK`` is a restart
-register, a change of ``SEED`` causes a restart commit, and the new value
-applies to the cold start that follows. Firmware can clear the field to make
+The seed is made only when ``TRK.SEED`` is 1 in the bank of the second
+integer-search window, and the refinement only when it is 1 in the bank of
+the pilot-phase windows. A seed never outlives its launch. With
+``TRK.SEED`` = 0 the loop word stays at zero after a cold start and the SCO
+loop pulls in from its first fit update alone, while the output is held
+back (see `Symbol latency and the first output symbol`_). The pilot-phase
+windows still pass through the CPE path, and only their slope is ignored.
+Because ``TRK`` is a restart register, a change of ``SEED`` causes a
+restart commit, and the new value applies to the cold start that follows. Firmware can clear the field to make
 the window drift on purpose (the slip tests at 200 ppm run this way), but
 normal operation keeps the reset value.
 

@@ -435,15 +435,18 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - SCO tracking target in fading, DC-6
      - Known failures
    * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
-     - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. MER within 1 dB of the genie
-       (given the true SCO) over the symbols after 80 of tracking, and around each slip the
-       worst of three symbols no more than 1 dB further below the genie than the symbols 4 to
-       8 away.
+     - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. Every output symbol must match
+       its transmitted symbol, the first carries ``GAP`` and each of the first eight is within
+       1 dB of the genie. MER within 1 dB of the genie (given the true SCO) over the symbols
+       after 80 of tracking, and around each slip the worst of three symbols no more than 1 dB
+       further below the genie than the symbols 4 to 8 away.
      - MER target at 200 ppm, slip during drift, DR-04
      - See results
    * - ``top_slip_200ppm_ci``
-     - The checks of ``top_slip_200ppm_slow`` on a 60-symbol stream at -200 ppm, with the MER
-       taken after 14 symbols of tracking and at least 8 symbols.
+     - The checks of ``top_slip_200ppm_slow`` on a 76-symbol stream at -200 ppm, with the MER
+       taken after 14 symbols of tracking and at least 8 symbols. The output starts after the
+       first two slips, so the stream must reach the third (sent symbol 60 in
+       ``top_slip_200ppm_slow``) with four symbols after it.
      - Slip during drift
      - See results
    * - ``top_slip_pilot_8_2_2k``, ``top_slip_pilot_16_4_2k`` (accept)
@@ -791,10 +794,11 @@ from that test, and CI checks the function with a shorter case:
        ``top_sco_start_2k_*``
      - No top-level case. In CI these functions are left to the unit benches and the proofs:
        the loops to ``erd_trk`` (``trk_*``), the SCO seed to the pilot bench (``plt_pass1``,
-       ``plt_modes``, ``plt_seed_off``), DC removal and the 6 MHz ratio to the resampler bench
-       (``rsmp_*``), the pilot shifts to the estimator bench (``che_unit_*_shift*``), a
-       failed warm start to the acquisition bench (``acq_2k_g4_warm_fail``) and to
-       ``top_drift_2k``, and a sleep at every clock to the ``erd_acq_sleep`` proof.
+       ``plt_modes``, ``plt_seed_off``, ``plt_seed_stale``), DC removal and the 6 MHz ratio
+       to the resampler bench (``rsmp_*``), the pilot shifts to the estimator bench
+       (``che_unit_*_shift*``), a failed warm start to the acquisition bench
+       (``acq_2k_g4_warm_fail``) and to ``top_drift_2k``, and a sleep at every clock to the
+       ``erd_acq_sleep`` proof.
 
 The other tests that left CI (``top_cold_2k_full``, ``top_spacing_random``,
 ``top_commit_sweep``, ``top_mode_change``, ``top_commit_nogap_2k``,
@@ -1091,7 +1095,18 @@ the refinement step.
 
 ``plt_seed_off`` runs the ``plt_pass1`` case with ``TRK.SEED`` = 0 in both banks. Any seed or
 refinement then fails the test, and at least one integer search must still be reliable, so
-the check cannot pass on a case where no seed was due.
+the check cannot pass on a case where no seed was due. The data symbols after those searches
+must come back as held buffers with no pass 1, until the bench has given two pair fits in a
+row under the settled limit. The fits are given between symbols, and one over the limit
+between two settled ones restarts the count. The first symbol released must carry ``GAP``.
+
+``plt_seed_stale`` covers what a seed may outlive. A seeded search is followed by a loop reset
+and then by a pilot-phase pair, which must refine nothing. A second seed is followed by a
+pair in bank 1 with ``TRK.SEED`` = 0, which must refine nothing either. The case then holds
+the data of an unseeded search, releases it at a fit exactly one LSB under the 2K limit, and
+ends with a held symbol whose hold a later seeded search clears. In copies of the design,
+undoing the clear on loop reset or the bank gate of the refinement each fails the test with
+an unexpected seed, and a hold that never starts fails it and ``plt_seed_off``.
 
 Acceptance targets
 ------------------
@@ -1126,9 +1141,10 @@ before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST``
 true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip
 tests write ``TRK.SEED`` = 0, because a seeded loop starts within a few ppm of the true ratio
 and the window then does not drift far enough to slip. The slip and 8K MER tests at 200 ppm
-measure after 80 symbols and still tolerate unmatched symbols before that point.
-``top_sco_start_2k_p200`` and ``_m200`` and the 8K cold starts tolerate none and score every
-output symbol from the first.
+take their MER after 80 symbols, but like ``top_sco_start_2k_p200`` and ``_m200`` and the 8K
+cold starts they tolerate no unmatched symbol and score every output symbol from the first.
+Without the seed the block holds its output until the SCO loop has pulled in, so the slips
+of these tests, which come while the loop pulls in, can fall before the first output symbol.
 
 Corner cases
 ------------

@@ -326,11 +326,15 @@
     driver.stop();
   endtask
 
-  // MER at a large SCO once the loop has settled, and on the three symbols around each slip
+  // MER at a large SCO once the loop has settled, and on the three symbols around each slip.
+  // Every output symbol must match its transmitted symbol, from the first one on.
   task automatic test_sco_mer();
     int  settle = plusarg_int("SETTLE_SYMBOLS", 80);
     int  min_symbols = plusarg_int("MIN_SYMBOLS", 8);
+    int  first_symbols = plusarg_int("FIRST_SYMBOLS", 0);
     real margin = plusarg_real("MER_MARGIN", 1.0);
+    real worst_first = 100.0;
+    longint unsigned track_cycle;
     real settle_1x;
     real mer;
     real genie_mer;
@@ -350,22 +354,54 @@
     wait_state(ACQ_TRACK, ACQ_LOCKED, max_cycles, reached);
     expect_that(reached, "tracking never reached");
     if (!reached) return;
-    scoreboard.unmatched_allowed_until = cycle + longint'(settle + 4) * symbol_cycles();
+    track_cycle = cycle;
     settle_1x = real'(stimulus.timeline(driver.sent)) / 2.0 + real'(settle) *
         real'(period_1x(int'(stimulus.param["mode"]), int'(stimulus.param["guard"])));
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
     pollers_stop = 1;
 
+    // Every output symbol, and the first ones each within the margin
+    expect_that(scoreboard.unmatched == 0, $sformatf(
+                "%0d output symbols match no transmitted symbol", scoreboard.unmatched));
+    expect_that(scoreboard.gap_flags >= 1, "first output symbol without GAP");
+    for (int i = 0; i < first_symbols && i < scoreboard.symbol_mer.size(); i++) begin
+      if (scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i] < worst_first)
+        worst_first = scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i];
+      expect_that(scoreboard.symbol_mer[i] >= scoreboard.symbol_genie_mer[i] - margin, $sformatf(
+                  "output symbol %0d: MER %.2f dB, genie %.2f dB",
+                  i,
+                  scoreboard.symbol_mer[i],
+                  scoreboard.symbol_genie_mer[i]
+                  ));
+    end
+    expect_that(scoreboard.symbol_mer.size() >= first_symbols, $sformatf(
+                "only %0d output symbols, %0d checked one by one",
+                scoreboard.symbol_mer.size(),
+                first_symbols
+                ));
+    if (scoreboard.results.size() > 0)
+      figures.push_back({
+                        $sformatf(
+                            "%0d symbols out, %0d unmatched, the first is sent symbol %0d, %.1f symbol periods after tracking started",
+                            scoreboard.checked,
+                            scoreboard.unmatched,
+                            scoreboard.results[0].tx_index,
+                            real'(scoreboard.results[0].first_cycle - track_cycle) / real'(symbol_cycles())
+                        ),
+                        first_symbols > 0 ? $sformatf(
+                            ", first %0d at most %.2f dB below the genie", first_symbols, -worst_first
+                        ) : ""
+                        });
+
     // Settled MER
     scoreboard.mer_from(settle_1x, mer, genie_mer, count);
     figures.push_back($sformatf(
-                      "MER %.2f dB, genie %.2f dB over %0d symbols after %0d symbols of tracking, %0d symbols before matched nothing",
+                      "MER %.2f dB, genie %.2f dB over %0d symbols after %0d symbols of tracking",
                       mer,
                       genie_mer,
                       count,
-                      settle,
-                      scoreboard.unmatched
+                      settle
                       ));
     expect_that(count >= min_symbols, $sformatf(
                 "%0d settled symbols, at least %0d expected", count, min_symbols));
@@ -387,6 +423,7 @@
       int  centre;
       if (position < 0) continue;
       centre  = stimulus.symbols[position].index;
+      tb_note($sformatf("slip at sent symbol %0d", centre));
       earlier = scoreboard.result_of(centre - 4);
       later   = scoreboard.result_of(centre + 4);
       if (earlier >= 0 && later >= 0) begin

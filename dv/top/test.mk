@@ -111,16 +111,19 @@ $(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCY
 SCO_MER_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 SCO_MER_RUN := $(SCO_MER_LOOP) +SETTLE_SYMBOLS=80
 # The slip tests turn the acquisition seed off, because a seeded loop starts within a few ppm
-# and the window would not drift far enough to slip
-SLIP_LOOP := $(SCO_MER_LOOP) +SCO_SEED=0
+# and the window would not drift far enough to slip. The output then waits for the loop, and
+# every symbol is judged from the first, the first eight each against the genie.
+SLIP_LOOP := $(SCO_MER_LOOP) +SCO_SEED=0 +FIRST_SYMBOLS=8
 SLIP_RUN := $(SLIP_LOOP) +SETTLE_SYMBOLS=80
 $(eval $(call accept_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_pilot_8_2_2k,2k,slip_pilot_8_2_2k,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_pilot_16_4_2k,2k,slip_pilot_16_4_2k,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
-# CI: slips at -200 ppm with output on both sides, after a shorter settling time
-$(eval $(call gen_variant,slip_2k_200ppm_ci,slip_2k_200ppm_slow,--set symbols=60))
-$(eval $(call top_test,top_slip_200ppm_ci,2k,slip_2k_200ppm_ci,$(SLIP_LOOP) +SETTLE_SYMBOLS=14 +MIN_SYMBOLS=8 +MAX_KCYCLES=3000))
+# CI: slips at -200 ppm with output on both sides, after a shorter settling time. The output
+# starts only once the loop has pulled in, after the first two slips, so the stream runs long
+# enough for the third.
+$(eval $(call gen_variant,slip_2k_200ppm_short,slip_2k_200ppm_slow,--set symbols=76))
+$(eval $(call top_test,top_slip_200ppm_ci,2k,slip_2k_200ppm_short,$(SLIP_LOOP) +SETTLE_SYMBOLS=14 +MIN_SYMBOLS=8 +MAX_KCYCLES=3600))
 
 # Front-end DC offset: MER from five time constants of the DC-removal pole (5 x 2^15 inputs)
 $(eval $(call accept_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840 +MIN_SYMBOLS=20 +MAX_KCYCLES=2500))

@@ -139,7 +139,7 @@ Earlier is a release before this one. Tests marked accept run in
 | Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 dB (earlier, 0.34 and 0.33 dB on this design). SCO seed from the integer windows 7.3 and 16.0 ppm off, refined on the pilot-phase pair to 1.6 and 0.7 ppm | no unmatched symbol, within 1 dB | earlier, design |
 | 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst | no unmatched symbol, within 1 dB | design |
 | Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_p200`, `_m200`, accept; `top_sco_start_static_2k_ci`, −200 ppm on another channel draw, 40 symbols) | none unmatched, the first out is sent symbol 23, MER 14.46 and 12.40 dB against the genie's 14.67 and 11.07 dB, each of the first eight within 0.15 and 0.03 dB, CSI correlation 0.9969 and 0.9949 at worst. SCO seed 12.6 and 26.6 ppm off, 2.8 and 2.4 ppm off when tracking starts. CI case 14.09 dB against 7.85 dB, first eight within 0.86 dB, seed 12.6 ppm off and 0.2 ppm at tracking | no unmatched symbol, within 1 dB | design |
-| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, accept; `top_slip_200ppm_slow` earlier), short case after 14 symbols (`top_slip_200ppm_ci`) | +200 ppm 23.56 dB against 23.70 dB with 3 slips, 2 with output on both sides; −200 ppm 23.60 dB against 23.74 dB (earlier); short case 23.52 dB against 23.71 dB over 19 symbols after 14 of tracking, 2 slips, 1 with output on both sides (CI) | within 1 dB | earlier, CI |
+| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, `_slow`, accept), short case after 14 symbols (`top_slip_200ppm_ci`), every output symbol judged | +200 ppm 23.56 dB against 23.70 dB, −200 ppm 23.60 dB against 23.74 dB, 3 slips each, 1 with output on both sides. None unmatched, the first out is sent symbol 39, 20.1 symbol periods after tracking started, each of the first eight within 0.26 and 0.42 dB of the genie. Short case (76 symbols) 23.57 dB against 23.67 dB over 34 symbols, first eight within 0.25 dB, 3 slips, 1 with output on both sides | within 1 dB, no unmatched symbol | design |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference | acquired, MER within 1 dB | accept |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | accept |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
@@ -178,7 +178,7 @@ Earlier is a release before this one. Tests marked accept run in
 | Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 | CI |
 | Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, known failure, `cpc_8k_g32_m200`) | 8 and 5 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | design |
 | Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.70 against 23.89, 23.55 against 23.66, 23.83 against 23.95 dB, 8K 23.76 against 23.83 dB | within 1 dB | earlier |
-| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB (earlier), 8/2 23.69 dB against 23.82 dB (earlier), 3 slips each, 2 of them with output on both sides | within 1 dB, slips with output on both sides | earlier |
+| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | design |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
 | CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`, accept) | lowest symbol 0.9986 over 96 symbols, with the model taking the carriers as the receiver does (window Ng/8 early, cubic interpolation); at most 0.9796 against the model shifted by 1 to 3 carriers (earlier) | correlation 0.95, best at no carrier shift | design, earlier |
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.9 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % | CI |
@@ -229,10 +229,15 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    `_fast`, `top_slip_pilot_*`) clear `TRK.SEED` to test a slip under
    200 ppm drift. With the seed on, slips come only from a moving channel
    delay (`top_delay_step_2k`). With the seed off, the loop starts from
-   zero, and at 200 ppm the first 6 output symbols match no transmitted
-   symbol in all four slip tests (accept). The scoreboard judges them
-   only from 80 symbols of tracking on, so these tests pass, but with
-   `TRK.SEED` = 0 those symbols are corrupt output.
+   zero, and the block holds its output until two SCO fits in a row read
+   less than 1/8 sample of drift over four symbols (see the interface
+   document). Before that hold, the first 6 output symbols of every slip
+   test matched no transmitted symbol. The slip tests now judge every
+   output symbol. At 200 ppm the first two of their three slips come
+   while the output is held, so only the third has output on both sides,
+   and `top_slip_200ppm_ci` runs 76 symbols to reach it. An unseeded start
+   in a fading channel has not been run. Its fits scatter with the
+   channel, so its hold can last much longer.
 3. The testbench forms the expected CSI from the carriers as the receiver
    takes them (window Ng/8 before the end of the guard, cubic
    interpolation), not from the genie's own FFT. Against the genie's
