@@ -503,8 +503,13 @@ the seed takes well under 100 clocks.
      - At the dropout verdict abandon only the window being captured (window
        unit and FFT input), then drain the held symbols and power down after
        the drain as in any warm sleep
-     - none. ``top_sleep_burst_end_2k`` and the sleep proof check the present
-       behaviour
+     - Fixed as proposed. The drain waits until the FFT holds no window,
+       and the data windows are counted at their last sample, so an
+       abandoned window does not count towards the four pilot phases.
+       ``top_sleep_burst_end_2k`` now requires every window captured whole
+       before the gap to leave the block (sent symbols 27 to 29 are
+       drained), and the sleep proof passes with ``a_warm_sleep_no_flush``
+       and ``a_warm_sleep_drained``
    * - DC-R10
      - By reading. 2K GI 1/32, the channel delay steps by 3 samples while the
        fit error drives the SCO loop (about the first 120 symbols of

@@ -865,14 +865,23 @@ puts it to sleep at once, and the wake is then a cold start.
 A warm sleep needs two symbol boundaries after the write before the drain
 can start, and the boundaries come from input samples. When a time-sliced
 burst ends, the front end may stop the input in the same clock as the
-write. We then handle the stop as a dropout in tracking. Once no input
-sample has come for the dropout time of the ``DROPOUT`` event, counted from
-the last sample, the window being captured is abandoned, the held symbols
-are flushed instead of drained, and the SRAM groups go down as after a
-drain. No ``DROPOUT`` is raised, because firmware asked for the sleep. The
-symbol timer coasts through the gap, so the wake is still a warm start and
-the first data window after it carries ``GAP``. The same happens when the
-input stops later, before the second boundary has come.
+write, or at any time before the second boundary. Once no input sample has
+come for the dropout time of the ``DROPOUT`` event, counted from the last
+sample, we give up the wait. Only the window still being captured is
+abandoned, in the window unit and at the FFT input. A window that was
+captured whole is kept, even if its transform is still running. Once the
+FFT holds no window, the held symbols are drained as after the second
+boundary, because a drain uses only the pilots already held and needs no
+input. The SRAM groups then go down as after any drain. No ``DROPOUT`` is
+raised, because firmware asked for the sleep. The symbol timer coasts from
+the last sample through the gap, so the wake is still a warm start and the
+first data window after it carries ``GAP``.
+
+For example, the input of ``top_sleep_burst_end_2k`` stops halfway through
+sent symbol 30, while its window is being captured. That window is
+abandoned, symbols 27 to 29 are drained, and every symbol of the burst up to
+29 leaves the block. The block is asleep after the dropout time, three
+drain passes with their read-out and the power handshake.
 
 A power acknowledge that takes longer than 4096 clocks raises
 ``PWR_TIMEOUT`` once and the block keeps waiting, asleep or waking.
@@ -898,10 +907,10 @@ offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
 
 Like a warm sleep, a park needs two symbol boundaries after the write before
 its drain can start, and the boundaries come from input samples. When the
-input stops as the park is written, or before the second boundary, we treat
-the stop as in the sleep wait. Once no input sample has come for the dropout
-time of the ``DROPOUT`` event, counted from the last sample, the window being
-captured is abandoned and the held symbols are flushed instead of drained.
+input stops as the park is written, or before the second boundary, the park
+does not drain. Once no input sample has come for the dropout time of the
+``DROPOUT`` event, counted from the last sample, the window being captured
+is abandoned and the held symbols are flushed instead of drained.
 ``DROPOUT`` is not raised. The symbol timer coasts from the last sample at the
 measured rate, and the slot is saved once the coast has caught up, so the
 slot's timer still predicts the parked channel's boundaries and symbol index.

@@ -473,11 +473,15 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - See results
    * - ``top_sleep_burst_end_2k``, ``top_sleep_burst_end_off_2k`` (accept)
      - A warm sleep with retention written in the clock the burst ends, and one with power-off
-       written 3 clocks later. ASLEEP within 4,400 clocks (the 1,024-clock dropout time, one
-       2K symbol of 1,706 beats leaving the output buffer, five acknowledges of at most 320
-       clocks and 64 clocks of polling), every group in retention or off, no DROPOUT and no
-       output drop. After the wake the warm-start figure, index, GAP flag and MER are checked
-       as in ``top_sleep_ret_2k``.
+       written 3 clocks later. The bench finds the last sent symbol whose window lies whole
+       before the gap from the stimulus alone (window start Ng/8 before the end of the guard,
+       no window end within Ng/4 of the gap). Every sent symbol from the first output up to
+       that one must leave the block and none after it, at least 3 are drained, and each
+       drained symbol is within the MER margin of the genie. ASLEEP within 13,500 clocks
+       (the 1,024-clock dropout time, three drain passes and read-outs of 3,411 clocks, five
+       acknowledges of at most 320 clocks, pipeline latency and polling), every group in
+       retention or off, no DROPOUT and no output drop. After the wake the warm-start figure,
+       index, GAP flag and MER are checked as in ``top_sleep_ret_2k``.
      - Time slicing, DR-05, DR-10
      - See results
    * - ``top_wake_drift_2k`` (accept)
@@ -979,6 +983,7 @@ The surroundings must keep these rules, which the Verilator run checks as assert
 * a lock report comes only for a data window that opened and was not flushed since, as the
   pilot unit reports one per symbol;
 * a drain ends at most 4 clocks after it starts, and no drain ends that was not started;
+* after a dropout verdict in the sleep wait the FFT reports idle within 4 clocks;
 * the SRAM groups report asleep at most 4 clocks after the request, and ready at most 4
   clocks after the wake.
 
@@ -1006,6 +1011,11 @@ The surroundings must keep these rules, which the Verilator run checks as assert
    * - ``a_gap_after_skip``
      - A window whose index does not follow the last one carries ``GAP`` (low four index
        bits compared)
+   * - ``a_warm_sleep_no_flush``
+     - No flush in a warm sleep after its first clock, so a dropout in the wait keeps the
+       held symbols
+   * - ``a_warm_sleep_drained``
+     - A warm sleep asks for SRAM sleep only after a drain
 
 Together the first four give the bound. A sleep written at any clock, and held, is asleep
 within 8 + 30 + 40 = 78 clocks. We prove the legs one by one because ``abc pdr`` had not
@@ -1052,10 +1062,15 @@ the wait for the drain. This is intended, since the cold sleep flushes the held 
 A warm sleep waits for two boundaries of real samples, because the coast starts only after
 the drain. The first harness gave a tick every 2 clocks, so it never let the input stop in
 that wait, and a sleep written as a burst ended (input stopped in the same clock) waited for
-ever. The sleep wait now keeps its own dropout watch and goes on as a dropout would (see the
-Sleep and wake section of the interface specification). The harness lets the input stop under the
-dropout verdict, and with the sleep watch removed from a copy of ``erd_acq_sleep`` both the
-proof and the Verilator run fail ``a_sleep_settled``.
+ever. The sleep wait now keeps its own dropout watch (see the Sleep and wake section of the
+interface specification). The harness lets the input stop under the dropout verdict, and with
+the sleep watch removed from a copy of ``erd_acq_sleep`` both the proof and the Verilator run
+fail ``a_sleep_settled``. After the verdict the unit waits for the FFT to be idle and then
+drains, and ``a_warm_sleep_no_flush`` and ``a_warm_sleep_drained`` check that the held
+symbols are not flushed on the way. The first clock of a warm sleep is left out of
+``a_warm_sleep_no_flush``, because a drift, a dropout verdict of tracking or a failed AUTO
+lock test decided in the clock of the sleep start flushes there, as it would without the
+sleep.
 
 One case lies outside the proof. A sleep written while a park waits for its drain or for the
 tuner is held until the park has reached the scanned channel, so with a tuner that never

@@ -10,6 +10,7 @@ module erd_acq_sleep_formal
     parameter  int unsigned WAKE_MAX   = 8,
     parameter  int unsigned TAKE_MAX   = 30,
     parameter  int unsigned SETTLE_MAX = 40,
+    parameter  int unsigned IDLE_MAX   = 4,
     localparam int unsigned NMAX       = FFT_SIZE,
     localparam int unsigned POS_W      = $clog2(NMAX + NMAX / 4),
     localparam int unsigned PERIOD     = FFT_SIZE + GUARD_SIZE
@@ -56,7 +57,8 @@ module erd_acq_sleep_formal
     // Warm verify
     input  logic                        i_verify_done,
     input  logic                        i_verify_pass,
-    // Drain and SRAM power
+    // FFT, drain and SRAM power
+    input  logic                        i_fft_idle,
     input  logic                        i_drain_done,
     input  logic                        i_pwr_down,
     input  logic                        i_pwr_ready,
@@ -75,8 +77,9 @@ module erd_acq_sleep_formal
     output logic                        o_pwr_sleep
 );
 
-  // Encoding of SLP_WAKE in erd_acq_sleep
-  localparam logic [2:0] SLEEP_STEP_WAKE = 3'd5;
+  // Encodings of SLP_SETTLE and SLP_WAKE in erd_acq_sleep
+  localparam logic [2:0] SLEEP_STEP_SETTLE = 3'd2;
+  localparam logic [2:0] SLEEP_STEP_WAKE = 3'd6;
 
   // Sequencer
   logic run;
@@ -276,6 +279,7 @@ module erd_acq_sleep_formal
       .o_watch          (sleep_watch),
       .i_dropout        (dropout),
       .o_dropped        (sleep_dropout),
+      .i_fft_idle       (i_fft_idle),
       .i_restart_start  (drain_start),
       .i_restart_abort  (drain_abort),
       .o_restart_drained(restart_drained),
@@ -289,14 +293,20 @@ module erd_acq_sleep_formal
       .o_woken          (woken)
   );
 
-  // Window
+  // Window, with the registered abort of erd_acq
+  logic capture_abort_r;
+
+  always_ff @(posedge i_clk) begin
+    capture_abort_r <= i_rst_n && sleep_dropout;
+  end
+
   erd_acq_win #(
       .NMAX(NMAX)
   ) u_win (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_run       (run),
-      .i_abort     (flush),
+      .i_abort     (flush || capture_abort_r),
       .i_valid     (sample),
       .i_data      ('0),
       .i_setup     (setup),
@@ -318,6 +328,7 @@ module erd_acq_sleep_formal
       .i_shift     (shift),
       .o_win_valid (o_win_valid),
       .o_win_first (),
+      .o_win_last  (),
       .o_win_data  (),
       .o_win_tag   ()
   );
@@ -325,6 +336,7 @@ module erd_acq_sleep_formal
   assign o_boundary = boundary;
 
   erd_acq_sleep_props #(
+      .IDLE_MAX(IDLE_MAX),
       .TICK_GAP(TICK_GAP),
       .DRAIN_MAX(DRAIN_MAX),
       .PWR_MAX(PWR_MAX),
@@ -341,6 +353,9 @@ module erd_acq_sleep_formal
       .i_data_start  (o_win_start && kind == KIND_DATA),
       .i_flush       (flush),
       .i_lock_valid  (i_lock_valid),
+      .i_sleep_warm  (sleep_warm),
+      .i_settling    (u_sleep.state_r == SLEEP_STEP_SETTLE),
+      .i_fft_idle    (i_fft_idle),
       .i_drain       (o_drain),
       .i_drain_done  (i_drain_done),
       .i_pwr_sleep   (o_pwr_sleep),

@@ -3,6 +3,7 @@
 module erd_acq_sleep_props
   import erd_pkg::*;
 #(
+    parameter int unsigned IDLE_MAX = 4,
     parameter int unsigned TICK_GAP = 2,
     parameter int unsigned DRAIN_MAX = 4,
     parameter int unsigned PWR_MAX = 4,
@@ -19,6 +20,9 @@ module erd_acq_sleep_props
     input logic                       i_data_start,
     input logic                       i_flush,
     input logic                       i_lock_valid,
+    input logic                       i_sleep_warm,
+    input logic                       i_settling,
+    input logic                       i_fft_idle,
     input logic                       i_drain,
     input logic                       i_drain_done,
     input logic                       i_pwr_sleep,
@@ -89,6 +93,30 @@ module erd_acq_sleep_props
         drain_wait_r <= drain_wait_r + 1'b1;
       end
     end
+  end
+
+  // Clocks the sleep unit has waited for the FFT to empty
+  logic [WAIT_W-1:0] idle_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_settling) begin
+      idle_wait_r <= '0;
+    end else if (idle_wait_r != '1) begin
+      idle_wait_r <= idle_wait_r + 1'b1;
+    end
+  end
+
+  // A drain since the sleep state was entered
+  logic drain_seen_r;
+  logic sleep_state_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_state != ACQ_SLEEP) begin
+      drain_seen_r <= 1'b0;
+    end else if (i_drain) begin
+      drain_seen_r <= 1'b1;
+    end
+    sleep_state_r <= i_rst_n && i_state == ACQ_SLEEP;
   end
 
   // Clocks the SRAM power request has stayed where it is
@@ -174,6 +202,9 @@ module erd_acq_sleep_props
   logic drain_stray;
   logic down_late;
   logic ready_late;
+  logic idle_late;
+  logic warm_flush;
+  logic warm_undrained;
 
   assign report_stray = i_rst_n && i_lock_valid && reports_owed_r == '0;
   // The input may stop for good, but only under a dropout verdict. Virtual
@@ -186,6 +217,15 @@ module erd_acq_sleep_props
       && !i_pwr_down;
   assign ready_late = i_rst_n && !i_pwr_sleep && !pwr_sleep_r && 32'(pwr_wait_r) >= PWR_MAX - 1
       && !(i_pwr_ready && !i_pwr_down);
+  assign idle_late = i_rst_n && i_settling && 32'(idle_wait_r) >= IDLE_MAX - 1 && !i_fft_idle;
+
+  // A warm sleep keeps its held symbols for the drain, also when the input
+  // stops in the wait, and powers down only after that drain. The first
+  // clock is left out, because a drift, a tracking dropout or a failed AUTO
+  // lock test decided with the sleep start flushes there.
+  assign warm_flush = i_rst_n && sleep_state_r && i_state == ACQ_SLEEP && i_sleep_warm && i_flush;
+  assign warm_undrained = i_rst_n && i_state == ACQ_SLEEP && i_sleep_warm && i_pwr_sleep
+      && !pwr_sleep_r && !drain_seen_r;
 
 `ifdef FORMAL
   always_comb begin
@@ -198,7 +238,14 @@ module erd_acq_sleep_props
     assume (!drain_stray);
     assume (!down_late);
     assume (!ready_late);
+    assume (!idle_late);
   end
+
+  a_warm_sleep_no_flush :
+  assert property (@(posedge i_clk) !warm_flush);
+
+  a_warm_sleep_drained :
+  assert property (@(posedge i_clk) !warm_undrained);
 
   a_sleep_woken :
   assert property (@(posedge i_clk) !i_rst_n || 32'(waking_r) < WAKE_MAX);
@@ -239,6 +286,18 @@ module erd_acq_sleep_props
   a_env_power :
   assert property (@(posedge i_clk) !down_late && !ready_late)
   else $error("erd_acq_sleep_props: power acknowledge later than %0d clocks", PWR_MAX);
+
+  a_env_idle :
+  assert property (@(posedge i_clk) !idle_late)
+  else $error("erd_acq_sleep_props: FFT not idle %0d clocks after the abort", IDLE_MAX);
+
+  a_warm_sleep_no_flush :
+  assert property (@(posedge i_clk) !warm_flush)
+  else $error("erd_acq_sleep_props: held symbols flushed in a warm sleep");
+
+  a_warm_sleep_drained :
+  assert property (@(posedge i_clk) !warm_undrained)
+  else $error("erd_acq_sleep_props: warm sleep powered down without a drain");
 
   a_sleep_woken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(waking_r) < WAKE_MAX)

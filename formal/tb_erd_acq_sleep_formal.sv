@@ -10,6 +10,7 @@ module tb_erd_acq_sleep_formal;
   localparam int unsigned TICK_GAP = 2;
   localparam int unsigned DRAIN_MAX = 4;
   localparam int unsigned PWR_MAX = 4;
+  localparam int unsigned IDLE_MAX = 4;
   localparam int unsigned POS_W = $clog2(FFT_SIZE + FFT_SIZE / 4);
 
   logic clk = 1'b0;
@@ -45,6 +46,7 @@ module tb_erd_acq_sleep_formal;
   logic verify_done = 1'b0;
   logic verify_pass = 1'b0;
   logic drain_done = 1'b0;
+  logic fft_idle = 1'b0;
   logic pwr_down = 1'b0;
   logic pwr_ready = 1'b0;
   logic slip_req_valid = 1'b0;
@@ -65,7 +67,8 @@ module tb_erd_acq_sleep_formal;
       .GUARD_SIZE(GUARD_SIZE),
       .TICK_GAP  (TICK_GAP),
       .DRAIN_MAX (DRAIN_MAX),
-      .PWR_MAX   (PWR_MAX)
+      .PWR_MAX   (PWR_MAX),
+      .IDLE_MAX  (IDLE_MAX)
   ) u_wrap (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -104,6 +107,7 @@ module tb_erd_acq_sleep_formal;
       .i_lock_corr     (lock_corr),
       .i_verify_done   (verify_done),
       .i_verify_pass   (verify_pass),
+      .i_fft_idle      (fft_idle),
       .i_drain_done    (drain_done),
       .i_pwr_down      (pwr_down),
       .i_pwr_ready     (pwr_ready),
@@ -196,7 +200,8 @@ module tb_erd_acq_sleep_formal;
     restart <= chance(8000) || kick;
     fft_overrun <= chance(20_000);
 
-    // Drain and power answers within their limits
+    // FFT, drain and power answers within their limits
+    fft_idle <= chance(3) || 32'(u_wrap.u_props.idle_wait_r) >= IDLE_MAX - 2;
     drain_done <= u_wrap.u_props.draining_r && (chance(
         3
     ) || 32'(u_wrap.u_props.drain_wait_r) >= DRAIN_MAX - 2);

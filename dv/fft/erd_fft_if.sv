@@ -7,6 +7,7 @@ interface erd_fft_if (
 
   logic                                       i_rst_n;
   logic                                       i_flush;
+  logic                                       i_abort;
   logic                                       i_in_valid;
   logic                                       i_in_first;
   cplx_t                                      i_in_data;
@@ -23,5 +24,6 @@ interface erd_fft_if (
   logic     [FFT_RD_PORTS-1:0]                i_release;
   logic     [FFT_RD_PORTS-1:0][FFT_BUF_W-1:0] i_release_buf;
   hold_t                                      o_hold;
+  logic                                       o_idle;
 
 endinterface

@@ -17,6 +17,7 @@ module erd_fft_tb;
       .i_clk        (clk),
       .i_rst_n      (bus.i_rst_n),
       .i_flush      (bus.i_flush),
+      .i_abort      (bus.i_abort),
       .i_in_valid   (bus.i_in_valid),
       .i_in_first   (bus.i_in_first),
       .i_in_data    (bus.i_in_data),
@@ -32,7 +33,8 @@ module erd_fft_tb;
       .o_rd_data    (bus.o_rd_data),
       .i_release    (bus.i_release),
       .i_release_buf(bus.i_release_buf),
-      .o_hold       (bus.o_hold)
+      .o_hold       (bus.o_hold),
+      .o_idle       (bus.o_idle)
   );
 
   initial begin

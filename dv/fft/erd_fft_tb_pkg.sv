@@ -1310,6 +1310,7 @@ package erd_fft_tb_pkg;
 
       vif.i_rst_n = 1'b0;
       vif.i_flush = 1'b0;
+      vif.i_abort = 1'b0;
       vif.i_in_valid = 1'b0;
       vif.i_in_first = 1'b0;
       vif.i_rd_en = '0;

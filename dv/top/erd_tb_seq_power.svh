@@ -25,6 +25,7 @@
     int drops_at_sleep;
     int dropouts_at_sleep;
     int beats_at_resume;
+    int last_whole = -1;
     longint unsigned sleep_cycle;
     longint unsigned asleep_cycle = 0;
     longint unsigned first_drop_cycle = 0;
@@ -44,6 +45,8 @@
     // Sleep two and a half symbols before the burst ends, or when it ends, or after some output
     if (sleep_at_gap) begin
       expect_that(gap_line >= 0, "SLEEP_AT_GAP needs a case with a burst gap");
+      last_whole = last_whole_window(gap_line);
+      expect_that(last_whole >= 0, "the burst gap lies too close to a window end to tell the last whole window");
       while (!driver.in_gap && driver.running) @(posedge clk);
       cycles(plusarg_int("SLEEP_DELAY", 0));
     end else if (gap_line >= 0) begin
@@ -149,8 +152,27 @@
                   first_drop_cycle - sleep_cycle
                   ));
     end else if (sleep_at_gap) begin
-      // The input stopped before the last window left pass 1, so the held symbols are flushed
-      // as for a dropout, and the sleep itself raises no DROPOUT
+      // The input stopped before the second boundary. The window cut by the gap is abandoned,
+      // every window captured whole before the gap still leaves the block, and the sleep
+      // itself raises no DROPOUT.
+      int first_drained = first_result_after(sleep_cycle);
+      int first_sent = scoreboard.results.size() > 0 ? scoreboard.results[0].tx_index : 0;
+      for (int sent = first_sent; sent <= last_whole; sent++)
+        expect_that(scoreboard.result_of(sent) >= 0, $sformatf(
+                    "sent symbol %0d, captured whole before the gap, never left the block", sent));
+      foreach (scoreboard.results[i])
+        expect_that(scoreboard.results[i].tx_index <= last_whole, $sformatf(
+                    "sent symbol %0d left the block, but the gap cut its window",
+                    scoreboard.results[i].tx_index
+                    ));
+      expect_that(drained >= 3, $sformatf("%0d symbols drained, the 3 held expected", drained));
+      check_first_after(first_drained, drained, margin, "drained after the burst end");
+      figures.push_back($sformatf(
+                        "last whole window before the gap: sent symbol %0d, last output before the wake: sent symbol %0d",
+                        last_whole,
+                        scoreboard.results.size() > 0 ?
+                            scoreboard.results[scoreboard.results.size()-1].tx_index : -1
+                        ));
       read_count(3, value);
       expect_that(value == dropouts_at_sleep, $sformatf(
                   "DROPOUT count %0d after the sleep request, %0d before", value, dropouts_at_sleep));
@@ -245,6 +267,25 @@
                 "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
     figures.push_back(scoreboard.mer_summary());
   endtask
+
+  // Last transmitted symbol whose receiver window lies whole before the input line at which a
+  // gap starts, from the stimulus alone. The window starts max(Ng/8, 8) samples before the end
+  // of the guard. A window end within Ng/4 of the gap is left undecided (-1), because the
+  // receiver's timing may put the window on either side.
+  function automatic int last_whole_window(int line);
+    real gap_1x = real'(stimulus.timeline(line - 1) + 1) / 2.0;
+    int fft_size = int'(stimulus.param["fft_size"]);
+    int guard_length = int'(stimulus.param["guard_length"]);
+    int advance = guard_length / 8 > 8 ? guard_length / 8 : 8;
+    real margin = real'(guard_length) / 4.0;
+    int found = -1;
+    foreach (stimulus.symbols[s]) begin
+      real window_end = stimulus.symbols[s].useful - real'(advance) + real'(fft_size);
+      if (window_end > gap_1x - margin && window_end < gap_1x + margin) return -1;
+      if (window_end <= gap_1x) found = stimulus.symbols[s].index;
+    end
+    return found;
+  endfunction
 
   // Power handshake alone: slow acknowledges, timeouts, retention and off
   task automatic test_power();

@@ -314,7 +314,9 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,s
   +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=8000)))
 
 # Warm sleep written as the burst ends and the input stops. The dropout verdict ends the wait
-# for boundaries, so the block is asleep within the dropout time, the output buffer and the
-# power handshake, and the wake is still warm.
-$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
-$(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
+# for boundaries and the three held symbols still drain, so every window captured whole before
+# the gap leaves the block. The asleep limit is the dropout time (1,024), three drain passes
+# and read-outs at one carrier per clock (3 x 3,411) and five acknowledges of up to 320 clocks,
+# 12,857 clocks, with room for pipeline latency and the status polling. The wake is still warm.
+$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3000))

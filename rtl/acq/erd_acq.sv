@@ -32,7 +32,9 @@ module erd_acq
     output cplx_t                       o_win_data,
     output sym_tag_t                    o_win_tag,
     input  logic                        i_fft_overrun,
+    input  logic                        i_fft_idle,
     output logic                        o_flush,
+    output logic                        o_capture_abort,
     // Resampler control
     output logic signed [  PHASE_W-1:0] o_freq_acq,
     output logic                        o_slip_valid,
@@ -348,6 +350,7 @@ module erd_acq
       .o_watch          (sleep_watch),
       .i_dropout        (dropout),
       .o_dropped        (sleep_dropout),
+      .i_fft_idle       (i_fft_idle),
       .i_restart_start  (drain_start),
       .i_restart_abort  (drain_abort),
       .o_restart_drained(restart_drained),
@@ -492,18 +495,21 @@ module erd_acq
   assign o_drain = sleep_drain || scan_drain;
 
   // A held symbol has pilots of all four phases only once four data windows
-  // have opened since the estimator was cleared. A drain before that flushes
-  // the held symbols instead, since none of them could be estimated.
+  // have been captured whole since the estimator was cleared. A drain before
+  // that flushes the held symbols instead, since none of them could be
+  // estimated. We count at the last sample, because a window abandoned in the
+  // sleep wait never reaches pass 1.
   localparam int unsigned PILOT_PHASES = 4;
 
   logic [2:0] data_windows_r;
+  logic win_last;
   logic seq_flush;
   logic drain_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || o_est_clear || o_flush) begin
       data_windows_r <= '0;
-    end else if (o_win_first && o_win_tag.kind == KIND_DATA
+    end else if (o_win_valid && win_last && o_win_tag.kind == KIND_DATA
                  && data_windows_r != 3'(PILOT_PHASES)) begin
       data_windows_r <= data_windows_r + 1'b1;
     end
@@ -511,6 +517,22 @@ module erd_acq
 
   assign drain_flush = o_drain && data_windows_r != 3'(PILOT_PHASES);
   assign o_flush = seq_flush || drain_flush;
+
+  // The dropout verdict of a warm sleep wait drops only the window being
+  // captured, in the window unit and at the FFT input. We register it to
+  // keep the idle count compare off the capture paths. A sample that comes
+  // back in that clock is dropped by the abort as well.
+  logic capture_abort_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      capture_abort_r <= 1'b0;
+    end else begin
+      capture_abort_r <= sleep_dropout;
+    end
+  end
+
+  assign o_capture_abort = capture_abort_r;
 
   // The smoothed channel delay is not part of a context
   logic unused_delay;
@@ -634,7 +656,7 @@ module erd_acq
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_run       (run),
-      .i_abort     (o_flush),
+      .i_abort     (o_flush || capture_abort_r),
       .i_valid     (sample),
       .i_data      (i_data),
       .i_setup     (setup),
@@ -656,6 +678,7 @@ module erd_acq
       .i_shift     (shift),
       .o_win_valid (o_win_valid),
       .o_win_first (o_win_first),
+      .o_win_last  (win_last),
       .o_win_data  (o_win_data),
       .o_win_tag   (o_win_tag)
   );

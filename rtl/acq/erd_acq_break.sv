@@ -164,15 +164,15 @@ module erd_acq_break
       if (cold || !i_enable) begin
         ctl.wake_cold = 1'b1;
       end
-      if (i_drained || i_sleep_dropout) begin
+      if (i_drained) begin
         ctl.track_en = 1'b0;
         pulse.est_clear = 1'b1;
-        pulse.coast_start = !i_coasting;
       end
 
-      // Input lost before the last window left pass 1
-      if (i_sleep_dropout) begin
-        pulse.flush = 1'b1;
+      // Input lost before the second boundary. The held symbols and their
+      // pilots stay for the drain, only the timer must coast from here.
+      if (i_drained || i_sleep_dropout) begin
+        pulse.coast_start = !i_coasting;
       end
       if (i_woken) begin
         if (i_ctl.sleep_warm && !i_ctl.wake_cold && !cold && i_enable) begin

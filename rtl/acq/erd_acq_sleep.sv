@@ -1,11 +1,11 @@
 // Sleep and wake. A warm sleep lets the last window finish and leave pass 1
-// (two boundaries), drains the held symbols, then asks for SRAM sleep; a cold
+// (two boundaries), drains the held symbols, then asks for SRAM sleep. A cold
 // sleep asks for it at once. If the input stops while we wait for the
-// boundaries, the dropout verdict ends the wait and the SRAM sleep follows
-// straight away, with the held symbols flushed by the sequencer. Wake lowers
-// the request and ends once every group is on again. A restart commit runs
-// the same wait and drain and then returns to idle without touching the SRAM
-// power.
+// boundaries, the dropout verdict abandons the window being captured, and we
+// drain once the FFT has no window left, since a drain needs no input. Wake
+// lowers the request and ends once every group is on again. A restart commit
+// runs the same wait and drain and then returns to idle without touching the
+// SRAM power.
 module erd_acq_sleep (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -17,6 +17,7 @@ module erd_acq_sleep (
     output logic o_watch,
     input  logic i_dropout,
     output logic o_dropped,
+    input  logic i_fft_idle,
     // Drain of a restart commit
     input  logic i_restart_start,
     input  logic i_restart_abort,
@@ -36,6 +37,7 @@ module erd_acq_sleep (
   typedef enum logic [2:0] {
     SLP_IDLE,
     SLP_WAIT,
+    SLP_SETTLE,
     SLP_DRAIN,
     SLP_DOWN,
     SLP_ASLEEP,
@@ -77,13 +79,19 @@ module erd_acq_sleep (
         end
         SLP_WAIT: begin
           if (o_dropped) begin
-            state_r <= SLP_DOWN;
+            state_r <= SLP_SETTLE;
           end else if (i_boundary) begin
             boundaries_r <= boundaries_r + 1'b1;
             if (boundaries_r == 2'd1) begin
               state_r <= SLP_DRAIN;
               drain_r <= 1'b1;
             end
+          end
+        end
+        SLP_SETTLE: begin
+          if (i_fft_idle) begin
+            state_r <= SLP_DRAIN;
+            drain_r <= 1'b1;
           end
         end
         SLP_DRAIN: begin
@@ -151,8 +159,8 @@ module erd_acq_sleep (
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> !o_pwr_sleep)
   else $error("erd_acq_sleep: SRAM sleep requested for a restart drain");
 
-  // A cold sleep that cuts a restart drain short, and a dropout in the wait,
-  // come with a flush of the held symbols, so they power down at once
+  // A cold sleep that cuts a restart drain short comes with a flush of the
+  // held symbols, so it powers down at once
   a_power_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       o_pwr_sleep
@@ -162,14 +170,12 @@ module erd_acq_sleep (
       state_r
   ) == SLP_IDLE || $past(
       restart_r && i_start && !i_warm
-  ) || $past(
-      o_dropped
   ))
   else $error("erd_acq_sleep: power down before the drain ended");
 
-  a_dropout_ends_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> o_pwr_sleep && !o_drain)
-  else $error("erd_acq_sleep: dropout in the sleep wait did not go to SRAM sleep");
+  a_dropout_settles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> state_r == SLP_SETTLE && !o_pwr_sleep)
+  else $error("erd_acq_sleep: dropout in the sleep wait did not wait for the FFT");
 
   a_drain_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drain |-> state_r == SLP_DRAIN)

@@ -33,6 +33,7 @@ module erd_acq_win
     // Window
     output logic                        o_win_valid,
     output logic                        o_win_first,
+    output logic                        o_win_last,
     output cplx_t                       o_win_data,
     output sym_tag_t                    o_win_tag
 );
@@ -66,6 +67,7 @@ module erd_acq_win
   logic [POS_W-1:0] left_r;
   logic valid_r;
   logic first_r;
+  logic last_r;
   cplx_t data_r;
 
   always_ff @(posedge i_clk) begin
@@ -73,13 +75,16 @@ module erd_acq_win
       active_r <= 1'b0;
       valid_r  <= 1'b0;
       first_r  <= 1'b0;
+      last_r   <= 1'b0;
     end else if (i_abort) begin
       active_r <= 1'b0;
       valid_r  <= 1'b0;
       first_r  <= 1'b0;
+      last_r   <= 1'b0;
     end else begin
       valid_r <= i_valid && (start || active_r);
       first_r <= start;
+      last_r  <= i_valid && active_r && left_r == POS_W'(1);
       if (start) begin
         active_r <= 1'b1;
       end else if (i_valid && active_r && left_r == POS_W'(1)) begin
@@ -147,6 +152,7 @@ module erd_acq_win
   assign o_boundary = boundary_r;
   assign o_win_valid = valid_r && i_run;
   assign o_win_first = first_r && i_run;
+  assign o_win_last = last_r && i_run;
   assign o_win_data = data_r;
   assign o_win_tag = tag_r;
 

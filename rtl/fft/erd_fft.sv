@@ -5,6 +5,7 @@
 // ports fetch bins in natural order until the buffer is released. A window
 // that starts while every buffer is taken, but a 2K transform is running,
 // collects its samples in a FIFO until that transform frees its source.
+// An abort drops only the window still being captured.
 module erd_fft
   import erd_pkg::*;
 #(
@@ -14,6 +15,7 @@ module erd_fft
     input  logic                                       i_rst_n,
     input  logic                                       i_flush,
     // Window capture
+    input  logic                                       i_abort,
     input  logic                                       i_in_valid,
     input  logic                                       i_in_first,
     input  cplx_t                                      i_in_data,
@@ -32,7 +34,8 @@ module erd_fft
     // Buffer release
     input  logic     [FFT_RD_PORTS-1:0]                i_release,
     input  logic     [FFT_RD_PORTS-1:0][FFT_BUF_W-1:0] i_release_buf,
-    output hold_t                                      o_hold
+    output hold_t                                      o_hold,
+    output logic                                       o_idle
 );
 
   localparam int unsigned LOG2NMAX = $clog2(NMAX);
@@ -176,16 +179,26 @@ module erd_fft
   defer_entry_t                 defer_pop_entry;
   logic                         defer_last_out;
 
+  // Abort of the window being captured. A sample in the abort clock belongs
+  // to that window or opens one that would be aborted at once, so it is dropped.
+  logic in_valid;
+  logic abort_capture;
+  logic abort_defer;
+
+  assign in_valid = i_in_valid && !i_abort;
+  assign abort_capture = i_abort && capture_active_r;
+  assign abort_defer = abort_capture && defer_r;
+
   // Every buffer taken, but the running 2K transform frees its source soon
   assign engine_2k = (NMAX < NMAX_FULL) || tag_r[engine_src].mode == MODE_2K;
   assign defer_ok = engine_busy && engine_2k && queue_count_r == '0 && !defer_r;
 
-  assign first = i_in_valid && i_in_first;
+  assign first = in_valid && i_in_first;
   assign defer_begin = first && !capture_active_r && !capture_free_found && defer_ok;
   assign defer_restart = first && capture_active_r && defer_r;
   // A deferred window that is complete but not yet written blocks the next one
   assign accept_first = first && (capture_active_r || (!defer_r && (capture_free_found || defer_ok)));
-  assign take = accept_first || (i_in_valid && !i_in_first && capture_active_r);
+  assign take = accept_first || (in_valid && !i_in_first && capture_active_r);
   assign take_defer = take && (defer_begin || (defer_r && capture_active_r));
   assign take_buf = (first && !capture_active_r) ? capture_free_buf : capture_buf_r;
   assign take_index = first ? '0 : capture_count_r;
@@ -220,7 +233,7 @@ module erd_fft
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n || i_flush || abort_capture) begin
       capture_active_r <= 1'b0;
     end else if (take) begin
       capture_active_r <= !take_last;
@@ -264,8 +277,8 @@ module erd_fft
   logic                  window_done;
 
   // Deferred samples, written once a buffer is claimed
-  assign defer_clear = i_flush || defer_restart;
-  assign defer_claim = defer_r && !defer_claimed_r && capture_free_found;
+  assign defer_clear = i_flush || defer_restart || abort_defer;
+  assign defer_claim = defer_r && !defer_claimed_r && capture_free_found && !abort_defer;
   assign defer_push_entry = '{
           data: i_in_data,
           position: take_position,
@@ -290,7 +303,7 @@ module erd_fft
   assign defer_last_out = defer_pop_valid && defer_pop_entry.last;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n || i_flush || abort_defer) begin
       defer_r         <= 1'b0;
       defer_claimed_r <= 1'b0;
     end else begin
@@ -316,7 +329,7 @@ module erd_fft
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n || i_flush || abort_capture) begin
       write_valid_r <= 1'b0;
       peak_valid_r  <= 1'b0;
     end else begin
@@ -401,6 +414,11 @@ module erd_fft
     end
     if (window_done) begin
       state_nxt[peak_buf_r] = BUF_READY;
+    end
+    if (abort_defer && defer_claimed_r) begin
+      state_nxt[defer_buf_r] = BUF_FREE;
+    end else if (abort_capture && !defer_r) begin
+      state_nxt[capture_buf_r] = BUF_FREE;
     end
   end
 
@@ -591,6 +609,15 @@ module erd_fft
           .i_wdata(ram_wdata[buffer][bank]),
           .o_rdata(ram_rdata[buffer][bank])
       );
+    end
+  end
+
+  // Nothing captured, queued, transformed or held
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_idle <= 1'b0;
+    end else begin
+      o_idle <= free == '1 && !capture_active_r && !defer_r;
     end
   end
 

@@ -81,6 +81,7 @@ module erd_top
   logic boundary;
   logic timing_valid;
   logic flush;
+  logic capture_abort;
   logic win_valid;
   logic win_first;
   cplx_t win_data;
@@ -101,6 +102,7 @@ module erd_top
 
   // FFT
   logic fft_overrun;
+  logic fft_idle;
   logic fft_done;
   logic [FFT_BUF_W-1:0] fft_done_buf;
   sym_tag_t fft_done_tag;
@@ -257,7 +259,9 @@ module erd_top
       .o_win_data      (win_data),
       .o_win_tag       (win_tag),
       .i_fft_overrun   (fft_overrun),
+      .i_fft_idle      (fft_idle),
       .o_flush         (flush),
+      .o_capture_abort (capture_abort),
       .o_freq_acq      (freq_acq),
       .o_slip_valid    (slip_valid),
       .o_slip_count    (slip_count),
@@ -308,6 +312,7 @@ module erd_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (flush),
+      .i_abort      (capture_abort),
       .i_in_valid   (win_valid),
       .i_in_first   (win_first),
       .i_in_data    (win_data),
@@ -323,7 +328,8 @@ module erd_top
       .o_rd_data    (fft_rd_data),
       .i_release    (fft_release),
       .i_release_buf(fft_release_buf),
-      .o_hold       (fft_hold)
+      .o_hold       (fft_hold),
+      .o_idle       (fft_idle)
   );
 
   // Read port 1 serves the integer search and pass 2, which never overlap

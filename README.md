@@ -373,11 +373,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     before the fourth data symbol and the dropout watch of a warm sleep
     were reviewed by reading only, and DC-R6 was shown by a unit test. DC-R6
     (a symbol whose last beat leaves in the purge clock was counted as
-    dropped) is fixed, and `out_unit_purge_race` passes. The other findings
-    (DC-R7 to DC-R13) are not fixed. The most serious are the
-    loss of the held symbols when the input stops during a warm sleep wait
-    (DC-R9) and channel delay steps that pass the delay-step hold (DC-R10,
-    DC-R11).
+    dropped) is fixed, and `out_unit_purge_race` passes. DC-R9 (the held
+    symbols were flushed when the input stopped during a warm sleep wait)
+    is fixed, and `top_sleep_burst_end_2k` now requires them to be drained.
+    The other findings (DC-R7, DC-R8 and DC-R10 to DC-R13) are not fixed. The most serious are
+    channel delay steps that pass the delay-step hold (DC-R10, DC-R11).
 20. `.ci/run` spends 168.2 CPU-minutes, above its budget of 150 and below
     the 200 at which it fails. Shared simulator runtimes and builds and
     cheaper mutant kills took the mutants from 26.7 to 12.1 CPU-minutes,
