@@ -185,7 +185,7 @@ module erd_acq_sleep_formal
       .i_park_start     (1'b0),
       .i_park_drained   (1'b0),
       .i_scan_dropout   (1'b0),
-      .i_tuner_wait     (1'b0),
+      .i_sleep_over_tuner(1'b0),
       .i_scan_cold      (1'b0),
       .i_restore_start  (1'b0),
       .i_restore_load   (1'b0),

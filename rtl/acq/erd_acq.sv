@@ -370,6 +370,7 @@ module erd_acq
   logic park_start;
   logic park_drained;
   logic tuner_wait;
+  logic sleep_over_tuner;
   logic scan_cold;
   logic restore_start;
   logic tracking_steady;
@@ -392,6 +393,10 @@ module erd_acq
       tracked_periods_r <= tracked_periods_r + 1'b1;
     end
   end
+
+  // A sleep overtakes a park or restore waiting for the tuner, because the
+  // tuner may never answer. The handshake then goes on by itself.
+  assign sleep_over_tuner = i_sleep && tuner_wait;
 
   assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid
       && tracked_periods_r == 4'(TRACKED_PERIODS) && i_enable && !i_sleep && !i_restart;
@@ -448,7 +453,7 @@ module erd_acq
       .i_restore          (i_scan_restore && state != ACQ_SLEEP && !i_sleep),
       .i_slot             (i_scan_slot),
       .i_tracking         (tracking_steady),
-      .i_parked           (state == ACQ_SCAN && !(i_sleep && tuner_wait)),
+      .i_parked           (state == ACQ_SCAN && !sleep_over_tuner),
       .i_boundary         (at_boundary),
       .o_watch            (scan_watch),
       .i_dropout          (dropout),
@@ -612,7 +617,7 @@ module erd_acq
       .i_park_start     (park_start),
       .i_park_drained   (park_drained),
       .i_scan_dropout   (scan_dropout),
-      .i_tuner_wait     (tuner_wait),
+      .i_sleep_over_tuner(sleep_over_tuner),
       .i_scan_cold      (scan_cold),
       .i_restore_start  (restore_start),
       .i_restore_load   (restore_load),

@@ -24,7 +24,7 @@ module erd_acq_break
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
     input  logic                        i_scan_dropout,
-    input  logic                        i_tuner_wait,
+    input  logic                        i_sleep_over_tuner,
     input  logic                        i_scan_cold,
     input  logic                        i_restore_start,
     input  logic                        i_restore_load,
@@ -46,10 +46,9 @@ module erd_acq_break
   logic warm_ok;
 
   // A sleep waits for a park drain, which also ends when the input stops, and
-  // is taken at once while a park or restore waits for the tuner, because the
-  // tuner may never answer. The handshake then goes on by itself.
+  // is taken at once while a park or restore waits for the tuner
   assign tracking = i_ctl.state == ACQ_TRACK || i_ctl.state == ACQ_LOCKED;
-  assign scanning = i_ctl.state == ACQ_SCAN && !(i_sleep && i_tuner_wait);
+  assign scanning = i_ctl.state == ACQ_SCAN && !i_sleep_over_tuner;
   assign warm_ok  = i_rate_valid && (tracking || i_ctl.state == ACQ_VERIFY);
 
   // Only a few current fields matter here

@@ -76,7 +76,7 @@ module erd_acq_seq
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
     input  logic                        i_scan_dropout,
-    input  logic                        i_tuner_wait,
+    input  logic                        i_sleep_over_tuner,
     input  logic                        i_scan_cold,
     input  logic                        i_restore_start,
     input  logic                        i_restore_load,
@@ -140,7 +140,7 @@ module erd_acq_seq
   assign tracking = ctl_r.state == ACQ_TRACK || ctl_r.state == ACQ_LOCKED;
   assign scanning = ctl_r.state == ACQ_SCAN;
   assign verify_wait = ctl_r.state == ACQ_VERIFY && ctl_r.step == STEP_A;
-  assign sleep_enter = i_sleep && (!scanning || i_tuner_wait) && ctl_r.state != ACQ_SLEEP;
+  assign sleep_enter = i_sleep && (!scanning || i_sleep_over_tuner) && ctl_r.state != ACQ_SLEEP;
 
   // Slip handshake
   logic slip_issue;
@@ -273,7 +273,7 @@ module erd_acq_seq
       .i_park_start     (i_park_start),
       .i_park_drained   (i_park_drained),
       .i_scan_dropout   (i_scan_dropout),
-      .i_tuner_wait     (i_tuner_wait),
+      .i_sleep_over_tuner(i_sleep_over_tuner),
       .i_scan_cold      (i_scan_cold),
       .i_restore_start  (i_restore_start),
       .i_restore_load   (i_restore_load),
