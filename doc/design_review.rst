@@ -488,7 +488,8 @@ the seed takes well under 100 clocks.
      - Purge the buffer when the park wait times out, counted and flagged as
        for group 4, or state in the interface that these symbols can leave
        after the retune request
-     - none
+     - Stated in the interface (Background scan). The design is unchanged
+       and no test covers it
    * - DC-R9
      - By reading. Time slicing with ``CTRL.SLEEP`` written as the burst ends
        and the input stopping in the same clock, or at any time before the

@@ -905,6 +905,13 @@ channel cold, with the mode of ``MODE`` or detected blind with ``AUTO``. Its
 offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
 ``INT_EST``, ``SCO_EST`` and ``DETECT``.
 
+Note that the wait for an empty output buffer ends 2^17 clocks after the
+last drain pass even if the buffer still holds symbols, and nothing purges
+them, because only the output group leaving on does. Those symbols of the
+parked channel, headers included, then leave after the retune request,
+whenever the sink takes again. Firmware that must cut the stream exactly at
+the retune request has to keep its sink taking during a park.
+
 Like a warm sleep, a park needs two symbol boundaries after the write before
 its drain can start, and the boundaries come from input samples. When the
 input stops as the park is written, or before the second boundary, the park

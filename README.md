@@ -376,7 +376,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     dropped) is fixed, and `out_unit_purge_race` passes. DC-R9 (the held
     symbols were flushed when the input stopped during a warm sleep wait)
     is fixed, and `top_sleep_burst_end_2k` now requires them to be drained.
-    The other findings (DC-R7, DC-R8 and DC-R10 to DC-R13) are not fixed. The most serious are
+    DC-R8 is stated in the interface instead of fixed. The other findings
+    (DC-R7 and DC-R10 to DC-R13) are not fixed. The most serious are
     channel delay steps that pass the delay-step hold (DC-R10, DC-R11).
 20. `.ci/run` spends 168.2 CPU-minutes, above its budget of 150 and below
     the 200 at which it fails. Shared simulator runtimes and builds and
