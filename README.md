@@ -150,7 +150,7 @@ Earlier is a release before this one. Tests marked accept run in
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
 | Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` 4 times in 23.3 symbol periods, 3 boundaries apart, cold acquisition started in the clock of the fourth, no lock, nothing output; recovered after the map commit | nothing output, retries as the interface document says, recovered after the right map | design |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, earlier); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
-| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 1,122 clocks after the request, nothing drained or dropped, no `DROPOUT`, warm start 2.60, MER 23.52 dB against 23.55 dB (CI); with `PWR_OFF` asleep 1,082 clocks after the request (earlier) | asleep within 4,400 clocks | CI, earlier |
+| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 10,822 clocks after the request, the three held symbols (sent 27 to 29, the last window captured whole) drained at 23.46, 23.07 and 22.78 dB against the genie's 23.64, 22.99 and 22.15 dB, none dropped, no `DROPOUT`, warm start 2.60, MER 23.47 dB against 23.47 dB; the same figures with `PWR_OFF` | asleep within 13,500 clocks, every window captured whole before the gap output | design |
 | Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.38 dB against 23.61 dB | recovered without firmware | earlier |
 | Sink that stops for good during a sleep with `PWR_OFF` (`top_sleep_stop_2k`) | sink stopped after sent symbol 27, 1 symbol dropped and counted at the output-group timeout, no beat of it after the wake, `GAP` and `DROP` on the next header, warm start 2.60, MER 23.50 dB against 23.56 dB | dropped whole, counted and flagged | CI |
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
