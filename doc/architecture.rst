@@ -424,11 +424,12 @@ is valid. The window being captured is abandoned and the delay is flushed,
 because draining would still leave the abandoned symbol's slot empty. Sleep
 waits two boundaries so the last captured window clears the FFT, then asks
 ``erd_sbm`` to drain. If the input stops in that wait, the dropout verdict
-ends it. We then abandon only the window being captured (``erd_acq_win``
-at once, the FFT input a clock later), wait until ``erd_fft`` reports idle,
-so a whole window still in the transform goes through pass 1 first, and
-drain as usual. A drain needs no input, so nothing of the burst is lost. Once the drain is done the estimator histories are cleared, tracking
-stops and the SRAM groups go down. A wake is honoured
+ends it. We then abandon only the window being captured, in ``erd_acq_win``
+and at the FFT input one clock after the verdict, wait until ``erd_fft``
+reports idle, so a whole window still in the transform goes through pass 1
+first, and drain as usual. A drain needs no input, so nothing of the burst
+is lost. Once the drain is done the estimator histories are cleared,
+tracking stops and the SRAM groups go down. A wake is honoured
 only after the block is asleep. A restart commit uses the same drain. It
 stops window capture at the commit's boundary, drains at the second
 boundary under the old bank, clears the histories and starts cold
