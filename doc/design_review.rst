@@ -488,7 +488,8 @@ the seed takes well under 100 clocks.
      - Purge the buffer when the park wait times out, counted and flagged as
        for group 4, or state in the interface that these symbols can leave
        after the retune request
-     - none
+     - Stated in the interface (Background scan). The design is unchanged
+       and no test covers it
    * - DC-R9
      - By reading. Time slicing with ``CTRL.SLEEP`` written as the burst ends
        and the input stopping in the same clock, or at any time before the
@@ -503,8 +504,13 @@ the seed takes well under 100 clocks.
      - At the dropout verdict abandon only the window being captured (window
        unit and FFT input), then drain the held symbols and power down after
        the drain as in any warm sleep
-     - none. ``top_sleep_burst_end_2k`` and the sleep proof check the present
-       behaviour
+     - Fixed as proposed. The drain waits until the FFT holds no window,
+       and the data windows are counted at their last sample, so an
+       abandoned window does not count towards the four pilot phases.
+       ``top_sleep_burst_end_2k`` now requires every window captured whole
+       before the gap to leave the block (sent symbols 27 to 29 are
+       drained), and the sleep proof passes with ``a_warm_sleep_no_flush``
+       and ``a_warm_sleep_drained``
    * - DC-R10
      - By reading. 2K GI 1/32, the channel delay steps by 3 samples while the
        fit error drives the SCO loop (about the first 120 symbols of

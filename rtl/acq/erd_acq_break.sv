@@ -24,7 +24,7 @@ module erd_acq_break
     input  logic                        i_park_start,
     input  logic                        i_park_drained,
     input  logic                        i_scan_dropout,
-    input  logic                        i_tuner_wait,
+    input  logic                        i_sleep_over_tuner,
     input  logic                        i_scan_cold,
     input  logic                        i_restore_start,
     input  logic                        i_restore_load,
@@ -46,10 +46,9 @@ module erd_acq_break
   logic warm_ok;
 
   // A sleep waits for a park drain, which also ends when the input stops, and
-  // is taken at once while a park or restore waits for the tuner, because the
-  // tuner may never answer. The handshake then goes on by itself.
+  // is taken at once while a park or restore waits for the tuner
   assign tracking = i_ctl.state == ACQ_TRACK || i_ctl.state == ACQ_LOCKED;
-  assign scanning = i_ctl.state == ACQ_SCAN && !(i_sleep && i_tuner_wait);
+  assign scanning = i_ctl.state == ACQ_SCAN && !i_sleep_over_tuner;
   assign warm_ok  = i_rate_valid && (tracking || i_ctl.state == ACQ_VERIFY);
 
   // Only a few current fields matter here
@@ -164,15 +163,15 @@ module erd_acq_break
       if (cold || !i_enable) begin
         ctl.wake_cold = 1'b1;
       end
-      if (i_drained || i_sleep_dropout) begin
+      if (i_drained) begin
         ctl.track_en = 1'b0;
         pulse.est_clear = 1'b1;
-        pulse.coast_start = !i_coasting;
       end
 
-      // Input lost before the last window left pass 1
-      if (i_sleep_dropout) begin
-        pulse.flush = 1'b1;
+      // Input lost before the second boundary. The held symbols and their
+      // pilots stay for the drain, only the timer must coast from here.
+      if (i_drained || i_sleep_dropout) begin
+        pulse.coast_start = !i_coasting;
       end
       if (i_woken) begin
         if (i_ctl.sleep_warm && !i_ctl.wake_cold && !cold && i_enable) begin
