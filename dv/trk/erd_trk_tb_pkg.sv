@@ -203,6 +203,8 @@ package erd_trk_tb_pkg;
     real alpha[64][33];
     bit batch_jump;
     int skip_left;
+    bit accept_have;
+    real accept_drift;
 
     bit have_delay;
     real ds;
@@ -242,6 +244,8 @@ package erd_trk_tb_pkg;
       batch_n = 0;
       batch_jump = 1'b0;
       skip_left = 0;
+      accept_have = 1'b0;
+      accept_drift = 0.0;
       have_delay = 1'b0;
       ds = 0.0;
       dref = 0.0;
@@ -526,19 +530,37 @@ package erd_trk_tb_pkg;
         x.fit_b = b4;
       end
 
-      // A four-symbol drift beyond 800 ppm of the period is a channel delay
-      // step. Neither loop takes this symbol or the next three, and the
-      // batch that holds it gives no estimate.
+      // A four-symbol drift beyond 800 ppm of the period, or one more than
+      // 250 ppm away from the last accepted fit, is a channel delay step.
+      // Neither loop takes this symbol or the next three, and the batch that
+      // holds it gives no estimate. The first fit after the hold becomes the
+      // new reference untested.
       jump = 1'b0;
       if (x.fit_valid) begin
-        real drift_abs = abs_r(b4 * real'(nfft));
+        real drift = b4 * real'(nfft);
         real limit = 4.0 * real'(period) * 800.0e-6;
-        if (abs_r(drift_abs - limit) < 0.01 * limit) flag("fit drift within 1% of the delay step limit");
-        jump = drift_abs > limit;
+        real step_limit = 4.0 * real'(period) * 250.0e-6;
+        if (abs_r(abs_r(drift) - limit) < 0.01 * limit) flag("fit drift within 1% of the delay step limit");
+        jump = abs_r(drift) > limit;
+        if (accept_have) begin
+          real change = abs_r(drift - accept_drift);
+          if (abs_r(change - step_limit) < 0.01 * step_limit)
+            flag("fit within 1% of the step limit from the accepted fit");
+          jump = jump || change > step_limit;
+        end
       end
       skip = jump || skip_left > 0;
-      if (skip_left > 0) skip_left--;
-      else if (jump) skip_left = 3;
+
+      if (x.fit_valid && !skip) begin
+        accept_have = 1'b1;
+        accept_drift = b4 * real'(nfft);
+      end
+      if (skip_left > 0) begin
+        skip_left--;
+        if (skip_left == 0) accept_have = 1'b0;
+      end else if (jump) begin
+        skip_left = 3;
+      end
       if (jump) begin
         batch_jump = 1'b1;
         delay_changes++;

@@ -161,10 +161,13 @@ module erd_trk
   localparam int unsigned JUMP_W = BIN_W + 15;
   // 4 * 800e-6 * 2**21, alpha has 21 fraction bits
   localparam logic [12:0] JUMP_SCALE = 13'd6711;
+  // 4 * 250e-6 * 2**21
+  localparam logic [12:0] STEP_SCALE = 13'd2097;
 
   logic [BIN_W:0] jump_period_r;
   logic signed [JUMP_W-1:0] jump_high_r;
   logic signed [JUMP_W-1:0] jump_low_r;
+  logic signed [JUMP_W-1:0] step_size_r;
   logic jump_seen_r;
 
   always_ff @(posedge i_clk) begin
@@ -173,14 +176,35 @@ module erd_trk
     end
     jump_high_r <= $signed(JUMP_W'(jump_period_r) * JUMP_W'(JUMP_SCALE));
     jump_low_r  <= -jump_high_r;
+    step_size_r <= $signed(JUMP_W'(jump_period_r) * JUMP_W'(STEP_SCALE));
   end
+
+  // Smaller steps. A step moves the four fits that straddle it at once, where
+  // an SCO update reaches them a quarter at a time, so a fit more than 250 ppm
+  // from the last accepted one is marked too. Its window is registered long
+  // before the next fit, which keeps the test to one compare.
+  logic signed [ALPHA_W-1:0] accept_alpha_r;
+  logic accept_have_r;
+  logic signed [ALPHA_W-1:0] step_high_r;
+  logic signed [ALPHA_W-1:0] step_low_r;
+  logic fit_step;
+  logic fit_jump;
+  logic hold_end;
+
+  always_ff @(posedge i_clk) begin
+    step_high_r <= accept_alpha_r + ALPHA_W'(step_size_r);
+    step_low_r  <= accept_alpha_r - ALPHA_W'(step_size_r);
+  end
+
+  assign fit_jump = fit_alpha_r > ALPHA_W'(jump_high_r) || fit_alpha_r < ALPHA_W'(jump_low_r);
+  assign fit_step = accept_have_r && (fit_alpha_r > step_high_r || fit_alpha_r < step_low_r);
 
   // Set by the fit pair, ahead of the symbol's done
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear || (done_valid && done_ready)) begin
       jump_seen_r <= 1'b0;
     end else if (fit_new_r) begin
-      jump_seen_r <= fit_alpha_r > ALPHA_W'(jump_high_r) || fit_alpha_r < ALPHA_W'(jump_low_r);
+      jump_seen_r <= fit_jump || fit_step;
     end
   end
 
@@ -245,6 +269,25 @@ module erd_trk
       end else if (jump_seen_r) begin
         skip_left_r <= 2'd3;
       end
+    end
+  end
+
+  // Accepted fit. The first fit after a hold is taken as the new reference
+  // without the step test. Otherwise a reference that was itself an outlier
+  // (a fade) would mark every later fit and hold the loops for good.
+  assign hold_end = done_valid && done_ready && skip_left_r == 2'd1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || i_loop_reset || i_seed_valid || hold_end) begin
+      accept_have_r <= 1'b0;
+    end else if (done_valid && done_ready && done_fit && !jump_seen_r && skip_left_r == '0) begin
+      accept_have_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_valid && done_ready && done_fit && !jump_seen_r && skip_left_r == '0) begin
+      accept_alpha_r <= fit_alpha_r;
     end
   end
 
