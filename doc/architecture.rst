@@ -336,17 +336,63 @@ loop words but starts a new first batch.
 
 A channel delay step looks to the fit like a burst of sampling drift, and
 left alone it runs the SCO loop into its 300 ppm limit and makes the CFO
-word jump. ``erd_trk`` therefore tests every fit against the delay step
-limit of the interface specification (section Tracking) with a multiply
-and no divide. When the fit job enters, the period N + Ng of its tag is
-registered. The bound (N + Ng)·6711 and its negative follow in the next two
-clocks, long before the fit ends (6711 is 4·800·10⁻⁶·2^21, because α̂ has
-21 fraction bits). One clock after the fit pair leaves, α̂ is compared with
-both bounds, so the flag is ready before the symbol's done. A two-bit count
-then holds the marked symbol and the next three. Their CFO update and any
-SCO fit update are skipped, and the flag drops the running batch of
-``erd_trk_sco`` through ``i_drop``. The known shifts are not touched,
-because their ramp is removed in the pair units before the fit.
+word jump. ``erd_trk`` marks a step by either of two tests, and a mark holds
+the marked symbol and the next three, whose pairs all straddle the step.
+Their CFO update and any SCO fit update are skipped. The known shifts are
+not touched, because their ramp is removed in the pair units before the
+fit.
+
+The first test is the delay step limit of the interface specification
+(section Tracking), done with a multiply and no divide. When the fit job
+enters, the period N + Ng of its tag is registered. The bound (N + Ng)·6711
+and its negative follow in the next two clocks, long before the fit ends
+(6711 is 4·800·10⁻⁶·2^21, because α̂ has 21 fraction bits). One clock after
+the fit pair leaves, α̂ is compared with both bounds, so the flag is ready
+before the symbol's done. A two-bit count then holds the marked symbol and
+the next three, and the flag drops the running batch of ``erd_trk_sco``
+through ``i_drop``.
+
+The second test catches steps below that limit. A step of d samples moves
+the four fits that straddle it by d/(4·(N + Ng)) at once, while an SCO
+update of Δ reaches the next four fits a quarter at a time, because each
+pair sees one more symbol at the new ratio. So we also mark a fit that lies
+more than 250 ppm from the last accepted fit (one that was neither marked
+nor held). That is 2.1 samples in 2K GI 1/32 and 10.2 samples in 8K GI 1/4.
+The bound (N + Ng)·2097 comes from the same period register, and the
+window of ±bound around the accepted fit is registered in the clock after
+either changes, so the test is one more pair of compares beside the limit
+test and sets the same flag. The first fit after a hold becomes the new
+reference without this test. Otherwise a reference that was itself far off,
+for example in a deep fade, would mark every later fit and hold the loops
+for good. A clear, a loop reset or a seed load also drops the reference.
+In ``top_delay_step_small_2k`` a 4-sample step in 2K GI 1/32 moves the four
+straddling fits from about 1 ppm to 473.7 ppm, and the fit after the hold
+reads −0.1 ppm.
+
+Two kinds of step are still not marked. A step under the second bound
+(2.1 samples in 2K GI 1/32) reads as drift of up to 250 ppm, and the loop
+can take it. A step close to a multiple of N/12 (170.7 samples in 2K) turns
+every neighbour product of the pairs, which lie 12 carriers apart, by whole
+turns, so the fits read only the remainder. ``top_delay_step_alias_2k``
+steps by 171 samples in GI 1/4, the four fits read about 31 ppm, and the
+SCO loop takes one of them. Holding on a move of ``DELAY_EST`` does not
+help there. With the 12/3 pattern the channel estimator measures the delay
+over the same pilot spacing D = 12, so in that run the delay of a single
+symbol moved only from 2.57 to 2.91 samples across the step. Such a step
+also lies outside the ±85.3 samples that this measurement covers, so the
+window does not follow it either. Only with
+``SP_SHIFT`` 2 is the delay spacing (8) finer than the pair spacing (16).
+
+The CFO word moved after a small step because the CPE of the first symbol
+after the step compares its continual pilots with those of the symbol
+before, and these differ by the ramp 2π·k·d/N across the band. In the trace
+of ``top_delay_step_small_2k`` without the second test, ``CFO_EST`` moved by
+0.0295 carriers at that symbol and by 0.0141 at the next one. With the 2K
+gear-0 gains (KP = 1/16, KI = 1/32) that is one error of about 0.47 carriers
+taken through KP and then again through KI·e(n−1), after which the loop
+pulled back over about 20 symbols. The hold starts at that symbol, so its
+CPE is skipped, and ``CFO_EST`` now stays within 0.0002 carriers of the
+truth across the step.
 
 Window drift management smooths the channel delay that ``erd_che`` measures
 for every data symbol, d_s += (d − d_s)/8 with 16 fraction bits, after

@@ -428,7 +428,9 @@ sleep, wake written in the wait), and the sleep proof and
 does with the held symbols. The delay-step hold skips exactly the marked
 symbol and the next three, the mark is set by the clock of the symbol's
 done at the latest (two clocks after the fit pair), and ``top_delay_step_2k`` with ``a_no_delay_step_in_sco`` would fail
-without it. DC-R10 and DC-R11 are steps that it does not mark. The line
+without it. DC-R10 and DC-R11 are steps that it did not mark. The fit
+change test of the architecture document now marks the steps of DC-R10, and
+DC-R11 remains open. The line
 unwrap of ``erd_trk_pair`` matches its description, and its widths hold for
 the thinned spacings 12 and 16 in both builds. Its unit tests compare the
 RTL with models that use the same rule, so only ``top_sco_2k_jakes_*``
@@ -520,7 +522,14 @@ the seed takes well under 100 clocks.
        than a limit above the fit noise (for example 250 ppm, against the 60
        to 70 ppm RMS of the Jakes pairs), since a step moves exactly four
        consecutive fits
-     - none
+     - Fixed as proposed with a limit of 250 ppm. The first fit after a
+       hold becomes the new reference untested, so an outlier reference
+       cannot hold the loops for good. ``top_delay_step_small_2k`` (CI) and
+       ``top_delay_step_small_late_2k`` (accept) pass with every symbol
+       within 3 dB of the model, ``SCO_EST`` within 0.23 and 0.49 ppm and
+       ``CFO_EST`` within 0.0002 carriers after the step. Steps under
+       4·(N + Ng)·250·10⁻⁶ samples (2.11 in 2K GI 1/32) still enter the
+       loop
    * - DC-R11
      - By reading. 2K GI 1/4, 12/3 pattern, a channel delay step of 174
        samples. The pair pilots are 12 carriers apart, so a step of N/12
@@ -532,7 +541,15 @@ the seed takes well under 100 clocks.
      - minor
      - Hold the loops also when ``DELAY_EST``, whose ambiguity is N/3, moves
        by more than a few samples between symbols four apart
-     - none
+     - Open. The proposal does not work, because with the 12/3 pattern
+       ``erd_che`` measures the delay over the same spacing D = 12, so its
+       ambiguity is N/12 as well. ``top_delay_step_alias_2k`` (accept, known
+       failure) steps by 171 samples in 2K GI 1/4. The fits read about
+       31 ppm, the delay of a single symbol moves from 2.57 to 2.91 samples,
+       the SCO loop takes one fit (``SCO_EST`` 24.28 ppm off), the CPE of
+       the step symbol moves ``CFO_EST`` by 0.035 carriers, and 7 symbols
+       fall 3.3 to 5.3 dB below the model. A hold on a large CPE of a
+       single symbol is a possible fix that has not been tried
    * - DC-R12
      - By reading, not shown reachable. ``have_seed_r`` of ``erd_plt_seed``
        is cleared only by a flush, a new seed or a refinement, and the cold

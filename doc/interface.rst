@@ -740,8 +740,15 @@ samples in 2K GI 1/32 and 32.77 samples in 8K GI 1/4. Neither loop is
 updated on the marked data symbol or on the three after it, because their
 pairs straddle the same step, and the SCO batch that holds a marked symbol
 gives no estimate. Slips are known shifts whose ramp is removed before the
-fit, so they never mark a step. A step smaller than the limit still enters
-the SCO loop as drift.
+fit, so they never mark a step.
+
+A fit that differs by more than 4·(N + Ng)·250·10⁻⁶ samples from the last
+accepted fit (one neither marked nor held) also marks a step, and the first
+fit after the four held symbols is accepted without this test. A step
+smaller than that (2.11 samples in 2K GI 1/32) still enters the SCO loop as
+drift, and so does the remainder of a step close to a multiple of N/D for
+the pair spacing D (12 or 16), because such a step turns every pilot pair
+by whole turns.
 
 The window follows the channel. The channel estimator measures the delay of
 every data symbol from the phase slope of its scattered pilots, and the

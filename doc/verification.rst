@@ -671,11 +671,18 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        step and the three from it are only reported, because their channel estimates mix pilots
        from both sides of the step, as the model's do (-9 dB and below on four of them).
      - A delay step below the hold limit, slips kept out of the SCO error
-     - Known failures. After 30 symbols SCO_EST steps to the -300 ppm bound 5 periods after the
-       step and 15 symbols fall more than 3 dB below the model (down to -4.2 dB). After 34
-       symbols SCO_EST stays within 0.52 ppm, but 4 symbols fall 3.2 to 4.7 dB below the model
-       and the MER after the step is 1.33 dB below it. In both, CFO_EST moves about 0.044
-       carriers from the truth after the step
+     - Pass. After the step SCO_EST stays within 0.23 ppm (after 30 symbols) and 0.49 ppm
+       (after 34), CFO_EST within 0.0002 carriers, and no symbol falls more than 3 dB below
+       the model. The MER after the step is 23.59 dB against the model's 23.72 dB in both
+   * - ``top_delay_step_alias_2k`` (accept)
+     - The same checks as the small delay steps on a 2K GI 1/4 stream whose channel delay
+       steps by 171 samples after 30 symbols. The pair pilots lie 12 carriers apart, so the
+       step is N/12 plus 0.3 samples and the fits read only the 0.3 samples.
+     - A delay step that the pair products alias
+     - Known failure. SCO_EST is 24.28 ppm off 5 periods after the step, CFO_EST 0.035
+       carriers, and 7 symbols fall 3.3 to 5.3 dB below the model. Two checks fail for other
+       reasons. SCO_EST is 2.87 ppm off before the step, and no slip comes because the
+       delay measurement aliases the step as well
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
        INT_FAIL must count four times within 40 symbol periods, with its status bit set, while

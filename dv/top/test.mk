@@ -293,6 +293,9 @@ $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_
 DELAY_STEP_SCO_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=2900
 $(eval $(call top_test,top_delay_step_small_2k,2k,delay_step_small_2k,$(DELAY_STEP_SCO_RUN)))
 $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_2k,$(DELAY_STEP_SCO_RUN)))
+# A 171-sample step in GI 1/4, which turns every neighbour product of the pairs by a whole turn
+# and leaves the fits 0.3 samples, so only the channel delay can see it
+$(eval $(call accept_test,top_delay_step_alias_2k,2k,delay_step_alias_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=7500))
 $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +MAX_KCYCLES=3000))
 
 # Output group forced off by a sink that stops during the drain, then a wake with the sink
