@@ -512,6 +512,12 @@ module erd_trk_tb;
     repeat (3) env.gen.symbol("before the jump");
     env.gen.pending_delay_step = -50.0;
     repeat (14) env.gen.symbol("-50-sample jump, no slip taken");
+
+    // Step under the hold limit, marked by its change from the last accepted fit
+    env.gen.op(STEP_CLEAR, "clear");
+    repeat (8) env.gen.symbol("before a 4-sample step");
+    env.gen.pending_delay_step = 4.0;
+    repeat (10) env.gen.symbol("after a 4-sample delay step");
     env.gen.closed_sco = 1'b1;
   endtask
 
