@@ -67,6 +67,87 @@
       end
     endfunction
 
+    // Symbols whose pilots each grid position takes, latest first, and the time weight of the
+    // older one. The genie's pilots and the receiver's share them.
+    int  pilot_found[];
+    int  pilot_source[][2];
+    real pilot_older[];
+
+    function automatic void find_pilots(erd_tx_symbol tx, int first, int last, int grid_size);
+      pilot_found  = new[grid_size];
+      pilot_source = new[grid_size];
+      pilot_older  = new[grid_size];
+      for (int m = 0; m < grid_size; m++) begin
+        int latest[2];
+        for (int l = last; l >= first && l >= tx.index - 12 && pilot_found[m] < 2; l--) begin
+          int source = stimulus.find(l);
+          erd_tx_symbol pilot_symbol;
+          if (source < 0) continue;
+          pilot_symbol = stimulus.symbols[source];
+          if ((tx.shift * m) % pilot_symbol.spacing != pilot_symbol.shift * (((l % 4) + 4) % 4)) continue;
+          latest[pilot_found[m]] = l;
+          pilot_source[m][pilot_found[m]] = source;
+          pilot_found[m]++;
+        end
+        if (pilot_found[m] == 0)
+          tb_error($sformatf("model: no pilot for carrier %0d of symbol %0d", tx.shift * m, tx.index));
+        else if (pilot_found[m] == 2 && latest[0] - latest[1] != 4) pilot_found[m] = 1;
+        if (pilot_found[m] == 2) pilot_older[m] = real'(latest[0] - tx.index) / 4.0;
+      end
+    endfunction
+
+    // Channel estimate from one pilot source, the genie's carriers or the receiver's: linear in
+    // time between the pilots found above, then the polyphase FIR across the grid
+    function automatic void interpolate(erd_tx_symbol tx, int coefficient[FIR_PHASES][FIR_TAPS],
+                                        bit receiver_view, output real estimate_re[],
+                                        output real estimate_im[]);
+      int count = tx.kind.size();
+      int shift = tx.shift;
+      int grid_size = pilot_found.size();
+      real grid_re[] = new[grid_size];
+      real grid_im[] = new[grid_size];
+
+      // Time interpolation
+      for (int m = 0; m < grid_size; m++) begin
+        real value_re[2];
+        real value_im[2];
+        for (int i = 0; i < pilot_found[m]; i++) begin
+          erd_tx_symbol pilot_symbol = stimulus.symbols[pilot_source[m][i]];
+          real pilot_re;
+          real pilot_im;
+          pilot_re = receiver_view ? pilot_symbol.receiver_re[shift*m] : pilot_symbol.rx_re[shift*m];
+          pilot_im = receiver_view ? pilot_symbol.receiver_im[shift*m] : pilot_symbol.rx_im[shift*m];
+          value_re[i] = pilot_re * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
+          value_im[i] = pilot_im * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
+        end
+        if (pilot_found[m] == 1) begin
+          grid_re[m] = value_re[0];
+          grid_im[m] = value_im[0];
+        end else if (pilot_found[m] == 2) begin
+          grid_re[m] = pilot_older[m] * value_re[1] + (1.0 - pilot_older[m]) * value_re[0];
+          grid_im[m] = pilot_older[m] * value_im[1] + (1.0 - pilot_older[m]) * value_im[0];
+        end
+      end
+
+      // Frequency interpolation
+      estimate_re = new[count];
+      estimate_im = new[count];
+      for (int c = 0; c < count; c++) begin
+        real sum_re = 0;
+        real sum_im = 0;
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          int  m = c / shift - 3 + tap;
+          real weight = real'(coefficient[c%shift][tap]) / 16384.0;
+          if (m < 0) m = 0;
+          if (m > grid_size - 1) m = grid_size - 1;
+          sum_re += weight * grid_re[m];
+          sum_im += weight * grid_im[m];
+        end
+        estimate_re[c] = sum_re;
+        estimate_im[c] = sum_im;
+      end
+    endfunction
+
     // Genie-synchronized receiver with pilot-based estimation. Pilots are LS estimates at the
     // scattered pilots of symbols first..index+3, interpolated linearly in time between the two
     // latest four symbols apart and in frequency by the programmed polyphase FIR. The same
@@ -78,10 +159,6 @@
       int grid_size = (count - 1) / shift + 1;
       int last = tx.index + 3 < history_last ? tx.index + 3 : history_last;
       int coefficient[FIR_PHASES][FIR_TAPS];
-      real grid_re[] = new[grid_size];
-      real grid_im[] = new[grid_size];
-      real view_re[] = new[grid_size];
-      real view_im[] = new[grid_size];
       if (set < 0) set = stimulus.fir_set;
       if (set == 0 && !firmware.fir_written[0]) begin
         foreach (coefficient[phase, tap])
@@ -91,73 +168,17 @@
       if (tx.model_first == first && tx.model_last == last && tx.model_set == set) return;
       if (!prbs_sign.exists(tx.mode)) make_prbs(tx.mode);
 
-      // Time interpolation per grid position
-      for (int m = 0; m < grid_size; m++) begin
-        int found = 0;
-        int latest[2];
-        real value_re[2];
-        real value_im[2];
-        real seen_re[2];
-        real seen_im[2];
-        for (int l = last; l >= first && l >= tx.index - 12 && found < 2; l--) begin
-          int source = stimulus.find(l);
-          erd_tx_symbol pilot_symbol;
-          if (source < 0) continue;
-          pilot_symbol = stimulus.symbols[source];
-          if ((shift * m) % pilot_symbol.spacing != pilot_symbol.shift * (((l % 4) + 4) % 4)) continue;
-          latest[found]   = l;
-          value_re[found] = pilot_symbol.rx_re[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
-          value_im[found] = pilot_symbol.rx_im[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
-          seen_re[found]  = pilot_symbol.receiver_re[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
-          seen_im[found]  = pilot_symbol.receiver_im[shift*m] * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
-          found++;
-        end
-        if (found == 0) begin
-          tb_error($sformatf("model: no pilot for carrier %0d of symbol %0d", shift * m, tx.index));
-        end else if (found == 1 || latest[0] - latest[1] != 4) begin
-          grid_re[m] = value_re[0];
-          grid_im[m] = value_im[0];
-          view_re[m] = seen_re[0];
-          view_im[m] = seen_im[0];
-        end else begin
-          real older = real'(latest[0] - tx.index) / 4.0;
-          grid_re[m] = older * value_re[1] + (1.0 - older) * value_re[0];
-          grid_im[m] = older * value_im[1] + (1.0 - older) * value_im[0];
-          view_re[m] = older * seen_re[1] + (1.0 - older) * seen_re[0];
-          view_im[m] = older * seen_im[1] + (1.0 - older) * seen_im[0];
-        end
-      end
+      find_pilots(tx, first, last, grid_size);
+      interpolate(tx, coefficient, 0, tx.estimate_re, tx.estimate_im);
+      interpolate(tx, coefficient, 1, tx.csi_estimate_re, tx.csi_estimate_im);
 
-      // Frequency interpolation and zero forcing
+      // Zero forcing
       tx.model_re = new[count];
       tx.model_im = new[count];
-      tx.estimate_re = new[count];
-      tx.estimate_im = new[count];
-      tx.csi_estimate_re = new[count];
-      tx.csi_estimate_im = new[count];
       for (int c = 0; c < count; c++) begin
-        real estimate_re = 0;
-        real estimate_im = 0;
-        real csi_re = 0;
-        real csi_im = 0;
-        real power;
-        for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          int  m = c / shift - 3 + tap;
-          real weight = real'(coefficient[c%shift][tap]) / 16384.0;
-          if (m < 0) m = 0;
-          if (m > grid_size - 1) m = grid_size - 1;
-          estimate_re += weight * grid_re[m];
-          estimate_im += weight * grid_im[m];
-          csi_re += weight * view_re[m];
-          csi_im += weight * view_im[m];
-        end
-        tx.estimate_re[c] = estimate_re;
-        tx.estimate_im[c] = estimate_im;
-        tx.csi_estimate_re[c] = csi_re;
-        tx.csi_estimate_im[c] = csi_im;
-        power = estimate_re ** 2 + estimate_im ** 2 + 1e-30;
-        tx.model_re[c] = (tx.rx_re[c] * estimate_re + tx.rx_im[c] * estimate_im) / power;
-        tx.model_im[c] = (tx.rx_im[c] * estimate_re - tx.rx_re[c] * estimate_im) / power;
+        real power = tx.estimate_re[c] ** 2 + tx.estimate_im[c] ** 2 + 1e-30;
+        tx.model_re[c] = (tx.rx_re[c] * tx.estimate_re[c] + tx.rx_im[c] * tx.estimate_im[c]) / power;
+        tx.model_im[c] = (tx.rx_im[c] * tx.estimate_re[c] - tx.rx_re[c] * tx.estimate_im[c]) / power;
       end
       tx.model_first = first;
       tx.model_last  = last;
