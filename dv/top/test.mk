@@ -4,7 +4,8 @@ TOP_TB_SOURCES := dv/top/erd_tb_if.sv dv/top/erd_tb_pkg.sv dv/top/erd_tb_slip_co
 # Bound into erd_trk, so only the full-top builds take it
 TOP_TRACE_SOURCES := dv/top/erd_tb_sco_trace.sv
 TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
-TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top
+# Every delay of the testbench is 100 ps or more at run time, so no #0 scheduling is compiled in
+TOP_TB_FLAGS := --coverage-user --timescale 1ps/1ps --top-module erd_tb_top --no-sched-zero-delay
 TOP_RUN := dv/top/run_top.sh
 
 # One simulator per build. A failed build leaves "failed" in its stamp, so every
