@@ -21,6 +21,10 @@ TRKV_SEED_trk_clear_freeze := 15
 TRKV_SEED_trk_bounds := 16
 TRKV_SEED_trk_drift := 17
 
+# The tests run about ten times as long as the build, so the bench takes the optimization of
+# the top-level builds (trk_sco_switch went from 156 to 116 CPU-seconds for 28 more in the build)
+$(TRKV_OUT)/build.stamp: VL_OPT_FAST = $(VL_OPT_TOP)
+
 # A failed build leaves no binary, and every test then reports FAIL
 $(TRKV_OUT)/build.stamp: $(TRKV_RTL) $(TRKV_TB) rtl/trk/files.f $(TRKV_DIR)/test.mk
 	@mkdir -p $(TRKV_OUT)
