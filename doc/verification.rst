@@ -1011,9 +1011,11 @@ Together the first four give the bound. A sleep written at any clock, and held, 
 within 8 + 30 + 40 = 78 clocks. We prove the legs one by one because ``abc pdr`` had not
 closed a single 60-clock count after 4.7 CPU-minutes, when we stopped it. The
 Verilator run checks the whole count as ``a_sleep_completes``. The proof is unbounded
-(``abc pdr``). The limits come from the worst case of each leg. Taking the sleep waits for a
-pending data window to open, which can take a second period when a flush holds the start back.
-Settling waits for two boundaries, the drain and the power-down.
+(``abc pdr``). ABC's ``scorr`` runs first and merges the registers that are equal in every
+reachable state, which leaves PDR a smaller design (181 instead of 229 CPU-seconds). The
+limits come from the worst case of each leg. Taking the sleep waits for a pending data window
+to open, which can take a second period when a flush holds the start back. Settling waits for
+two boundaries, the drain and the power-down.
 
 The Verilator run ``sim_acq_sleep`` drives the same harness for 400,000 clocks with random
 answers, about one sample per two clocks and the unit assertions on. Every sleep write is

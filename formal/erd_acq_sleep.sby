@@ -7,7 +7,8 @@ prove
 mode prove
 
 [engines]
-abc pdr
+# scorr merges the registers that agree in every reachable state before PDR starts
+abc scorr; pdr
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_acq_pkg.sv erd_acq_slip.sv erd_acq_mon.sv erd_acq_flow.sv erd_acq_break.sv erd_acq_seq.sv erd_acq_sleep.sv erd_acq_win.sv erd_acq_sleep_props.sv erd_acq_sleep_formal.sv --top erd_acq_sleep_formal
