@@ -712,6 +712,31 @@ CI runs every unit test, the FFT and ``erd_trk`` testbenches, the generator self
 proofs and the mutants. At the top level it runs one short case for each feature and error
 case. A case is only generated when a CI test uses it.
 
+Where a CI test needs fewer symbols after its event than its case holds, it runs a shorter draw
+of the same case, made by ``gen_variant`` with a seed of its own. The accept tests keep the full
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 25 25
+
+   * - CI case
+     - Drawn from
+     - Length
+     - CI tests
+   * - ``traffic_2k_ci``
+     - ``traffic_2k_64qam``
+     - 48 symbols instead of 64
+     - ``top_stall_drop``
+   * - ``sleep_2k_ci``
+     - ``sleep_2k``
+     - 54 symbols instead of 66, which leaves six output symbols after the wake
+     - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
+   * - ``auto_guard_early_2k_ci``
+     - ``auto_guard_early_2k``
+     - 50 symbols at GI 1/8 instead of 60
+     - ``top_auto_guard_early_2k``
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60

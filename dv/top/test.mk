@@ -95,7 +95,9 @@ $(eval $(call top_test,top_sco_start_static_2k_ci,2k,sco_start_static_2k_ci,+TES
 
 # Output backpressure, stall and drop
 $(eval $(call accept_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
-$(eval $(call top_test,top_stall_drop,2k,traffic_2k_64qam,+STALL_AT_SYMBOL=3 +STALL_SYMBOLS=4 +MAX_KCYCLES=3500))
+# In CI the stream ends 16 symbols earlier, which still leaves about 15 symbols after the stall
+$(eval $(call gen_variant,traffic_2k_ci,traffic_2k_64qam,--set symbols=48))
+$(eval $(call top_test,top_stall_drop,2k,traffic_2k_ci,+STALL_AT_SYMBOL=3 +STALL_SYMBOLS=4 +MAX_KCYCLES=3500))
 
 # Reset, commits and mode change under traffic
 $(eval $(call top_test,top_reset_traffic,2k,traffic_2k_64qam,+TEST=reset_traffic +SEED=5 +MAX_KCYCLES=3500))
@@ -126,8 +128,10 @@ $(eval $(call top_test,top_slip_200ppm_ci,2k,slip_2k_200ppm_ci,$(SLIP_LOOP) +SET
 # Front-end DC offset: MER from five time constants of the DC-removal pole (5 x 2^15 inputs)
 $(eval $(call accept_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163840 +MIN_SYMBOLS=20 +MAX_KCYCLES=2500))
 
-# Sleep and wake, drain, power handshake
-$(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3000))
+# Sleep and wake, drain, power handshake. The CI sleep cases end 12 symbols earlier, which
+# leaves six output symbols after the wake.
+$(eval $(call gen_variant,sleep_2k_ci,sleep_2k,--set symbols=54))
+$(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3000))
 $(eval $(call accept_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3000))
 # The receiver clock runs 768 samples (3 Ng) off during the gap, so both verifications fail
 $(eval $(call accept_test,top_wake_drift_2k,2k,wake_drift_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=4200))
@@ -150,7 +154,10 @@ $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call gen_variant,blind_m$(mode)_g$(guard),blind,--set mode=$(mode) --set guard=$(guard) --set symbols=$(BLIND_SYMBOLS_$(mode))))))
 $(foreach guard,0 1 2 3,$(eval $(call accept_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
 $(eval $(call accept_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=5000))
-$(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k,+TEST=auto_change +MAX_KCYCLES=4500))
+# CI sends 50 symbols at GI 1/8 instead of 60, which leaves nine output symbols after the change
+AUTO_GUARD_EARLY_CI := [{"mode": 0, "guard": 0, "symbols": 30}, {"mode": 0, "guard": 2, "symbols": 50}]
+$(eval $(call gen_variant,auto_guard_early_2k_ci,auto_guard_early_2k,--set 'segments=$(AUTO_GUARD_EARLY_CI)'))
+$(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k_ci,+TEST=auto_change +MAX_KCYCLES=4500))
 
 # Live reconfiguration: bandwidth under traffic, commits in and next to the boundary clock,
 # restart commits of the map and of the pilots, and commits that must not break the sequence
@@ -298,7 +305,7 @@ $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=
 
 # Output group forced off by a sink that stops during the drain, then a wake with the sink
 # taking again
-$(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3400))
+$(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3400))
 
 # Short placement cases: a restart commit in the boundary clock two symbol periods into
 # tracking after a relock, and a park in the boundary clock
@@ -317,5 +324,5 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,s
 # Warm sleep written as the burst ends and the input stops. The dropout verdict ends the wait
 # for boundaries, so the block is asleep within the dropout time, the output buffer and the
 # power handshake, and the wake is still warm.
-$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k_ci,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
 $(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=4400 +MAX_KCYCLES=3000))
