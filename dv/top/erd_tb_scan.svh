@@ -619,6 +619,30 @@
     feed_running = 0;
   endtask
 
+  // Wake with the tuner on the live channel: a cold start there must output after_symbols
+  // symbols, the first with GAP and each within 1 dB of the genie
+  task automatic wake_to_live(int after_symbols, output int live_before);
+    longint unsigned wake_cycle;
+    int first = -1;
+    live_before = live_board.checked;
+    firmware.control(1, 0, 0);
+    wake_cycle = cycle;
+    while (live_board.checked < live_before + after_symbols && feed_running &&
+           cycle - wake_cycle < 40 * symbol_cycles())
+      @(posedge clk);
+    expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
+                "%0d live symbols after the wake, %0d expected",
+                live_board.checked - live_before,
+                after_symbols
+                ));
+    foreach (live_board.results[i])
+      if (first < 0 && live_board.results[i].first_cycle > wake_cycle) first = i;
+    if (first >= 0) begin
+      expect_that(live_board.results[first].gap, "first symbol after the wake without GAP");
+      check_first_after(first, after_symbols, 1.0, "after the wake");
+    end
+  endtask
+
   // CTRL.SLEEP written just after a park, with a tuner that never acknowledges. The sleep waits
   // for the park drain and is taken once the park waits for the tuner. The request stays high
   // through the sleep, and the wake is a cold start on the live channel, where the tuner stayed.
@@ -627,10 +651,8 @@
     int after_symbols = plusarg_int("AFTER_SYMBOLS", 4);
     int headers_at_park;
     int live_before;
-    int first;
     int value;
     longint unsigned asleep_cycle;
-    longint unsigned wake_cycle;
     logic [31:0] data;
     logic [31:0] status;
     bit error;
@@ -672,24 +694,7 @@
                 "SCAN reads 0x%02h asleep, the handshake busy and slot 0 valid expected", data[4:0]));
 
     // Wake: cold start on the live channel, the handshake still open
-    live_before = live_board.checked;
-    firmware.control(1, 0, 0);
-    wake_cycle = cycle;
-    while (live_board.checked < live_before + after_symbols && feed_running &&
-           cycle - wake_cycle < 40 * symbol_cycles())
-      @(posedge clk);
-    expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
-                "%0d live symbols after the wake, %0d expected",
-                live_board.checked - live_before,
-                after_symbols
-                ));
-    first = -1;
-    foreach (live_board.results[i])
-      if (first < 0 && live_board.results[i].first_cycle > wake_cycle) first = i;
-    if (first >= 0) begin
-      expect_that(live_board.results[first].gap, "first symbol after the wake without GAP");
-      check_first_after(first, after_symbols, 1.0, "after the wake");
-    end
+    wake_to_live(after_symbols, live_before);
     read_count(EVENT_RETUNE_TIMEOUT, value);
     apb.read_ok(REG_SCAN, data);
     figures.push_back($sformatf(
@@ -716,9 +721,7 @@
   task automatic test_scan_sleep_restore();
     int after_symbols = plusarg_int("AFTER_SYMBOLS", 4);
     int live_before;
-    int first;
     int value;
-    longint unsigned wake_cycle;
     logic [31:0] data;
     logic [31:0] status;
     bit error;
@@ -772,24 +775,7 @@
 
     // Wake: cold start on the live channel
     switch_board(live_board);
-    live_before = live_board.checked;
-    firmware.control(1, 0, 0);
-    wake_cycle = cycle;
-    while (live_board.checked < live_before + after_symbols && feed_running &&
-           cycle - wake_cycle < 40 * symbol_cycles())
-      @(posedge clk);
-    expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
-                "%0d live symbols after the wake, %0d expected",
-                live_board.checked - live_before,
-                after_symbols
-                ));
-    first = -1;
-    foreach (live_board.results[i])
-      if (first < 0 && live_board.results[i].first_cycle > wake_cycle) first = i;
-    if (first >= 0) begin
-      expect_that(live_board.results[first].gap, "first symbol after the wake without GAP");
-      check_first_after(first, after_symbols, 1.0, "after the wake");
-    end
+    wake_to_live(after_symbols, live_before);
     read_count(EVENT_WARM_FAIL, value);
     expect_that(value == 0, $sformatf("WARM_FAIL count %0d, the overtaken restore verified", value));
     apb.read_ok(REG_SCAN, data);
