@@ -704,9 +704,9 @@ machine and a run longer than two hours does not land, so the whole run has a bu
 CPU-minutes, counted from the CPU log of every make target (lint, elaboration, simulator
 builds, case generation, tests, proofs, mutants and the coverage report). The run prints its
 total against that budget and fails when the total passes 200 CPU-minutes. A new top-level
-case costs about 40 CPU-seconds for every million clocks it simulates on the 2K build with
+case costs about 30 CPU-seconds for every million clocks it simulates on the 2K build with
 line coverage, and a cold start takes about 27 symbol periods before its first output symbol,
-so even a short 2K case costs a minute or more.
+so even a short 2K case costs most of a minute.
 
 CI runs every unit test, the FFT and ``erd_trk`` testbenches, the generator self-tests, the
 proofs and the mutants. At the top level it runs one short case for each feature and error
