@@ -718,13 +718,38 @@ machine and a run longer than two hours does not land, so the whole run has a bu
 CPU-minutes, counted from the CPU log of every make target (lint, elaboration, simulator
 builds, case generation, tests, proofs, mutants and the coverage report). The run prints its
 total against that budget and fails when the total passes 200 CPU-minutes. A new top-level
-case costs about 40 CPU-seconds for every million clocks it simulates on the 2K build with
+case costs about 30 CPU-seconds for every million clocks it simulates on the 2K build with
 line coverage, and a cold start takes about 27 symbol periods before its first output symbol,
-so even a short 2K case costs a minute or more.
+so even a short 2K case costs most of a minute.
 
 CI runs every unit test, the FFT and ``erd_trk`` testbenches, the generator self-tests, the
 proofs and the mutants. At the top level it runs one short case for each feature and error
 case. A case is only generated when a CI test uses it.
+
+Where a CI test needs fewer symbols after its event than its case holds, it runs a shorter draw
+of the same case, made by ``gen_variant`` with a seed of its own. The accept tests keep the full
+cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 25 25
+
+   * - CI case
+     - Drawn from
+     - Length
+     - CI tests
+   * - ``traffic_2k_ci``
+     - ``traffic_2k_64qam``
+     - 48 symbols instead of 64
+     - ``top_stall_drop``
+   * - ``sleep_2k_ci``
+     - ``sleep_2k``
+     - 54 symbols instead of 66, which leaves six output symbols after the wake
+     - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
+   * - ``auto_guard_early_2k_ci``
+     - ``auto_guard_early_2k``
+     - 50 symbols at GI 1/8 instead of 60
+     - ``top_auto_guard_early_2k``
 
 .. list-table::
    :header-rows: 1
@@ -1032,9 +1057,11 @@ Together the first four give the bound. A sleep written at any clock, and held, 
 within 8 + 30 + 40 = 78 clocks. We prove the legs one by one because ``abc pdr`` had not
 closed a single 60-clock count after 4.7 CPU-minutes, when we stopped it. The
 Verilator run checks the whole count as ``a_sleep_completes``. The proof is unbounded
-(``abc pdr``). The limits come from the worst case of each leg. Taking the sleep waits for a
-pending data window to open, which can take a second period when a flush holds the start back.
-Settling waits for two boundaries, the drain and the power-down.
+(``abc pdr``). ABC's ``scorr`` runs first and merges the registers that are equal in every
+reachable state, which leaves PDR a smaller design (181 instead of 229 CPU-seconds). The
+limits come from the worst case of each leg. Taking the sleep waits for a pending data window
+to open, which can take a second period when a flush holds the start back. Settling waits for
+two boundaries, the drain and the power-down.
 
 The Verilator run ``sim_acq_sleep`` drives the same harness for 400,000 clocks with random
 answers, about one sample per two clocks and the unit assertions on. Every sleep write is
