@@ -58,12 +58,15 @@ pnr-pieces-check:
 
 # Own-logic pieces with their children put back, against the split unit
 PNR_EQUIV_UNITS ?= $(foreach unit,$(PNR_TABLE_UNITS),$(if $($(unit).remove),$(unit)))
+PNR_EQUIV_KEEP ?= erd_fft_own erd_trk_own erd_top_own
+PNR_EQUIV_TIMEOUT ?= 1800
 
 .PHONY: pnr-equiv
 
 pnr-equiv:
 	$(PYTHON) syn/pnr_equiv.py --yosys $(YOSYS) --table syn/pnr_pieces.mk --filelist $(TOP_F) \
-		--work $(PNR_WORK)/equiv $(PNR_EQUIV_UNITS)
+		--work $(PNR_WORK)/equiv --timeout $(PNR_EQUIV_TIMEOUT) $(foreach unit,$(PNR_EQUIV_KEEP),--keep $(unit)) \
+		$(PNR_EQUIV_UNITS)
 
 # The flow stops after its final report, because the fake macros have no GDS
 $(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pnr_sta.tcl \
@@ -158,7 +161,7 @@ gate-lockstep: $(GATE_LOCK_DIR)/stamp
 # in Verilator and the reset check from X in Icarus. Neither is in CI, because
 # the netlist alone takes one to two hours to synthesize.
 GATE_2K_WORK ?= $(PNR_WORK)/flow
-GATE_2K_NETLIST := $(GATE_2K_WORK)/results/asap7/erd_top_$(PNR_NMAX)/base/1_2_yosys.v
+GATE_2K_NETLIST ?= $(GATE_2K_WORK)/results/asap7/erd_top_$(PNR_NMAX)/base/1_2_yosys.v
 GATE_2K_SIM := $(BUILD)/top/sim_gate2k
 GATE_2K_TESTS := gate_reset_2k gate_cold_2k
 
@@ -168,18 +171,37 @@ $(GATE_2K_NETLIST): $(shell cat $(TOP_F))
 		DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GATE_2K_WORK) ERD_NMAX=$(PNR_NMAX) \
 		ERD_UNIT=erd_top synth
 
-# The flat netlist compiles to far more C++ than the RTL, so it stays at -O1
-$(GATE_2K_SIM)/stamp: VL_OPT_FAST = -O1
-$(GATE_2K_SIM)/stamp: VL_OPT_GLOBAL = -O1
+# Verilator was still in its front end after 31 CPU-minutes on the 576,728 cell
+# instances. With the combinational cells rewritten as assigns taken from the library
+# models, it wrote its C++ after about 21. Every rewritten cell type is first compared
+# with its library model in Icarus. Only the flip-flops and macros stay instances.
+GATE_2K_JOBS ?= 3
+GATE_2K_FLAT := $(GATE_2K_SIM)/erd_top_flat.v
+GATE_COMB_CELLS := $(filter-out %_SEQ_RVT_TT_220101.v %/empty.v,$(GATE_CELLS))
+
+# Even so the netlist gives about 340 MB of C++. At -O0 a 7 MB group compiled in
+# 16 CPU-seconds, against more than five CPU-minutes at -O1.
+$(GATE_2K_SIM)/stamp: VL_OPT_FAST = -O0
+$(GATE_2K_SIM)/stamp: VL_OPT_GLOBAL = -O0
+$(GATE_2K_SIM)/stamp: VL_BUILD_JOBS = $(GATE_2K_JOBS)
+$(GATE_2K_SIM)/stamp: VL_OUTPUT_GROUPS = 24
 
 # ERD_TB_GATE leaves out the probes of RTL signals, which the flat netlist lacks
-$(GATE_2K_SIM)/stamp: $(GATE_2K_NETLIST) $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(GATE_VL_CELLS) \
-    $(wildcard syn/models/*.sv)
+$(GATE_2K_SIM)/stamp: $(GATE_2K_NETLIST) dv/gate/gate_flatten.py $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) \
+    $(GATE_VL_CELLS) $(wildcard syn/models/*.sv)
 	@mkdir -p $(@D)
-	@if $(VERILATOR) $(VL_SIM_FLAGS) -Wno-SPECIFYIGN --timescale 1ps/1ps --top-module erd_tb_top \
-	    -GNMAX=$(PNR_NMAX) +define+ERD_TB_GATE rtl/common/erd_pkg.sv $(wildcard syn/models/*.sv) \
-	    $(GATE_VL_CELLS) $(GATE_2K_NETLIST) $(TOP_TB_SOURCES) -Mdir $(@D)/obj -o erd_tb > $(@D)/build.log 2>&1; \
-	then echo ok > $@; else echo failed > $@; fi
+	@if ! { $(PYTHON) dv/gate/gate_flatten.py $(GATE_2K_NETLIST) --cells $(GATE_COMB_CELLS) \
+	    --out $(GATE_2K_FLAT) --check $(@D)/flatten_check.sv && \
+	  $(IVERILOG) -g2012 -s gate_flatten_check -o $(@D)/flatten_check.vvp $(GATE_COMB_CELLS) \
+	    $(@D)/flatten_check.sv && \
+	  $(VVP) -n $(@D)/flatten_check.vvp; } > $(@D)/build.log 2>&1 || ! grep -q '^PASS' $(@D)/build.log; then \
+	  echo failed > $@; \
+	elif $(VERILATOR) $(VL_SIM_FLAGS) --verilate-jobs $(GATE_2K_JOBS) -Wno-SPECIFYIGN --timescale 1ps/1ps \
+	    --top-module erd_tb_top -GNMAX=$(PNR_NMAX) +define+ERD_TB_GATE rtl/common/erd_pkg.sv \
+	    $(wildcard syn/models/*.sv) $(GATE_VL_CELLS) $(GATE_2K_FLAT) $(TOP_TB_SOURCES) -Mdir $(@D)/obj \
+	    -o erd_tb >> $(@D)/build.log 2>&1; then \
+	  echo ok > $@; \
+	else echo failed > $@; fi
 
 $(BUILD)/results/gate_cold_2k.result: $(GATE_2K_SIM)/stamp $(BUILD)/gen/cold_2k_16qam/stamp $(TOP_RUN)
 	@$(TOP_RUN) $(BUILD) gate2k cold_2k_16qam gate_cold_2k '$(VL_RUN_FLAGS)' \

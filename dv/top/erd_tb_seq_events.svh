@@ -466,6 +466,7 @@
   longint unsigned int_fail_cycles[$];
   longint unsigned launch_cycles[$];
 
+`ifndef ERD_TB_GATE
   always @(posedge clk) begin
     if (tb_if.rst_n === 1'b1) begin
       if (dut.u_acq.at_boundary === 1'b1 && dut.u_acq.timing_valid === 1'b1) int_boundaries++;
@@ -476,6 +477,7 @@
       if (dut.u_acq.launch === 1'b1) launch_cycles.push_back(cycle);
     end
   end
+`endif
 
   // The retry rule: a failed search is searched again from the next boundary, so failures of
   // one acquisition come exactly three boundaries apart, and the fourth failure in a row

@@ -137,8 +137,9 @@ module erd_tb_top
     cycles(2);
     tb_note($sformatf("test %s, case %s, NMAX %0d", test_name, case_dir, NMAX));
 `ifdef ERD_TB_GATE
-    if (test_name inside {"commit_boundary", "sleep_race", "park_race", "restore_race", "commit_race"})
-      finish_test({"test ", test_name, " times its writes from RTL signals, which the gate build lacks"});
+    if (test_name inside {"commit_boundary", "sleep_race", "park_race", "restore_race", "commit_race",
+                          "int_fail"})
+      finish_test({"test ", test_name, " reads RTL signals, which the gate build lacks"});
 `endif
     case (test_name)
       "cold": test_cold();

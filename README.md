@@ -98,6 +98,13 @@ synthesized netlists in Icarus Verilog from an all-X start.
 `top_cold_2k` case in Verilator (`gate_cold_2k`) and the reset check from X in
 Icarus (`gate_reset_2k`). It synthesizes the netlist first when it is missing,
 which takes one to two hours, so neither CI nor `make accept` runs it.
+`GATE_2K_NETLIST` points it at a netlist that exists already, for example a
+copy in the build folder. Before Verilator reads the netlist,
+`dv/gate/gate_flatten.py` rewrites every combinational cell as an assign
+taken from the library model, and Icarus compares each rewritten cell type
+with that model over every input value. The Verilator build then took 42
+minutes on a shared machine, and the simulator runs about 100 clocks per
+second, so the 1.5 million clocks of the cold start take about four hours.
 `make gate-lockstep` compares the `erd_out` netlist with its RTL on every
 clock. The verification document describes these runs.
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with
@@ -340,9 +347,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 15. `make pnr` fails. The flow now takes every piece of the 2K-maximum
     build: `syn/pnr_pieces.py` writes the piece table (51 pieces in 45
     layouts, with module parameters), own-logic pieces are cut from their
-    units with Yosys `expose -evert`, and `make pnr-equiv` proves 10 of the
-    13 cut pieces equal to their units (`erd_fft_own` timed out at 900 s,
-    `erd_trk_own` and `erd_top_own` did not finish). Two pieces are routed,
+    units with Yosys `expose -evert`, and `make pnr-equiv` proves all 13 cut
+    pieces equal to their units (the three largest with their children
+    kept as instances). Two pieces are routed,
     `erd_rsmp_farrow` (18,083 cells, no DRC violation, no unrouted net,
     +1,153.1 ps setup slack at WC, +32.2 ps hold slack at BC) and
     `erd_acq_corr_own`. The other 37 new layouts reached floorplan with
