@@ -6,6 +6,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 DUMP = """yosys -import
 yosys read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --top {module} {params} {files}
@@ -33,6 +34,27 @@ equiv_struct
 hierarchy -top erd_equiv
 equiv_simple -seq 2
 equiv_induct
+equiv_status -assert
+"""
+
+
+# The same proof with the children left as instances. equiv_struct merges each
+# child pair whose inputs are equal, so the SAT calls only see the own logic
+# around them. The large units need this, because equiv_simple spent about a
+# second on every flattened group of erd_fft_own. A child pair that does not
+# merge keeps two free outputs, which cannot be proven equal, so a wrong pin
+# still fails. Note that a merged pair counts as one instance, so its state is
+# taken as equal on both sides, as equiv_induct already takes it.
+PROVE_KEEP = """read_verilog -sv {rebuilt}
+hierarchy -check
+proc
+memory -nomap
+opt_clean
+equiv_make erd_gold erd_rebuilt erd_equiv
+hierarchy -top erd_equiv
+equiv_struct
+equiv_simple -seq 2 -ignore-unknown-cells
+equiv_induct -ignore-unknown-cells
 equiv_status -assert
 """
 
@@ -127,6 +149,8 @@ def main():
     parser.add_argument("--yosys", default="yosys")
     parser.add_argument("--work", required=True)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per yosys run")
+    parser.add_argument("--keep", action="append", default=[], metavar="UNIT",
+                        help="prove this unit with its children left as instances")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -135,6 +159,7 @@ def main():
     files = " ".join(line.strip() for line in open(args.filelist) if line.strip())
     failed = []
     for unit in args.units:
+        start = time.monotonic()
         folder = os.path.join(args.work, unit)
         os.makedirs(folder, exist_ok=True)
         try:
@@ -156,14 +181,15 @@ def main():
             rebuilt = os.path.join(folder, "rebuilt.v")
             open(rebuilt, "w").write(rebuild(open(dump).read(), module, table[f"{unit}.remove"]))
             script = os.path.join(folder, "prove.ys")
-            open(script, "w").write(PROVE.format(rebuilt=rebuilt))
+            prove = PROVE_KEEP if unit in args.keep else PROVE
+            open(script, "w").write(prove.format(rebuilt=rebuilt))
             log = os.path.join(folder, "prove.log")
             result = run([args.yosys, "-q", "-l", log, "-s", script], args.timeout)
             if result:
                 raise Failure(f"not proven ({result}), see {log}")
-            print(f"{unit:20s} PASS")
+            print(f"{unit:20s} PASS {time.monotonic() - start:.0f} s")
         except Failure as error:
-            print(f"{unit:20s} FAIL {error}")
+            print(f"{unit:20s} FAIL {error} ({time.monotonic() - start:.0f} s)")
             failed.append(unit)
     return 1 if failed else 0
 
