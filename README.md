@@ -99,12 +99,13 @@ synthesized netlists in Icarus Verilog from an all-X start.
 Icarus (`gate_reset_2k`). It synthesizes the netlist first when it is missing,
 which takes one to two hours, so neither CI nor `make accept` runs it.
 `GATE_2K_NETLIST` points it at a netlist that exists already, for example a
-copy in the build folder. Before Verilator reads the netlist,
+copy in the build folder, which must be newer than the RTL files or make
+starts the synthesis again. Before Verilator reads the netlist,
 `dv/gate/gate_flatten.py` rewrites every combinational cell as an assign
 taken from the library model, and Icarus compares each rewritten cell type
 with that model over every input value. The Verilator build then took 42
 minutes on a shared machine, and the simulator runs about 100 clocks per
-second, so the 1.5 million clocks of the cold start take about four hours.
+CPU-second, so the 1.5 million clocks of the cold start take about four hours.
 `make gate-lockstep` compares the `erd_out` netlist with its RTL on every
 clock. The verification document describes these runs.
 Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with
