@@ -584,4 +584,6 @@ the seed takes well under 100 clocks.
      - A short CI variant of ``top_sco_start_2k_p200`` that stops after the
        first eight output symbols, or an assertion in ``erd_top`` that the
        SCO loop word equals the seed after it is loaded
-     - ``top_sco_start_2k_p200``, ``_m200`` (accept)
+     - Addressed by ``top_sco_start_static_2k_ci``, which runs in CI and
+       checks every output symbol of a cold start at −200 ppm with the seed
+       on. ``top_sco_start_2k_p200``, ``_m200`` (accept)

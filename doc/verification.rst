@@ -912,10 +912,18 @@ five times slower in the lockstep run. Verilator starts every flop at a random v
 cannot show X, and the reset check therefore runs in Icarus with the library models, where
 every flop and macro word starts at X.
 
-The 2K-maximum netlist of this design holds 576,728 standard cells, 52,111 of them flip-flops,
-and 118 macros (20 ``fakeram7_128x64``, 2 ``fakeram7_2048x39``, 62 ``fakeram7_256x32`` and 34
+The 2K-maximum netlist holds 576,728 standard cells, 52,111 of them flip-flops, and 118
+macros (20 ``fakeram7_128x64``, 2 ``fakeram7_2048x39``, 62 ``fakeram7_256x32`` and 34
 ``fakeregfile_128x64``). Its synthesis took 1 h 50 min on a shared machine, 72 CPU-minutes, most
-of it in ABC. The results below come from one run of each target on this design.
+of it in ABC. It was synthesized from the RTL before the last changes of this release (the
+drain at a dropout in the sleep wait, the smaller delay step mark and the output hold of an
+unseeded start), and was not synthesized again, so the runs below are on that earlier RTL.
+
+For the Verilator build ``dv/gate/gate_flatten.py`` replaces each of the 524,617 combinational
+cells (55 types) by an assign built from the library's own model of the cell, and leaves the
+flip-flops and macros as instances. An Icarus bench compares every rewritten cell type with its
+library model for every input value. The C++ is compiled at ``-O0`` with three jobs in 24
+groups, because at ``-O1`` a single group of 7 MB took more than five CPU-minutes.
 
 .. list-table::
    :header-rows: 1
@@ -935,9 +943,11 @@ of it in ABC. The results below come from one run of each target on this design.
        ``make gate-top``.
      - Icarus build and run 6 min, 184 CPU-seconds
    * - ``gate_cold_2k``
-     - Not run yet. Verilator was still converting the netlist and testbench after 34 min and
-       31 CPU-minutes (5.4 GB), before writing any C++, when this run was recorded.
-     - Build over 34 min
+     - Not finished. The netlist simulates at about 106 clocks per CPU-second, so the case
+       needs about 1.5 million clocks and four CPU-hours. The run was stopped after 64.6
+       CPU-minutes, at about 410,000 clocks, with the initial commit taken and no error, and
+       before the first symbol left the block, so it has no result.
+     - Build about 42 min (Verilator 30.5 min, C++ 12 min)
 
 Background scan and live reconfiguration
 ----------------------------------------
