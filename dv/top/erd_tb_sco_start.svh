@@ -26,7 +26,7 @@ task automatic test_sco_start();
   int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
   int first_symbols = plusarg_int("FIRST_SYMBOLS", 8);
   real margin = plusarg_real("MER_MARGIN", 1.0);
-  real worst_first = 100.0;
+  real worst_first;
   real mer;
   real genie_mer;
   int count;
@@ -79,22 +79,7 @@ task automatic test_sco_start();
               ));
 
   // Each of the first symbols on its own
-  for (int i = 0; i < first_symbols; i++) begin
-    expect_that(i < scoreboard.symbol_mer.size(), $sformatf(
-                "only %0d output symbols, %0d checked one by one",
-                scoreboard.symbol_mer.size(),
-                first_symbols
-                ));
-    if (i >= scoreboard.symbol_mer.size()) break;
-    if (scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i] < worst_first)
-      worst_first = scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i];
-    expect_that(scoreboard.symbol_mer[i] >= scoreboard.symbol_genie_mer[i] - margin, $sformatf(
-                "output symbol %0d: MER %.2f dB, genie %.2f dB",
-                i,
-                scoreboard.symbol_mer[i],
-                scoreboard.symbol_genie_mer[i]
-                ));
-  end
+  check_first_symbols(first_symbols, margin, worst_first);
 
   figures.push_back($sformatf(
                     "%0d symbols out, the first is sent symbol %0d, %.1f symbol periods after tracking started",

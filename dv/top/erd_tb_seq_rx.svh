@@ -1,5 +1,22 @@
   // Cold start, tracking and acquisition sequences, included in erd_tb_top
 
+  // Each of the first output symbols on its own, within the margin of the genie
+  task automatic check_first_symbols(int count, real margin, output real worst);
+    worst = 100.0;
+    expect_that(scoreboard.symbol_mer.size() >= count, $sformatf(
+                "only %0d output symbols, %0d checked one by one", scoreboard.symbol_mer.size(), count));
+    for (int i = 0; i < count && i < scoreboard.symbol_mer.size(); i++) begin
+      if (scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i] < worst)
+        worst = scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i];
+      expect_that(scoreboard.symbol_mer[i] >= scoreboard.symbol_genie_mer[i] - margin, $sformatf(
+                  "output symbol %0d: MER %.2f dB, genie %.2f dB",
+                  i,
+                  scoreboard.symbol_mer[i],
+                  scoreboard.symbol_genie_mer[i]
+                  ));
+    end
+  endtask
+
   // Cold start to equalized output
   task automatic test_cold();
     int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
@@ -87,13 +104,10 @@
                         scoreboard.csi_ratio_high
                         ));
     end
-    for (int i = 0; i < first_symbols && i < scoreboard.symbol_mer.size(); i++)
-      expect_that(scoreboard.symbol_mer[i] >= scoreboard.symbol_genie_mer[i] - margin, $sformatf(
-                  "output symbol %0d: MER %.2f dB, genie %.2f dB",
-                  i,
-                  scoreboard.symbol_mer[i],
-                  scoreboard.symbol_genie_mer[i]
-                  ));
+    if (first_symbols > 0) begin
+      real worst_first;
+      check_first_symbols(first_symbols, margin, worst_first);
+    end
 
     // Drops: flagged and counted exactly when the output stalled
     read_register(REG_COUNT + 12'(4 * 2), data);
@@ -333,7 +347,7 @@
     int  min_symbols = plusarg_int("MIN_SYMBOLS", 8);
     int  first_symbols = plusarg_int("FIRST_SYMBOLS", 0);
     real margin = plusarg_real("MER_MARGIN", 1.0);
-    real worst_first = 100.0;
+    real worst_first;
     longint unsigned track_cycle;
     real settle_1x;
     real mer;
@@ -365,21 +379,7 @@
     expect_that(scoreboard.unmatched == 0, $sformatf(
                 "%0d output symbols match no transmitted symbol", scoreboard.unmatched));
     expect_that(scoreboard.gap_flags >= 1, "first output symbol without GAP");
-    for (int i = 0; i < first_symbols && i < scoreboard.symbol_mer.size(); i++) begin
-      if (scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i] < worst_first)
-        worst_first = scoreboard.symbol_mer[i] - scoreboard.symbol_genie_mer[i];
-      expect_that(scoreboard.symbol_mer[i] >= scoreboard.symbol_genie_mer[i] - margin, $sformatf(
-                  "output symbol %0d: MER %.2f dB, genie %.2f dB",
-                  i,
-                  scoreboard.symbol_mer[i],
-                  scoreboard.symbol_genie_mer[i]
-                  ));
-    end
-    expect_that(scoreboard.symbol_mer.size() >= first_symbols, $sformatf(
-                "only %0d output symbols, %0d checked one by one",
-                scoreboard.symbol_mer.size(),
-                first_symbols
-                ));
+    check_first_symbols(first_symbols, margin, worst_first);
     if (scoreboard.results.size() > 0)
       figures.push_back({
                         $sformatf(
