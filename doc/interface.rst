@@ -1211,8 +1211,10 @@ Tuner handshake
 the acknowledge rises, the request falls, the acknowledge falls. The
 acknowledge is synchronized inside. The request rises only while the
 acknowledge reads low and falls only after it reads high. Each edge of the
-acknowledge should come within 2^18 clocks of the request's edge. A later
-edge raises ``RETUNE_TIMEOUT`` once. The request stays high and the branch
+acknowledge should come within 2^18 clocks of the request's edge. An edge
+that the synchronizer shows in the 2^18-th clock, counting the clock of the
+request's edge as the first, is still in time. A later edge raises
+``RETUNE_TIMEOUT`` once. The request stays high and the branch
 stays parked until the acknowledge comes, and the handshake then completes
 normally.
 

@@ -114,6 +114,7 @@ module erd_acq_scan
   logic [1:0] boundaries_r;
   logic [TIMEOUT_W-1:0] wait_r;
   logic waiting;
+  logic wait_end;
   logic timeout;
   logic park_go;
   logic restore_go;
@@ -127,7 +128,10 @@ module erd_acq_scan
   logic [1:0] valid_r;
 
   assign waiting = state_r inside {SCN_PARK_REQ, SCN_PARK_DROP, SCN_RESTORE_REQ, SCN_RESTORE_DROP};
-  assign timeout = waiting && wait_r == TIMEOUT_W'(TIMEOUT_CLKS - 1);
+  // An acknowledge that ends the wait in its last clock came in time, and
+  // no timeout is raised for it
+  assign wait_end = (state_r inside {SCN_PARK_REQ, SCN_RESTORE_REQ} && req_r) ? ack : !ack;
+  assign timeout = waiting && wait_r == TIMEOUT_W'(TIMEOUT_CLKS - 1) && !wait_end;
   assign park_go = state_r == SCN_IDLE && i_park && i_tracking;
   assign restore_go = state_r == SCN_IDLE && !park_go && i_restore && valid_r[i_slot];
   assign save = state_r == SCN_DRAIN && i_drain_done;
