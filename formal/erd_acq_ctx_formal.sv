@@ -12,7 +12,9 @@ module erd_acq_ctx_formal
     input  logic                        i_restore,
     input  logic                        i_slot,
     input  logic                        i_tracking,
+    input  logic                        i_parked,
     input  logic                        i_boundary,
+    input  logic                        i_dropout,
     input  logic                        i_drain_done,
     input  logic                        i_retune_ack,
     input  logic signed [  PHASE_W-1:0] i_freq_acq,
@@ -25,7 +27,11 @@ module erd_acq_ctx_formal
     output logic                        o_ev_retune_timeout
 );
 
+  logic park_start;
+  logic park_drained;
   logic restore_start;
+  logic tuner_wait;
+  logic busy;
 
   erd_acq_scan #(
       .NMAX        (NMAX),
@@ -37,10 +43,10 @@ module erd_acq_ctx_formal
       .i_restore          (i_restore),
       .i_slot             (i_slot),
       .i_tracking         (i_tracking),
-      .i_parked           (1'b1),
+      .i_parked           (i_parked),
       .i_boundary         (i_boundary),
       .o_watch            (),
-      .i_dropout          (1'b0),
+      .i_dropout          (i_dropout),
       .o_dropped          (),
       .o_drain            (),
       .i_drain_done       (i_drain_done),
@@ -56,13 +62,13 @@ module erd_acq_ctx_formal
       .i_pos              (i_pos),
       .i_clocks8          (i_clocks8),
       .i_index            (i_index),
-      .o_park_start       (),
-      .o_park_drained     (),
+      .o_park_start       (park_start),
+      .o_park_drained     (park_drained),
       .o_scan_cold        (),
       .o_restore_start    (restore_start),
       .o_restore_load     (o_restore_load),
       .o_timer_load       (o_timer_load),
-      .o_tuner_wait       (),
+      .o_tuner_wait       (tuner_wait),
       .o_load_freq_acq    (),
       .o_load_freq_trk    (),
       .o_load_ratio_adj   (),
@@ -75,7 +81,7 @@ module erd_acq_ctx_formal
       .o_load_index       (),
       .o_restored         (),
       .o_ready            (),
-      .o_busy             (),
+      .o_busy             (busy),
       .o_valid            (),
       .o_last_slot        (),
       .o_ev_retune_timeout(o_ev_retune_timeout)
@@ -84,12 +90,48 @@ module erd_acq_ctx_formal
   erd_acq_ctx_props u_props (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_parked       (i_parked),
+      .i_park_start   (park_start),
+      .i_park_drained (park_drained),
       .i_restore_start(restore_start),
+      .i_tuner_wait   (tuner_wait),
+      .i_busy         (busy),
       .i_retune_req   (o_retune_req),
       .i_retune_ack   (i_retune_ack),
       .i_restore_load (o_restore_load),
       .i_timer_load   (o_timer_load),
       .i_ev_timeout   (o_ev_retune_timeout)
   );
+
+`ifdef FORMAL
+  // The property module finds the end of a handshake from the ports alone.
+  // State 4 is SCN_PARK_DROP and state 6 SCN_RESTORE_DROP.
+  a_handshake_over_is_drop :
+  assert property (@(posedge i_clk) !u_props.after_run ||
+      u_props.handshake_over == (u_dut.state_r == 3'd4 || u_dut.state_r == 3'd6));
+
+  // One timeout per edge of the handshake, as the unit checks it in simulation
+  logic req_q;
+  logic [2:0] state_q;
+  logic raised_r;
+  logic moved;
+
+  assign moved = u_dut.req_r != req_q || u_dut.state_r != state_q;
+
+  always_ff @(posedge i_clk) begin
+    req_q   <= u_dut.req_r;
+    state_q <= u_dut.state_r;
+    if (!i_rst_n) begin
+      raised_r <= 1'b0;
+    end else if (o_ev_retune_timeout) begin
+      raised_r <= 1'b1;
+    end else if (moved) begin
+      raised_r <= 1'b0;
+    end
+  end
+
+  a_timeout_once :
+  assert property (@(posedge i_clk) !u_props.after_run || !o_ev_retune_timeout || !raised_r || moved);
+`endif
 
 endmodule

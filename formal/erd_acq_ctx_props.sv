@@ -1,12 +1,19 @@
 // Bounded restore and tuner handshake of the scan contexts, checked from the
 // ports of erd_acq_scan. The acknowledge is seen through the same two
-// synchronizer stages as in the block.
+// synchronizer stages as in the block. A restore whose acknowledge comes
+// after the branch stopped being parked (a sleep taken in the tuner wait)
+// loads nothing.
 module erd_acq_ctx_props #(
     parameter int unsigned RESTORE_CLKS = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_parked,
+    input logic i_park_start,
+    input logic i_park_drained,
     input logic i_restore_start,
+    input logic i_tuner_wait,
+    input logic i_busy,
     input logic i_retune_req,
     input logic i_retune_ack,
     input logic i_restore_load,
@@ -60,7 +67,8 @@ module erd_acq_ctx_props #(
       since_r     <= '0;
     end else begin
       if (restoring_r && i_retune_req && ack_seen) begin
-        acked_r <= 1'b1;
+        acked_r <= i_parked;
+        restoring_r <= i_parked;
       end
       if (acked_r && since_r != '1) begin
         since_r <= since_r + 1'b1;
@@ -76,16 +84,44 @@ module erd_acq_ctx_props #(
     end
   end
 
+  // Requests since the last park or restore, and the steps before the park
+  // drain ends. The handshake has ended once the branch is busy in neither.
+  logic [1:0] requests_r;
+  logic before_save_r;
+  logic handshake_over;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_park_start || i_restore_start) begin
+      requests_r <= '0;
+    end else if (i_retune_req && !req_r && requests_r != 2'd3) begin
+      requests_r <= requests_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_park_drained) begin
+      before_save_r <= 1'b0;
+    end else if (i_park_start) begin
+      before_save_r <= 1'b1;
+    end
+  end
+
+  assign handshake_over = i_busy && !i_tuner_wait && !before_save_r;
+
   // Rules
   logic late_restore;
   logic early_load;
   logic early_raise;
   logic early_drop;
+  logic second_request;
+  logic drop_without_request;
 
   assign late_restore = acked_r && since_r >= 4'(RESTORE_CLKS);
-  assign early_load   = i_restore_load && !(ack_seen && i_retune_req && restoring_r);
+  assign early_load   = i_restore_load && !(ack_seen && i_retune_req && restoring_r && i_parked);
   assign early_raise  = i_retune_req && !req_r && ack_r;
   assign early_drop   = !i_retune_req && req_r && !ack_r;
+  assign second_request = i_retune_req && !req_r && !(requests_r == '0 && i_tuner_wait);
+  assign drop_without_request = handshake_over && requests_r != 2'd1;
 
 `ifdef FORMAL
   a_bounded_restore :
@@ -99,15 +135,21 @@ module erd_acq_ctx_props #(
 
   a_drop_after_ack :
   assert property (@(posedge i_clk) !after_run || !early_drop);
+
+  a_one_request_per_command :
+  assert property (@(posedge i_clk) !after_run || !second_request);
+
+  a_request_before_drop :
+  assert property (@(posedge i_clk) !after_run || !drop_without_request);
 `else
   a_bounded_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      restoring_r && i_retune_req && ack_seen |-> ##[1:RESTORE_CLKS] i_timer_load)
+      restoring_r && i_retune_req && ack_seen && i_parked |-> ##[1:RESTORE_CLKS] i_timer_load)
   else $error("erd_acq_ctx_props: restore not done %0d clocks after the acknowledge", RESTORE_CLKS);
 
   a_load_after_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restore_load |-> ack_seen && i_retune_req && restoring_r)
+      i_restore_load |-> ack_seen && i_retune_req && restoring_r && i_parked)
   else $error("erd_acq_ctx_props: context loaded before the acknowledge");
 
   a_raise_after_ack_low :
@@ -119,6 +161,16 @@ module erd_acq_ctx_props #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
       !i_retune_req && req_r |-> ack_r)
   else $error("erd_acq_ctx_props: request dropped without an acknowledge or a timeout");
+
+  a_one_request_per_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
+      i_retune_req && !req_r |-> requests_r == '0 && i_tuner_wait)
+  else $error("erd_acq_ctx_props: second retune request for one park or restore");
+
+  a_request_before_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
+      handshake_over |-> requests_r == 2'd1)
+  else $error("erd_acq_ctx_props: handshake ended without exactly one request");
 `endif
 
 endmodule

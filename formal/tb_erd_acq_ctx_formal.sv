@@ -12,7 +12,9 @@ module tb_erd_acq_ctx_formal;
   logic restore;
   logic slot;
   logic tracking;
+  logic parked;
   logic boundary;
+  logic dropout;
   logic drain_done;
   logic retune_ack;
   logic retune_req;
@@ -31,7 +33,9 @@ module tb_erd_acq_ctx_formal;
       .i_restore          (restore),
       .i_slot             (slot),
       .i_tracking         (tracking),
+      .i_parked           (parked),
       .i_boundary         (boundary),
+      .i_dropout          (dropout),
       .i_drain_done       (drain_done),
       .i_retune_ack       (retune_ack),
       .i_freq_acq         (32'sd1000),
@@ -45,11 +49,15 @@ module tb_erd_acq_ctx_formal;
   );
 
   // The tuner follows the request after a random delay, sometimes past the
-  // timeout, and now and then never answers
+  // timeout, and now and then never answers. The branch stops being parked
+  // now and then, as a sleep in the tuner wait does, and the input stops
+  // during some park waits.
   int unsigned cycle;
   int unsigned delay;
   int unsigned loads;
   int unsigned timeouts;
+  int unsigned abandoned;
+  int unsigned dropped;
 
   always @(posedge clk) begin
     cycle      <= cycle + 1;
@@ -58,10 +66,14 @@ module tb_erd_acq_ctx_formal;
     restore    <= $urandom_range(0, 99) == 0;
     slot       <= 1'($urandom);
     tracking   <= $urandom_range(0, 3) != 0;
+    parked     <= $urandom_range(0, 7) != 0;
     boundary   <= $urandom_range(0, 15) == 0;
+    dropout    <= $urandom_range(0, 63) == 0;
     drain_done <= $urandom_range(0, 31) == 0;
     if (restore_load) loads <= loads + 1;
     if (ev_timeout) timeouts <= timeouts + 1;
+    if (rst_n && u_wrap.u_dut.abandon) abandoned <= abandoned + 1;
+    if (rst_n && u_wrap.u_dut.o_dropped) dropped <= dropped + 1;
     if (retune_ack != retune_req) begin
       if (delay == 0) begin
         retune_ack <= retune_req;
@@ -78,14 +90,17 @@ module tb_erd_acq_ctx_formal;
     delay = 0;
     loads = 0;
     timeouts = 0;
+    abandoned = 0;
+    dropped = 0;
     rst_n = 1'b0;
     retune_ack = 1'b0;
     wait (cycle == CYCLES);
-    $display("restores %0d timeouts %0d", loads, timeouts);
-    if (loads > 20 && timeouts > 20) begin
+    $display("restores %0d timeouts %0d abandoned restores %0d parks without input %0d", loads, timeouts, abandoned,
+             dropped);
+    if (loads > 20 && timeouts > 20 && abandoned > 5 && dropped > 5) begin
       $display("RESULT PASS");
     end else begin
-      $display("RESULT FAIL too few restores or timeouts");
+      $display("RESULT FAIL too few restores, timeouts, abandoned restores or parks without input");
     end
     $finish;
   end
