@@ -757,6 +757,19 @@ module erd_acq
     end
   end
 
+  // Boundaries since the B window of an integer search opened
+  logic [1:0] int_boundaries_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      int_boundaries_r <= 2'd3;
+    end else if (o_win_first && o_win_tag.kind == KIND_INT_B) begin
+      int_boundaries_r <= '0;
+    end else if (at_boundary && int_boundaries_r != 2'd3) begin
+      int_boundaries_r <= int_boundaries_r + 1'b1;
+    end
+  end
+
   a_one_window_per_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_win_first |-> !window_seen_r)
   else $error("erd_acq: two windows in one symbol period");
@@ -822,6 +835,11 @@ module erd_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       park_start |-> rate_valid && (state == ACQ_TRACK || state == ACQ_LOCKED))
   else $error("erd_acq: park started without tracking at a measured rate");
+
+  // A later answer would put the INT_FAIL retries four boundaries apart
+  a_int_answer_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_int_done && state == ACQ_INT |-> int_boundaries_r < 2'd2)
+  else $error("erd_acq: integer answer %0d boundaries after its B window opened", int_boundaries_r);
 
   a_verify_single_period :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cfo_start_verify |-> verifying)
