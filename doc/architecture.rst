@@ -732,6 +732,11 @@ Budgets
      - K plus latency each, pass 2 2·K with ``SP_SHIFT`` 1
    * - Integer search
      - 65 × continual pilots (8K: 11,505)
+   * - Integer answer after the last sample of the second window
+     - FFT, search and about 20 more. With the standard lists (45, 89 and
+       177 entries) 6,100, 12,032 and 25,957 (``top_int_fail_2k``, ``_4k``,
+       ``_8k``), with the longest (64, 128 and 256) 7,335, 14,567 and
+       31,092, at most 23 % of the shortest symbol
 
 A pipeline stage at 3.125 ns holds one 16 × 16 multiply (about 1.5 ns at
 the slow corner) or two 32-bit adds (about 1.1 ns each).

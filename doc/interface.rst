@@ -1073,10 +1073,12 @@ comes 28.9 symbol periods after ``DRIFT``.
 The integer search of a cold acquisition takes two windows planned at two
 consecutive boundaries. When its answer fails the reliability test,
 ``INT_FAIL`` is raised and two new windows are planned from the first
-boundary after the failure. In 2K the answer comes in the symbol period after
-the second window, so the failures of one acquisition come exactly three
-symbol periods apart. The fourth failure since the cold start begins cold
-acquisition again in the clock of its event, with blind detection first if
+boundary after the failure. In every mode and guard the answer comes in the
+symbol period after the second window, so the failures of one acquisition
+come exactly three boundaries apart. The answer takes less than a quarter of
+the shortest symbol period, even with the longest lists that ``CP_COUNT``
+allows. The fourth failure since the cold start begins cold acquisition
+again in the clock of its event, with blind detection first if
 ``AUTO`` is set. For example, with a carrier map that the
 transmitter does not use, ``INT_FAIL`` counts 4 in 23.3 symbol periods
 and the branch never tracks until firmware commits the right map.

@@ -700,6 +700,16 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        output with INT_EST exact and MER within 1 dB of the model.
      - Integer search failure
      - See results
+   * - ``top_int_fail_4k``, ``top_int_fail_8k`` (accept)
+     - The same failures in 4K and 8K GI 1/32, whose period is the shortest against the
+       transform and the search, with lists of the mode's length (89 and 177 entries) that the
+       transmitter does not use. INT_FAIL must count four times within 30 symbol periods,
+       three boundaries apart, with the fourth launching cold acquisition in its clock. The test
+       reports the clocks from the boundary before each failure. The recovery after the right
+       map is left to the 2K case (``+INT_RECOVER=0``).
+     - Retry spacing in 4K and 8K
+     - Pass. Four failures in 23.3 periods, 3 boundaries apart, each 11,776 clocks (4K) and
+       25,445 clocks (8K) after the boundary before it, against periods of 67,584 and 135,168
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -779,7 +789,8 @@ cases.
      - ``top_auto_guard_early_2k``
    * - Drift past the guard, channel delay steps above and below the hold limit, a failed
        integer search
-     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k``, ``top_int_fail_2k``
+     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k``, ``top_int_fail_2k``,
+       ``top_int_fail_4k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
@@ -1239,7 +1250,7 @@ Corner cases
      - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k`` (below the hold
        limit)
    * - An integer search that fails its reliability test
-     - ``top_int_fail_2k``
+     - ``top_int_fail_2k``, ``top_int_fail_4k``, ``top_int_fail_8k``
 
 The interface specification does not say whether the Ng/2 limit of DRIFT applies to the
 movement of the channel or to the smoothed delay after the slips, which is what DELAY_EST shows.

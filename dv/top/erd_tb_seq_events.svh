@@ -464,15 +464,21 @@
   int int_boundaries;
   int int_fail_boundaries[$];
   longint unsigned int_fail_cycles[$];
+  longint unsigned int_fail_offsets[$];
+  longint unsigned int_boundary_cycle;
   longint unsigned launch_cycles[$];
 
 `ifndef ERD_TB_GATE
   always @(posedge clk) begin
     if (tb_if.rst_n === 1'b1) begin
-      if (dut.u_acq.at_boundary === 1'b1 && dut.u_acq.timing_valid === 1'b1) int_boundaries++;
+      if (dut.u_acq.at_boundary === 1'b1 && dut.u_acq.timing_valid === 1'b1) begin
+        int_boundaries++;
+        int_boundary_cycle = cycle;
+      end
       if (dut.u_acq.o_events.int_fail === 1'b1) begin
         int_fail_boundaries.push_back(int_boundaries);
         int_fail_cycles.push_back(cycle);
+        int_fail_offsets.push_back(cycle - int_boundary_cycle);
       end
       if (dut.u_acq.launch === 1'b1) launch_cycles.push_back(cycle);
     end
@@ -510,6 +516,16 @@
                       launch_after,
                       fails
                       ));
+    begin
+      string offsets = "";
+      for (int i = 0; i < fails; i++)
+        offsets = {offsets, $sformatf(" %0d", int_fail_offsets[i])};
+      figures.push_back($sformatf(
+                        "INT_FAIL clocks after the boundary before it:%s, symbol period %0d clocks",
+                        offsets,
+                        symbol_cycles()
+                        ));
+    end
     expect_that(launches_between == 0, $sformatf(
                 "%0d cold launches between the first and INT_FAIL %0d", launches_between, fails));
     if (fails == 4)
@@ -522,9 +538,13 @@
   task automatic test_int_fail();
     int fails_wanted = plusarg_int("INT_FAILS", 2);
     int fail_periods = plusarg_int("FAIL_PERIODS", 40);
+    bit recover = plusarg_int("INT_RECOVER", 1) != 0;
     int min_symbols = plusarg_int("MIN_SYMBOLS", 6);
     real margin = plusarg_real("MER_MARGIN", 1.0);
     int count = int'(stimulus.param["carriers"]);
+    int mode = int'(stimulus.param["mode"]);
+    int base = mode == 0 ? 0 : mode == 1 ? 64 : 192;
+    int entries = mode == 0 ? 45 : mode == 1 ? 89 : 177;
     int fails = 0;
     int locks;
     longint unsigned fail_cycles[$];
@@ -535,10 +555,10 @@
     logic [31:0] sticky;
     logic [31:0] data;
 
-    // Evenly spaced list clear of both band edges, which every map of the case holds
+    // Evenly spaced list of the mode's length, clear of both band edges
     firmware.configure(stimulus);
-    for (int i = 0; i < 45; i++)
-      apb.write_ok(REG_MAP + 12'(4 * i), 32'(19 + (i * (count - 39)) / 44));
+    for (int i = 0; i < entries; i++)
+      apb.write_ok(REG_MAP + 12'(4 * (base + i)), 32'(19 + (i * (count - 39)) / (entries - 1)));
     firmware.commit();
     firmware.enable();
     start_stream();
@@ -588,6 +608,11 @@
                 "%0d symbols out after a failed integer search", scoreboard.checked));
 
     // The right map, and acquisition to output
+    if (!recover) begin
+      driver.stop();
+      figures.push_back("recovery after the map commit not run (+INT_RECOVER=0)");
+      return;
+    end
     firmware.load_map(stimulus);
     firmware.commit();
     wait_symbols(min_symbols, longint'(fail_periods) * symbol_cycles());

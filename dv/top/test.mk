@@ -315,6 +315,11 @@ $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_
 # and leaves the fits 0.3 samples, so only the channel delay can see it
 $(eval $(call accept_test,top_delay_step_alias_2k,2k,delay_step_alias_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=7500))
 $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +MAX_KCYCLES=3000))
+# The retry spacing in the longer symbols, GI 1/32 for the shortest period against the
+# transform and search, without the recovery that the 2K case covers
+INT_FAIL_BIG_RUN := +TEST=int_fail +INT_FAILS=4 +FAIL_PERIODS=30 +INT_RECOVER=0
+$(eval $(call top_test,top_int_fail_4k,full,int_fail_4k,$(INT_FAIL_BIG_RUN) +MAX_KCYCLES=2400))
+$(eval $(call accept_test,top_int_fail_8k,full,int_fail_8k,$(INT_FAIL_BIG_RUN) +MAX_KCYCLES=4500))
 
 # Output group forced off by a sink that stops during the drain, then a wake with the sink
 # taking again
