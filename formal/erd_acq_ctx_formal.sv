@@ -42,6 +42,7 @@ module erd_acq_ctx_formal
       .o_watch            (),
       .i_dropout          (1'b0),
       .o_dropped          (),
+      .i_fft_idle         (1'b1),
       .o_drain            (),
       .i_drain_done       (i_drain_done),
       .o_retune_req       (o_retune_req),

@@ -414,10 +414,9 @@ module erd_acq
   logic [OUT_WAIT_W-1:0] out_wait_r;
   logic park_drain_done;
 
-  // After a dropout in the park wait the held symbols are flushed instead of
-  // drained, and the timer coasts. The slot is saved only once the coast has
-  // paid the ticks owed since the last sample, because the slot timer starts
-  // from the position saved with it.
+  // After a dropout in the park wait the timer coasts. The slot is saved only
+  // once the coast has paid the ticks owed since the last sample, because the
+  // slot timer starts from the position saved with it.
   assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done))
       && (i_out_empty || out_wait_r == OUT_WAIT_W'(OUT_WAIT_CLKS))
       && (!park_coast_r || coasting && !behind);
@@ -432,7 +431,7 @@ module erd_acq
       if (scan_drain) begin
         park_draining_r <= 1'b1;
       end
-      if (park_draining_r && i_drain_done || scan_dropout) begin
+      if (park_draining_r && i_drain_done) begin
         park_passes_done_r <= 1'b1;
       end
       if (scan_dropout) begin
@@ -458,6 +457,7 @@ module erd_acq
       .o_watch            (scan_watch),
       .i_dropout          (dropout),
       .o_dropped          (scan_dropout),
+      .i_fft_idle         (i_fft_idle),
       .o_drain            (scan_drain),
       .i_drain_done       (park_drain_done),
       .o_retune_req       (o_retune_req),
@@ -523,8 +523,8 @@ module erd_acq
   assign drain_flush = o_drain && data_windows_r != 3'(PILOT_PHASES);
   assign o_flush = seq_flush || drain_flush;
 
-  // The dropout verdict of a warm sleep wait drops only the window being
-  // captured, in the window unit and at the FFT input. We register it to
+  // The dropout verdict of a warm sleep or park wait drops only the window
+  // being captured, in the window unit and at the FFT input. We register it to
   // keep the idle count compare off the capture paths. A sample that comes
   // back in that clock is dropped by the abort as well.
   logic capture_abort_r;
@@ -533,7 +533,7 @@ module erd_acq
     if (!i_rst_n) begin
       capture_abort_r <= 1'b0;
     end else begin
-      capture_abort_r <= sleep_dropout;
+      capture_abort_r <= sleep_dropout || scan_dropout;
     end
   end
 

@@ -138,11 +138,9 @@ module erd_acq_break
         pulse.est_clear = 1'b1;
       end
 
-      // Input lost before the last window left pass 1
+      // Input lost before the last window left pass 1. As in the sleep wait,
+      // the held symbols stay for the drain and only the timer coasts.
       if (i_scan_dropout) begin
-        ctl.track_en = 1'b0;
-        pulse.flush = 1'b1;
-        pulse.est_clear = 1'b1;
         pulse.coast_start = !i_coasting;
       end
       go_cold = !i_enable || i_scan_cold;

@@ -5,7 +5,7 @@
 // channel's boundaries and symbol index have got to. A restore asks the
 // tuner back and loads the slot two clocks after the acknowledge. When the
 // input stops while a park waits for its boundaries, the dropout verdict ends
-// the wait and the park goes on without a drain.
+// the wait, and we drain once the FFT has no window left, as a sleep does.
 module erd_acq_scan
   import erd_pkg::*;
 #(
@@ -28,6 +28,7 @@ module erd_acq_scan
     output logic                        o_watch,
     input  logic                        i_dropout,
     output logic                        o_dropped,
+    input  logic                        i_fft_idle,
     // Drain
     output logic                        o_drain,
     input  logic                        i_drain_done,
@@ -78,6 +79,7 @@ module erd_acq_scan
   typedef enum logic [2:0] {
     SCN_IDLE,
     SCN_WAIT,
+    SCN_SETTLE,
     SCN_DRAIN,
     SCN_PARK_REQ,
     SCN_PARK_DROP,
@@ -180,13 +182,19 @@ module erd_acq_scan
         SCN_WAIT: begin
           // The window in flight finishes pass 1 within two boundaries
           if (o_dropped) begin
-            state_r <= SCN_DRAIN;
+            state_r <= SCN_SETTLE;
           end else if (i_boundary) begin
             boundaries_r <= boundaries_r + 1'b1;
             if (boundaries_r == 2'd1) begin
               state_r <= SCN_DRAIN;
               drain_r <= 1'b1;
             end
+          end
+        end
+        SCN_SETTLE: begin
+          if (i_fft_idle) begin
+            state_r <= SCN_DRAIN;
+            drain_r <= 1'b1;
           end
         end
         SCN_DRAIN: begin
@@ -398,9 +406,9 @@ module erd_acq_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restore_load |=> o_timer_load)
   else $error("erd_acq_scan: symbol timer not loaded in the clock after the context");
 
-  a_dropout_skips_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> state_r == SCN_DRAIN && !drain_r)
-  else $error("erd_acq_scan: park drain started after the input stopped");
+  a_dropout_settles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> state_r == SCN_SETTLE && !drain_r)
+  else $error("erd_acq_scan: dropout in the park wait did not wait for the FFT");
 
   a_abandon_keeps_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> valid_r[slot_r] && !restored_r)
