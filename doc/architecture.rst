@@ -775,5 +775,9 @@ These rules came out of the second review of the plan.
   power-down waits until the drain ends. Without that, an 8K sink at one
   beat per 8 clocks loses all three drained symbols, because they arrive
   about 7,000 clocks apart.
+  A sleep or a park whose input stops before the second boundary of its
+  wait drains as well. The dropout verdict abandons only the window being
+  captured, and the drain starts once the FFT holds no window, because a
+  drain needs only the pilots already held.
 * Gear-1 intercept. The least-squares intercept is wrapped into ±π before it
   is divided by four.

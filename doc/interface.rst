@@ -940,16 +940,24 @@ the retune request has to keep its sink taking during a park.
 
 Like a warm sleep, a park needs two symbol boundaries after the write before
 its drain can start, and the boundaries come from input samples. When the
-input stops as the park is written, or before the second boundary, the park
-does not drain. Once no input sample has come for the dropout time of the
-``DROPOUT`` event, counted from the last sample, the window being captured
-is abandoned and the held symbols are flushed instead of drained.
-``DROPOUT`` is not raised. The symbol timer coasts from the last sample at the
-measured rate, and the slot is saved once the coast has caught up, so the
-slot's timer still predicts the parked channel's boundaries and symbol index.
-The park then goes on as after a drain, with the retune request once the
-output buffer is empty. In ``top_scan_park_stop_2k`` the request rises
-1,089 clocks after a park written as the input stops.
+input stops as the park is written, or before the second boundary, we give up
+the wait once no input sample has come for the dropout time of the
+``DROPOUT`` event, counted from the last sample. This works as in the sleep
+wait (see `Sleep and wake`_). Only the window still being captured is
+abandoned, in the window unit and at the FFT input, and once the FFT holds no
+window the held symbols are drained. ``DROPOUT`` is not raised. The symbol
+timer coasts from the last sample at the measured rate, and the slot is saved
+once the drained symbols have left the output buffer and the coast has caught
+up, so the slot's timer still predicts the parked channel's boundaries and
+symbol index. The park then goes on as after any drain, with the retune
+request. Every symbol whose window was captured whole before the input
+stopped therefore leaves the block before the request. The request comes at
+most the dropout time, one FFT and three drain passes with their read-out
+after the last sample, which is 14,412 clocks in 2K and 56,361 in 8K with a
+sink that takes a beat in every clock. For example, in
+``top_scan_park_stop_2k`` the park is written halfway through the window of
+sent symbol 32 as the input stops. That window is abandoned, symbols 29 to
+31 are drained, and the request rises 10,802 clocks after the write.
 
 While a park or a restore waits for its drain or for the tuner,
 ``STATUS.ACQ_STATE`` reads 11 (scan). Once the tuner has acknowledged a

@@ -583,12 +583,20 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        RETUNE_TIMEOUT, the interrupt and error status, and the branch stays parked.
      - Scan refusals, tuner handshake
      - See results
-   * - ``top_scan_park_stop_2k``
-     - As ``top_scan_2k``, with the front end silent from the park write until the tuner has
-       moved. The retune request must rise within half a symbol period of the write without
-       a ``DROPOUT``, and the restore must find the live channel where the slot timer
-       predicts it (no WARM_FAIL, an index that counts the gap, the first four symbols within
-       1 dB of the genie).
+   * - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``acc_scan_park_stop_8k``
+       (accept)
+     - As ``top_scan_2k``, with the front end silent until the tuner has moved, from the park
+       write (``STOP_AT_PARK``) or from halfway through the next window, after the first
+       boundary of the park's wait (``STOP_LATE``). The park itself is written halfway
+       through a window, and the testbench counts the boundaries between the write and the
+       stop (0 and 1). At least three symbols must drain before the retune request, which must
+       rise within ``REQUEST_LIMIT`` clocks of the stop (15,000 in 2K, 58,000 in 8K) without
+       a ``DROPOUT``. Every symbol whose window lay whole before the first missing input line
+       must have left the block by then, no later one may, none may carry DROP, and the
+       drained ones must each be within 1 dB of the genie. The restore must find the live
+       channel where the slot timer predicts it (no WARM_FAIL, an index that counts the gap,
+       the first four symbols within 1 dB of the genie). The 8K case runs at GI 1/32 and
+       restores as soon as the park's handshake has ended (``SCAN_SYMBOLS`` = 0).
      - Park as the input stops
      - See results
    * - ``top_scan_sleep_2k``
@@ -771,8 +779,9 @@ cases.
      - ``top_sleep_ret_2k``, ``top_drain_stall_2k``, ``top_power_handshake``
    * - Background scan with restore, refused scan writes, retune timeout
      - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
-   * - Park written as the input stops, sleep behind a park whose tuner never answers
-     - ``top_scan_park_stop_2k``, ``top_scan_sleep_2k``
+   * - Park whose input stops at the write or between the boundaries of its wait, sleep
+       behind a park whose tuner never answers
+     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``top_scan_sleep_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode, with ``MODE_CHANGE``

@@ -17,6 +17,7 @@
   int unsigned live_line;
   int unsigned scan_line;
   int unsigned resume_line;
+  int pause_line = -1;
   int park_ack_cycles;
   int restore_ack_cycles;
   int ack_fall_cycles;
@@ -108,7 +109,10 @@
         feed_paused = 0;
         if (!away) resume_line = live_line + 1;
       end
-      if (feed_paused) send = 0;
+      if (feed_paused) begin
+        send = 0;
+        if (!away && pause_line < 0) pause_line = int'(live_line);
+      end
       if (away) begin
         if (scan_line >= scan_case.samples.size()) break;
         sample = send ? scan_case.samples[scan_line][2*IN_W-1:0] : '0;
@@ -279,16 +283,40 @@
         ));
   endtask
 
+  // Wait until the live input is halfway through the receiver window of a symbol after
+  // `after`, and return that symbol's position in the stimulus
+  task automatic wait_window_middle(int after, output int position);
+    int fft_size = int'(stimulus.param["fft_size"]);
+    int guard_length = int'(stimulus.param["guard_length"]);
+    int advance = guard_length / 8 > 8 ? guard_length / 8 : 8;
+    real time_1x;
+    do begin
+      @(posedge clk);
+      time_1x  = real'(stimulus.timeline(live_line)) / 2.0;
+      position = stimulus.symbol_at(time_1x);
+    end while (feed_running && (position <= after ||
+               time_1x < stimulus.symbols[position].useful - advance + fft_size / 2 ||
+               time_1x > stimulus.symbols[position].useful - advance + 5 * fft_size / 8));
+  endtask
+
   // Park the live channel, acquire the scanned one, restore. With a late acknowledge the
   // tuner stays on the scanned channel for several symbol periods after the restore. With
-  // STOP_AT_PARK the front end stops in the clock of the park write and stays silent until the
-  // tuner has moved, so the park must end on the dropout time and the slot timer must carry
-  // the live channel through the silence.
+  // STOP_AT_PARK the front end stops in the clock of the park write, and with STOP_LATE
+  // between the two boundaries of the park's wait, each time halfway through a window. The
+  // input stays silent until the tuner has moved, so the park must end its wait on the dropout
+  // time, drain the held symbols, and the slot timer must carry the live channel through the
+  // silence. SCAN_SYMBOLS=0 restores as soon as the park's handshake has ended.
   task automatic test_scan();
     int scan_symbols = plusarg_int("SCAN_SYMBOLS", 10);
     int after_symbols = plusarg_int("AFTER_SYMBOLS", 6);
     bit late = plusarg_int("LATE_ACK", 0);
-    bit stop = plusarg_int("STOP_AT_PARK", 0);
+    bit stop_late = plusarg_int("STOP_LATE", 0);
+    bit stop = plusarg_int("STOP_AT_PARK", 0) || stop_late;
+    int request_limit = plusarg_int("REQUEST_LIMIT", 0);
+    int position;
+    int last_whole = -1;
+    int boundaries_in_wait = 0;
+    longint unsigned stop_cycle;
     int dropouts_before;
     real margin = plusarg_real("MER_MARGIN", 1.0);
     int offset_before;
@@ -316,11 +344,25 @@
     read_count(8, slips_before_scan);
     read_count(3, dropouts_before);
     offset_before = model.index_offset;
+    if (stop) wait_window_middle(-1, position);
     headers_at_park = monitor.headers;
     park_cycle = cycle;
-    feed_paused = stop;
+    stop_cycle = cycle;
+    feed_paused = stop && !stop_late;
     scan_write(SCAN_PARK, error);
     expect_that(!error, "PARK in tracking refused");
+    if (stop_late) begin
+      wait_window_middle(position, position);
+      stop_cycle  = cycle;
+      feed_paused = 1;
+    end
+`ifndef ERD_TB_GATE
+    foreach (race_boundary_cycles[b])
+    if (race_boundary_cycles[b] > park_cycle && race_boundary_cycles[b] <= stop_cycle)
+      boundaries_in_wait++;
+`else
+    expect_that(!stop, "the park stop cases count boundaries on RTL signals");
+`endif
     wait_request(1, 8 * symbol_cycles(), "the park");
     if (retune_requests < 1) return;
     drained = headers_at_request - headers_at_park;
@@ -329,6 +371,7 @@
                       drained,
                       request_cycle - park_cycle
                       ));
+    expect_that(drained >= 3, $sformatf("%0d symbols drained before the retune request", drained));
     if (stop) begin
       int dropouts;
       read_count(3, dropouts);
@@ -336,17 +379,54 @@
                   "DROPOUT counted %0d times for the park as the input stopped",
                   dropouts - dropouts_before
                   ));
-      expect_that(request_cycle - park_cycle < longint'(symbol_cycles() / 2), $sformatf(
-                  "retune request %0d cycles after the park as the input stopped",
-                  request_cycle - park_cycle
+      expect_that(boundaries_in_wait == int'(stop_late), $sformatf(
+                  "%0d boundaries between the park and the stop, %0d wanted",
+                  boundaries_in_wait,
+                  int'(stop_late)
                   ));
-    end else begin
-      expect_that(drained >= 3, $sformatf("%0d symbols drained before the retune request", drained));
+      expect_that(request_limit > 0 && request_cycle - stop_cycle <= longint'(request_limit),
+                  $sformatf(
+                  "retune request %0d cycles after the input stopped, limit %0d",
+                  request_cycle - stop_cycle,
+                  request_limit
+                  ));
+      figures.push_back($sformatf(
+                        "input stopped %0d cycles after the park, %0d boundaries between, retune request %0d cycles after the stop",
+                        stop_cycle - park_cycle,
+                        boundaries_in_wait,
+                        request_cycle - stop_cycle
+                        ));
+      expect_that(pause_line >= 0, "no input line held back after the stop");
+      if (pause_line >= 0) last_whole = last_whole_window(pause_line);
+      expect_that(last_whole >= 0, "the stop lies too close to a window end to tell the last whole window");
     end
     firmware.read_status(status);
     expect_that(status[11:8] == ACQ_SCAN, $sformatf("ACQ_STATE %0d while parked", status[11:8]));
+    if (stop) check_first_after(first_result_after(park_cycle), drained, margin, "drained after the stop");
     switch_board(scan_board);
     live_before = live_board.checked;
+
+    // Every window captured whole before the stop has left the block, and the window that
+    // the stop cut has not
+    if (stop && last_whole >= 0) begin
+      int first_sent = live_board.results.size() > 0 ? live_board.results[0].tx_index : 0;
+      for (int sent = first_sent; sent <= last_whole; sent++)
+        expect_that(live_board.result_of(sent) >= 0, $sformatf(
+                    "sent symbol %0d, captured whole before the stop, never left the block", sent));
+      foreach (live_board.results[i])
+        expect_that(live_board.results[i].tx_index <= last_whole, $sformatf(
+                    "sent symbol %0d left the block, but the stop cut its window",
+                    live_board.results[i].tx_index
+                    ));
+      expect_that(live_board.drop_flags == 0, $sformatf(
+                  "%0d live symbols flagged DROP", live_board.drop_flags));
+      figures.push_back($sformatf(
+                        "last whole window before the stop: sent symbol %0d, last live output before the request: sent symbol %0d",
+                        last_whole,
+                        live_board.results.size() > 0 ?
+                            live_board.results[live_board.results.size()-1].tx_index : -1
+                        ));
+    end
 
     // Scanned channel, cold
     while (retune_acks < 1) @(posedge clk);
@@ -360,24 +440,32 @@
         scan_board.checked >= scan_symbols, $sformatf(
         "%0d symbols of the scanned channel out, %0d expected", scan_board.checked, scan_symbols));
     expect_that(live_board.checked == live_before, "a live symbol was output during the scan");
-    check_offsets(scan_case, "scanned", 1);
-    read_count(0, value);
-    expect_that(value > locks_before, $sformatf(
-                "LOCK_ACQUIRED count %0d after the scanned channel, %0d before the park",
-                value,
-                locks_before
-                ));
-    expect_that(scan_board.results.size() > 0 && scan_board.results[0].gap,
-                "first symbol of the scanned channel without GAP");
+    if (scan_symbols > 0) begin
+      check_offsets(scan_case, "scanned", 1);
+      read_count(0, value);
+      expect_that(value > locks_before, $sformatf(
+                  "LOCK_ACQUIRED count %0d after the scanned channel, %0d before the park",
+                  value,
+                  locks_before
+                  ));
+      expect_that(scan_board.results.size() > 0 && scan_board.results[0].gap,
+                  "first symbol of the scanned channel without GAP");
 
-    // The scanned channel starts cold at 12 ppm, and the MER target at a sampling-clock
-    // offset holds only once the loop has settled, so its MER is reported and not checked
-    figures.push_back($sformatf(
-                      "scanned channel: %0d symbols, MER %.2f dB, genie %.2f dB",
-                      scan_board.checked,
-                      scan_board.mer_db(),
-                      scan_board.genie_mer_db()
-                      ));
+      // The scanned channel starts cold at 12 ppm, and the MER target at a sampling-clock
+      // offset holds only once the loop has settled, so its MER is reported and not checked
+      figures.push_back($sformatf(
+                        "scanned channel: %0d symbols, MER %.2f dB, genie %.2f dB",
+                        scan_board.checked,
+                        scan_board.mer_db(),
+                        scan_board.genie_mer_db()
+                        ));
+    end else begin
+      do begin
+        cycles(256);
+        apb.read_ok(REG_SCAN, data);
+      end while (data[0] && cycle - ack_cycle < 4 * symbol_cycles());
+      expect_that(!data[0], $sformatf("SCAN reads 0x%02h, the park handshake still busy", data[4:0]));
+    end
 
     // Restore: nothing more of the scanned channel, the live one found at its predicted place
     restore_cycle = cycle;
