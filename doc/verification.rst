@@ -546,6 +546,20 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        again.
      - Background scan
      - See results
+   * - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
+     - A cold restart (``CTRL.ENABLE`` cleared while tracking, then set) and a cold sleep
+       (``CTRL.SLEEP`` in cold acquisition, states 3 to 6), each placed so that the
+       synchronizer sees the write in the clock of a window sample. The testbench first
+       measures the clocks from a ``CTRL`` write to the synchronizer with an enable toggle
+       before any input, then times the write from the spacing of the last two samples of the
+       window being captured. A try counts only if the window unit's output gate held a sample
+       back, and up to four tries are made. No window sample may leave without timing (counted
+       in the testbench and by ``a_window_with_timing``), the sleep must be cold, and after the
+       enable or the wake the branch must track again and output four symbols, each within 1 dB
+       of the genie. A restart commit cannot land there, because it is taken at a boundary or
+       without timing, and a window ends Ng/8 samples (at least 8) before the next boundary.
+     - Cold restart and cold sleep on a window sample
+     - See results
    * - ``top_power_handshake``
      - Power-up with acknowledges up to 2 us late, handshake rules.
      - Power handshake
@@ -796,6 +810,8 @@ cases.
    * - Restart commit and park in the boundary clock, restore one clock before a window start
      - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``,
        ``top_restore_race_start_2k``
+   * - Cold restart and cold sleep in the clock of a window sample
+     - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``

@@ -301,3 +301,191 @@
                   landed_start
                   ));
   endtask
+
+  // Window samples as the window unit takes them, samples held back at its output because
+  // the run flag fell in the clock after, window samples that left without timing, and the
+  // clocks in which the synchronizer first sees CTRL.ENABLE cleared or CTRL.SLEEP set
+  longint unsigned race_sample_last;
+  longint unsigned race_sample_before;
+  longint unsigned race_stop_cycles[$];
+  int race_held;
+  int race_untimed;
+  bit race_enable_r;
+  bit race_sleep_r;
+  bit race_win_active;
+  int race_win_left;
+  int race_acq_state;
+  bit race_sleep_warm;
+
+  always @(posedge clk) begin
+    if (tb_if.rst_n !== 1'b1) begin
+      race_enable_r = 0;
+      race_sleep_r  = 0;
+    end else begin
+`ifndef ERD_TB_GATE
+      if (dut.u_acq.u_win.i_valid === 1'b1 &&
+          (dut.u_acq.u_win.start === 1'b1 || dut.u_acq.u_win.active_r === 1'b1)) begin
+        race_sample_before = race_sample_last;
+        race_sample_last   = cycle;
+      end
+      if (dut.u_acq.u_win.valid_r === 1'b1 && dut.u_acq.u_win.i_run !== 1'b1) race_held++;
+      if (dut.u_acq.o_win_valid === 1'b1 && dut.u_acq.o_timing_valid !== 1'b1) race_untimed++;
+      if ((race_enable_r && dut.u_acq.i_enable !== 1'b1) ||
+          (!race_sleep_r && dut.u_acq.i_sleep === 1'b1))
+        race_stop_cycles.push_back(cycle);
+      race_enable_r = dut.u_acq.i_enable === 1'b1;
+      race_sleep_r = dut.u_acq.i_sleep === 1'b1;
+      race_win_active = dut.u_acq.u_win.active_r === 1'b1;
+      race_win_left = int'(dut.u_acq.u_win.left_r);
+      race_acq_state = int'(dut.u_acq.state);
+      race_sleep_warm = dut.u_acq.u_seq.ctl_r.sleep_warm === 1'b1;
+`endif
+    end
+  end
+
+  // A cold restart (CTRL.ENABLE cleared and set while tracking, kind "restart") or a cold
+  // sleep (CTRL.SLEEP during cold acquisition, kind "sleep") whose stop the synchronizer sees
+  // in the clock of a window sample. The write is placed from the spacing of the last two
+  // samples of the window being captured, and a try counts only if the window unit's output
+  // gate held a sample back. A restart commit is not placed here, because it is taken at a
+  // boundary or without timing, and the last sample of a window comes Ng/8 samples (at least
+  // 8) before the boundary.
+  task automatic test_race_sample(string kind);
+    int writes = plusarg_int("RACE_WRITES", 1);
+    int tries = plusarg_int("RACE_TRIES", 4);
+    bit sleep_kind = kind == "sleep";
+    int latency = -1;
+    int landed = 0;
+    int attempts = 0;
+    int comebacks = 0;
+    int checked_before;
+    int first;
+    longint unsigned called;
+    longint unsigned back_cycle = 0;
+    logic [31:0] status;
+    bit reached;
+    bit error;
+
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+
+    // Clocks from the call of a CTRL write to the clock in which the synchronizer sees it,
+    // from an ENABLE toggle before any input
+    @(posedge clk);
+    called = cycle;
+    apb.write_ok(REG_CTRL, 32'h0);
+    cycles(8);
+    if (race_stop_cycles.size() > 0) latency = int'(race_stop_cycles[$] - called);
+    expect_that(latency > 0 && latency < 16, $sformatf("CTRL write seen after %0d clocks", latency));
+    firmware.enable();
+    start_stream();
+
+    while (landed < writes && attempts < tries && latency > 0 && driver.running) begin
+      longint unsigned entry;
+      longint unsigned target;
+      int spacing;
+      int held_before;
+      int state;
+      bit placed = 0;
+
+      // A window in flight, in tracking or in cold acquisition before tracking
+      if (sleep_kind) begin
+        while (driver.running && !(race_acq_state inside {[ACQ_FRAC : ACQ_FRAC2]}))
+          @(posedge clk);
+      end else begin
+        wait_state(ACQ_TRACK, ACQ_LOCKED, 60 * symbol_cycles(), reached);
+        expect_that(reached, $sformatf("no tracking before try %0d", attempts));
+        if (!reached) break;
+      end
+      attempts++;
+
+      // Two samples of the same window give the spacing, and the target must leave room
+      // for the write and for the window to go on
+      while (!placed && driver.running) begin
+        entry = cycle;
+        while (!(race_sample_before > entry && race_win_active) &&
+               driver.running)
+          @(posedge clk);
+        spacing = int'(race_sample_last - race_sample_before);
+        target  = race_sample_last + longint'(spacing);
+        while (target < cycle + longint'(latency) + 2) target += longint'(spacing);
+        placed = spacing > 0 && spacing < 64 &&
+            int'((target - race_sample_last) / longint'(spacing)) + 4 < race_win_left;
+        if (!placed) cycles(64);
+      end
+      state = race_acq_state;
+      // Tracking came first, so the acquisition starts again for the next try
+      if (sleep_kind && !(state inside {[ACQ_FRAC : ACQ_FRAC2]})) begin
+        firmware.control(0, 0, 0);
+        cycles(64);
+        firmware.control(1, 0, 0);
+        continue;
+      end
+      while (cycle + longint'(latency) < target) @(posedge clk);
+      held_before = race_held;
+      apb.write(REG_CTRL, sleep_kind ? 32'h3 : 32'h0, error);
+      expect_that(!error, {"CTRL write refused in the ", kind, " try"});
+      cycles(8);
+      figures.push_back($sformatf(
+                        "try %0d in ACQ_STATE %0d: stop seen %0d clocks from the planned sample, sample spacing %0d, %0d held back",
+                        attempts,
+                        state,
+                        int'(longint'(race_stop_cycles[$]) - longint'(target)),
+                        spacing,
+                        race_held - held_before
+                        ));
+      if (race_held > held_before) landed++;
+
+      // Back to tracking, after the enable or the wake
+      if (sleep_kind) begin
+        longint unsigned from = cycle;
+        expect_that(!race_sleep_warm, "the sleep before tracking was warm");
+        do begin
+          cycles(256);
+          firmware.read_status(status);
+        end while (!status[7] && cycle - from < 4 * symbol_cycles());
+        expect_that(status[7], "not asleep after the sleep before tracking");
+        firmware.control(1, 0, 0);
+      end else begin
+        cycles(64);
+        firmware.control(1, 0, 0);
+      end
+      wait_state(ACQ_TRACK, ACQ_LOCKED, 60 * symbol_cycles(), reached);
+      expect_that(reached, $sformatf("no tracking after the %s of try %0d", kind, attempts));
+      if (!reached) break;
+      comebacks++;
+      back_cycle = cycle;
+    end
+
+    // Output again after the last try
+    checked_before = scoreboard.checked;
+    while (scoreboard.checked < checked_before + 4 && driver.running &&
+           cycle - back_cycle < 12 * symbol_cycles())
+      @(posedge clk);
+    first = first_result_after(back_cycle);
+    expect_that(scoreboard.checked >= checked_before + 4 && first >= 0, $sformatf(
+                "%0d symbols out after the last %s", scoreboard.checked - checked_before, kind));
+    check_first_after(first, 4, 1.0, {"after the last ", kind});
+    expect_that(landed >= writes, $sformatf(
+                "%0d of %0d %s writes landed on a window sample in %0d tries",
+                landed,
+                writes,
+                kind,
+                attempts
+                ));
+    expect_that(comebacks == attempts, $sformatf(
+                "back to tracking after %0d of %0d tries", comebacks, attempts));
+    expect_that(race_untimed == 0, $sformatf(
+                "%0d window samples left the window unit without timing", race_untimed));
+    figures.push_back($sformatf(
+                      "CTRL write seen %0d clocks after its call, %0d of %0d tries landed on a window sample, %0d held back in all, %0d without timing, %s",
+                      latency,
+                      landed,
+                      attempts,
+                      race_held,
+                      race_untimed,
+                      scoreboard.mer_summary()
+                      ));
+  endtask

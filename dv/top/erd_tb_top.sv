@@ -138,7 +138,7 @@ module erd_tb_top
     tb_note($sformatf("test %s, case %s, NMAX %0d", test_name, case_dir, NMAX));
 `ifdef ERD_TB_GATE
     if (test_name inside {"commit_boundary", "sleep_race", "park_race", "restore_race", "commit_race",
-                          "int_fail"})
+                          "int_fail", "restart_race_sample", "sleep_race_sample"})
       finish_test({"test ", test_name, " reads RTL signals, which the gate build lacks"});
 `endif
     case (test_name)
@@ -160,6 +160,8 @@ module erd_tb_top
       "park_race": test_control_race("park");
       "restore_race": test_control_race("restore");
       "commit_race": test_control_race("commit");
+      "restart_race_sample": test_race_sample("restart");
+      "sleep_race_sample": test_race_sample("sleep");
       "power": test_power();
       "blind": test_blind();
       "auto_change": test_auto_change();

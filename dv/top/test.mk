@@ -335,6 +335,10 @@ $(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race 
 $(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
 # A restore one clock before a window start of the scanned channel
 $(eval $(call top_test,top_restore_race_start_2k,2k,race_2k,+TEST=restore_race +RACE_WRITES=1 +RACE_FIRST=5 +RACE_EDGE=2 +RACE_LANDED_START=-1 +MAX_KCYCLES=4000))
+# CTRL.ENABLE cleared while tracking, and CTRL.SLEEP during cold acquisition, each seen by the
+# synchronizer in the clock of a window sample
+$(eval $(call top_test,top_restart_race_sample_2k,2k,race_2k,+TEST=restart_race_sample +RACE_WRITES=1 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_sleep_race_sample_2k,2k,race_2k,+TEST=sleep_race_sample +RACE_WRITES=1 +MAX_KCYCLES=2500))
 
 # Cold start at 200 ppm in 8K GI 1/4 (2.05 samples of drift per symbol), every output symbol
 # matched and within 1 dB of the genie from the first one
