@@ -951,13 +951,20 @@ once the drained symbols have left the output buffer and the coast has caught
 up, so the slot's timer still predicts the parked channel's boundaries and
 symbol index. The park then goes on as after any drain, with the retune
 request. Every symbol whose window was captured whole before the input
-stopped therefore leaves the block before the request. The request comes at
-most the dropout time, one FFT and three drain passes with their read-out
-after the last sample, which is 14,412 clocks in 2K and 56,361 in 8K with a
-sink that takes a beat in every clock. For example, in
-``top_scan_park_stop_2k`` the park is written halfway through the window of
-sent symbol 32 as the input stops. That window is abandoned, symbols 29 to
+stopped therefore leaves the block before the request. After the last
+sample the request waits for the dropout time, the FFT of a window still in
+transform and three drain passes with their read-out, at most about 14,400
+clocks in 2K and 56,400 in 8K with a sink that takes a beat in every clock.
+For example, in ``top_scan_park_stop_2k`` the park is written halfway
+through the window of sent symbol 32 as the input stops. That window is abandoned, symbols 29 to
 31 are drained, and the request rises 10,802 clocks after the write.
+
+Firmware must not clear ``CTRL.ENABLE`` while a park waits for its
+boundaries or its drain, that is while ``SCAN`` reads busy before the retune
+request. The park is not cancelled by it. With the input running, the park
+wait goes on into the cold start that follows, and with the input stopped
+the park never ends, so ``SCAN`` stays busy and every later park and restore
+is refused until reset.
 
 While a park or a restore waits for its drain or for the tuner,
 ``STATUS.ACQ_STATE`` reads 11 (scan). Once the tuner has acknowledged a
