@@ -569,9 +569,60 @@ module erd_plt_cpe
       && !c2_valid_r)
   else $error("erd_plt_cpe: pilot in flight during the sub-band finish");
 
+  // Lock correlation bound. By Cauchy-Schwarz the exact metric is at most E/2, and E comes
+  // from the same aligned pilots, so alignment, products and sums add nothing. The rest adds
+  // at most, in output LSB:
+  //   gains left by INV_GAIN in both CORDICs, (K16 * 39797 / 2**16)**2 < 1 + 2**-18 times E/2
+  //   halving and lock-shift floors, 1
+  //   rotator, 3.94 per turned pilot weighted by |Y|, with sum |Y| <= sqrt(n E). Stages 1 to
+  //   15 floor by under sqrt(2)/4 each, 15.06 with the growth after them, times INV_GAIN, and
+  //   the output rounding adds sqrt(2)/2.
+  //   magnitude CORDIC, stages 1 to 15 floor by under sqrt(2) each, 21.3 with growth, 12.93
+  //   per sub-band after INV_GAIN
+  // The last two scale down by the lock shift. The limit is a real so that it cannot wrap
+  // near 2**32.
+  localparam real GAIN_ERR = 1.0 / 262144.0;
+  localparam real ROT_ERR = 3.94;
+  localparam real MAG_ERR = 12.93;
+
+  int unsigned bound_pilots;
+  int unsigned bound_bands;
+  real bound_energy;
+  real bound_scale;
+  real corr_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      bound_pilots <= 0;
+    end else if (c2_valid_r) begin
+      bound_pilots <= bound_pilots + 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (report) begin
+      bound_bands <= int'(i_band_last) + 1;
+    end
+  end
+
+  always_comb begin
+    bound_energy = real'(o_lock_energy) + 1.0;
+    bound_scale = real'(64'd1 << lock_shift_r);
+    corr_limit = bound_energy * (1.0 + GAIN_ERR) +
+        ROT_ERR * $sqrt(2.0 * real'(bound_pilots) * bound_energy / bound_scale) +
+        MAG_ERR * real'(bound_bands) / bound_scale;
+  end
+
   a_corr_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> o_lock_corr <= o_lock_energy + (o_lock_energy >> 8) + 32'd4)
-  else $error("erd_plt_cpe: correlation above the energy bound");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lock_valid |-> real'(o_lock_corr) <= corr_limit)
+  else
+    $error(
+        "erd_plt_cpe: correlation %0d above the energy bound %0.1f (energy %0d, shift %0d)",
+        o_lock_corr,
+        corr_limit,
+        o_lock_energy,
+        lock_shift_r
+    );
 `endif
 
 endmodule
