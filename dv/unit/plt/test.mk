@@ -99,3 +99,30 @@ $(BUILD)/results/plt_flush.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.p
 	@if grep -q '%Error' $(BUILD)/results/plt_flush.log; then \
 	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
 	@head -n 1 $@ | sed 's/^/plt_flush: /'
+
+# Lock correlation of repeated pilots against the energy, at full and small scale, at the
+# top of the 32-bit range and across exponent differences
+CPE_OUT := $(BUILD)/plt_cpe
+CPE_BIN := $(CPE_OUT)/obj/Vtb_erd_plt_cpe
+CPE_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv \
+	rtl/common/erd_cordic_rot.sv rtl/plt/erd_plt_band.sv rtl/plt/erd_plt_cpe.sv \
+	$(PLT_DIR)/tb_erd_plt_cpe.sv
+TESTS += plt_cpe_bound
+
+$(CPE_OUT)/build.stamp: $(CPE_SRC) $(PLT_DIR)/test.mk
+	@mkdir -p $(CPE_OUT)
+	@rm -f $(CPE_BIN)
+	-$(VERILATOR) $(VL_SIM_FLAGS) $(VL_COV_FLAGS) -Mdir $(CPE_OUT)/obj --top-module tb_erd_plt_cpe \
+		-o Vtb_erd_plt_cpe $(CPE_SRC) > $(CPE_OUT)/build.log 2>&1
+	@touch $@
+
+$(BUILD)/results/plt_cpe_bound.result: $(CPE_OUT)/build.stamp
+	@mkdir -p $(BUILD)/results
+	@rm -f $@
+	@{ test -x $(CPE_BIN) && \
+	  $(CPE_BIN) $(VL_RUN_FLAGS) $(VL_COV_RUN) +result=$@ ; } \
+		> $(BUILD)/results/plt_cpe_bound.log 2>&1 || true
+	@test -s $@ || printf 'FAIL\nno verdict (build or simulation failed)\n' > $@
+	@if grep -q '%Error' $(BUILD)/results/plt_cpe_bound.log; then \
+	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
+	@head -n 1 $@ | sed 's/^/plt_cpe_bound: /'
