@@ -1142,6 +1142,49 @@ angle by the slope), and a noise-only pair is allowed 4·g LSB where g is above 
 noise-only case g is 4.1 and the unit is 13.6 LSB from the model, inside the 16.4 LSB allowed.
 Pairs with signal have g below 0.2 and keep the 4 LSB limit.
 
+``plt_cpe_bound`` runs ``erd_plt_cpe`` and the vectoring CORDIC on their own. In every pair
+of data symbols the second repeats the pilots of the first, either as they are or turned by
+the window-shift ramp that the rotator takes out again, so the exact lock metric equals the
+energy and Cauchy-Schwarz is tight. The pairs cover full scale in 2K, 4K and 8K (lock shift 4
+to 6), four 2K energies within 1/256 of 2^32 with no lock shift, as in the Jakes case that
+stopped on the old assertion, pilots of 1 to 300 LSB, and exponent differences of 1 to 12 and
+of 20, beyond the alignment limit of 16. The bench aligns the pilots and forms the energy and
+the exact sub-band sums itself. The lock energy must match exactly. The correlation may exceed
+the exact Cauchy-Schwarz sum Σ|Y|·|X| by no more than the error budget below, and may fall
+short of the exact metric by no more than the same budget and the rotator's angle error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Largest error against the exact metric, in output LSB
+   * - Exponent alignment, products, sub-band sums
+     - None against the bound, because the energy is taken from the same aligned pilots
+   * - Rotator and CORDIC gains after ``INV_GAIN``
+     - (1.6467603 · 39797/2^16)² = 1 + 3.6·10⁻⁶ times the metric
+   * - Rotator floors (15 stages with 2 fraction bits) and output rounding
+     - 3.94 on every turned pilot, weighted by its partner |Y|
+   * - Rotator angle (lower side only)
+     - 8·10⁻⁵ rad on every product
+   * - Magnitude CORDIC floors (15 stages, no fraction bits)
+     - 21.3 on every sub-band magnitude, 12.93 after ``INV_GAIN``
+   * - Halving and lock-shift floors
+     - The energy reads up to 1 LSB low
+
+All terms but the gain and the floors of the energy scale down by the lock shift L. The
+assertion ``a_corr_bound`` of ``erd_plt_cpe`` applies the same budget to the outputs alone.
+With e the lock energy and n the number of linked pilots, Σ|Y| is at most
+√(2n(e + 1)·2^L), and the correlation must not exceed
+(1 + 2⁻¹⁸)(e + 1) + 3.94·√(2n(e + 1)/2^L) + 12.93·SUB/2^L. The old margin e/256 + 4 was
+summed in 32 bits and wrapped for every energy of 4,278,255,358 or more. It was also too small
+at small scale. In the bench 45 repeated pilots of (−100, −4) read 455,224 against an energy
+of 450,720, 1.0 % high, because the rotator reads that value about 1 LSB large at every
+pilot, and pilots of 1 LSB read up to 1.13 of the energy. Real pilots leave the
+block-floating-point FFT far larger (a mean |Y| of 8,882 in the Jakes case), where the
+rotator adds at most 4.4·10⁻⁴ of the energy. The bench's figures include how many pairs the
+old assertion would have failed.
+
 ``plt_pass1``, ``plt_modes`` and ``plt_flush`` also check the SCO seed of every reliable
 integer search and the refinement of every pilot-phase pair that follows a seed. The model
 forms both in floating point from the same sub-band sums and pilot centroids, and the unit
