@@ -1,13 +1,16 @@
-// erd_out with its order and framing properties
+// erd_out with its order and framing properties. With PURGE set the purge is a
+// free input, which only the stream proof can take.
 module erd_out_formal
   import erd_pkg::*;
 #(
     parameter int unsigned NMAX = 2048,
     parameter bit TAGGED = 1'b0,
+    parameter bit PURGE = 1'b0,
     localparam int unsigned OUT_FREE_W = $clog2(NMAX + 2) + 1
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
+    input  logic                      i_purge,
     input  logic                      i_valid,
     input  eq_beat_t                  i_beat,
     input  sym_tag_t                  i_tag,
@@ -30,7 +33,7 @@ module erd_out_formal
       .i_beat     (i_beat),
       .i_tag      (i_tag),
       .i_flush    (1'b0),
-      .i_purge    (1'b0),
+      .i_purge    (PURGE && i_purge),
       .i_sym_start(i_valid && i_beat.first),
       .o_tvalid   (o_tvalid),
       .i_tready   (i_tready),
@@ -49,6 +52,7 @@ module erd_out_formal
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
+      .i_purge    (PURGE && i_purge),
       .i_sym_start(i_valid && i_beat.first),
       .i_valid    (i_valid),
       .i_beat     (i_beat),

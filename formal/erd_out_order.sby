@@ -19,7 +19,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
 prep -top erd_out_formal
-chformal -remove -cover */*c_header_out */*c_carriers_out */*c_symbol_out */*c_drop
+chformal -remove -cover */*c_header_out */*c_carriers_out */*c_symbol_out */*c_drop */*c_purge_kept */*c_kept_symbol_out
 
 [files]
 rtl/common/erd_pkg.sv

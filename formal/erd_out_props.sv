@@ -1,7 +1,8 @@
 // Output order, framing and stream stability of erd_out, checked from its
 // ports. A queue holds the index, mode and banks of every admitted symbol,
-// taken from the input and from the drop event two clocks after the first beat,
-// and a flush removes the symbols it catches.
+// taken from the input and from the free count in the clock after the first
+// beat. A flush removes the symbols it catches, and a purge every symbol whose
+// header has not been presented.
 module erd_out_props
   import erd_pkg::*;
 #(
@@ -13,6 +14,7 @@ module erd_out_props
     input logic                      i_clk,
     input logic                      i_rst_n,
     input logic                      i_flush,
+    input logic                      i_purge,
     input logic                      i_sym_start,
     input logic                      i_valid,
     input eq_beat_t                  i_beat,
@@ -183,29 +185,31 @@ module erd_out_props
         first_pipe_r[0] && (skip_pipe_r[0] || i_flush), in_first && start_taken_flushed
       };
       in_last_r <= i_valid && i_beat.last;
-      writer_open_r <= !i_flush && (push || (writer_open_r && !in_last_r));
+      writer_open_r <= !i_flush && !i_purge && (push || (writer_open_r && !in_last_r));
     end
   end
 
-  assign push = first_pipe_r[1] && !skip_pipe_r[1] && !i_ev_drop;
-  assign take_back = i_flush && writer_open_r;
+  // Admission in the clock after the first beat: a symbol that is not skipped
+  // is admitted if the free count of that clock holds it and no purge comes
+  logic admit_drop;
+  logic admit_now;
+  logic admit_drop_r;
+  logic [BEAT_W:0] first_words_r;
 
-  // Drops since the last admitted symbol, flagged in the next header
-  logic   drop_seen_r;
-  entry_t push_entry;
+  assign admit_drop = first_pipe_r[0] && !(skip_pipe_r[0] || i_flush)
+      && (i_purge || 32'(i_free) < 32'(first_words_r));
+  assign admit_now = first_pipe_r[0] && !(skip_pipe_r[0] || i_flush) && !admit_drop;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_seen_r <= 1'b0;
-    end else if (first_pipe_r[1] && !skip_pipe_r[1]) begin
-      drop_seen_r <= i_ev_drop;
+      admit_drop_r <= 1'b0;
+    end else begin
+      admit_drop_r <= admit_drop;
     end
   end
 
-  always_comb begin
-    push_entry      = entry_pipe_r[1];
-    push_entry.drop = entry_pipe_r[1].drop || drop_seen_r;
-  end
+  assign push = first_pipe_r[1] && !skip_pipe_r[1] && !admit_drop_r;
+  assign take_back = i_flush && writer_open_r;
 
   // Admitted symbols in order
   entry_t queue_r[QUEUE_DEPTH];
@@ -222,11 +226,54 @@ module erd_out_props
   assign carrier_pop = pop && !i_tuser;
   assign head = queue_r[queue_rd_r];
 
+  // Symbols a purge drops: every admitted one but a symbol taken back and the
+  // one whose header or a later beat is on the stream
+  logic head_kept;
+  logic [QUEUE_AW:0] purged;
+
+  assign head_kept = i_tvalid && i_tuser && !i_tready;
+  assign purged = queue_count_r + (QUEUE_AW + 1)'(push && !i_flush) - (QUEUE_AW + 1)'(header_pop)
+      - (QUEUE_AW + 1)'(take_back) - (QUEUE_AW + 1)'(head_kept);
+
+  // Drop events, an admission drop first and then the purge drops one per
+  // clock, and the drop flag for the next admitted symbol
+  logic [QUEUE_AW:0] owed_r;
+  logic ev_expected_r;
+  logic pending_r;
+  logic admit_flag_r;
+  entry_t push_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r        <= '0;
+      ev_expected_r <= 1'b0;
+      pending_r     <= 1'b0;
+    end else begin
+      owed_r <= owed_r - (QUEUE_AW + 1)'(owed_r != '0 && !admit_drop) + (i_purge ? purged : '0);
+      ev_expected_r <= admit_drop || owed_r != '0;
+      if (admit_drop || (i_purge && purged != '0)) begin
+        pending_r <= 1'b1;
+      end else if (admit_now) begin
+        pending_r <= 1'b0;
+      end
+    end
+    admit_flag_r <= pending_r;
+  end
+
+  always_comb begin
+    push_entry      = entry_pipe_r[1];
+    push_entry.drop = entry_pipe_r[1].drop || admit_flag_r;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_wr_r    <= '0;
       queue_rd_r    <= '0;
       queue_count_r <= '0;
+    end else if (i_purge) begin
+      queue_rd_r    <= queue_rd_r + QUEUE_AW'(header_pop);
+      queue_wr_r    <= queue_rd_r + QUEUE_AW'(header_pop) + QUEUE_AW'(head_kept);
+      queue_count_r <= (QUEUE_AW + 1)'(head_kept);
     end else begin
       if (push && !i_flush) begin
         queue_wr_r <= queue_wr_r + 1'b1;
@@ -242,7 +289,7 @@ module erd_out_props
   end
 
   always_ff @(posedge i_clk) begin
-    if (push && !i_flush) begin
+    if (push && !i_flush && !i_purge) begin
       queue_r[queue_wr_r] <= push_entry;
     end
   end
@@ -318,7 +365,6 @@ module erd_out_props
   // beat uses the free count of that clock, and the drop event follows.
   logic first_r;
   logic decide_r;
-  logic [BEAT_W:0] first_words_r;
   logic [BEAT_W:0] decide_words_r;
   logic [OUT_FREE_W-1:0] decide_free_r;
   logic free_ok;
@@ -336,7 +382,18 @@ module erd_out_props
     decide_free_r  <= i_free;
   end
 
-  assign free_ok = skip_pipe_r[1] ? !i_ev_drop : i_ev_drop == (32'(decide_free_r) < 32'(decide_words_r));
+  assign free_ok = i_ev_drop == ev_expected_r;
+
+  // A symbol that a purge kept on the stream, up to its last beat
+  logic kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (carrier_pop && i_tlast)) begin
+      kept_r <= 1'b0;
+    end else if (i_purge && (i_tvalid || out_in_symbol_r)) begin
+      kept_r <= 1'b1;
+    end
+  end
 
   // Stream stability
   logic stall_r;
@@ -398,7 +455,7 @@ module erd_out_props
   assert property (@(posedge i_clk) !(started_r && i_rst_n) || 32'(i_free) <= NMAX);
 
   a_free_admission :
-  assert property (@(posedge i_clk) !(i_rst_n && decide_r) || free_ok);
+  assert property (@(posedge i_clk) !(started_r && i_rst_n) || free_ok);
 
   a_hold_kept :
   assert property (@(posedge i_clk) !i_rst_n || (needed & ~i_hold) == '0);
@@ -415,6 +472,12 @@ module erd_out_props
 
   c_drop :
   cover property (@(posedge i_clk) i_rst_n && first_pipe_r[1] && i_ev_drop);
+
+  c_purge_kept :
+  cover property (@(posedge i_clk) i_rst_n && i_purge && out_in_symbol_r && purged != '0);
+
+  c_kept_symbol_out :
+  cover property (@(posedge i_clk) i_rst_n && carrier_pop && i_tlast && kept_r);
 `else
   u_input_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> in_beat_ok && in_tag_ok)
@@ -447,13 +510,15 @@ module erd_out_props
   else $error("erd_out_props: free count %0d above the buffer size", i_free);
 
   a_free_admission :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_r |-> free_ok)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ok)
   else
     $error(
-        "erd_out_props: drop %b with %0d words free, %0d needed",
+        "erd_out_props: drop event %b, expected %b (%0d words free, %0d needed, %0d purge drops owed)",
         i_ev_drop,
+        ev_expected_r,
         decide_free_r,
-        decide_words_r
+        decide_words_r,
+        owed_r
     );
 
   a_hold_kept :

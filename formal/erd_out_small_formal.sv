@@ -8,6 +8,7 @@ module erd_out_small_formal
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
+    input  logic                      i_purge,
     input  logic                      i_sym_start,
     input  logic                      i_valid,
     input  eq_beat_t                  i_beat,
@@ -31,7 +32,7 @@ module erd_out_small_formal
       .i_beat     (i_beat),
       .i_tag      (i_tag),
       .i_flush    (i_flush),
-      .i_purge    (1'b0),
+      .i_purge    (i_purge),
       .i_sym_start(i_sym_start),
       .o_tvalid   (o_tvalid),
       .i_tready   (i_tready),
@@ -50,6 +51,7 @@ module erd_out_small_formal
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (i_flush),
+      .i_purge    (i_purge),
       .i_sym_start(i_sym_start),
       .i_valid    (i_valid),
       .i_beat     (i_beat),
@@ -309,8 +311,7 @@ module erd_out_small_formal
       (!u_props.first_pipe_r[0] || (u_props.in_count_r == 1 &&
        u_props.first_words_r == carrier_count(
       u_dut.in_tag_r.mode
-  ) + 1'b1 && tag_taken)) && (!u_props.decide_r || u_props.skip_pipe_r[1] || u_dut.o_ev_drop ==
-                              (32'(u_props.decide_free_r) < 32'(u_props.decide_words_r)));
+  ) + 1'b1 && tag_taken));
 
   // Skip counters and the symbol being written against the flush model
   logic skip_ok;
@@ -333,10 +334,17 @@ module erd_out_small_formal
       (!u_props.writer_open_r || u_props.queue_count_r != '0) &&
       u_props.in_last_r == (u_dut.in_valid_r && u_dut.in_beat_r.last);
 
-  assign drop_ok = (!u_dut.o_ev_drop || u_props.first_pipe_r[1]) &&
-      (!u_dut.o_ev_drop || !u_props.skip_pipe_r[1]) &&
-      u_dut.drop_pending_r == ((u_props.first_pipe_r[1] && !u_props.skip_pipe_r[1]) ?
-      u_dut.o_ev_drop : u_props.drop_seen_r);
+  assign drop_ok = u_dut.drop_pending_r == u_props.pending_r &&
+      32'(u_dut.drops_left_r) + 32'(u_dut.symbol_count_r) <= SYMBOLS &&
+      32'(u_dut.drops_left_r) == 32'(u_props.owed_r) && u_dut.o_ev_drop == u_props.ev_expected_r &&
+      (!u_props.admit_drop_r || (u_props.first_pipe_r[1] && !u_props.skip_pipe_r[1]));
+
+  // Words of the symbol on the stream still to leave
+  logic left_ok;
+
+  assign left_ok = (u_dut.out_left_r != '0) == u_props.out_in_symbol_r &&
+      (!u_props.out_in_symbol_r || 32'(u_dut.out_left_r) ==
+       32'(u_props.out_expected_r) - 32'(u_props.out_count_r));
 
   // Immediate, so that a step of induction sees its own state
   always_comb begin
@@ -352,7 +360,7 @@ module erd_out_small_formal
       a_input_register : assert (in_register_ok);
       a_admission : assert (admission_ok);
       a_drop_pending : assert (drop_ok);
-      a_no_purge_drops : assert (u_dut.drops_left_r == '0);
+      a_out_left : assert (left_ok);
       a_skip : assert (skip_ok);
     end
   end

@@ -10,7 +10,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 20
+cover: depth 24
 
 [engines]
 smtbmc bitwuzla
@@ -18,7 +18,7 @@ smtbmc bitwuzla
 [script]
 prove: read_slang -D FORMAL -D SYNTHESIS erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_small_formal.sv --top erd_out_small_formal
 prove: prep -top erd_out_small_formal
-cover: read_slang -D FORMAL -D SYNTHESIS -G NMAX=16 -G TAGGED=1 erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
+cover: read_slang -D FORMAL -D SYNTHESIS -G NMAX=16 -G TAGGED=1 -G PURGE=1 erd_pkg.sv erd_ram_sp.sv erd_out.sv erd_out_props.sv erd_out_formal.sv --top erd_out_formal
 cover: prep -top erd_out_formal
 
 [files]

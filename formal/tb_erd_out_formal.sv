@@ -31,6 +31,7 @@ module tb_erd_out_formal
   ) u_wrap (
       .i_clk    (clk),
       .i_rst_n  (rst_n),
+      .i_purge  (1'b0),
       .i_valid  (in_valid),
       .i_beat   (in_beat),
       .i_tag    (in_tag),

@@ -5,8 +5,8 @@
 // space, and otherwise it is dropped whole and flagged in the next header. A
 // symbol is read out only once its last carrier is in, so a flush can still
 // take back the one being written and skip the ones already on their way.
-// When the output group is powered down with words still in the buffer, every
-// symbol left in it is dropped, counted and flagged like an admission drop.
+// A purge drops, counts and flags every symbol whose header has not been
+// presented on the stream, and keeps the rest of the one already presented.
 module erd_out
   import erd_pkg::*;
 #(
@@ -16,7 +16,7 @@ module erd_out
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_flush,
-    // Output group leaving on
+    // Sink stopped in sleep
     input  logic                      i_purge,
     // Start of every symbol that pass 2 sends towards us
     input  logic                      i_sym_start,
@@ -165,6 +165,15 @@ module erd_out
   logic [SYMBOL_CW-1:0] purge_drops;
   logic [SYMBOL_CW-1:0] drops_left_r;
 
+  // Symbol on the stream
+  logic [USED_W-1:0] out_left_r;
+  logic presented;
+  logic [USED_W-1:0] keep_words;
+  logic [PREFETCH_CW-1:0] fifo_words;
+  logic signed [USED_W:0] keep_excess;
+  logic [USED_W-1:0] keep_ram;
+  logic [PREFETCH_CW-1:0] keep_unread;
+
   // The kind, window shift and exponent of a tag end their use upstream
   logic unused_tag;
   assign unused_tag = ^{i_tag.kind, i_tag.shift, i_tag.exponent};
@@ -230,18 +239,17 @@ module erd_out
 
   // Purge drops
   // A purge can drop several symbols, so their OUT_DROP events go out one per
-  // clock, and an admission drop in the same clock goes first. A symbol that a
-  // flush takes back or whose last beat leaves in the purge clock is not counted.
-  assign purge_drops = symbol_count_r - SYMBOL_CW'(take_back) - SYMBOL_CW'(symbol_leave);
+  // clock, and an admission drop in the same clock goes first. The presented
+  // symbol is kept, and a symbol that a flush takes back is not counted.
+  assign purge_drops = symbol_count_r - SYMBOL_CW'(take_back) - SYMBOL_CW'(presented);
   assign purge_any   = i_purge && purge_drops != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drops_left_r <= '0;
-    end else if (i_purge) begin
-      drops_left_r <= purge_drops;
-    end else if (!drop && drops_left_r != '0) begin
-      drops_left_r <= drops_left_r - 1'b1;
+    end else begin
+      drops_left_r <= drops_left_r - SYMBOL_CW'(!drop && drops_left_r != '0)
+          + (i_purge ? purge_drops : '0);
     end
   end
 
@@ -334,13 +342,32 @@ module erd_out
     end
   end
 
+  // Rest of the presented symbol, which a purge keeps. Words of later symbols
+  // that the prefetch has already read are given back by moving the read
+  // pointer back over them.
+  assign presented = o_tvalid || out_left_r != '0;
+  assign keep_words = (out_left_r != '0) ? out_left_r : presented ? symbol_words(
+      mode_e'(out_word[HDR_MODE_LSB+:2])
+  ) : '0;
+  assign fifo_words = prefetch_count_r + PREFETCH_CW'(rd_inflight_r);
+  assign keep_excess = $signed({1'b0, keep_words}) - $signed((USED_W + 1)'(fifo_words));
+  assign keep_ram = (keep_excess > 0) ? USED_W'(keep_excess) : '0;
+  assign keep_unread = (keep_excess < 0) ? PREFETCH_CW'(-keep_excess) : '0;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_purge) begin
+    if (!i_rst_n) begin
       wr_ptr_r      <= '0;
       rd_ptr_r      <= '0;
       used_r        <= '0;
       free_r        <= OUT_FREE_W'(DEPTH);
       avail_r       <= '0;
+      rd_inflight_r <= 1'b0;
+    end else if (i_purge) begin
+      wr_ptr_r      <= rd_ptr_r + AW'(keep_excess);
+      rd_ptr_r      <= rd_ptr_r - AW'(keep_unread);
+      used_r        <= keep_ram;
+      free_r        <= OUT_FREE_W'(DEPTH) - OUT_FREE_W'(keep_ram);
+      avail_r       <= keep_ram;
       rd_inflight_r <= 1'b0;
     end else begin
       wr_ptr_r <= take_back ? symbol_ptr_r : wr_ptr_r + AW'(write_count);
@@ -380,18 +407,17 @@ module erd_out
   assign out_pop = o_tvalid && i_tready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_purge) begin
+    if (!i_rst_n) begin
       prefetch_wr_r    <= '0;
       prefetch_rd_r    <= '0;
       prefetch_count_r <= '0;
     end else begin
-      if (rd_inflight_r) begin
-        prefetch_wr_r <= prefetch_wr_r + 1'b1;
-      end
+      prefetch_wr_r <= prefetch_wr_r + PREFETCH_AW'(rd_inflight_r)
+          - (i_purge ? PREFETCH_AW'(keep_unread) : '0);
       if (out_pop) begin
         prefetch_rd_r <= prefetch_rd_r + 1'b1;
       end
-      prefetch_count_r <= prefetch_count_r + PREFETCH_CW'(rd_inflight_r) - PREFETCH_CW'(out_pop);
+      prefetch_count_r <= fifo_words - PREFETCH_CW'(out_pop) - (i_purge ? keep_unread : '0);
     end
   end
 
@@ -412,14 +438,35 @@ module erd_out
     o_tdata[WORD_LAST_BIT] = 1'b0;
   end
 
+  // Words of the symbol on the stream not yet taken, once its header has gone.
+  // A purge keeps words by this count rather than by tlast, so that it can never
+  // take the beat on the stream away.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_left_r <= '0;
+    end else if (out_pop) begin
+      out_left_r <= keep_words - 1'b1;
+    end
+  end
+
   // Banks of the symbols in the buffer, from admission to their last beat
   assign symbol_leave = out_pop && o_tlast;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_purge) begin
+    if (!i_rst_n) begin
       symbol_wr_r    <= '0;
       symbol_rd_r    <= '0;
       symbol_count_r <= '0;
+    end else if (i_purge) begin
+      symbol_wr_r    <= symbol_rd_r;
+      symbol_count_r <= '0;
+      if (presented && !symbol_leave) begin
+        symbol_wr_r    <= (32'(symbol_rd_r) == SYMBOLS - 1) ? '0 : symbol_rd_r + 1'b1;
+        symbol_count_r <= SYMBOL_CW'(1);
+      end else if (symbol_leave) begin
+        symbol_wr_r <= (32'(symbol_rd_r) == SYMBOLS - 1) ? '0 : symbol_rd_r + 1'b1;
+        symbol_rd_r <= (32'(symbol_rd_r) == SYMBOLS - 1) ? '0 : symbol_rd_r + 1'b1;
+      end
     end else begin
       if (admit) begin
         symbol_wr_r <= (32'(symbol_wr_r) == SYMBOLS - 1) ? '0 : symbol_wr_r + 1'b1;
@@ -462,7 +509,7 @@ module erd_out
   logic [BIN_W:0] out_expected_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_purge) begin
+    if (!i_rst_n) begin
       out_in_symbol_r <= 1'b0;
       out_carriers_r  <= '0;
     end else if (out_pop) begin
@@ -490,7 +537,7 @@ module erd_out
 
   a_axis_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_tvalid && !i_tready && !i_purge |=> o_tvalid && $stable(
+                   o_tvalid && !i_tready |=> o_tvalid && $stable(
       o_tdata
   ) && $stable(
       o_tuser
@@ -571,9 +618,30 @@ module erd_out
                    in_first |-> upstream_r != '0 || i_sym_start)
   else $error("erd_out: symbol arrived that pass 2 never started");
 
-  a_purge_drops_raised :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_purge |-> drops_left_r == '0)
-  else $error("erd_out: purge before the drops of the previous one were raised");
+  a_drops_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(drops_left_r) + 32'(symbol_count_r) <= SYMBOLS)
+  else $error("erd_out: more drops owed than symbols the buffer can hold");
+
+  a_purge_keeps_presented :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_purge && presented && !symbol_leave |=> symbol_count_r == SYMBOL_CW'(1)
+                   && 32'(prefetch_count_r) + 32'(avail_r) == $past(
+      32'(keep_words) - 32'(out_pop)
+  ))
+  else $error("erd_out: purge did not keep exactly the rest of the presented symbol");
+
+  a_purge_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_purge && !(presented && !symbol_leave) |=> symbol_count_r == '0
+                   && used_r == '0 && !o_tvalid)
+  else $error("erd_out: purge left words of a symbol that was not presented");
+
+  a_symbol_count_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (out_left_r != '0) == out_in_symbol_r && (!out_in_symbol_r ||
+                   32'(out_left_r) == 32'(out_expected_r) - 32'(out_carriers_r)))
+  else $error("erd_out: word count of the symbol on the stream disagrees with its framing");
 
   a_input_framing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) in_first |-> !in_symbol_r)

@@ -85,6 +85,7 @@ module tb_erd_out;
   int unsigned purges;
   int unsigned purge_drops_owed;
   logic race_taken;
+  logic purge_keeps;
   longint unsigned words_admitted;
   longint unsigned words_accepted;
   logic drop_pending;
@@ -284,7 +285,11 @@ module tb_erd_out;
           fail("output changed while stalled");
         end
       end
-      prev_stall = tvalid && !tready && !purge;
+      prev_stall = tvalid && !tready;
+
+      // A purge keeps the symbol whose header has been presented, unless its
+      // last beat is taken in the purge clock
+      purge_keeps = purge && (tvalid || out_pos != 0) && !(tvalid && tready && tlast);
       prev_tdata = tdata;
       prev_tuser = tuser;
       prev_tlast = tlast;
@@ -333,16 +338,19 @@ module tb_erd_out;
         end
       end
 
-      // A purge drops every admitted symbol, the one on the output included,
-      // after the beat taken in its own clock
+      // Every other admitted symbol is dropped, after the beat taken in the
+      // purge clock
       if (purge) begin
+        int unsigned kept;
         race_taken = tvalid && tready;
         last_decide_cycle = cycle;
-        if (expected_q.size() != 0) drop_pending = 1'b1;
-        purge_drops_owed += expected_q.size();
-        expected_q.delete();
-        out_pos = 0;
-        words_admitted = words_accepted;
+        kept = (purge_keeps && expected_q.size() != 0) ? 1 : 0;
+        if (purge_keeps && expected_q.size() == 0) fail("purge with a presented beat of no symbol");
+        if (expected_q.size() > kept) drop_pending = 1'b1;
+        purge_drops_owed += expected_q.size() - kept;
+        while (expected_q.size() > kept) void'(expected_q.pop_back());
+        if (kept == 0) out_pos = 0;
+        words_admitted = words_accepted + ((kept != 0) ? expected_q[0].words() - out_pos : 0);
         purges++;
       end
     end
@@ -485,6 +493,127 @@ module tb_erd_out;
     idle(10);
     ready_hold_low = 1'b0;
     wait_drained();
+  endtask
+
+  // Purge behind a sink that stopped after taking some words. The symbol whose
+  // header was presented stays on the stream, unchanged, and leaves whole once
+  // the sink takes again. Every other symbol in the buffer is dropped and
+  // counted, and the next symbol carries DROP. A stop at a header after a whole
+  // symbol sends the other symbols once that one has gone. The second purge
+  // comes with a flush while the sink is still stopped, and drops nothing.
+  task automatic purge_trial(int unsigned taken, logic second_purge);
+    int unsigned drops_before;
+    int unsigned outs_before;
+    int unsigned burst;
+    int unsigned queued;
+    int unsigned position;
+    logic [AXIS_OUT_W-1:0] waiting;
+    out_symbol first;
+    out_symbol sym;
+    wait_drained();
+    drops_before   = drops_seen;
+    outs_before    = symbols_out;
+    ready_hold_low = 1'b1;
+    ready_budget   = taken;
+    burst          = NMAX / (carriers(MODE_2K) + 1);
+    first          = make_symbol(MODE_2K);
+    send(first, 0);
+    if (taken >= first.words()) begin
+      while (ready_budget != 0) @(negedge clk);
+      idle(10);
+    end else begin
+      burst--;
+    end
+    for (int n = 0; n < burst; n++) begin
+      send(make_symbol(MODE_2K), 0);
+    end
+    idle(200);
+    queued   = expected_q.size();
+    position = taken % first.words();
+    if (ready_budget != 0 || !tvalid || queued == 0 || out_pos != position) begin
+      fail($sformatf("sink not stopped at word %0d before the purge", position));
+    end
+    waiting = tdata;
+    pulse_purge();
+    idle(20);
+    if (!tvalid || tdata != waiting || expected_q.size() != 1 || purge_drops_owed != 0) begin
+      fail($sformatf(
+           "after the purge: tvalid %b, beat %h, was %h, %0d symbols kept, %0d drops not raised",
+           tvalid,
+           tdata,
+           waiting,
+           expected_q.size(),
+           purge_drops_owed
+           ));
+    end
+    if (drops_seen - drops_before != queued - 1) begin
+      fail($sformatf(
+           "purge raised %0d drops, %0d expected", drops_seen - drops_before, queued - 1));
+    end
+    if (second_purge) begin
+      drops_before = drops_seen;
+      pulse_flush(null);
+      pulse_purge();
+      idle(20);
+      if (drops_seen != drops_before || !tvalid || tdata != waiting) begin
+        fail("second purge dropped a symbol or moved the waiting beat");
+      end
+    end
+    ready_hold_low = 1'b0;
+    ready_percent  = 100;
+    wait_drained();
+    if (symbols_out != outs_before + 1 + (taken >= first.words() ? 1 : 0)) begin
+      fail($sformatf("held symbol did not leave whole: %0d symbols out", symbols_out - outs_before));
+    end
+    idle(20);
+    sym = make_symbol(random_mode());
+    send(sym, 0);
+    idle(10);
+    wait_drained();
+    if (sym.expect_drop != (queued > 1)) begin
+      fail($sformatf("after the purge: drop flag %b with %0d symbols purged", sym.expect_drop,
+                     queued - 1));
+    end
+  endtask
+
+  // Purge while a symbol is coming in. It was never presented, so nothing of it
+  // may leave, it counts as one drop and the next symbol carries DROP.
+  task automatic purge_incoming();
+    int unsigned drops_before;
+    int unsigned outs_before;
+    out_symbol   sym;
+    wait_drained();
+    drops_before  = drops_seen;
+    outs_before   = symbols_out;
+    ready_percent = 100;
+    sym = make_symbol(random_mode());
+    fork
+      send(sym, 0);
+      begin
+        repeat ($urandom_range(8, carriers(sym.tag.mode) - 8)) @(negedge clk);
+        pulse_purge();
+      end
+    join
+    idle(20);
+    wait_drained();
+    if (drops_seen != drops_before + 1 || symbols_out != outs_before || tvalid) begin
+      fail($sformatf(
+           "purge of a symbol coming in: %0d dropped and %0d out, expected 1 and 0",
+           drops_seen - drops_before,
+           symbols_out - outs_before
+           ));
+    end
+    sym = make_symbol(random_mode());
+    send(sym, 0);
+    idle(10);
+    wait_drained();
+    if (symbols_out != outs_before + 1 || !sym.expect_drop) begin
+      fail($sformatf(
+           "after the purge: %0d symbols out, drop flag %b, expected 1 and 1",
+           symbols_out - outs_before,
+           sym.expect_drop
+           ));
+    end
   endtask
 
   task automatic reset_for(int unsigned clocks);
@@ -644,56 +773,20 @@ module tb_erd_out;
       fail("no header carried the drop flag after the stall");
     end
 
-    // Output group powered down behind a stalled sink that took the start of
-    // the first symbol. Nothing of the buffer may leave afterwards, each symbol
-    // counts as one drop and the next symbol carries the flag.
+    // Purge behind a sink stopped at the first header, inside the first symbol
+    // and at the header of the symbol after a whole one, then purges of a symbol
+    // coming in and of an empty buffer
     $display("phase: purge");
+    purge_trial(0, 1'b0);
+    purge_trial(40, 1'b1);
+    purge_trial(carriers(MODE_2K) + 1, 1'b0);
+    purge_incoming();
     wait_drained();
-    drops_before   = drops_seen;
-    outs_before    = symbols_out;
-    ready_hold_low = 1'b1;
-    ready_budget   = 40;
-    burst          = NMAX / (carriers(MODE_2K) + 1);
-    for (int n = 0; n < burst; n++) begin
-      send(make_symbol(MODE_2K), 0);
-    end
-    idle(200);
-    if (ready_budget != 0 || !tvalid || expected_q.size() != burst || out_pos != 40) begin
-      fail("sink not stalled inside the first symbol before the purge");
-    end
-    pulse_purge();
-    idle(20);
-    if (tvalid || hold != '0 || free != NMAX || purge_drops_owed != 0) begin
-      fail($sformatf(
-           "after the purge: tvalid %b, hold %b, %0d free, %0d drops not raised",
-           tvalid,
-           hold,
-           free,
-           purge_drops_owed
-           ));
-    end
-    if (drops_seen - drops_before != burst) begin
-      fail($sformatf("purge raised %0d drops, %0d expected", drops_seen - drops_before, burst));
-    end
-    ready_hold_low = 1'b0;
-    ready_percent  = 100;
-    idle(20);
     drops_before = drops_seen;
     pulse_purge();
     idle(20);
-    if (drops_seen != drops_before) begin
-      fail("purge of an empty buffer raised a drop");
-    end
-    sym = make_symbol(random_mode());
-    send(sym, 0);
-    idle(10);
-    wait_drained();
-    if (symbols_out != outs_before + 1 || !sym.expect_drop) begin
-      fail($sformatf(
-           "after the purge: %0d symbols out, drop flag %b, expected 1 and 1",
-           symbols_out - outs_before,
-           sym.expect_drop
-           ));
+    if (drops_seen != drops_before || tvalid || free != NMAX) begin
+      fail("purge of an empty buffer raised a drop or left words");
     end
 
     // Purge in the clock in which the sink takes the last beat of a symbol.
@@ -796,7 +889,7 @@ module tb_erd_out;
         "sent %0d symbols, %0d out, %0d dropped, %0d drop flags, %0d resets, %0d purges, %0d free checks, lowest free %0d",
         symbols_sent, symbols_out, drops_seen, drop_flags_seen, resets, purges, free_checks,
         free_lowest);
-    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4 && purges == (PURGE_RACE ? 3 : 2))
+    if (errors == 0 && symbols_out > 0 && free_checks > 1000 && free_lowest < NMAX / 4 && purges == (PURGE_RACE ? 7 : 6))
     begin
       $display("TEST PASSED");
     end else begin
