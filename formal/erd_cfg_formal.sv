@@ -71,6 +71,7 @@ module erd_cfg_formal
       .i_acq_status  (i_acq_status),
       .i_trk_status  (i_trk_status),
       .i_pwr_ready   (i_pwr_ready),
+      .i_out_held    (1'b0),
       .i_event       (i_event)
   );
 

@@ -17,6 +17,7 @@ module erd_sbm_pwr_formal
     output logic                       o_pwr_down,
     output logic                       o_sbm_on,
     output logic                       o_out_purge,
+    output logic                       o_out_held,
     output logic                       o_ev_pwr_timeout
 );
 
@@ -36,6 +37,7 @@ module erd_sbm_pwr_formal
       .o_pwr_down      (o_pwr_down),
       .o_sbm_on        (o_sbm_on),
       .o_out_purge     (o_out_purge),
+      .o_out_held      (o_out_held),
       .o_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 
@@ -53,6 +55,7 @@ module erd_sbm_pwr_formal
       .i_pwr_ready     (o_pwr_ready),
       .i_pwr_down      (o_pwr_down),
       .i_out_purge     (o_out_purge),
+      .i_out_held      (o_out_held),
       .i_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 
@@ -71,6 +74,9 @@ module erd_sbm_pwr_formal
   a_out_wait_range :
   assert property (@(posedge i_clk)
       !u_props.started_r || 32'(u_dut.out_wait_r) <= 32'(u_props.idle_r));
+
+  a_model_expired :
+  assert property (@(posedge i_clk) !u_props.started_r || u_props.expired == u_dut.out_expired_r);
 
   a_group_range :
   assert property (@(posedge i_clk) !u_props.started_r || 32'(u_dut.group_r) < PWR_GROUPS);

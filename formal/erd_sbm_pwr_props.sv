@@ -18,6 +18,7 @@ module erd_sbm_pwr_props
     input logic                       i_pwr_ready,
     input logic                       i_pwr_down,
     input logic                       i_out_purge,
+    input logic                       i_out_held,
     input logic                       i_ev_pwr_timeout
 );
 
@@ -125,12 +126,25 @@ module erd_sbm_pwr_props
   end
 
   assign out_lowered_early = i_pwr_req[PWR_GRP_OUT] != 2'(PWR_ON)
-      && req_r[PWR_GRP_OUT] == 2'(PWR_ON) && !empty_last_r && 32'(idle_last_r) < OUT_WAIT_CLKS;
+      && req_r[PWR_GRP_OUT] == 2'(PWR_ON) && !empty_last_r;
 
-  // The output buffer is purged in the clock after its group left on
-  logic purge_expected;
+  // One purge per sleep, once the sink has taken nothing for OUT_WAIT_CLKS
+  // with the output group still on. From the purge to the wake the output group
+  // counts as settled for the sleep, and it is held while its request stays on.
+  logic expired;
+  logic expired_r;
+  logic purge_early;
+  logic held_wrong;
 
-  assign purge_expected = req_r[PWR_GRP_OUT] == 2'(PWR_ON) && i_pwr_req[PWR_GRP_OUT] != 2'(PWR_ON);
+  assign expired = i_out_purge || expired_r;
+
+  always_ff @(posedge i_clk) begin
+    expired_r <= i_rst_n && expired && target_pipe_r[0] != 2'(PWR_ON);
+  end
+
+  assign purge_early = i_out_purge && (expired_r || 32'(idle_last_r) < OUT_WAIT_CLKS
+      || req_r[PWR_GRP_OUT] != 2'(PWR_ON) || target_pipe_r[1] == 2'(PWR_ON));
+  assign held_wrong = i_out_held != (expired && i_pwr_req[PWR_GRP_OUT] == 2'(PWR_ON));
 
   // One timeout per wait. A wait ends when a request or an acknowledge
   // moves, and the registered event of a clock belongs to the wait of the
@@ -168,7 +182,9 @@ module erd_sbm_pwr_props
   assert property (@(posedge i_clk) !after_run || moved_astray == '0);
 
   a_down_all_asleep :
-  assert property (@(posedge i_clk) !(i_rst_n && i_pwr_down) || not_asleep == '0);
+  assert property (@(posedge i_clk)
+      !(i_rst_n && i_pwr_down) || (not_asleep[PWR_GRP_OUT-1:0] == '0 &&
+      (!not_asleep[PWR_GRP_OUT] || expired)));
 
   a_raise_after_previous :
   assert property (@(posedge i_clk) !after_run || raised_early == '0);
@@ -180,7 +196,10 @@ module erd_sbm_pwr_props
   assert property (@(posedge i_clk) !after_run || !out_lowered_early);
 
   a_out_purge :
-  assert property (@(posedge i_clk) !after_run || i_out_purge == purge_expected);
+  assert property (@(posedge i_clk) !after_run || !purge_early);
+
+  a_out_held :
+  assert property (@(posedge i_clk) !(started_r && i_rst_n) || !held_wrong);
 
   a_timeout_once :
   assert property (@(posedge i_clk)
@@ -203,7 +222,8 @@ module erd_sbm_pwr_props
   else $error("erd_sbm_pwr_props: request moved away from the asked state (%b)", moved_astray);
 
   a_down_all_asleep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pwr_down |-> not_asleep == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pwr_down |-> not_asleep[PWR_GRP_OUT-1:0] == '0 && (!not_asleep[PWR_GRP_OUT] || expired))
   else $error("erd_sbm_pwr_props: down while a group is not asleep (%b)", not_asleep);
 
   a_raise_after_previous :
@@ -216,14 +236,15 @@ module erd_sbm_pwr_props
 
   a_out_after_buffer :
   assert property (@(posedge i_clk) after_run |-> !out_lowered_early)
-  else
-    $error(
-        "erd_sbm_pwr_props: output group left on with a symbol in the buffer and an active sink"
-    );
+  else $error("erd_sbm_pwr_props: output group left on with a symbol in the buffer");
 
   a_out_purge :
-  assert property (@(posedge i_clk) after_run |-> i_out_purge == purge_expected)
-  else $error("erd_sbm_pwr_props: output purge %0d, expected %0d", i_out_purge, purge_expected);
+  assert property (@(posedge i_clk) after_run |-> !purge_early)
+  else $error("erd_sbm_pwr_props: output purge repeated, awake or before the sink wait");
+
+  a_out_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_wrong)
+  else $error("erd_sbm_pwr_props: OUT_HELD %0d outside the held output group", i_out_held);
 
   a_timeout_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

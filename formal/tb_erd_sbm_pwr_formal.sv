@@ -20,6 +20,7 @@ module tb_erd_sbm_pwr_formal;
   logic out_taken;
   logic sbm_on;
   logic out_purge;
+  logic out_held;
   logic ev_timeout;
 
   always #5 clk = ~clk;
@@ -40,6 +41,7 @@ module tb_erd_sbm_pwr_formal;
       .o_pwr_down      (pwr_down),
       .o_sbm_on        (sbm_on),
       .o_out_purge     (out_purge),
+      .o_out_held      (out_held),
       .o_ev_pwr_timeout(ev_timeout)
   );
 
@@ -111,16 +113,21 @@ module tb_erd_sbm_pwr_formal;
   end
 
   // Output buffer: words arrive while awake, the sink takes one now and then
-  // and stalls for longer than the wait at times
+  // and stalls for longer than the wait at times. A purge leaves either
+  // nothing or the rest of a presented symbol.
   int unsigned out_words;
   int unsigned stall_left;
   int unsigned empty_downs;
-  int unsigned stalled_downs;
+  int unsigned held_downs;
+  int unsigned held_sleeps;
   logic out_on_r;
+  logic held_seen;
 
   always @(posedge clk) begin
     out_taken <= 1'b0;
-    if (!sleep && $urandom_range(0, 99) == 0) begin
+    if (out_purge) begin
+      out_words <= $urandom_range(0, 1) ? 0 : (out_words < 30 ? out_words : $urandom_range(1, 30));
+    end else if (!sleep && $urandom_range(0, 99) == 0) begin
       out_words <= out_words + $urandom_range(1, 40);
     end else if (stall_left > 0) begin
       stall_left <= stall_left - 1;
@@ -132,12 +139,20 @@ module tb_erd_sbm_pwr_formal;
     end
     out_empty <= out_words == 0;
     out_on_r  <= rst_n && pwr_req[PWR_GRP_OUT] == PWR_ON;
+    if (!rst_n || (out_on_r && pwr_req[PWR_GRP_OUT] != PWR_ON)) begin
+      held_seen <= 1'b0;
+    end else if (out_held) begin
+      held_seen <= 1'b1;
+    end
     if (rst_n && out_on_r && pwr_req[PWR_GRP_OUT] != PWR_ON) begin
-      if (out_empty) begin
-        empty_downs <= empty_downs + 1;
+      if (held_seen) begin
+        held_downs <= held_downs + 1;
       end else begin
-        stalled_downs <= stalled_downs + 1;
+        empty_downs <= empty_downs + 1;
       end
+    end
+    if (rst_n && pwr_down && !down_r && out_held) begin
+      held_sleeps <= held_sleeps + 1;
     end
   end
 
@@ -146,7 +161,9 @@ module tb_erd_sbm_pwr_formal;
     out_words = 0;
     stall_left = 0;
     empty_downs = 0;
-    stalled_downs = 0;
+    held_downs = 0;
+    held_sleeps = 0;
+    held_seen = 1'b0;
     out_empty = 1'b1;
     out_taken = 1'b0;
     cycle = 0;
@@ -165,10 +182,10 @@ module tb_erd_sbm_pwr_formal;
     wait (cycle == CYCLES);
     $display("ready_rises %0d retention_downs %0d off_downs %0d timeouts %0d glitches %0d",
              ready_rises, retention_downs, off_downs, timeouts, glitches);
-    $display("output group down with the buffer empty %0d, after a stalled sink %0d", empty_downs,
-             stalled_downs);
+    $display("output group down %0d times without a hold and %0d after one, %0d sleeps held",
+             empty_downs, held_downs, held_sleeps);
     if (ready_rises > 20 && retention_downs > 20 && off_downs > 20 && timeouts > 20
-        && glitches > 20 && empty_downs > 20 && stalled_downs > 5) begin
+        && glitches > 20 && empty_downs > 20 && held_downs > 5 && held_sleeps > 5) begin
       $display("RESULT PASS");
     end else begin
       $display("RESULT FAIL too few power-ups, sleeps, timeouts, glitches or output waits");

@@ -144,6 +144,7 @@ module erd_acq_path
       .i_acq_status    (status_r),
       .i_trk_status    (TRK_STATUS_REST),
       .i_pwr_ready     (pwr_ready),
+      .i_out_held      (1'b0),
       .i_event         (events)
   );
 
@@ -245,6 +246,7 @@ module erd_acq_path
       .i_out_empty     (1'b1),
       .i_out_taken     (1'b0),
       .o_out_purge     (),
+      .o_out_held      (),
       .o_ev_pwr_timeout(ev_pwr_timeout)
   );
 

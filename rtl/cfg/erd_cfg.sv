@@ -43,6 +43,7 @@ module erd_cfg
     input  acq_status_t              i_acq_status,
     input  trk_status_t              i_trk_status,
     input  logic                     i_pwr_ready,
+    input  logic                     i_out_held,
     input  event_t                   i_event,
     // Scan contexts
     output logic                     o_scan_park,
@@ -332,6 +333,7 @@ module erd_cfg
     status[6] = i_pwr_ready;
     status[7] = i_acq_status.asleep;
     status[11:8] = i_acq_status.state;
+    status[12] = i_out_held;
     status[23:16] = sel_r.epoch;
   end
 

@@ -48,6 +48,7 @@ module erd_sbm
     input  logic                            i_pwr_off,
     output logic                            o_pwr_down,
     output logic                            o_out_purge,
+    output logic                            o_out_held,
     output logic                            o_ev_pwr_timeout,
     output hold_t                           o_hold
 );
@@ -228,6 +229,7 @@ module erd_sbm
       .o_pwr_down      (o_pwr_down),
       .o_sbm_on        (sbm_on),
       .o_out_purge     (o_out_purge),
+      .o_out_held      (o_out_held),
       .o_ev_pwr_timeout(o_ev_pwr_timeout)
   );
 

@@ -4,9 +4,10 @@
 // before. A new target restarts the walk at group 0, and a request only moves
 // while the synchronized acknowledge equals it. A wait in which nothing moves
 // for PWR_TIMEOUT_CLKS is reported once and then continues. The output group
-// leaves on only once the last symbol has left the output buffer, or once the
-// sink has taken nothing for OUT_WAIT_CLKS, and erd_out then drops whatever is
-// left in it.
+// leaves on only once the last symbol has left the output buffer. A sink that
+// takes nothing for OUT_WAIT_CLKS gets one purge, which drops the symbols it
+// has not seen, and the sleep then counts as complete with the output group
+// held on until the symbol on the stream has been taken.
 module erd_sbm_pwr
   import erd_pkg::*;
 #(
@@ -25,6 +26,7 @@ module erd_sbm_pwr
     output logic                       o_pwr_down,
     output logic                       o_sbm_on,
     output logic                       o_out_purge,
+    output logic                       o_out_held,
     output logic                       o_ev_pwr_timeout
 );
 
@@ -69,7 +71,10 @@ module erd_sbm_pwr
   logic [PWR_GROUPS-1:0] group_asleep;
   logic [OUT_WAIT_W-1:0] out_wait_r;
   logic out_due;
-  logic out_held;
+  logic out_expire;
+  logic out_expired_r;
+  logic out_settled;
+  logic [PWR_GROUPS-1:0] group_down;
   logic out_purge_r;
 
   // Acknowledge synchronizer
@@ -94,7 +99,8 @@ module erd_sbm_pwr
   // Output buffer ahead of the output group's power-down
   assign out_due = state_r == SEQ_REQUEST && 32'(group_r) == PWR_GRP_OUT && req_group == PWR_ON
       && walk_target_r != PWR_ON;
-  assign out_held = !i_out_empty && 32'(out_wait_r) < OUT_WAIT_CLKS;
+  assign out_expire = out_due && 32'(out_wait_r) == OUT_WAIT_CLKS && target_r == walk_target_r
+      && !out_expired_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !out_due || i_out_taken) begin
@@ -103,6 +109,18 @@ module erd_sbm_pwr
       out_wait_r <= out_wait_r + 1'b1;
     end
   end
+
+  // Held output group, from the purge up to the wake. The flag stays set while
+  // the group finally goes down, so that the sleep does not flicker.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || target_r == PWR_ON) begin
+      out_expired_r <= 1'b0;
+    end else if (out_expire) begin
+      out_expired_r <= 1'b1;
+    end
+  end
+
+  assign out_settled = group_asleep[PWR_GRP_OUT] || out_expired_r;
 
   // Target, registered from the sleep controls
   always_ff @(posedge i_clk) begin
@@ -136,7 +154,7 @@ module erd_sbm_pwr
           if (req_group != walk_target_r) begin
             // The group ahead is checked again, because its acknowledge may
             // have moved since the walk left it.
-            if (ahead_settled && !(out_due && out_held)) begin
+            if (ahead_settled && !(out_due && !i_out_empty)) begin
               req_nxt[group_r] = walk_target_r;
               state_nxt = SEQ_WAIT_ACK;
             end
@@ -213,10 +231,8 @@ module erd_sbm_pwr
         settle_r <= settle_r + 1'b1;
       end
       ready_r <= &group_on;
-      down_r <= walk_target_r != PWR_ON && target_r == walk_target_r && (&group_asleep);
-
-      // Output buffer purge, in the clock after group 4 leaves on
-      out_purge_r <= req_r[PWR_GRP_OUT] == PWR_ON && req_nxt[PWR_GRP_OUT] != PWR_ON;
+      down_r <= walk_target_r != PWR_ON && target_r == walk_target_r && (&group_down);
+      out_purge_r <= out_expire;
     end
   end
 
@@ -226,13 +242,16 @@ module erd_sbm_pwr
       o_pwr_req[group] = req_r[group];
       group_on[group] = req_r[group] == PWR_ON && pwr_state_e'(ack_sync[group]) == PWR_ON;
       group_asleep[group] = req_r[group] != PWR_ON && ack_sync[group] == req_r[group];
+      group_down[group] = group_asleep[group];
     end
+    group_down[PWR_GRP_OUT] = out_settled;
   end
 
   assign o_pwr_ready = ready_r && (&group_on);
-  assign o_pwr_down  = down_r && (&group_asleep);
+  assign o_pwr_down  = down_r && (&group_down);
   assign o_sbm_on    = group_on[PWR_GRP_SBM];
   assign o_out_purge = out_purge_r;
+  assign o_out_held  = out_expired_r && req_r[PWR_GRP_OUT] == PWR_ON;
 
 `ifndef SYNTHESIS
   for (genvar group = 0; group < PWR_GROUPS; group++) begin : g_handshake
@@ -260,7 +279,8 @@ module erd_sbm_pwr
   else $error("erd_sbm_pwr: ready while a group is not on");
 
   a_down_all_asleep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pwr_down |-> &group_asleep)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pwr_down |-> &group_asleep[PWR_GRP_OUT-1:0] && out_settled)
   else $error("erd_sbm_pwr: down while a group is on or unacknowledged");
 
   a_ready_or_down :
@@ -290,15 +310,15 @@ module erd_sbm_pwr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[PWR_GRP_OUT] != PWR_ON && $past(
       req_r[PWR_GRP_OUT] == PWR_ON
   ) |-> $past(
-      i_out_empty || 32'(out_wait_r) == OUT_WAIT_CLKS
+      i_out_empty
   ))
   else $error("erd_sbm_pwr: output group left on with words in the output buffer");
 
-  a_out_purge_after_on :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_purge == ($past(
-      req_r[PWR_GRP_OUT] == PWR_ON
-  ) && req_r[PWR_GRP_OUT] != PWR_ON))
-  else $error("erd_sbm_pwr: output purge not in the clock after group 4 left on");
+  a_out_purge_after_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_purge |-> $past(
+      out_due && 32'(out_wait_r) == OUT_WAIT_CLKS
+  ) && out_expired_r)
+  else $error("erd_sbm_pwr: output purge without a stopped sink");
 
   a_timeout_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_pwr_timeout |=> !o_ev_pwr_timeout)

@@ -66,6 +66,7 @@ module erd_top
   logic pwr_sleep;
   logic pwr_down;
   logic out_purge;
+  logic out_held;
   logic in_valid;
   logic sample_valid;
   cplx_t sample;
@@ -218,6 +219,7 @@ module erd_top
       .i_acq_status    (status_r),
       .i_trk_status    (trk_status),
       .i_pwr_ready     (pwr_ready),
+      .i_out_held      (out_held),
       .i_event         (events)
   );
 
@@ -437,6 +439,7 @@ module erd_top
       .i_pwr_off        (pwr_off),
       .o_pwr_down       (pwr_down),
       .o_out_purge      (out_purge),
+      .o_out_held       (out_held),
       .o_ev_pwr_timeout (ev_pwr_timeout),
       .o_hold           (sbm_hold)
   );
@@ -547,6 +550,11 @@ module erd_top
   a_out_upstream_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(out_upstream_r) + 32'(est_start) <= 2)
   else $error("erd_top: more than two symbols between their pass-2 start and erd_out");
+
+  a_out_empty_unpowered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pwr_req[PWR_GRP_OUT] != PWR_ON |-> out_hold == '0 && !o_m_axis_tvalid)
+  else $error("erd_top: output buffer holds a symbol while its group is not on");
 
   a_idle_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_m_axis_tvalid && !o_irq)

@@ -85,6 +85,7 @@ module tb_erd_cfg;
       .i_acq_status    (acq_status),
       .i_trk_status    (trk_status),
       .i_pwr_ready     (pwr_ready),
+      .i_out_held      (1'b0),
       .i_event         (events),
       .o_scan_park     (scan_park),
       .o_scan_restore  (scan_restore),

@@ -95,6 +95,8 @@ module tb_erd_sbm;
       .i_pwr_sleep      (pwr_sleep),
       .i_pwr_off        (pwr_off),
       .o_pwr_down       (pwr_down),
+      .o_out_purge      (),
+      .o_out_held       (),
       .o_ev_pwr_timeout (ev_pwr_timeout),
       .o_hold           (hold)
   );
