@@ -357,7 +357,8 @@ module erd_sbm
   end
 
   // Drain. Room is looked at one clock after the previous pass, so that the
-  // output buffer already counts that symbol.
+  // output buffer already counts that symbol. The wait for room gives up only
+  // once the sink has taken nothing for DRAIN_TIMEOUT_CLKS.
   assign drain_expired = 32'(drain_timer_r) == DRAIN_TIMEOUT_CLKS;
   assign drain_start = drain_r && !pass_active_r && held_any && !i_flush && pwr_ready
       && (drain_room_r || drain_expired);
@@ -376,7 +377,7 @@ module erd_sbm
       end else if (drain_r && !pass_active_r && !held_any) begin
         drain_r <= 1'b0;
       end
-      if (!drain_r || pass_active_r) begin
+      if (!drain_r || pass_active_r || i_out_taken) begin
         drain_timer_r <= '0;
       end else if (!drain_expired) begin
         drain_timer_r <= drain_timer_r + 1'b1;
