@@ -383,6 +383,10 @@
       if (vif.pwr_req[g] != state || vif.pwr_ack[g] != state) return 0;
       return 1;
     endfunction
+
+    function automatic bit acknowledges(int group, pwr_state_e state);
+      return vif.pwr_req[group] == state && vif.pwr_ack[group] == state;
+    endfunction
   endclass
 
   // Front-end input: one sample every SPACING clocks, or a random spacing of at least 8

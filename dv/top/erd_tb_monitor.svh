@@ -35,8 +35,10 @@
     int unsigned ready_every = 1;
     longint unsigned stall_from;
     longint unsigned stall_to;
-    // The sink stops for good once the symbol with this index has been taken
+    // The sink stops for good once the symbol with this index has been taken,
+    // or once that many of its carriers have been taken
     int stop_after_index = -1;
+    int stop_inside = 0;
     erd_symbol received[$];
     erd_symbol current;
     int unsigned beats;
@@ -110,6 +112,10 @@
         current.csi.push_back(int'(data[CAR_CSI_LSB+:CSI_W]));
         current.carrier.push_back(carrier);
         current.count++;
+        if (current.index == stop_after_index && current.count == stop_inside) begin
+          stall_from = cycle;
+          stall_to   = '1;
+        end
         if (last != (current.count == expected_count))
           tb_error($sformatf(
                    "symbol %0d: TLAST %0d at carrier %0d of %0d",
@@ -120,7 +126,7 @@
                    ));
         if (last || current.count == expected_count) begin
           current.last_cycle = cycle;
-          if (current.index == stop_after_index) begin
+          if (current.index == stop_after_index && stop_inside == 0) begin
             stall_from = cycle;
             stall_to   = '1;
           end

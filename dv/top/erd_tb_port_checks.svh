@@ -2,16 +2,10 @@
 
   wire rst_n = tb_if.rst_n;
 
-  // The output buffer is purged one clock after the output group's request leaves on, and a
-  // waiting beat is then withdrawn
-  logic [1:0] out_req_last;
-  wire out_purge = out_req_last == 2'(PWR_ON) && tb_if.pwr_req[PWR_GRP_OUT] != 2'(PWR_ON);
-
-  always @(posedge clk) out_req_last <= tb_if.pwr_req[PWR_GRP_OUT];
-
+  // AXI4-Stream: a presented beat stays, unchanged, until it transfers. Only reset ends it.
   property p_out_stable;
     @(posedge clk) disable iff (!rst_n)
-      tb_if.m_tvalid && !tb_if.m_tready && !out_purge |=> tb_if.m_tvalid &&
+      tb_if.m_tvalid && !tb_if.m_tready |=> tb_if.m_tvalid &&
         $stable(
         tb_if.m_tdata
     ) && $stable(

@@ -5,6 +5,7 @@
     bit power_off = plusarg_int("PWR_OFF", 0);
     bit stall_drain = plusarg_int("STALL_DRAIN", 0);
     bit stop_sink = plusarg_int("STOP_SINK", 0);
+    int stop_inside = plusarg_int("STOP_INSIDE", 0);
     bit wake = plusarg_int("WAKE", 1);
     bit sleep_at_gap = plusarg_int("SLEEP_AT_GAP", 0);
     int asleep_limit = plusarg_int("ASLEEP_LIMIT", 0);
@@ -26,6 +27,11 @@
     int dropouts_at_sleep;
     int beats_at_resume;
     int last_whole = -1;
+    int held_index = -1;
+    int held_beats = 0;
+    bit held_seen = 0;
+    bit held_at_asleep = 0;
+    longint unsigned held_cycle;
     longint unsigned sleep_cycle;
     longint unsigned asleep_cycle = 0;
     longint unsigned first_drop_cycle = 0;
@@ -64,8 +70,10 @@
       monitor.stall_to   = cycle + 3 * (longint'(1) << 17) + 2 * symbol_cycles();
     end
     // A request in the middle of a window stops capture at the next boundary, so that window
-    // is the last one. The sink stops for good after the symbol before it, which leaves only
-    // the last window for the output buffer when the output group goes down.
+    // is the last one. The sink stops for good after the symbol before it, which leaves the
+    // last window waiting at its header when the output group is due to go down. With
+    // STOP_INSIDE it stops inside the symbol before instead, so that the last window finds no
+    // room and is dropped while the symbol on the stream is held.
     if (stop_sink) begin
       int fft_size = int'(stimulus.param["fft_size"]);
       int position;
@@ -78,6 +86,8 @@
                  time_1x > stimulus.symbols[position].useful + 3 * fft_size / 4);
       last_window = stimulus.symbols[position].index;
       monitor.stop_after_index = (last_window - 1 - model.index_offset) & ((1 << SYM_IDX_W) - 1);
+      monitor.stop_inside = stop_inside;
+      held_index = stop_inside > 0 ? last_window - 1 : last_window;
     end
     read_count(2, drops_at_sleep);
     read_count(3, dropouts_at_sleep);
@@ -93,16 +103,38 @@
       cycles(sleep_at_gap ? 16 : 256);
       firmware.read_status(status);
       read_count(2, value);
-      if (value > 0 && first_drop_cycle == 0) first_drop_cycle = cycle;
+      if (value > drops_at_sleep && first_drop_cycle == 0) first_drop_cycle = cycle;
+      if (status[12]) held_seen = 1;
     end while (!status[7] && cycle - sleep_cycle < timeout);
     expect_that(status[7], "STATUS.ASLEEP not set after the sleep request");
     if (status[7]) asleep_cycle = cycle;
-    expect_that(power.all_acknowledge(sleep_state), $sformatf(
-                "asleep with power requests %p, acknowledges %p, expected all %0d",
-                tb_if.pwr_req,
-                tb_if.pwr_ack,
-                sleep_state
-                ));
+    held_at_asleep = status[12];
+
+    // A sink stopped with a beat waiting keeps the output group on through the sleep. The
+    // stalled drain may end its stall before the output group's wait runs out.
+    if (stop_sink || (stall_drain && held_at_asleep)) begin
+      for (int g = 0; g < PWR_GRP_OUT; g++)
+        expect_that(power.acknowledges(g, sleep_state), $sformatf(
+                    "asleep with power requests %p, acknowledges %p, groups 0 to 3 expected at %0d",
+                    tb_if.pwr_req,
+                    tb_if.pwr_ack,
+                    sleep_state
+                    ));
+      expect_that(held_at_asleep && power.acknowledges(PWR_GRP_OUT, PWR_ON), $sformatf(
+                  "asleep with OUT_HELD %0d and output group request %0d, acknowledge %0d",
+                  held_at_asleep,
+                  tb_if.pwr_req[PWR_GRP_OUT],
+                  tb_if.pwr_ack[PWR_GRP_OUT]
+                  ));
+    end else begin
+      expect_that(power.all_acknowledge(sleep_state), $sformatf(
+                  "asleep with power requests %p, acknowledges %p, expected all %0d",
+                  tb_if.pwr_req,
+                  tb_if.pwr_ack,
+                  sleep_state
+                  ));
+      expect_that(!held_seen, "OUT_HELD set during a sleep with an active sink");
+    end
     cycles(symbol_cycles() + 2 * int'(carriers(mode_e'(int'(stimulus.param["mode"]))
            )) * monitor.ready_every);
     drained = scoreboard.checked - checked_at_sleep;
@@ -114,43 +146,87 @@
                       drops
                       ));
     if (stop_sink) begin
+      int symbol_carriers = int'(carriers(mode_e'(int'(stimulus.param["mode"]))));
+      int expected_drops = stop_inside > 0 ? 1 : 0;
       foreach (scoreboard.results[i])
         if (scoreboard.results[i].first_cycle < monitor.stall_from)
           last_taken = scoreboard.results[i].tx_index;
-      expect_that(monitor.stall_from > sleep_cycle && last_taken == last_window - 1, $sformatf(
-                  "sink stopped after sent symbol %0d, %0d planned", last_taken, last_window - 1));
-      expect_that(drops - drops_at_sleep == last_window - last_taken, $sformatf(
+      expect_that(monitor.stall_from > sleep_cycle && last_taken == held_index - 1, $sformatf(
+                  "sink stopped after sent symbol %0d, %0d planned", last_taken, held_index - 1));
+      if (stop_inside > 0)
+        expect_that(monitor.current != null && monitor.current.count == stop_inside, $sformatf(
+                    "sink not stopped after carrier %0d of sent symbol %0d", stop_inside, held_index
+                    ));
+
+      // Only a symbol whose header never reached the stream may be dropped. With the sink
+      // stopped inside a symbol, the last window waits for room and is dropped at the drain
+      // timeout.
+      expect_that(drops - drops_at_sleep == expected_drops, $sformatf(
                   "%0d symbols dropped after the sink stopped, %0d expected",
                   drops - drops_at_sleep,
-                  last_window - last_taken
+                  expected_drops
                   ));
-      expect_that(first_drop_cycle >= monitor.stall_from + (longint'(1) << 17), $sformatf(
-                  "first drop %0d cycles after the sink stopped, before the output group timeout",
-                  first_drop_cycle - monitor.stall_from
-                  ));
+      if (expected_drops > 0)
+        expect_that(first_drop_cycle >= monitor.stall_from + (longint'(1) << 17), $sformatf(
+                    "first drop %0d cycles after the sink stopped, before the drain timeout",
+                    first_drop_cycle - monitor.stall_from
+                    ));
 
-      // Nothing of the buffer may come out once the sink takes again
+      // Once the sink takes again the held symbol leaves whole and nothing after it, and the
+      // output group then goes down
       beats_at_resume = monitor.beats;
+      held_beats = symbol_carriers + 1 - (stop_inside > 0 ? stop_inside + 1 : 0);
+      held_cycle = cycle;
       monitor.stall_to = cycle;
-      cycles(4 * int'(carriers(mode_e'(int'(stimulus.param["mode"])))));
-      expect_that(monitor.beats == beats_at_resume && !tb_if.m_tvalid, $sformatf(
-                  "%0d beats left the output after the output group went down",
-                  monitor.beats - beats_at_resume
+      cycles(4 * symbol_carriers);
+      firmware.read_status(status);
+      expect_that(monitor.beats - beats_at_resume == held_beats && !tb_if.m_tvalid, $sformatf(
+                  "%0d beats left the output after the sink took again, the %0d of the held symbol expected",
+                  monitor.beats - beats_at_resume,
+                  held_beats
                   ));
+      expect_that(scoreboard.result_of(held_index) >= 0, $sformatf(
+                  "held sent symbol %0d never left whole", held_index));
       expect_that(monitor.partial == 0, $sformatf("%0d symbols cut short", monitor.partial));
+      expect_that(status[7] && !status[12] && power.all_acknowledge(sleep_state), $sformatf(
+                  "STATUS 0x%08h, power requests %p, acknowledges %p after the held symbol left",
+                  status,
+                  tb_if.pwr_req,
+                  tb_if.pwr_ack
+                  ));
       figures.push_back($sformatf(
-                        "sink stopped after sent symbol %0d, %0d dropped at the output group timeout, %0d beats after it",
+                        "sink stopped after sent symbol %0d%s, %0d dropped, OUT_HELD %0d when asleep, held symbol %0d out whole with %0d beats after the sink took again, output group down",
                         last_taken,
+                        stop_inside > 0 ? $sformatf(" and %0d carriers", stop_inside) : "",
                         drops - drops_at_sleep,
+                        held_at_asleep,
+                        held_index,
                         monitor.beats - beats_at_resume
                         ));
     end else if (stall_drain) begin
+      // The symbol after the last one taken waits at its header, so each drained symbol finds
+      // no room and is dropped at its drain timeout. The waiting symbol must leave whole once
+      // the stall ends.
       expect_that(drops == 3, $sformatf(
                   "%0d drained symbols dropped by the stalled sink, 3 expected", drops));
       expect_that(first_drop_cycle >= sleep_cycle + (longint'(1) << 17), $sformatf(
                   "first drop %0d cycles after the sleep request, before the drain timeout",
                   first_drop_cycle - sleep_cycle
                   ));
+      while (cycle < monitor.stall_to + 4 * int'(carriers(mode_e'(int'(stimulus.param["mode"])))))
+        @(posedge clk);
+      firmware.read_status(status);
+      drained = scoreboard.checked - checked_at_sleep;
+      expect_that(monitor.current == null && monitor.partial == 0 && drained == 1, $sformatf(
+                  "%0d symbols out after the sleep request, %0d cut short, 1 whole expected",
+                  drained,
+                  monitor.partial
+                  ));
+      expect_that(!status[12] && power.all_acknowledge(sleep_state), $sformatf(
+                  "STATUS 0x%08h, power requests %p after the stall ended", status, tb_if.pwr_req));
+      figures.push_back($sformatf(
+                        "OUT_HELD %0d when asleep, the waiting symbol out whole after the stall",
+                        held_at_asleep));
     end else if (sleep_at_gap) begin
       // The input stopped before the second boundary. The window cut by the gap is abandoned,
       // every window captured whole before the gap still leaves the block, and the sleep
@@ -220,18 +296,34 @@
 
     // First burst symbol after wake: GAP, warm-start figure, first symbols' MER
     first = first_result_after(wake_cycle);
-    expect_that(first >= 0, "no symbol after wake");
-    if (first < 0) return;
+    if (first < 0) begin
+      int dropouts;
+      int warm_fails;
+      int losses;
+      read_count(3, dropouts);
+      read_count(11, warm_fails);
+      read_count(1, losses);
+      expect_that(0, $sformatf(
+                  "no symbol after wake (DROPOUT %0d, WARM_FAIL %0d, LOCK_LOST %0d)",
+                  dropouts,
+                  warm_fails,
+                  losses
+                  ));
+      return;
+    end
     expect_that(scoreboard.results[first].gap, "first symbol after wake without GAP");
-    if (stall_drain || stop_sink)
+    if (stall_drain || (stop_sink && stop_inside > 0))
       expect_that(scoreboard.results[first].drop,
                   "first symbol after the stalled drain without DROP");
+    if (stop_sink && stop_inside == 0)
+      expect_that(!scoreboard.results[first].drop,
+                  "first symbol after the wake with DROP, but nothing was dropped");
     if (stop_sink)
       foreach (scoreboard.results[i])
         if (scoreboard.results[i].first_cycle > monitor.stall_from)
-          expect_that(scoreboard.results[i].tx_index > last_window, $sformatf(
-                      "sent symbol %0d came out after the output group went down",
-                      scoreboard.results[i].tx_index
+          expect_that(scoreboard.results[i].tx_index > last_window ||
+                      scoreboard.results[i].tx_index == held_index, $sformatf(
+                      "sent symbol %0d came out after the sink stopped", scoreboard.results[i].tx_index
                       ));
     read_count(11, value);
     expect_that(value == expect_warm_fail, $sformatf(

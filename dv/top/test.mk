@@ -316,9 +316,12 @@ $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_
 $(eval $(call accept_test,top_delay_step_alias_2k,2k,delay_step_alias_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=7500))
 $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +MAX_KCYCLES=3000))
 
-# Output group forced off by a sink that stops during the drain, then a wake with the sink
-# taking again
+# A sink that stops during the drain, at the header of the last drained symbol or inside the
+# one before it, holds the output group on through the sleep until it takes again. Then a wake.
 $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3400))
+# The stop inside a symbol holds the drain for 2^17 clocks more, so this case has no burst gap
+# for the drain to run into
+$(eval $(call top_test,top_sleep_stop_mid_2k,2k,traffic_2k_64qam,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +STOP_INSIDE=700 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +SEED=3 +MAX_KCYCLES=3800))
 
 # Short placement cases: a restart commit in the boundary clock two symbol periods into
 # tracking after a relock, and a park in the boundary clock
