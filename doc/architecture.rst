@@ -490,6 +490,15 @@ those whose pass 2 started before it. We made the buffer store-and-forward
 for this, because in automatic mode a symbol under way when the transmitter
 changed must not reach the sink.
 
+A sleep behind a sink that has stopped purges ``erd_out`` once, 2^17 clocks
+into the wait for group 4. The purge keeps the symbol on the stream and
+drops every symbol behind it. It counts the words still to leave from the
+header's mode rather than from ``tlast``, takes back the prefetch words of
+later symbols by moving the read pointer back over them, and sets the write
+pointer to the end of the kept symbol. Group 4 itself goes down only with an
+empty buffer, so the power-down never meets a presented beat, and
+``erd_sbm_pwr`` counts group 4 as settled for the sleep while it is held.
+
 A slip request from the tracking loops is clipped to ±4 samples, ignored at
 zero, and issued at the next tracking boundary once the resampler is idle.
 It stays in flight until the resampler has dropped or repeated its samples,

@@ -138,8 +138,9 @@ ascending carrier index, from 0 to K − 1. The usual AXI4-Stream rules hold:
 a beat is transferred when ``o_m_axis_tvalid`` and ``i_m_axis_tready`` are
 both high, and once ``o_m_axis_tvalid`` is asserted, it and the beat stay
 unchanged until the transfer. Symbols never interleave and a symbol is never
-cut short. Reset and the power-down of the output group behind a stopped sink
-(see `Output buffer`_) are the only exceptions.
+cut short, so once a header has been presented its K carriers follow, the
+last with ``o_m_axis_tlast``, whatever the sink does. Reset is the only
+exception (see `Reset`_).
 
 .. list-table:: Header beat (``o_m_axis_tuser`` = 1, ``o_m_axis_tlast`` = 0)
    :header-rows: 1
@@ -166,7 +167,7 @@ cut short. Reset and the power-down of the output group behind a stopped sink
    * - 33
      - ``DROP``
      - One or more symbols were dropped for lack of output buffer space, or
-       at a power-down of the output group, since the previous header
+       by the purge of a sleep behind a stopped sink, since the previous header
    * - 47:34
      - 
      - Zero
@@ -234,18 +235,19 @@ one symbol, a sink sees no drop only if it takes every symbol in full before
 the first carrier of the next symbol arrives, which is about one symbol
 period later.
 
-In sleep the output group (group 4) can be asked to power down while words
-are still in the buffer, because its sink has taken nothing for 2^17 clocks
-(see `Sleep and wake`_). Those words are lost with ``PWR_OFF`` and are
-treated the same way under retention. In the clock after the group's request
-leaves on, every symbol in the buffer is dropped whole and counted as one
-``OUT_DROP``, as a symbol that found no room, and the next admitted
-symbol carries ``DROP``. Nothing of these symbols leaves the block afterwards,
-even once the sink takes again. A beat waiting on the stream is withdrawn, so
-``o_m_axis_tvalid`` falls without a transfer one clock after
-``o_pwr_req[4]`` leaves on. If the sink stopped inside a symbol, that symbol
-ends at the last beat taken, without ``o_m_axis_tlast``, and counts as dropped
-as well. A sink that stops between two symbols sees only whole symbols.
+In sleep the output group (group 4) is asked to power down only once the
+buffer is empty (see `Sleep and wake`_). If its sink takes nothing for 2^17
+clocks while the group waits, the buffer is purged once. The purge drops
+every symbol whose header has not been presented on the stream, counts each
+as one ``OUT_DROP``, as a symbol that found no room, and the next admitted
+symbol carries ``DROP``. Nothing of a purged symbol ever leaves the block.
+The symbol whose header, or a later beat, has been presented is kept. Its
+waiting beat stays on the stream unchanged, and the rest of the symbol
+follows whole whenever the sink takes again. For example, a 2K sink that
+stops after the 700th carrier of a symbol gets the other 1,005 carriers of
+that symbol once it takes again, while a symbol behind it that had already
+arrived is dropped. A symbol whose last beat is taken in the purge clock has
+left whole and is not counted.
 
 Symbol latency and the first output symbol
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -375,7 +377,8 @@ Register map
      - [0] ``LOCK``, [1] ``TIMING_VALID``, [2] ``COMMIT_PENDING``,
        [3] ``BANK`` (active bank), [4] ``MAP_BANK`` (active map bank),
        [5] ``MAP_BUSY``, [6] ``PWR_READY``, [7] ``ASLEEP``,
-       [11:8] ``ACQ_STATE``,
+       [11:8] ``ACQ_STATE``, [12] ``OUT_HELD`` (the output group is held on
+       in sleep, see `Held output group`_),
        [23:16] ``EPOCH``
    * - 0x010
      - ``IRQ_STATUS``
@@ -870,11 +873,11 @@ After the drain the SRAM groups go to retention, or off with
 ``CTRL.PWR_OFF``, one at a time in the order 0 to 4. Group 4 holds the
 output buffer, and the last drained symbol can only be read once its pass
 has ended. Group 4 is therefore asked to sleep only after the last beat of
-the last symbol in the buffer has been taken, or after the sink has taken
-nothing for 2^17 clocks, in which case the symbols left in the buffer are
-dropped (see `Output buffer`_). For example, an 8K symbol of 6,818 beats behind a
-sink taking one beat per 8 clocks keeps group 4 on for about 54,500 clocks
-after the drain. ``STATUS.ASLEEP`` is set when all five have acknowledged. Input is ignored while asleep, and the
+the last symbol in the buffer has been taken. For example, an 8K symbol of
+6,818 beats behind a sink taking one beat per 8 clocks keeps group 4 on for
+about 54,500 clocks after the drain. ``STATUS.ASLEEP`` is set when all five
+have acknowledged, or when groups 0 to 3 have and group 4 is held (see
+`Held output group`_). Input is ignored while asleep, and the
 loop words, the timing and the symbol timer stay in flops.
 
 Clearing ``SLEEP`` powers the groups up in the order 0 to 4 and starts a
@@ -912,6 +915,48 @@ drain passes with their read-out and the power handshake.
 A power acknowledge that takes longer than 4096 clocks raises
 ``PWR_TIMEOUT`` once and the block keeps waiting, asleep or waking.
 
+Held output group
+^^^^^^^^^^^^^^^^^
+
+If the sink takes nothing for 2^17 clocks while group 4 waits for the
+buffer to empty, the buffer is purged (see `Output buffer`_). An empty
+buffer then lets group 4 go down at once. Otherwise the symbol on the stream
+is kept, and the sleep completes without group 4. ``STATUS.ASLEEP`` is set
+once groups 0 to 3 have acknowledged, group 4 stays on, and
+``STATUS.OUT_HELD`` reads 1. Group 4 goes to retention, or off, once the last
+beat of the held symbol has been taken, and ``OUT_HELD`` then clears.
+Note that a sink that never takes again keeps group 4 on for good. We accept
+that cost, because the stream rules let nothing else end a presented symbol.
+There is one purge per sleep. The other cases are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Sink takes again
+     - The held symbol leaves whole and nothing after it. Group 4 then goes
+       to its sleep state, ``OUT_HELD`` clears and ``ASLEEP`` stays set
+   * - Sink takes some beats and stops again
+     - No second purge. Group 4 stays held until the symbol has left
+   * - ``CTRL.SLEEP`` cleared while held
+     - ``OUT_HELD`` clears and the wake goes on as after any sleep. Group 4
+       is on already, so its request does not move. The held symbol keeps
+       leaving as the sink takes it. The first symbol of the new burst
+       carries ``GAP``, and ``DROP`` if the purge dropped a symbol. A symbol
+       of the new burst that finds no room behind the held one is dropped at
+       admission as usual
+   * - ``CTRL.PWR_OFF`` changed while held
+     - The walk starts again from group 0 with the new state, and group 4
+       is held as before, with no second purge
+   * - ``CTRL.ENABLE`` cleared while held
+     - The flush takes back only a symbol being written, so the held symbol
+       keeps leaving and the sleep and the hold go on unchanged
+   * - Reset while held
+     - As every reset (see `Reset`_). The held symbol is lost,
+       ``o_m_axis_tvalid`` falls and every request goes off
+
 Background scan
 ---------------
 
@@ -933,7 +978,7 @@ offsets, timing, mode and guard are read in ``CFO_EST``, ``TIMING_EST``,
 
 Note that the wait for an empty output buffer ends 2^17 clocks after the
 last drain pass even if the buffer still holds symbols, and nothing purges
-them, because only the output group leaving on does. Those symbols of the
+them, because only a sleep does. Those symbols of the
 parked channel, headers included, then leave after the retune request,
 whenever the sink takes again. Firmware that must cut the stream exactly at
 the retune request has to keep its sink taking during a park.
@@ -1198,8 +1243,11 @@ acknowledge on (``STATUS.PWR_READY``). In sleep the groups go to
 retention (1), or off (0) with ``CTRL.PWR_OFF``, in the same order 0 to 4,
 each once the group before it reads the new state, and a wake brings them
 back on in that order. The contents of a group that was off are lost, and
-the block rebuilds them after the wake. A new sleep or wake request starts
-the walk again from group 0. An acknowledge that takes longer than 4096
+the block rebuilds them after the wake. The request of group 4 leaves on
+only while the output buffer is empty, so a held output group (see
+`Held output group`_) stays requested and acknowledged on through the sleep,
+and the walk moves no other request while it waits. A new sleep or wake
+request starts the walk again from group 0. An acknowledge that takes longer than 4096
 clocks, counted from the last change of any request or acknowledge, raises
 ``PWR_TIMEOUT`` once, and the block keeps waiting.
 

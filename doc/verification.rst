@@ -493,7 +493,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - A wake with drift beyond the guard
      - See results
    * - ``top_drain_stall_2k``, ``top_drain_slow_8k`` (accept)
-     - Sleep with the sink stalled (timeout, then drops and the DROP flag), and an 8K sleep with
+     - Sleep with the sink stalled, right after a whole symbol, for three drain timeouts and
+       two symbol periods. The next symbol waits at its header, so the three drained symbols
+       find no room and are dropped at their drain timeouts, with the DROP flag after the wake.
+       The waiting symbol must leave whole once the stall ends, and group 4 must then be down
+       with ``OUT_HELD`` clear. If the output group's own wait ended first, the sleep must
+       have completed with ``OUT_HELD`` set and group 4 on. An 8K sleep with
        ``PWR_OFF`` and a sink that takes one beat per 8 clocks (no drop). In the 8K case every
        drained symbol must have left whole before group 4 is asked to leave on, and no beat may
        leave after that request. ``acc_drain_slow_ret_8k`` (accept) is the same with retention.
@@ -501,13 +506,23 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - See results
    * - ``top_sleep_stop_2k``
      - Sleep with ``PWR_OFF`` requested in the middle of a window, so that window is the last one
-       captured. The sink stops for good right after the symbol before it, and group 4 goes
-       down 2^17 clocks later with that last symbol still in the buffer. OUT_DROP must count
-       every captured symbol the sink did not take, and none before the timeout. Once the sink
-       takes again no beat may leave before the wake, and after the wake only later symbols,
-       the first with GAP and DROP. No symbol may be cut short. Warm start and MER as in
-       ``top_sleep_off_2k``.
-     - Output group forced off, DC-R3
+       captured. The sink stops right after the symbol before it, so the last one waits at its
+       header. At ``ASLEEP`` groups 0 to 3 must be off, group 4 on and ``OUT_HELD`` set, and no
+       symbol may have been dropped. Once the sink takes again exactly the 1,706 beats of the
+       held symbol must leave, that symbol whole, and group 4 must then be off with
+       ``OUT_HELD`` clear. After the wake only later symbols may leave, the first with GAP and
+       without DROP. Warm start and MER as in ``top_sleep_off_2k``.
+     - Output group held, DC-R3, DC-R7
+     - See results
+   * - ``top_sleep_stop_mid_2k``
+     - As ``top_sleep_stop_2k``, on ``traffic_2k_64qam`` (2K GI 1/16, no burst gap, so the
+       longer drain does not run into one), with the sink stopped after the 700th carrier of
+       the symbol before the last window. The last window then finds no room, so it must be
+       dropped and
+       counted, and no earlier than 2^17 clocks after the stop. The held symbol must then
+       leave its other 1,005 carriers whole, and the first symbol after the wake must carry
+       GAP and DROP.
+     - Output group held inside a symbol, DC-R7
      - See results
    * - ``top_sleep_race_2k`` (accept)
      - 12 sleeps on a continuous 2K GI 1/32 stream, each ``CTRL.SLEEP`` write placed at a
@@ -783,7 +798,7 @@ cases.
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
-     - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
+     - ``top_sleep_stop_2k``, ``top_sleep_stop_mid_2k``, ``top_sleep_burst_end_2k``
    * - Restart commit and park in the boundary clock, restore one clock before a window start
      - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``,
        ``top_restore_race_start_2k``
