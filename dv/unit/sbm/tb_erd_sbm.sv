@@ -939,6 +939,32 @@ module tb_erd_sbm;
     out_used = 0;
     sink_period = 1;
 
+    // Drain into a sink that still takes, one word every 40,000 clocks, with the
+    // buffer four words short of room. The wait outlasts DRAIN_TIMEOUT_CLKS, so
+    // only a wait that restarts at every word taken keeps the first pass from
+    // going without room. The sink then speeds up for the other two.
+    $display("phase: drain, very slow sink");
+    run_symbols(3, largest_mode(), 1'b0);
+    sink_period = 40_000;
+    out_used = NMAX - symbol_words(largest_mode()) + 4;
+    start_drops = out_drops;
+    start_drain_timeouts = drain_timeouts;
+    fork
+      drain_now(DELAY_SYMBOLS);
+      begin
+        repeat (5 * 40_000) @(negedge clk);
+        sink_period = 1;
+      end
+    join
+    if (out_drops != start_drops || drain_timeouts != start_drain_timeouts) begin
+      fail($sformatf(
+           "very slow sink: %0d drops and %0d passes without room, expected none",
+           out_drops - start_drops,
+           drain_timeouts - start_drain_timeouts
+           ));
+    end
+    while (out_used != 0) @(negedge clk);
+
     // Sleep in retention after a drain, then wake
     $display("phase: sleep in retention");
     run_symbols(4, largest_mode(), 1'b0);
