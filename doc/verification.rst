@@ -524,6 +524,13 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        GAP and DROP.
      - Output group held inside a symbol, DC-R7
      - See results
+   * - ``top_sleep_stop_wake_2k``
+     - As ``top_sleep_stop_2k``, with the wake while group 4 is still held. At ``PWR_READY``
+       the header must still wait on the stream with ``OUT_HELD`` clear. The sink takes again
+       a symbol period later, and exactly the 1,706 beats of the held symbol must leave before
+       the new burst, whose first symbol carries GAP and no DROP.
+     - Wake with the output group held, DC-R7
+     - See results
    * - ``top_sleep_race_2k`` (accept)
      - 12 sleeps on a continuous 2K GI 1/32 stream, each ``CTRL.SLEEP`` write placed at a
        chosen clock from a boundary: every clock from 1 before the boundary to 4 after it and
@@ -760,7 +767,8 @@ cases.
    * - ``sleep_2k_ci``
      - ``sleep_2k``
      - 54 symbols instead of 66, which leaves six output symbols after the wake
-     - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
+     - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_stop_wake_2k``,
+       ``top_sleep_burst_end_2k``
    * - ``auto_guard_early_2k_ci``
      - ``auto_guard_early_2k``
      - 50 symbols at GI 1/8 instead of 60
@@ -798,7 +806,8 @@ cases.
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
-     - ``top_sleep_stop_2k``, ``top_sleep_stop_mid_2k``, ``top_sleep_burst_end_2k``
+     - ``top_sleep_stop_2k``, ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k``,
+       ``top_sleep_burst_end_2k``
    * - Restart commit and park in the boundary clock, restore one clock before a window start
      - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``,
        ``top_restore_race_start_2k``

@@ -6,6 +6,7 @@
     bit stall_drain = plusarg_int("STALL_DRAIN", 0);
     bit stop_sink = plusarg_int("STOP_SINK", 0);
     int stop_inside = plusarg_int("STOP_INSIDE", 0);
+    bit wake_held = plusarg_int("WAKE_HELD", 0);
     bit wake = plusarg_int("WAKE", 1);
     bit sleep_at_gap = plusarg_int("SLEEP_AT_GAP", 0);
     int asleep_limit = plusarg_int("ASLEEP_LIMIT", 0);
@@ -31,7 +32,6 @@
     int held_beats = 0;
     bit held_seen = 0;
     bit held_at_asleep = 0;
-    longint unsigned held_cycle;
     longint unsigned sleep_cycle;
     longint unsigned asleep_cycle = 0;
     longint unsigned first_drop_cycle = 0;
@@ -173,36 +173,45 @@
                     ));
 
       // Once the sink takes again the held symbol leaves whole and nothing after it, and the
-      // output group then goes down
-      beats_at_resume = monitor.beats;
+      // output group then goes down. With WAKE_HELD the sink takes again only after the wake.
       held_beats = symbol_carriers + 1 - (stop_inside > 0 ? stop_inside + 1 : 0);
-      held_cycle = cycle;
-      monitor.stall_to = cycle;
-      cycles(4 * symbol_carriers);
-      firmware.read_status(status);
-      expect_that(monitor.beats - beats_at_resume == held_beats && !tb_if.m_tvalid, $sformatf(
-                  "%0d beats left the output after the sink took again, the %0d of the held symbol expected",
-                  monitor.beats - beats_at_resume,
-                  held_beats
-                  ));
-      expect_that(scoreboard.result_of(held_index) >= 0, $sformatf(
-                  "held sent symbol %0d never left whole", held_index));
-      expect_that(monitor.partial == 0, $sformatf("%0d symbols cut short", monitor.partial));
-      expect_that(status[7] && !status[12] && power.all_acknowledge(sleep_state), $sformatf(
-                  "STATUS 0x%08h, power requests %p, acknowledges %p after the held symbol left",
-                  status,
-                  tb_if.pwr_req,
-                  tb_if.pwr_ack
-                  ));
-      figures.push_back($sformatf(
-                        "sink stopped after sent symbol %0d%s, %0d dropped, OUT_HELD %0d when asleep, held symbol %0d out whole with %0d beats after the sink took again, output group down",
-                        last_taken,
-                        stop_inside > 0 ? $sformatf(" and %0d carriers", stop_inside) : "",
-                        drops - drops_at_sleep,
-                        held_at_asleep,
-                        held_index,
-                        monitor.beats - beats_at_resume
-                        ));
+      if (!wake_held) begin
+        beats_at_resume = monitor.beats;
+        monitor.stall_to = cycle;
+        cycles(4 * symbol_carriers);
+        firmware.read_status(status);
+        expect_that(monitor.beats - beats_at_resume == held_beats && !tb_if.m_tvalid, $sformatf(
+                    "%0d beats left the output after the sink took again, the %0d of the held symbol expected",
+                    monitor.beats - beats_at_resume,
+                    held_beats
+                    ));
+        expect_that(scoreboard.result_of(held_index) >= 0, $sformatf(
+                    "held sent symbol %0d never left whole", held_index));
+        expect_that(monitor.partial == 0, $sformatf("%0d symbols cut short", monitor.partial));
+        expect_that(status[7] && !status[12] && power.all_acknowledge(sleep_state), $sformatf(
+                    "STATUS 0x%08h, power requests %p, acknowledges %p after the held symbol left",
+                    status,
+                    tb_if.pwr_req,
+                    tb_if.pwr_ack
+                    ));
+        figures.push_back($sformatf(
+                          "sink stopped after sent symbol %0d%s, %0d dropped, OUT_HELD %0d when asleep, held symbol %0d out whole with %0d beats after the sink took again, output group down",
+                          last_taken,
+                          stop_inside > 0 ? $sformatf(" and %0d carriers", stop_inside) : "",
+                          drops - drops_at_sleep,
+                          held_at_asleep,
+                          held_index,
+                          monitor.beats - beats_at_resume
+                          ));
+      end else begin
+        figures.push_back($sformatf(
+                          "sink stopped after sent symbol %0d%s, %0d dropped, OUT_HELD %0d when asleep",
+                          last_taken,
+                          stop_inside > 0 ? $sformatf(" and %0d carriers", stop_inside) : "",
+                          drops - drops_at_sleep,
+                          held_at_asleep
+                          ));
+      end
     end else if (stall_drain) begin
       // The symbol after the last one taken waits at its header, so each drained symbol finds
       // no room and is dropped at its drain timeout. The waiting symbol must leave whole once
@@ -289,6 +298,34 @@
     end while (!status[6] && cycle - wake_cycle < 100_000);
     expect_that(status[6], "PWR_READY not set after wake");
     expect_that(power.all_acknowledge(PWR_ON), "not every group on after wake");
+
+    // A wake with the output group held: the waiting beat stays through the wake, and once the
+    // sink takes again, a symbol period later, the held symbol leaves whole before the new burst
+    if (stop_sink && wake_held) begin
+      int symbol_carriers = int'(carriers(mode_e'(int'(stimulus.param["mode"]))));
+      expect_that(!status[12] && tb_if.m_tvalid && ((monitor.current == null) == (stop_inside == 0)),
+                  $sformatf(
+                  "STATUS 0x%08h and o_m_axis_tvalid %0d at the wake with the output group held",
+                  status,
+                  tb_if.m_tvalid
+                  ));
+      cycles(symbol_cycles());
+      beats_at_resume = monitor.beats;
+      monitor.stall_to = cycle;
+      cycles(4 * symbol_carriers);
+      expect_that(monitor.beats - beats_at_resume == held_beats, $sformatf(
+                  "%0d beats left the output after the sink took again, the %0d of the held symbol expected",
+                  monitor.beats - beats_at_resume,
+                  held_beats
+                  ));
+      expect_that(scoreboard.result_of(held_index) >= 0 && monitor.partial == 0, $sformatf(
+                  "held sent symbol %0d not out whole after the wake", held_index));
+      figures.push_back($sformatf(
+                        "woken with the output group held, held symbol %0d out whole with %0d beats after the sink took again",
+                        held_index,
+                        monitor.beats - beats_at_resume
+                        ));
+    end
     resume_line = gap_line >= 0 ? gap_line : int'(driver.sent);
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
@@ -296,6 +333,9 @@
 
     // First burst symbol after wake: GAP, warm-start figure, first symbols' MER
     first = first_result_after(wake_cycle);
+    // The held symbol leaves after the wake, but it belongs to the burst before
+    if (wake_held && first >= 0 && scoreboard.results[first].tx_index == held_index)
+      first = first + 1 < scoreboard.results.size() ? first + 1 : -1;
     if (first < 0) begin
       int dropouts;
       int warm_fails;

@@ -319,6 +319,8 @@ $(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=
 # A sink that stops during the drain, at the header of the last drained symbol or inside the
 # one before it, holds the output group on through the sleep until it takes again. Then a wake.
 $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3400))
+# The same with the wake while the output group is still held, and the sink taking again after it
+$(eval $(call top_test,top_sleep_stop_wake_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +WAKE_HELD=1 +SEED=3 +MAX_KCYCLES=3400))
 # The stop inside a symbol holds the drain for 2^17 clocks more, so this case has no burst gap
 # for the drain to run into
 $(eval $(call top_test,top_sleep_stop_mid_2k,2k,traffic_2k_64qam,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +STOP_INSIDE=700 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +SEED=3 +MAX_KCYCLES=3800))
