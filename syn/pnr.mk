@@ -228,3 +228,23 @@ $(BUILD)/results/gate_reset_2k.result: $(GATE_2K_NETLIST) dv/gate/erd_top_gate_t
 gate-top2k: $(foreach t,$(GATE_2K_TESTS),$(BUILD)/results/$(t).result)
 	@for t in $(GATE_2K_TESTS); do printf '%s: %s\n' "$$t" "$$(sed -n 2p $(BUILD)/results/$$t.result)"; done
 	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(GATE_2K_TESTS)
+
+# Layout results that add up across runs. A unit's row is current while the flow
+# settings, its die settings and the RTL of its module tree are the same as on the
+# commit it ran on.
+PNR_TABLE := syn/results/pnr.tsv
+PNR_FLOW_SOURCES := syn/config.mk syn/constraint.sdc syn/canonicalize.tcl syn/remove_children.tcl \
+	syn/pnr_sta.tcl syn/pnr_pieces.mk
+PNR_RESULT_TABLE = $(PYTHON) dv/result_table.py $(1) pnr --table $(PNR_TABLE) --nmax $(PNR_NMAX) \
+	--slang $(SLANG) --flow '$(PNR_FLOW_SOURCES)'
+
+.PHONY: pnr-record pnr-summary
+pnr-record pnr-summary: SHELL := /bin/sh
+pnr-record pnr-summary: .SHELLFLAGS := -c
+
+pnr-record:
+	@$(call PNR_RESULT_TABLE,record) --work $(PNR_WORK) $(if $(PNR_CPU_LOG),--cpu-log $(PNR_CPU_LOG)) \
+		$(if $(PART),--part '$(PART)') $(PNR_UNITS)
+
+pnr-summary:
+	@$(call PNR_RESULT_TABLE,summary) $(PNR_TABLE_UNITS)

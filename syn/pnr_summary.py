@@ -197,7 +197,8 @@ def read_table(path):
     return units
 
 
-def unit_result(work, unit, module, copies, nmax):
+def unit_figures(work, unit, module, nmax):
+    """Figures of one routed unit and the reasons it fails, if any."""
     reports, logs = unit_dirs(work, unit, nmax)
     _, macros, _ = read_stat(f"{reports}/synth_stat.txt", module)
     sta = read_sta(f"{work}/{unit}.sta")
@@ -221,13 +222,26 @@ def unit_result(work, unit, module, copies, nmax):
         if wns < 0 or tns < 0 or failing:
             problems.append(f"{corner} {check} wns {wns:.1f} ps, {failing} failing endpoints")
 
-    setup_wc = sta[("WC", "setup")][0]
-    hold_bc = sta[("BC", "hold")][0]
+    figures = {
+        "cells": final_cells,
+        "macros": final_macros,
+        "util": utilization,
+        "setup_wc": sta[("WC", "setup")][0],
+        "hold_bc": sta[("BC", "hold")][0],
+        "drc": drc,
+        "unrouted": unrouted,
+    }
+    return figures, problems
+
+
+def unit_result(work, unit, module, copies, nmax):
+    figures, problems = unit_figures(work, unit, module, nmax)
     line = (
-        f"{unit:{UNIT_WIDTH}s} {final_cells:7d} {final_macros:6d} {utilization:10.1f} "
-        f"{setup_wc:13.1f} {hold_bc:12.1f} {drc:5d} {unrouted:8d} {copies:6d}"
+        f"{unit:{UNIT_WIDTH}s} {figures['cells']:7d} {figures['macros']:6d} {figures['util']:10.1f} "
+        f"{figures['setup_wc']:13.1f} {figures['hold_bc']:12.1f} {figures['drc']:5d} "
+        f"{figures['unrouted']:8d} {copies:6d}"
     )
-    return line, problems, final_cells * copies, final_macros * copies
+    return line, problems, figures["cells"] * copies, figures["macros"] * copies
 
 
 def main():
