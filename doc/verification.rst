@@ -858,6 +858,92 @@ An accept run made with ``make accept BUILD=build/acc COVERAGE=1`` can be report
 with ``make accept-cov-report ACCEPT_BUILD=build/acc``. That report gives the figures and the
 bins of the accept set and fails only on a failed test, missing data or a broken exclusion.
 
+Acceptance results across runs
+------------------------------
+
+The whole acceptance list takes many CPU-hours, so it runs in parts (``make accept
+ACCEPT_TESTS="..."``) on different days and machines. Each finished part is recorded in
+``dv/results/accept.tsv``, which is committed, and a release needs a current row for every
+test of ``ACCEPT_TESTS``. A part is recorded from the tree that ran it:
+
+.. code-block:: text
+
+   make accept BUILD=build/acc ACCEPT_TESTS="top_sleep_off_2k top_mode_change"
+   make accept-record BUILD=build/acc
+   git add dv/results/accept.tsv && git commit -m "Record the sleep acceptance tests"
+   make accept-summary
+
+``make accept-record`` takes every test of ``ACCEPT_TESTS`` that has a result file in
+``$(BUILD)/results`` and writes its row, replacing an older row of the same test. Tests
+without a result are listed and left alone. The commit of a row is the ``HEAD`` of the git
+tree that holds the build folder, so the build folder must lie inside the tree that ran. A
+run in a second checkout can be recorded from the first with ``BUILD`` pointing into it.
+The target refuses to record anything when a test's sources have uncommitted or untracked
+changes in that tree. It also leaves out, and fails on, a result file that is older than the
+last commit or file change of its sources, because that result was made from other sources.
+The recording targets never write into the build folder they read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Column
+     - Contents
+   * - ``test``
+     - test name
+   * - ``verdict``
+     - ``PASS`` or ``FAIL``, the first word of the result file
+   * - ``figure``
+     - the second line of the result file, the key figures of the test
+   * - ``cpu_s``
+     - user and system seconds of the test's targets in ``$(BUILD)/cpu.log``, ``-`` where
+       none were logged. The simulator builds and case generation are not counted, and a test
+       run twice in one build folder counts both runs.
+   * - ``commit``
+     - the commit the test ran on
+   * - ``part``
+     - host and build folder of the run, or ``PART`` if given
+   * - ``finished``
+     - modification time of the result file, UTC
+
+A row is current when its sources are the same on the tree's ``HEAD`` as on its commit
+(``git diff --quiet <commit> HEAD -- <sources>``) and have no uncommitted change. The
+sources are set by test name in ``dv/results/test.mk``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Tests
+     - Sources
+   * - ``cfg_unit_*``
+     - ``rtl/common``, ``rtl/cfg``, ``dv/unit/cfg``, ``Makefile``, ``cov/coverage.mk``
+   * - ``multi_*``
+     - ``rtl``, ``dv/top``, ``dv/multi``, ``dv/gen``, ``dv/tests/cases``, ``Makefile``,
+       ``cov/coverage.mk``
+   * - every other test
+     - ``rtl``, ``dv/top``, ``dv/gen``, ``dv/tests/cases``, ``dv/unit/big/test.mk``,
+       ``Makefile``, ``cov/coverage.mk``
+
+These sets are coarse, so an edit of any RTL file makes every top-level row stale. The
+record and summary targets live in ``dv/results/test.mk`` rather than in the ``Makefile``, so
+that changing them leaves the rows current. The tool versions (Verilator, Python and NumPy)
+are not part of any set.
+
+``make accept-summary`` reads every row and fails on a test of ``ACCEPT_TESTS`` without a
+row, on a failed test, on a row that does not parse and on a row that is not current. A
+failed test listed in ``dv/known_failures.txt`` is reported as KNOWN-FAIL and does not fail
+the summary, as in ``make accept``. A known failure still needs a current row. The summary
+lists each of these rows with its reason, prints the totals, and gives the rows, CPU-hours,
+commits and finishing times of each part:
+
+.. code-block:: text
+
+   KNOWN-FAIL top_mode_change (4 checker errors)
+   FAIL acc_sco_2k_jakes_p50 (SCO residual 89.017 ppm RMS, limit 2.0)
+   NOT CURRENT top_sleep_off_2k: sources differ from 39772234cd: rtl/out/erd_out.sv
+   MISSING multi_mrc_2k
+
 Gate-level runs
 ---------------
 

@@ -64,6 +64,8 @@ def read_table(path, kind):
             problem = f"verdict '{row['verdict']}'"
         elif row["cpu_s"] != "-" and not NUMBER.match(row["cpu_s"]):
             problem = f"CPU seconds '{row['cpu_s']}'"
+        elif kind == "pnr" and not all(NUMBER.match(value) for value in fields[2:10]):
+            problem = "a figure is not a number"
         elif fields[0] in rows:
             problem = "second row of this name"
         if problem:
@@ -228,6 +230,9 @@ def record_pnr(args):
             recorder.refused.append(f"{unit}: {log} names no source tree")
             continue
         tree = named.group(1)
+        if not os.path.isfile(os.path.join(tree, "syn/pnr_pieces.mk")):
+            recorder.refused.append(f"{unit}: the flow ran on {tree}, which is not here")
+            continue
         pieces, nmax = read_pieces(tree)
         if unit not in pieces or nmax != args.nmax:
             recorder.refused.append(f"{unit}: not a unit of the NMAX = {args.nmax} table in {tree}")
@@ -271,6 +276,7 @@ def finish_record(args, recorder, rows, absent, label):
         print("\n".join("  " + line for line in recorder.refused))
         return 1
     table, bad = read_table(args.table, args.kind)
+    bad = [(name, problem) for name, problem in bad if name not in rows]
     if bad:
         print(f"{args.table} has rows that do not parse, nothing recorded:")
         print("\n".join(f"  {name}: {problem}" for name, problem in bad))
@@ -376,8 +382,9 @@ def summarize(args):
 
     print("\n".join(problems))
     print()
+    known_text = f"{counts['known']} known failures, " if args.kind == "accept" else ""
     print(f"{len(args.names)} {'tests' if args.kind == 'accept' else 'units'}: "
-          f"{counts['passed']} passed, {counts['known']} known failures, {counts['failed']} failed, "
+          f"{counts['passed']} passed, {known_text}{counts['failed']} failed, "
           f"{counts['missing']} missing, {counts['unparsed']} unparsed, "
           f"{counts['not current']} not current on {head[:10]}")
     if args.kind == "pnr":

@@ -82,6 +82,16 @@ the parallel runs, 3 by default). `make accept BUILD=build/acc COVERAGE=1`
 followed by `make accept-cov-report ACCEPT_BUILD=build/acc` reports its
 coverage on its own.
 
+`make accept` and `make pnr` take longer than a working day, so they run
+in parts, and each finished part is recorded in a committed table
+(`make accept-record BUILD=build/acc` into `dv/results/accept.tsv`,
+`make pnr-record` into `syn/results/pnr.tsv`). `make accept-summary` and
+`make pnr-summary` read every row and fail on a test of `ACCEPT_TESTS` or a
+unit of the piece table that has no row, failed, does not parse, or ran on
+sources that differ from the checked-out tree. Known failures count as in
+`make accept`. Both print the totals and the CPU time of each part. The
+verification document and `syn/README.rst` give the sources of each row.
+
 The timing-acquisition trials run on a smaller assembly of the full build
 (`dv/top/erd_acq_path.sv`) that holds the resampler, synchronizer, registers
 and SRAM power control of `erd_top` and stops each trial at the timing
