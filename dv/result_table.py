@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Result tables of the acceptance and layout runs: record a finished run, or check every row."""
+"""Records finished acceptance and layout runs in their result tables, and checks every row."""
 
 import argparse
 import collections
@@ -152,19 +152,19 @@ class Recorder:
     """Checks each result against its tree before it becomes a row."""
 
     def __init__(self):
-        self.heads, self.clean, self.newest = {}, {}, {}
+        self.heads, self.dirty, self.newest = {}, {}, {}
         self.refused, self.rejected = [], []
 
     def commit(self, tree, paths, result, name):
         if tree not in self.heads:
             self.heads[tree] = git(tree, "rev-parse", "HEAD").stdout.strip()
         key = (tree, paths)
-        if key not in self.clean:
-            self.clean[key] = dirty(tree, paths)
+        if key not in self.dirty:
+            self.dirty[key] = dirty(tree, paths)
             self.newest[key] = newest_source(tree, paths)
-        if self.clean[key]:
+        if self.dirty[key]:
             self.refused.append(f"{name}: uncommitted changes in {tree}: "
-                                + ", ".join(line[3:] for line in self.clean[key][:4]))
+                                + ", ".join(line[3:] for line in self.dirty[key][:4]))
             return None
         if os.path.getmtime(result) < self.newest[key]:
             self.rejected.append(f"{name}: {result} is older than the last change of its sources "
@@ -227,20 +227,20 @@ def record_pnr(args):
         log = f"{pnr_summary.unit_dirs(work, unit, args.nmax)[1]}/1_1_yosys_canonicalize.log"
         named = re.search(r"(/\S+)/syn/canonicalize\.tcl", open(log).read()) if os.path.exists(log) else None
         if not named:
-            recorder.refused.append(f"{unit}: {log} names no source tree")
+            recorder.rejected.append(f"{unit}: {log} names no source tree")
             continue
         tree = named.group(1)
         if not os.path.isfile(os.path.join(tree, "syn/pnr_pieces.mk")):
-            recorder.refused.append(f"{unit}: the flow ran on {tree}, which is not here")
+            recorder.rejected.append(f"{unit}: the flow ran on {tree}, which is not here")
             continue
         pieces, nmax = read_pieces(tree)
         if unit not in pieces or nmax != args.nmax:
-            recorder.refused.append(f"{unit}: not a unit of the NMAX = {args.nmax} table in {tree}")
+            recorder.rejected.append(f"{unit}: not a unit of the NMAX = {args.nmax} table in {tree}")
             continue
         try:
             figures, problems = pnr_summary.unit_figures(work, unit, pieces[unit]["module"], args.nmax)
         except pnr_summary.Missing as error:
-            recorder.refused.append(f"{unit}: unparsed result, {error}")
+            recorder.rejected.append(f"{unit}: unparsed result, {error}")
             continue
         paths = pnr_sources(tree, args.slang, args.flow.split(), unit, pieces[unit])
         commit = recorder.commit(tree, paths, sta, unit)
@@ -272,7 +272,7 @@ def record_pnr(args):
 
 def finish_record(args, recorder, rows, absent, label):
     if recorder.refused:
-        print("Refused, nothing recorded. The run must be on a committed tree with its sources clean.")
+        print("Refused, nothing recorded. The run must be on a committed tree with clean sources:")
         print("\n".join("  " + line for line in recorder.refused))
         return 1
     table, bad = read_table(args.table, args.kind)
