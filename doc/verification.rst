@@ -883,6 +883,12 @@ changes in that tree. It also leaves out, and fails on, a result file that is ol
 last commit or file change of its sources, because that result was made from other sources.
 The recording targets never write into the build folder they read.
 
+Make does not run a test again when only its fragment changed, because the fragments are not
+prerequisites of the result files. Such a result is rejected as older than its sources, and
+it must be deleted before the part runs again. A commit made in the tree while a part runs
+in it cannot be seen in this way for the results written after it, so no commit should be
+made in a tree that is running a part.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 85

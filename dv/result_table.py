@@ -116,9 +116,9 @@ def pnr_sources(tree, slang, flow, unit, piece):
     """Flow settings, the unit's die settings and every RTL file that its module tree reads."""
     with tempfile.TemporaryDirectory() as folder:
         deps = os.path.join(folder, "deps.txt")
-        command = [slang, "-q", "--compat=vcs", "--ignore-unknown-modules", "--top", piece["module"],
-                   "-DSYNTHESIS", "-DERD_MACROS", "-f", "rtl/erd_top.f", "--depfile-trim",
-                   "--Mall", deps]
+        command = [slang, "-q", "--compat=vcs", "--ignore-unknown-modules",
+                   "--top", piece["module"], "-DSYNTHESIS", "-DERD_MACROS", "-f", "rtl/erd_top.f",
+                   "--depfile-trim", "--Mall", deps]
         for param in piece["params"]:
             command += ["-G", param]
         result = subprocess.run(command, cwd=tree, capture_output=True, text=True)
@@ -225,7 +225,8 @@ def record_pnr(args):
 
         # The tree that ran is the one whose canonicalize script the flow read
         log = f"{pnr_summary.unit_dirs(work, unit, args.nmax)[1]}/1_1_yosys_canonicalize.log"
-        named = re.search(r"(/\S+)/syn/canonicalize\.tcl", open(log).read()) if os.path.exists(log) else None
+        text = open(log).read() if os.path.exists(log) else ""
+        named = re.search(r"(/\S+)/syn/canonicalize\.tcl", text)
         if not named:
             recorder.rejected.append(f"{unit}: {log} names no source tree")
             continue
@@ -235,10 +236,11 @@ def record_pnr(args):
             continue
         pieces, nmax = read_pieces(tree)
         if unit not in pieces or nmax != args.nmax:
-            recorder.rejected.append(f"{unit}: not a unit of the NMAX = {args.nmax} table in {tree}")
+            recorder.rejected.append(f"{unit}: no unit of the NMAX = {args.nmax} table in {tree}")
             continue
         try:
-            figures, problems = pnr_summary.unit_figures(work, unit, pieces[unit]["module"], args.nmax)
+            module = pieces[unit]["module"]
+            figures, problems = pnr_summary.unit_figures(work, unit, module, args.nmax)
         except pnr_summary.Missing as error:
             recorder.rejected.append(f"{unit}: unparsed result, {error}")
             continue
@@ -326,7 +328,8 @@ def summarize(args):
             if git(tree, "cat-file", "-e", row["commit"] + "^{commit}", check=False).returncode:
                 currency[key] = f"commit {row['commit'][:10]} is not in this repository"
             else:
-                changed = git(tree, "diff", "--name-only", row["commit"], head, "--", *paths).stdout.split()
+                changed = git(tree, "diff", "--name-only", row["commit"], head, "--",
+                              *paths).stdout.split()
                 local = [line[3:] for line in dirty(tree, paths)]
                 if changed:
                     more = f" and {len(changed) - 3} more" if len(changed) > 3 else ""
@@ -415,7 +418,7 @@ def main():
     parser.add_argument("--nmax", default="2048")
     parser.add_argument("--slang", default="slang")
     parser.add_argument("--flow", default="", help="flow settings of every layout unit")
-    parser.add_argument("--cpu-log", help="CPU log of a layout run, build/cpu.log of its tree by default")
+    parser.add_argument("--cpu-log", help="CPU log of a layout run, build/cpu.log of its tree")
     parser.add_argument("--part", help="name of the run in the table, host and folder by default")
     parser.add_argument("names", nargs="*")
     args = parser.parse_intermixed_args()
