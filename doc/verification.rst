@@ -940,15 +940,21 @@ are not part of any set.
 row, on a failed test, on a row that does not parse and on a row that is not current. A
 failed test listed in ``dv/known_failures.txt`` is reported as KNOWN-FAIL and does not fail
 the summary, as in ``make accept``. A known failure still needs a current row. The summary
-lists each of these rows with its reason, prints the totals, and gives the rows, CPU-hours,
-commits and finishing times of each part:
+lists each of these rows with its reason, for example ``NOT CURRENT <test>: sources differ
+from <commit>:`` and the first changed files. It then prints the totals and a table of the
+parts with their rows, CPU-hours of the tests, commits and finishing times. With only the
+first acceptance part recorded it began like this:
 
 .. code-block:: text
 
    KNOWN-FAIL top_mode_change (4 checker errors)
+   FAIL acc_sco_2k_jakes_p10 (no result, simulator exit status 1)
+   FAIL acc_sco_2k_jakes_m10 (SCO residual 11.011 ppm RMS, limit 2.0)
    FAIL acc_sco_2k_jakes_p50 (SCO residual 89.017 ppm RMS, limit 2.0)
-   NOT CURRENT top_sleep_off_2k: sources differ from 39772234cd: rtl/out/erd_out.sv
+   FAIL acc_sco_2k_jakes_m50 (SCO residual 2.779 ppm RMS, limit 2.0)
    MISSING multi_mrc_2k
+   ...
+   132 tests: 6 passed, 1 known failures, 4 failed, 121 missing, 0 unparsed, 0 not current on c03682533d
 
 Gate-level runs
 ---------------
