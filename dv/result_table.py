@@ -383,6 +383,10 @@ def summarize(args):
     if extra:
         print(f"{len(extra)} rows of names not in the list, ignored: " + " ".join(extra))
 
+    # Failures first, the long list of missing rows last
+    order = ("FAIL", "UNPARSED", "NOT CURRENT", "MISSING")
+    problems.sort(key=lambda line: next(index for index, word in enumerate(order)
+                                        if line.startswith(word)))
     print("\n".join(problems))
     print()
     known_text = f"{counts['known']} known failures, " if args.kind == "accept" else ""
