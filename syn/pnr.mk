@@ -246,5 +246,10 @@ pnr-record:
 	@$(call PNR_RESULT_TABLE,record) --work $(PNR_WORK) $(if $(PNR_CPU_LOG),--cpu-log $(PNR_CPU_LOG)) \
 		$(if $(PART),--part '$(PART)') $(PNR_UNITS)
 
+# The piece table must match the RTL, or the rows may not cover the build
 pnr-summary:
+	@table=$$(mktemp); \
+	$(PNR_PIECES_GEN) --out $$table $(foreach piece,$(PNR_PIECES),'$(piece)') && cmp -s $$table syn/pnr_pieces.mk; \
+	status=$$?; rm -f $$table; \
+	[ $$status -eq 0 ] || { echo "pnr-summary: syn/pnr_pieces.mk is out of date, run make pnr-pieces"; exit 1; }
 	@$(call PNR_RESULT_TABLE,summary) $(PNR_TABLE_UNITS)
