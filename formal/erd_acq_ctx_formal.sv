@@ -106,10 +106,10 @@ module erd_acq_ctx_formal
 
 `ifdef FORMAL
   // The property module finds the end of a handshake from the ports alone.
-  // State 4 is SCN_PARK_DROP and state 6 SCN_RESTORE_DROP.
+  // State 5 is SCN_PARK_DROP and state 7 SCN_RESTORE_DROP.
   a_handshake_over_is_drop :
   assert property (@(posedge i_clk) !u_props.after_run ||
-      u_props.handshake_over == (u_dut.state_r == 3'd4 || u_dut.state_r == 3'd6));
+      u_props.handshake_over == (u_dut.state_r == 3'd5 || u_dut.state_r == 3'd7));
 
   // One timeout per edge of the handshake, as the unit checks it in simulation
   logic req_q;
