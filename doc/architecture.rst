@@ -784,5 +784,10 @@ These rules came out of the second review of the plan.
   wait drains as well. The dropout verdict abandons only the window being
   captured, and the drain starts once the FFT holds no window, because a
   drain needs only the pilots already held.
+  A disable ends a park whose drain has not ended. The sequencer goes idle
+  and stops the timer whose coast the drain may be waiting for, so the scan
+  unit goes idle in the next clock, writes no slot, and ``erd_acq`` flushes
+  the held symbols as any disable does. A park that has written its slot
+  keeps its retune request until the handshake completes.
 * Gear-1 intercept. The least-squares intercept is wrapped into ±π before it
   is divided by four.

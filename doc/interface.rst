@@ -959,12 +959,29 @@ For example, in ``top_scan_park_stop_2k`` the park is written halfway
 through the window of sent symbol 32 as the input stops. That window is abandoned, symbols 29 to
 31 are drained, and the request rises 10,802 clocks after the write.
 
-Firmware must not clear ``CTRL.ENABLE`` while a park waits for its
-boundaries or its drain, that is while ``SCAN`` reads busy before the retune
-request. The park is not cancelled by it. With the input running, the park
-wait goes on into the cold start that follows, and with the input stopped
-the park never ends, so ``SCAN`` stays busy and every later park and restore
-is refused until reset.
+Clearing ``CTRL.ENABLE`` ends a park that waits for its boundaries, for the
+FFT or for its drain, with the input running or stopped. The symbols in
+flight are flushed as by any disable, the slot is not written and its valid
+bit stays as it was, no retune request is made, and ``SCAN.BUSY`` reads 0
+from the second clock after the access phase of the ``CTRL`` write. Once
+``ENABLE`` is set again the branch acquires cold with the mode of ``MODE``,
+on whatever the tuner still delivers. A park whose drain has ended has
+written its slot and raises its request in the next clock, so a disable from
+then on does not cancel it. The tuner handshake then completes, as in the
+tuner wait of a sleep: the request stays high until the acknowledge comes,
+``RETUNE_TIMEOUT`` is raised as usual, ``BUSY`` stays set until the
+acknowledge falls, and the slot stays valid. The branch stops at once, and an
+acknowledge that comes after the disable starts nothing, even if ``ENABLE``
+has been set again and the branch is acquiring. A restore that waits for the
+tuner is handled in the same way. It loads nothing and leaves its slot valid
+for a later restore. Every request therefore ends with its acknowledge, as
+`Tuner handshake`_ requires.
+
+Loss of lock, a mode change and drift are judged only while the branch
+tracks, so none of them can end a park. A restart commit taken while a park
+waits does not end it either. ``RESTART`` is counted, the held symbols drain
+under the bank that their epoch names, and the cold start after the tuner's
+acknowledge runs under the new bank.
 
 While a park or a restore waits for its drain or for the tuner,
 ``STATUS.ACQ_STATE`` reads 11 (scan). Once the tuner has acknowledged a
@@ -1167,6 +1184,16 @@ Requests that meet
      - The read returns the new idle map bank
    * - Commit that flips the map bank in the access phase of a ``MAP`` read
      - The read returns the idle map bank before the commit
+   * - ``CTRL.ENABLE`` cleared while a park waits for its boundaries, the FFT
+       or its drain
+     - The park ends, nothing is saved or requested, ``SCAN.BUSY`` falls
+   * - ``CTRL.ENABLE`` cleared while a park or restore waits for the tuner
+     - The handshake completes, the slot stays valid, the acknowledge
+       starts nothing
+   * - Restart commit taken while a park waits
+     - The park goes on, its cold start runs under the new bank
+   * - ``CTRL.SLEEP`` written while a park waits for its boundaries or drain
+     - Held until the drain has ended
 
 Interrupt
 ---------

@@ -127,6 +127,7 @@ module erd_acq
   logic verify_abort;
   logic sleep_start;
   logic sleep_warm;
+  logic seq_est_clear;
 
   // Acquisition settings, held from launch to the next cold start
   mode_e mode_r;
@@ -369,6 +370,8 @@ module erd_acq
   logic retune_timeout;
   logic park_start;
   logic park_drained;
+  logic park_stopped;
+  logic parking;
   logic tuner_wait;
   logic sleep_over_tuner;
   logic scan_cold;
@@ -422,7 +425,7 @@ module erd_acq
       && (!park_coast_r || coasting && !behind);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || park_drain_done) begin
+    if (!i_rst_n || park_drain_done || park_stopped) begin
       park_draining_r    <= 1'b0;
       park_passes_done_r <= 1'b0;
       park_coast_r       <= 1'b0;
@@ -451,6 +454,7 @@ module erd_acq
       .i_park             (i_scan_park),
       .i_restore          (i_scan_restore && state != ACQ_SLEEP && !i_sleep),
       .i_slot             (i_scan_slot),
+      .i_stop             (!i_enable),
       .i_tracking         (tracking_steady),
       .i_parked           (state == ACQ_SCAN && !sleep_over_tuner),
       .i_boundary         (at_boundary),
@@ -474,6 +478,8 @@ module erd_acq
       .i_index            (index),
       .o_park_start       (park_start),
       .o_park_drained     (park_drained),
+      .o_park_stopped     (park_stopped),
+      .o_parking          (parking),
       .o_scan_cold        (scan_cold),
       .o_restore_start    (restore_start),
       .o_restore_load     (restore_load),
@@ -499,6 +505,20 @@ module erd_acq
 
   assign o_drain = sleep_drain || scan_drain;
 
+  // The sequencer flushes nothing when it leaves a scan, because a park that
+  // has drained leaves nothing in flight. A park that a disable ends before
+  // its drain has, so we flush it here, in the clock the sequencer's own
+  // flush would come.
+  logic park_flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_flush_r <= 1'b0;
+    end else begin
+      park_flush_r <= park_stopped;
+    end
+  end
+
   // A held symbol has pilots of all four phases only once four data windows
   // have been captured whole since the estimator was cleared. A drain before
   // that flushes the held symbols instead, since none of them could be
@@ -521,7 +541,8 @@ module erd_acq
   end
 
   assign drain_flush = o_drain && data_windows_r != 3'(PILOT_PHASES);
-  assign o_flush = seq_flush || drain_flush;
+  assign o_flush = seq_flush || drain_flush || park_flush_r;
+  assign o_est_clear = seq_est_clear || park_flush_r;
 
   // The dropout verdict of a warm sleep or park wait drops only the window
   // being captured, in the window unit and at the FFT input. We register it to
@@ -639,7 +660,7 @@ module erd_acq
       .o_timing_valid   (timing_valid),
       .o_lock           (lock),
       .o_track_en       (track_en),
-      .o_est_clear      (o_est_clear),
+      .o_est_clear      (seq_est_clear),
       .o_loop_reset     (o_loop_reset),
       .o_flush          (seq_flush),
       .o_win_plan       (win_plan),
@@ -830,6 +851,11 @@ module erd_acq
   a_park_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_drain |-> state == ACQ_SCAN)
   else $error("erd_acq: park drain outside a scan");
+
+  // A cold start that left a park waiting would drain into the next channel
+  a_park_while_scanning :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) parking |-> state == ACQ_SCAN)
+  else $error("erd_acq: park still waiting after the sequencer left the scan");
 
   a_park_at_measured_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

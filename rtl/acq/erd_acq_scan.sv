@@ -6,6 +6,8 @@
 // tuner back and loads the slot two clocks after the acknowledge. When the
 // input stops while a park waits for its boundaries, the dropout verdict ends
 // the wait, and we drain once the FFT has no window left, as a sleep does.
+// A disable ends a park whose drain has not ended, and a request once raised
+// always completes its handshake.
 module erd_acq_scan
   import erd_pkg::*;
 #(
@@ -21,6 +23,7 @@ module erd_acq_scan
     input  logic                        i_restore,
     input  logic                        i_slot,
     // Branch state
+    input  logic                        i_stop,
     input  logic                        i_tracking,
     input  logic                        i_parked,
     input  logic                        i_boundary,
@@ -49,6 +52,8 @@ module erd_acq_scan
     // Steps of the sequencer
     output logic                        o_park_start,
     output logic                        o_park_drained,
+    output logic                        o_park_stopped,
+    output logic                        o_parking,
     output logic                        o_scan_cold,
     output logic                        o_restore_start,
     output logic                        o_restore_load,
@@ -119,6 +124,8 @@ module erd_acq_scan
   logic wait_end;
   logic timeout;
   logic park_go;
+  logic parking;
+  logic park_stop;
   logic restore_go;
   logic save;
   logic load;
@@ -134,9 +141,13 @@ module erd_acq_scan
   // no timeout is raised for it
   assign wait_end = (state_r inside {SCN_PARK_REQ, SCN_RESTORE_REQ} && req_r) ? ack : !ack;
   assign timeout = waiting && wait_r == TIMEOUT_W'(TIMEOUT_CLKS - 1) && !wait_end;
-  assign park_go = state_r == SCN_IDLE && i_park && i_tracking;
+  assign park_go = state_r == SCN_IDLE && i_park && i_tracking && !i_stop;
   assign restore_go = state_r == SCN_IDLE && !park_go && i_restore && valid_r[i_slot];
-  assign save = state_r == SCN_DRAIN && i_drain_done;
+
+  // The slot is written only by a drain that ends before the stop
+  assign parking = state_r inside {SCN_WAIT, SCN_SETTLE, SCN_DRAIN};
+  assign park_stop = parking && i_stop;
+  assign save = state_r == SCN_DRAIN && i_drain_done && !i_stop;
   // A restore that a sleep has overtaken loads nothing, and the slot stays
   // valid for a later restore
   assign load = state_r == SCN_RESTORE_REQ && req_r && ack && i_parked;
@@ -185,7 +196,9 @@ module erd_acq_scan
         end
         SCN_WAIT: begin
           // The window in flight finishes pass 1 within two boundaries
-          if (o_dropped) begin
+          if (i_stop) begin
+            state_r <= SCN_IDLE;
+          end else if (o_dropped) begin
             state_r <= SCN_SETTLE;
           end else if (i_boundary) begin
             boundaries_r <= boundaries_r + 1'b1;
@@ -196,13 +209,17 @@ module erd_acq_scan
           end
         end
         SCN_SETTLE: begin
-          if (i_fft_idle) begin
+          if (i_stop) begin
+            state_r <= SCN_IDLE;
+          end else if (i_fft_idle) begin
             state_r <= SCN_DRAIN;
             drain_r <= 1'b1;
           end
         end
         SCN_DRAIN: begin
-          if (i_drain_done) begin
+          if (i_stop) begin
+            state_r <= SCN_IDLE;
+          end else if (i_drain_done) begin
             state_r <= SCN_PARK_REQ;
             valid_r[slot_r] <= 1'b1;
             wait_r <= '0;
@@ -304,12 +321,14 @@ module erd_acq_scan
 
   // The boundaries come from input samples, as in the sleep wait
   assign o_watch = state_r == SCN_WAIT;
-  assign o_dropped = o_watch && i_dropout;
+  assign o_dropped = o_watch && i_dropout && !i_stop;
 
   assign o_drain = drain_r;
   assign o_retune_req = req_r;
   assign o_park_start = park_go;
   assign o_park_drained = save;
+  assign o_park_stopped = park_stop;
+  assign o_parking = parking;
   assign o_scan_cold = state_r == SCN_PARK_REQ && req_r && ack;
   assign o_restore_start = restore_go;
   assign o_restore_load = load;
@@ -413,6 +432,14 @@ module erd_acq_scan
   a_dropout_settles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dropped |=> state_r == SCN_SETTLE && !drain_r)
   else $error("erd_acq_scan: dropout in the park wait did not wait for the FFT");
+
+  a_stop_ends_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_stop |=> state_r == SCN_IDLE && !req_r && !drain_r)
+  else $error("erd_acq_scan: park still running after the branch stopped");
+
+  a_stop_keeps_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_stop |=> valid_r == $past(valid_r))
+  else $error("erd_acq_scan: stopped park wrote its slot");
 
   a_abandon_keeps_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abandon |=> valid_r[slot_r] && !restored_r)
