@@ -11,10 +11,12 @@ module erd_acq_ctx_formal
     input  logic                        i_park,
     input  logic                        i_restore,
     input  logic                        i_slot,
+    input  logic                        i_stop,
     input  logic                        i_tracking,
     input  logic                        i_parked,
     input  logic                        i_boundary,
     input  logic                        i_dropout,
+    input  logic                        i_fft_idle,
     input  logic                        i_drain_done,
     input  logic                        i_retune_ack,
     input  logic signed [  PHASE_W-1:0] i_freq_acq,
@@ -32,6 +34,7 @@ module erd_acq_ctx_formal
   logic restore_start;
   logic tuner_wait;
   logic busy;
+  logic [1:0] valid;
 
   erd_acq_scan #(
       .NMAX        (NMAX),
@@ -42,13 +45,14 @@ module erd_acq_ctx_formal
       .i_park             (i_park),
       .i_restore          (i_restore),
       .i_slot             (i_slot),
+      .i_stop             (i_stop),
       .i_tracking         (i_tracking),
       .i_parked           (i_parked),
       .i_boundary         (i_boundary),
       .o_watch            (),
       .i_dropout          (i_dropout),
       .o_dropped          (),
-      .i_fft_idle         (1'b1),
+      .i_fft_idle         (i_fft_idle),
       .o_drain            (),
       .i_drain_done       (i_drain_done),
       .o_retune_req       (o_retune_req),
@@ -65,6 +69,8 @@ module erd_acq_ctx_formal
       .i_index            (i_index),
       .o_park_start       (park_start),
       .o_park_drained     (park_drained),
+      .o_park_stopped     (),
+      .o_parking          (),
       .o_scan_cold        (),
       .o_restore_start    (restore_start),
       .o_restore_load     (o_restore_load),
@@ -83,7 +89,7 @@ module erd_acq_ctx_formal
       .o_restored         (),
       .o_ready            (),
       .o_busy             (busy),
-      .o_valid            (),
+      .o_valid            (valid),
       .o_last_slot        (),
       .o_ev_retune_timeout(o_ev_retune_timeout)
   );
@@ -92,11 +98,13 @@ module erd_acq_ctx_formal
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_parked       (i_parked),
+      .i_stop         (i_stop),
       .i_park_start   (park_start),
       .i_park_drained (park_drained),
       .i_restore_start(restore_start),
       .i_tuner_wait   (tuner_wait),
       .i_busy         (busy),
+      .i_valid        (valid),
       .i_retune_req   (o_retune_req),
       .i_retune_ack   (i_retune_ack),
       .i_restore_load (o_restore_load),

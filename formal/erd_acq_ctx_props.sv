@@ -2,18 +2,23 @@
 // ports of erd_acq_scan. The acknowledge is seen through the same two
 // synchronizer stages as in the block. A restore whose acknowledge comes
 // after the branch stopped being parked (a sleep taken in the tuner wait)
-// loads nothing.
+// loads nothing. A stop ends a park whose drain has not ended within
+// STOP_CLKS, and busy falls only once the handshake of a raised request has
+// ended.
 module erd_acq_ctx_props #(
-    parameter int unsigned RESTORE_CLKS = 2
+    parameter int unsigned RESTORE_CLKS = 2,
+    parameter int unsigned STOP_CLKS    = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_parked,
+    input logic i_stop,
     input logic i_park_start,
     input logic i_park_drained,
     input logic i_restore_start,
     input logic i_tuner_wait,
     input logic i_busy,
+    input logic [1:0] i_valid,
     input logic i_retune_req,
     input logic i_retune_ack,
     input logic i_restore_load,
@@ -103,10 +108,56 @@ module erd_acq_ctx_props #(
       before_save_r <= 1'b0;
     end else if (i_park_start) begin
       before_save_r <= 1'b1;
+    end else if (i_stop) begin
+      before_save_r <= 1'b0;
     end
   end
 
   assign handshake_over = i_busy && !i_tuner_wait && !before_save_r;
+
+  // Clocks a stopped park has stayed busy, the slots it found, and whether
+  // the acknowledge was seen with the request up since the command
+  localparam int unsigned STOP_W = $clog2(STOP_CLKS + 2);
+
+  logic [STOP_W-1:0] stop_busy_r;
+  logic [1:0] valid_at_stop_r;
+  logic stopped_r;
+  logic acked_high_r;
+  logic busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_busy_r     <= '0;
+      valid_at_stop_r <= '0;
+      stopped_r       <= 1'b0;
+    end else begin
+      stopped_r <= before_save_r && i_stop;
+      if (before_save_r && i_stop) begin
+        stop_busy_r     <= STOP_W'(1);
+        valid_at_stop_r <= i_valid;
+      end else if (!i_busy) begin
+        stop_busy_r <= '0;
+      end else if (stop_busy_r != '0 && stop_busy_r != STOP_W'(STOP_CLKS + 1)) begin
+        stop_busy_r <= stop_busy_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_park_start || i_restore_start) begin
+      acked_high_r <= 1'b0;
+    end else if (i_retune_req && ack_seen) begin
+      acked_high_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= i_busy;
+    end
+  end
 
   // Rules
   logic late_restore;
@@ -122,6 +173,21 @@ module erd_acq_ctx_props #(
   assign early_drop   = !i_retune_req && req_r && !ack_r;
   assign second_request = i_retune_req && !req_r && !(requests_r == '0 && i_tuner_wait);
   assign drop_without_request = handshake_over && requests_r != 2'd1;
+
+  // A stopped park is idle within STOP_CLKS, writes no slot and asks nothing.
+  // Otherwise busy falls only after the acknowledge rose with the request up
+  // and then read low with the request down.
+  logic late_stop;
+  logic stop_saved;
+  logic stop_request;
+  logic early_idle;
+
+  assign late_stop = stop_busy_r >= STOP_W'(STOP_CLKS) && i_busy;
+  assign stop_saved = before_save_r && i_stop && i_park_drained
+      || stopped_r && i_valid != valid_at_stop_r;
+  assign stop_request = stopped_r && (i_retune_req || requests_r != '0);
+  assign early_idle = busy_r && !i_busy
+      && !(stopped_r && requests_r == '0 || requests_r == 2'd1 && acked_high_r && !ack_r && !req_r);
 
 `ifdef FORMAL
   a_bounded_restore :
@@ -141,6 +207,18 @@ module erd_acq_ctx_props #(
 
   a_request_before_drop :
   assert property (@(posedge i_clk) !after_run || !drop_without_request);
+
+  a_stop_ends_park :
+  assert property (@(posedge i_clk) !after_run || !late_stop);
+
+  a_stop_keeps_slots :
+  assert property (@(posedge i_clk) !after_run || !stop_saved);
+
+  a_stop_asks_nothing :
+  assert property (@(posedge i_clk) !after_run || !stop_request);
+
+  a_busy_until_handshake_end :
+  assert property (@(posedge i_clk) !after_run || !early_idle);
 `else
   a_bounded_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -171,6 +249,23 @@ module erd_acq_ctx_props #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
       handshake_over |-> requests_r == 2'd1)
   else $error("erd_acq_ctx_props: handshake ended without exactly one request");
+
+  a_stop_ends_park :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run)
+      before_save_r && i_stop |-> ##[1:STOP_CLKS] !i_busy)
+  else $error("erd_acq_ctx_props: park still busy %0d clocks after a stop", STOP_CLKS);
+
+  a_stop_keeps_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run) !stop_saved)
+  else $error("erd_acq_ctx_props: stopped park wrote its slot");
+
+  a_stop_asks_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run) !stop_request)
+  else $error("erd_acq_ctx_props: stopped park raised a retune request");
+
+  a_busy_until_handshake_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run) !early_idle)
+  else $error("erd_acq_ctx_props: scan idle before the handshake of its request ended");
 `endif
 
 endmodule

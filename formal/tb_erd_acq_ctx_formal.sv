@@ -11,10 +11,12 @@ module tb_erd_acq_ctx_formal;
   logic park;
   logic restore;
   logic slot;
+  logic stop;
   logic tracking;
   logic parked;
   logic boundary;
   logic dropout;
+  logic fft_idle;
   logic drain_done;
   logic retune_ack;
   logic retune_req;
@@ -32,10 +34,12 @@ module tb_erd_acq_ctx_formal;
       .i_park             (park),
       .i_restore          (restore),
       .i_slot             (slot),
+      .i_stop             (stop),
       .i_tracking         (tracking),
       .i_parked           (parked),
       .i_boundary         (boundary),
       .i_dropout          (dropout),
+      .i_fft_idle         (fft_idle),
       .i_drain_done       (drain_done),
       .i_retune_ack       (retune_ack),
       .i_freq_acq         (32'sd1000),
@@ -51,13 +55,17 @@ module tb_erd_acq_ctx_formal;
   // The tuner follows the request after a random delay, sometimes past the
   // timeout, and now and then never answers. The branch stops being parked
   // now and then, as a sleep in the tuner wait does, and the input stops
-  // during some park waits.
+  // during some park waits. The FFT is busy for a few clocks at a time, and
+  // the branch is stopped now and then, in every state of the unit.
   int unsigned cycle;
   int unsigned delay;
   int unsigned loads;
   int unsigned timeouts;
   int unsigned abandoned;
   int unsigned dropped;
+  int unsigned settle_waits;
+  int unsigned stopped;
+  int unsigned stopped_requests;
 
   always @(posedge clk) begin
     cycle      <= cycle + 1;
@@ -69,11 +77,16 @@ module tb_erd_acq_ctx_formal;
     parked     <= $urandom_range(0, 7) != 0;
     boundary   <= $urandom_range(0, 15) == 0;
     dropout    <= $urandom_range(0, 63) == 0;
+    fft_idle   <= $urandom_range(0, 7) == 0;
+    stop       <= $urandom_range(0, 299) == 0;
     drain_done <= $urandom_range(0, 31) == 0;
     if (restore_load) loads <= loads + 1;
     if (ev_timeout) timeouts <= timeouts + 1;
     if (rst_n && u_wrap.u_dut.abandon) abandoned <= abandoned + 1;
     if (rst_n && u_wrap.u_dut.o_dropped) dropped <= dropped + 1;
+    if (rst_n && u_wrap.u_dut.state_r == 3'd2 && !fft_idle) settle_waits <= settle_waits + 1;
+    if (rst_n && u_wrap.u_dut.park_stop) stopped <= stopped + 1;
+    if (rst_n && stop && retune_req) stopped_requests <= stopped_requests + 1;
     if (retune_ack != retune_req) begin
       if (delay == 0) begin
         retune_ack <= retune_req;
@@ -92,15 +105,21 @@ module tb_erd_acq_ctx_formal;
     timeouts = 0;
     abandoned = 0;
     dropped = 0;
+    settle_waits = 0;
+    stopped = 0;
+    stopped_requests = 0;
     rst_n = 1'b0;
     retune_ack = 1'b0;
     wait (cycle == CYCLES);
-    $display("restores %0d timeouts %0d abandoned restores %0d parks without input %0d", loads, timeouts, abandoned,
-             dropped);
-    if (loads > 20 && timeouts > 20 && abandoned > 5 && dropped > 5) begin
+    $display(
+        "restores %0d timeouts %0d abandoned restores %0d parks without input %0d FFT waits %0d stopped parks %0d stops with the request up %0d",
+        loads, timeouts, abandoned, dropped, settle_waits, stopped, stopped_requests);
+    if (loads > 20 && timeouts > 20 && abandoned > 5 && dropped > 5 && settle_waits > 20 && stopped > 5
+        && stopped_requests > 5) begin
       $display("RESULT PASS");
     end else begin
-      $display("RESULT FAIL too few restores, timeouts, abandoned restores or parks without input");
+      $display(
+          "RESULT FAIL too few restores, timeouts, abandoned restores, parks without input, FFT waits or stops");
     end
     $finish;
   end
