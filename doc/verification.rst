@@ -613,6 +613,17 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        restores as soon as the park's handshake has ended (``SCAN_SYMBOLS`` = 0).
      - Park as the input stops
      - See results
+   * - ``top_scan_park_disable_2k``
+     - ``CTRL.ENABLE`` cleared half a symbol period after a park, while it waits for its
+       boundaries, and then 6,000 clocks after a park written as the input stops, while it
+       waits for the FFT or its drain (the testbench reads the unit's state). ``SCAN.BUSY``
+       must fall within 2 clocks of the write's access phase, ``SCAN`` must read idle with no
+       slot valid and ``ACQ_STATE`` idle two symbol periods later, and no retune request may
+       rise at any time. Once enabled again the branch must output six live symbols within 40
+       symbol periods, none unmatched, the first with GAP and the first four within 1 dB of
+       the genie.
+     - Disable during a park
+     - See results
    * - ``top_scan_sleep_2k``
      - ``CTRL.SLEEP`` written just after a park, with a tuner that never acknowledges. At
        least three symbols drain, ASLEEP must follow within 4,400 clocks of the retune request
@@ -804,8 +815,10 @@ cases.
    * - Background scan with restore, refused scan writes, retune timeout
      - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
    * - Park whose input stops at the write or between the boundaries of its wait, sleep
-       behind a park whose tuner never answers
-     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``top_scan_sleep_2k``
+       behind a park whose tuner never answers, disable during a park with the input
+       running or stopped
+     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``top_scan_sleep_2k``,
+       ``top_scan_park_disable_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
      - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode, with ``MODE_CHANGE``

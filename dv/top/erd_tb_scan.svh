@@ -707,6 +707,153 @@
     feed_running = 0;
   endtask
 
+  // Last fall of SCAN.BUSY as the scan unit drives it
+  longint unsigned scan_busy_fall_cycle;
+
+`ifndef ERD_TB_GATE
+  logic scan_busy_q;
+
+  always @(posedge clk) begin
+    if (tb_if.rst_n === 1'b1 && scan_busy_q === 1'b1 && dut.u_acq.o_scan_busy === 1'b0)
+      scan_busy_fall_cycle = cycle;
+    scan_busy_q = dut.u_acq.o_scan_busy;
+  end
+`endif
+
+  // CTRL.ENABLE cleared while a park waits for its boundaries with the input running, then
+  // while a park whose input stopped at the write waits for the FFT or its drain. Each park
+  // must end with the disable, with SCAN idle, no slot valid and no retune request, and the
+  // branch must acquire the live channel cold once enabled again.
+  task automatic test_scan_park_disable();
+    int after_symbols = plusarg_int("AFTER_SYMBOLS", 4);
+    int stop_wait = plusarg_int("STOP_WAIT_CYCLES", 6000);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    int position;
+    int live_before;
+    int unmatched_before;
+    int first;
+    int value;
+    int scan_state;
+    longint unsigned park_cycle;
+    longint unsigned disable_cycle;
+    longint unsigned enable_cycle;
+    logic [31:0] data;
+    logic [31:0] status;
+    bit error;
+
+    scan_setup(1);
+    retune_expected = 0;
+    scan_wait_tracking(6);
+
+    for (int phase = 0; phase < 2; phase++) begin
+      bit stopped = phase == 1;
+      string what = stopped ? "input stopped" : "input running";
+
+      // Park, then disable before the drain has ended
+      if (stopped) wait_window_middle(-1, position);
+      park_cycle  = cycle;
+      feed_paused = stopped;
+      scan_write(SCAN_PARK, error);
+      expect_that(!error, {what, ": PARK in tracking refused"});
+      cycles(stopped ? stop_wait : symbol_cycles() / 2);
+      scan_state = -1;
+`ifndef ERD_TB_GATE
+      scan_state = int'(dut.u_acq.u_scan.state_r);
+      if (stopped)
+        expect_that(scan_state inside {2, 3}, $sformatf(
+                    "%s: park in scan state %0d at the disable, waiting for the FFT or its drain expected",
+                    what,
+                    scan_state
+                    ));
+      else
+        expect_that(scan_state == 1, $sformatf(
+                    "%s: park in scan state %0d at the disable, waiting for its boundaries expected",
+                    what,
+                    scan_state
+                    ));
+`endif
+      firmware.control(0, 0, 0);
+      disable_cycle = race_write_cycles[$];
+      cycles(4);
+`ifndef ERD_TB_GATE
+      expect_that(scan_busy_fall_cycle > disable_cycle && scan_busy_fall_cycle <= disable_cycle + 2,
+                  $sformatf(
+                  "%s: SCAN.BUSY fell %0d clocks after the access phase of the disable, 2 allowed",
+                  what,
+                  longint'(scan_busy_fall_cycle) - longint'(disable_cycle)
+                  ));
+`endif
+      apb.read_ok(REG_SCAN, data);
+      expect_that(!data[0] && data[2:1] == 0, $sformatf(
+                  "%s: SCAN reads 0x%02h just after the disable, idle with no slot expected",
+                  what,
+                  data[4:0]
+                  ));
+
+      // Longer than the park would have taken to its request
+      cycles(2 * symbol_cycles());
+      apb.read_ok(REG_SCAN, data);
+      firmware.read_status(status);
+      expect_that(
+          !data[0] && data[2:1] == 0 && status[11:8] == ACQ_IDLE, $sformatf(
+          "%s: SCAN 0x%02h, ACQ_STATE %0d two symbol periods after the disable",
+          what,
+          data[4:0],
+          status[11:8]
+          ));
+      expect_that(retune_requests == 0 && tb_if.retune_req === 1'b0, $sformatf(
+                  "%s: %0d retune requests after the disabled park", what, retune_requests));
+      figures.push_back($sformatf(
+                        "%s: disabled %0d clocks after PARK in scan state %0d, BUSY fell %0d clocks after the write, then SCAN 0x%02h, ACQ_STATE %0d",
+                        what,
+                        disable_cycle - park_cycle,
+                        scan_state,
+                        longint'(scan_busy_fall_cycle) - longint'(disable_cycle),
+                        data[4:0],
+                        status[11:8]
+                        ));
+
+      // Enabled again: a cold start on the live channel
+      feed_paused = 0;
+      live_before = live_board.checked;
+      unmatched_before = live_board.unmatched;
+      enable_cycle = cycle;
+      firmware.control(1, 0, 0);
+      while (live_board.checked < live_before + after_symbols + 2 && feed_running &&
+             cycle - enable_cycle < 40 * symbol_cycles())
+        @(posedge clk);
+      expect_that(live_board.checked >= live_before + after_symbols + 2, $sformatf(
+                  "%s: %0d live symbols after the enable, %0d expected",
+                  what,
+                  live_board.checked - live_before,
+                  after_symbols + 2
+                  ));
+      expect_that(live_board.unmatched == unmatched_before, $sformatf(
+                  "%s: %0d symbols after the enable match no live symbol",
+                  what,
+                  live_board.unmatched - unmatched_before
+                  ));
+      first = first_result_after(enable_cycle);
+      expect_that(first >= 0, {what, ": no live symbol after the enable"});
+      if (first >= 0) begin
+        expect_that(live_board.results[first].gap, {what, ": first symbol after the enable without GAP"});
+        check_first_after(first, after_symbols, margin, {what, ", after the enable"});
+        figures.push_back($sformatf(
+                          "%s: first symbol %.1f symbol periods after the enable, %s",
+                          what,
+                          real'(live_board.results[first].first_cycle - enable_cycle) /
+                              real'(symbol_cycles()),
+                          live_board.mer_summary()
+                          ));
+      end
+      if (!stopped) scan_wait_tracking(live_board.checked + 2);
+    end
+
+    read_count(EVENT_RETUNE_TIMEOUT, value);
+    expect_that(value == 0, $sformatf("RETUNE_TIMEOUT count %0d", value));
+    feed_running = 0;
+  endtask
+
   // Wake with the tuner on the live channel: a cold start there must output after_symbols
   // symbols, the first with GAP and each within 1 dB of the genie
   task automatic wake_to_live(int after_symbols, output int live_before);

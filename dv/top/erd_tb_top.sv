@@ -169,6 +169,7 @@ module erd_tb_top
       "scan_timeout": test_scan_timeout();
       "scan_refuse": test_scan_refuse();
       "scan_park_early": test_scan_park_early();
+      "scan_park_disable": test_scan_park_disable();
       "scan_sleep": test_scan_sleep();
       "scan_sleep_restore": test_scan_sleep_restore();
       "bandwidth": test_bandwidth();

@@ -282,7 +282,7 @@ $(eval $(call accept_test,acc_pilot_dense_8k,full,pilot_dense_8k,+MIN_SYMBOLS=8 
 # Background scan: a tuner model switches the input between the live case and the scanned
 # case, and the live transmitter keeps running while the scanned channel is delivered
 SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refuse_2k top_scan_park_early_2k \
-	top_scan_park_stop_2k top_scan_park_stop_late_2k top_scan_sleep_2k top_scan_sleep_restore_2k acc_scan_park_stop_8k
+	top_scan_park_stop_2k top_scan_park_stop_late_2k top_scan_park_disable_2k top_scan_sleep_2k top_scan_sleep_restore_2k acc_scan_park_stop_8k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 $(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
@@ -306,6 +306,9 @@ $(eval $(call top_test,top_scan_park_stop_late_2k,2k,scan_live_2k,+TEST=scan +ST
 # limit is 1,024, the 8K FFT (14,432) and 3 x 13,635, 56,361 clocks, with the same room.
 $(eval $(call gen_variant,scan_live_8k,scan_live_2k,--set mode=2 --set guard=0 --set symbols=56))
 $(eval $(call accept_test,acc_scan_park_stop_8k,full,scan_live_8k,+TEST=scan +STOP_LATE=1 +SCAN_SYMBOLS=0 +REQUEST_LIMIT=58000 $(SCAN_RUN) +MAX_KCYCLES=8500))
+# CTRL.ENABLE cleared half a symbol period after a park, in its boundary wait, and 6,000 clocks
+# after a park written as the input stops, in its FFT or drain wait, each enabled again
+$(eval $(call top_test,top_scan_park_disable_2k,2k,scan_live_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=4000))
 # A sleep written behind a park whose tuner never acknowledges
 $(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3000))
 # The restore's acknowledge comes about 0.6 symbol periods after the request, once asleep
