@@ -398,7 +398,9 @@ module erd_acq
   end
 
   // A sleep overtakes a park or restore waiting for the tuner, because the
-  // tuner may never answer. The handshake then goes on by itself.
+  // tuner may never answer. The handshake then goes on by itself. A restore
+  // whose acknowledge meets a disable loads nothing, as the sequencer then
+  // goes idle and would leave the slot consumed.
   assign sleep_over_tuner = i_sleep && tuner_wait;
 
   assign tracking_steady = (state == ACQ_TRACK || state == ACQ_LOCKED) && rate_valid
@@ -456,7 +458,7 @@ module erd_acq
       .i_slot             (i_scan_slot),
       .i_stop             (!i_enable),
       .i_tracking         (tracking_steady),
-      .i_parked           (state == ACQ_SCAN && !sleep_over_tuner),
+      .i_parked           (state == ACQ_SCAN && !sleep_over_tuner && i_enable),
       .i_boundary         (at_boundary),
       .o_watch            (scan_watch),
       .i_dropout          (dropout),
