@@ -723,8 +723,10 @@
   // CTRL.ENABLE cleared while a park waits for its boundaries with the input running, then
   // while a park whose input stopped at the write waits for the FFT or its drain. Each park
   // must end with the disable, with SCAN idle, no slot valid and no retune request, and the
-  // branch must acquire the live channel cold once enabled again.
+  // branch must acquire the live channel cold once enabled again. FIRST_PHASE=1 runs the
+  // stopped case alone.
   task automatic test_scan_park_disable();
+    int first_phase = plusarg_int("FIRST_PHASE", 0);
     int after_symbols = plusarg_int("AFTER_SYMBOLS", 4);
     int stop_wait = plusarg_int("STOP_WAIT_CYCLES", 6000);
     real margin = plusarg_real("MER_MARGIN", 1.0);
@@ -745,7 +747,7 @@
     retune_expected = 0;
     scan_wait_tracking(6);
 
-    for (int phase = 0; phase < 2; phase++) begin
+    for (int phase = first_phase; phase < 2; phase++) begin
       bit stopped = phase == 1;
       string what = stopped ? "input stopped" : "input running";
 
