@@ -621,7 +621,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        slot valid and ``ACQ_STATE`` idle two symbol periods later, and no retune request may
        rise at any time. Once enabled again the branch must output six live symbols within 40
        symbol periods, none unmatched, the first with GAP and the first four within 1 dB of
-       the genie.
+       the genie. The live case runs 150 symbols, because each cold start takes about 28
+       symbol periods to its first output.
      - Disable during a park
      - See results
    * - ``top_scan_sleep_2k``

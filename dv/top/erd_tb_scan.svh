@@ -775,8 +775,8 @@
                     ));
 `endif
       firmware.control(0, 0, 0);
-      disable_cycle = race_write_cycles[$];
       cycles(4);
+      disable_cycle = race_write_cycles[$];
 `ifndef ERD_TB_GATE
       expect_that(scan_busy_fall_cycle > disable_cycle && scan_busy_fall_cycle <= disable_cycle + 2,
                   $sformatf(

@@ -307,8 +307,11 @@ $(eval $(call top_test,top_scan_park_stop_late_2k,2k,scan_live_2k,+TEST=scan +ST
 $(eval $(call gen_variant,scan_live_8k,scan_live_2k,--set mode=2 --set guard=0 --set symbols=56))
 $(eval $(call accept_test,acc_scan_park_stop_8k,full,scan_live_8k,+TEST=scan +STOP_LATE=1 +SCAN_SYMBOLS=0 +REQUEST_LIMIT=58000 $(SCAN_RUN) +MAX_KCYCLES=8500))
 # CTRL.ENABLE cleared half a symbol period after a park, in its boundary wait, and 6,000 clocks
-# after a park written as the input stops, in its FFT or drain wait, each enabled again
-$(eval $(call top_test,top_scan_park_disable_2k,2k,scan_live_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=4000))
+# after a park written as the input stops, in its FFT or drain wait, each enabled again. The
+# two cold starts take about 28 symbol periods each to the first output, so the live case
+# runs 150 symbols, where the 110 of scan_live_2k would leave 5 % to spare.
+$(eval $(call gen_variant,scan_live_long_2k,scan_live_2k,--set symbols=150))
+$(eval $(call top_test,top_scan_park_disable_2k,2k,scan_live_long_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=5500))
 # A sleep written behind a park whose tuner never acknowledges
 $(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3000))
 # The restore's acknowledge comes about 0.6 symbol periods after the request, once asleep
