@@ -166,6 +166,16 @@ prints the drift of every fit, the loop word and fit flags of every data symbol,
 estimate and every SCO loop update, and the ``sco`` test prints the residual of each window
 symbol.
 
+With ``+CSI_DUMP=file`` the scoreboard appends every checked symbol to the file, as a line
+``S`` with the output index, the transmitted index and the epoch, followed by one line per
+carrier with the carrier, the block's CSI and the model's. ``dv/gen/csi_drain.py`` reads such a
+dump next to its case folder and forms the expected CSI of chosen symbols in NumPy from the
+receiver-view pilots up to a given symbol and up to s + 3, with linear time weights as the
+model uses them and with the latest pilot held for a symbol past it. For example, for the drain
+of ``top_mode_change``::
+
+    dv/gen/csi_drain.py build/gen/mode_change_2k csi.txt 29 27 28 29 --first 23
+
 A new test is a task in one of the sequence files and one line in the dispatch at the end of
 ``erd_tb_top.sv``, which maps the ``TEST`` plusarg to the task. A new sequence file is included
 next to the others, and every ``dv/top/*.svh`` is a dependency of the simulator build.

@@ -59,8 +59,28 @@
     real csi_correlation_sum;
     real csi_shifted_high = -1.0;
 
+    // Per-carrier CSI of the design and the model, appended per symbol with +CSI_DUMP=file
+    string csi_dump_path;
+
     function new(erd_ref_model model);
       this.model = model;
+      if (!$value$plusargs("CSI_DUMP=%s", csi_dump_path)) csi_dump_path = "";
+    endfunction
+
+    function automatic void dump_csi(erd_symbol symbol, erd_expectation expected);
+      int fd;
+      if (csi_dump_path == "") return;
+      fd = $fopen(csi_dump_path, "a");
+      if (fd == 0) begin
+        tb_error($sformatf("cannot open CSI dump %s", csi_dump_path));
+        csi_dump_path = "";
+        return;
+      end
+      $fdisplay(fd, "S %0d %0d %0d", symbol.index, expected.tx.index, symbol.epoch);
+      foreach (expected.csi[k]) begin
+        if (k < symbol.count) $fdisplay(fd, "%0d %0d %.4f", k, symbol.csi[k], expected.csi[k]);
+      end
+      $fclose(fd);
     endfunction
 
     // Correlation over the carriers of the design's CSI with the model's, moved by shift carriers
@@ -287,6 +307,7 @@
           if (ratio < csi_ratio_low) csi_ratio_low = ratio;
           if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         end
+        dump_csi(symbol, expected);
         csi_judged = expected.tx.index < csi_skip_first || expected.tx.index > csi_skip_last;
         if (csi_judged) check_csi_carriers(symbol, expected);
         if ((csi_model - csi_design > 2.0 + 0.1 * csi_design ||
