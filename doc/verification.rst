@@ -79,6 +79,14 @@ output symbol after a start or a gap, because that is where the design's own his
 From the eighth symbol of a history on, both implementations see the same pilots, and the model
 checks its equalized carriers against the NumPy output to 1e-3.
 
+The history of a drained symbol ends with the last symbol captured before the boundary at which
+the restart commit was taken, because a drain may use only the pilots already held. The
+restart, bandwidth and mode-change sequences set that limit from the boundary symbol. Without
+it the model of ``top_mode_change`` took the pilots of the first GI 1/8 symbols for the
+symbols drained at GI 1/32. Their receiver-view windows back off 32 samples instead of 8, so
+the model mixed pilots whose phase ramps differ by 2π·24k/2048 and its CSI rippled with a
+period of 85 carriers.
+
 The expected CSI comes from a second estimate, made by the same three steps from the carriers
 as the receiver takes them. ``genie.py`` writes these next to Y, with the window Ng/8 samples
 (at least 8) before the end of the guard and the samples interpolated by a cubic Lagrange
@@ -421,8 +429,11 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - SR-4
      - Passes
    * - ``top_mode_change`` (accept)
-     - Transmitter switches from GI 1/32 to GI 1/8, firmware commits the new guard. Symbols of
-       each epoch carry that epoch's guard, the output ends in the new epoch.
+     - Transmitter switches from GI 1/32 to GI 1/8, firmware commits the new guard at the
+       switch. Symbols of each epoch carry that epoch's guard, the symbol in pass 2 at the
+       commit and the three held ones leave under the old epoch and none after them, the CSI
+       average of each drained symbol is checked against the model with the pilots held at the
+       commit, and the output ends in the new epoch.
      - Mode change mid-stream, DR-07
      - Passes
    * - ``top_track_4k`` (accept)

@@ -212,6 +212,8 @@
     int switch_guard = plusarg_int("SWITCH_GUARD", 2);
     int switch_sample = int'(stimulus.param["switch_sample"]);
     int before_epoch;
+    int boundary_symbol;
+    string drained;
     firmware.configure(stimulus);
     firmware.commit();
     firmware.enable();
@@ -219,9 +221,31 @@
     while (driver.sent < switch_sample) @(posedge clk);
     before_epoch = firmware.epoch;
     firmware.set_mode(switch_at, switch_guard, 0);
-    firmware.commit();
+    commit_marked();
+
+    // The held symbols drain with the pilots of the old guard, so the model must not reach
+    // past the boundary into windows that the receiver never captured
+    boundary_symbol = symbol_near(taken_sent);
+    model.history_last = boundary_symbol - 1;
+    tb_note($sformatf("restart taken at sent symbol %0d", boundary_symbol));
     while (driver.running) @(posedge clk);
     cycles(4 * symbol_cycles());
+
+    check_drained(boundary_symbol, before_epoch, "guard change");
+    drained = "";
+    for (int l = boundary_symbol - 3; l < boundary_symbol; l++) begin
+      int found = scoreboard.result_of(l);
+      if (found < 0) continue;
+      drained = {
+        drained,
+        $sformatf(
+            " %0d: %.2f (model %.2f)",
+            l,
+            scoreboard.results[found].csi_design,
+            scoreboard.results[found].csi_model
+        )
+      };
+    end
     expect_that(scoreboard.last_epoch == firmware.epoch, $sformatf(
                 "last symbol in epoch %0d, expected %0d", scoreboard.last_epoch, firmware.epoch));
     expect_that(scoreboard.checked >= 8, $sformatf("%0d symbols out", scoreboard.checked));
@@ -236,4 +260,6 @@
                       scoreboard.gap_flags,
                       scoreboard.mer_db()
                       ));
+    figures.push_back($sformatf("drained CSI average, sent%s", drained));
+    figures.push_back(scoreboard.csi_summary());
   endtask
