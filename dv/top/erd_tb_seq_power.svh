@@ -84,6 +84,11 @@
     checked_at_sleep = scoreboard.checked;
     offset_before = model.index_offset;
     sleep_cycle = cycle;
+
+    // The drained symbols have only the pilots held when capture stops
+    model.history_last = !sleep_at_gap ? last_captured(driver.sent) :
+        last_whole >= 0 ? last_whole : 32'h7FFF_FFFF;
+    tb_note($sformatf("pilots held up to sent symbol %0d", model.history_last));
     firmware.control(1, 1, power_off);
     tb_note("sleep requested");
 
@@ -267,6 +272,17 @@
                 "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
     figures.push_back(scoreboard.mer_summary());
   endtask
+
+  // Last transmitted symbol that a sleep written at input line `line` still lets the block
+  // capture, the one whose guard starts before the request as the block sees it, 22 front-end
+  // samples late. Its pipeline can put the block a few samples further back, short of a
+  // boundary just before that point, and the model then holds one symbol of pilots more than
+  // the block.
+  function automatic int last_captured(int unsigned line);
+    real time_1x = (real'(stimulus.timeline(line)) - 22.0) / 2.0;
+    int position = stimulus.symbol_at(time_1x);
+    return position < 0 ? 32'h7FFF_FFFF : stimulus.symbols[position].index;
+  endfunction
 
   // Last transmitted symbol whose receiver window lies whole before the input line at which a
   // gap starts, from the stimulus alone. The window starts max(Ng/8, 8) samples before the end
