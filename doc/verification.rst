@@ -81,9 +81,10 @@ checks its equalized carriers against the NumPy output to 1e-3.
 
 The history of a drained symbol ends with the last symbol captured before the drain, because a
 drain may use only the pilots already held. The restart, bandwidth and mode-change sequences
-set that limit from the boundary at which the restart commit was taken, and the sleep sequence
-from the last guard that starts before the request reaches the block (the last window captured
-whole when the input stops first). The park and race sequences do not set it. Without
+set that limit from the boundary at which the restart commit was taken. The sleep sequence and
+every accepted park of the scan sequences set it from the last guard that starts before the
+request reaches the block, or from the last window captured whole when the input stops first.
+The race sequences and ``top_commit_sweep`` do not set it. Without
 it the model of ``top_mode_change`` took the pilots of the first GI 1/8 symbols for the
 symbols drained at GI 1/32. Their receiver-view windows back off 32 samples instead of 8, so
 the model mixed pilots whose phase ramps differ by 2π·24k/2048 and its CSI rippled with a

@@ -135,8 +135,15 @@
     scoreboard = board;
   endtask
 
+  // An accepted park drains the live channel with the pilots held, as a sleep does
   task automatic scan_write(logic [31:0] value, output bit error);
+    int unsigned line = live_line;
     apb.write(REG_SCAN, value, error);
+    if (!error && (value & SCAN_PARK) != 0 && !feed_paused) begin
+      int held = last_captured(line);
+      if (held < model.history_last) model.history_last = held;
+      tb_note($sformatf("park: pilots held up to sent symbol %0d", model.history_last));
+    end
   endtask
 
   task automatic scan_setup(bit start_feed);

@@ -273,11 +273,11 @@
     figures.push_back(scoreboard.mer_summary());
   endtask
 
-  // Last transmitted symbol that a sleep written at input line `line` still lets the block
-  // capture, the one whose guard starts before the request as the block sees it, 22 front-end
-  // samples late. Its pipeline can put the block a few samples further back, short of a
-  // boundary just before that point, and the model then holds one symbol of pilots more than
-  // the block.
+  // Last transmitted symbol that a sleep or park written at input line `line` still lets the
+  // block capture, the one whose guard starts before the request as the block sees it, 22
+  // front-end samples late. Its pipeline can put the block a few samples further back, short
+  // of a boundary just before that point, and the model then holds one symbol of pilots more
+  // than the block.
   function automatic int last_captured(int unsigned line);
     real time_1x = (real'(stimulus.timeline(line)) - 22.0) / 2.0;
     int position = stimulus.symbol_at(time_1x);
