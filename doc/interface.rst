@@ -298,7 +298,11 @@ longer.
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
 fourth data symbol of tracking no held symbol has pilots of all four
-phases. A drain that would start earlier drops the held symbols instead,
+phases. The time interpolation weights the older of the two latest pilots
+of a carrier by 0, 1/4, 1/2 or 3/4 only, so where the latest pilot comes
+from before the drained symbol, that pilot is used alone. For example, the
+last drained symbol s takes the pilot of each carrier from s, s − 1, s − 2
+or s − 3 alone. A drain that would start earlier drops the held symbols instead,
 so nothing is output from that stretch of tracking, and the next header
 carries ``GAP`` as after any break.
 

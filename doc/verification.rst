@@ -62,7 +62,8 @@ steps:
 #. an LS estimate Y · sign(ref) / boost at every scattered pilot;
 #. for every grid position k = 3m, linear interpolation in time between the two latest pilots
    four symbols apart, with weight 0, 1/4, 1/2 or 3/4 on the older one for a data symbol 0, 1,
-   2 or 3 symbols before the newer one, and the latest pilot alone until two exist;
+   2 or 3 symbols before the newer one, and the latest pilot alone until two exist and for a
+   drained symbol that comes after it;
 #. the polyphase frequency FIR of the interface specification with the coefficient set that
    firmware programs, carrier 3j + p from positions 3(j - 3 + tap), edge positions clamped to
    the band.
@@ -181,9 +182,9 @@ With ``+CSI_DUMP=file`` the scoreboard appends every checked symbol to the file,
 ``S`` with the output index, the transmitted index and the epoch, followed by one line per
 carrier with the carrier, the block's CSI and the model's. ``dv/gen/csi_drain.py`` reads such a
 dump next to its case folder and forms the expected CSI of chosen symbols in NumPy from the
-receiver-view pilots up to a given symbol and up to s + 3, with linear time weights as the
-model uses them and with the latest pilot held for a symbol past it. For example, for the drain
-of ``top_mode_change``::
+receiver-view pilots up to a given symbol and up to s + 3, with the time weights of the genie
+(``stated``) and with the line in time extended past the latest pilot (``extrap``), as the
+model did before. For example, for the drain of ``top_mode_change``::
 
     dv/gen/csi_drain.py build/gen/mode_change_2k csi.txt 29 27 28 29 --first 23
 

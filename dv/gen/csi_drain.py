@@ -47,8 +47,9 @@ def read_dump(path):
     return {index: np.array(values) for index, values in design.items()}
 
 
-def hold_estimate(grids, index, first, count, coefficients, shift):
-    """As genie.estimate_channel, but a symbol past its latest pilot takes that pilot alone."""
+def extrapolated_estimate(grids, index, first, count, coefficients, shift):
+    """As genie.estimate_channel, but a symbol past its latest pilot extends the line in time,
+    with a negative weight on the older pilot."""
     positions = (count - 1) // shift + 1
     grid = np.zeros(positions, dtype=complex)
     for m in range(positions):
@@ -56,7 +57,7 @@ def hold_estimate(grids, index, first, count, coefficients, shift):
         if not latest:
             continue
         older = (latest[0] - index) / 4.0
-        if len(latest) == 1 or latest[0] - latest[1] != 4 or older <= 0:
+        if len(latest) == 1 or latest[0] - latest[1] != 4:
             grid[m] = grids[latest[0]][shift * m]
         else:
             grid[m] = older * grids[latest[1]][shift * m] + (1.0 - older) * grids[latest[0]][shift * m]
@@ -98,9 +99,9 @@ def main():
         for name, last in ((f"pilots to {args.last}", args.last), ("pilots to s + 3", index + 3)):
             grids = {l: genie.pilot_grid(view[l], params, by_index[l], symbol["boost"])
                      for l in range(args.first, last + 1) if l in view}
-            linear, _ = genie.estimate_channel(grids, index, args.first, count, coefficients, shift)
-            hold = hold_estimate(grids, index, args.first, count, coefficients, shift)
-            for rule, estimate in (("linear", linear), ("hold", hold)):
+            stated, _ = genie.estimate_channel(grids, index, args.first, count, coefficients, shift)
+            extended = extrapolated_estimate(grids, index, args.first, count, coefficients, shift)
+            for rule, estimate in (("stated", stated), ("extrap", extended)):
                 expected = np.minimum(255.0, scale * np.abs(estimate) ** 2)
                 line = f"  {name:16} {rule:6} mean {expected.mean():6.2f} spread {expected.std():5.2f}"
                 if index in design:

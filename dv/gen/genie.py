@@ -217,7 +217,8 @@ def estimate_channel(grids, index, first, count, coefficients, shift=3):
     """Channel estimate of symbol index from the pilot grids of symbols first..index+3.
 
     Every grid position Sm (S the pilot shift) takes the two latest pilots four symbols
-    apart, weighted by distance in time, or the latest alone until two exist. The polyphase
+    apart, weighted by distance in time, or the latest alone until two exist and for a symbol
+    at or past the latest, so the older pilot's weight is 0, 1/4, 1/2 or 3/4. The polyphase
     FIR then fills carrier Sj + phase from positions S(j - 3 + tap), clamped to the band.
     """
     positions = (count - 1) // shift + 1
@@ -228,7 +229,7 @@ def estimate_channel(grids, index, first, count, coefficients, shift=3):
         if not latest:
             missing += 1
             continue
-        if len(latest) == 1 or latest[0] - latest[1] != 4:
+        if len(latest) == 1 or latest[0] - latest[1] != 4 or latest[0] <= index:
             grid[m] = grids[latest[0]][shift * m]
         else:
             older = (latest[0] - index) / 4.0
@@ -247,7 +248,7 @@ def estimate_noise_gain(index, first, count, coefficients, grids, shift=3):
     variance = np.ones(positions)
     for m in range(positions):
         latest = latest_pilots(grids, index, first, shift * m)
-        if len(latest) == 2 and latest[0] - latest[1] == 4:
+        if len(latest) == 2 and latest[0] - latest[1] == 4 and latest[0] > index:
             older = (latest[0] - index) / 4.0
             variance[m] = older ** 2 + (1.0 - older) ** 2
     carrier = np.arange(count)

@@ -92,6 +92,8 @@
         if (pilot_found[m] == 0)
           tb_error($sformatf("model: no pilot for carrier %0d of symbol %0d", tx.shift * m, tx.index));
         else if (pilot_found[m] == 2 && latest[0] - latest[1] != 4) pilot_found[m] = 1;
+        // A symbol past its latest pilot, as a drained one can be, takes that pilot alone
+        if (pilot_found[m] == 2 && latest[0] <= tx.index) pilot_found[m] = 1;
         if (pilot_found[m] == 2) pilot_older[m] = real'(latest[0] - tx.index) / 4.0;
       end
     endfunction
