@@ -62,7 +62,8 @@ steps:
 #. an LS estimate Y · sign(ref) / boost at every scattered pilot;
 #. for every grid position k = 3m, linear interpolation in time between the two latest pilots
    four symbols apart, with weight 0, 1/4, 1/2 or 3/4 on the older one for a data symbol 0, 1,
-   2 or 3 symbols before the newer one, and the latest pilot alone until two exist;
+   2 or 3 symbols before the newer one, and the latest pilot alone until two exist and for a
+   drained symbol that comes after it;
 #. the polyphase frequency FIR of the interface specification with the coefficient set that
    firmware programs, carrier 3j + p from positions 3(j - 3 + tap), edge positions clamped to
    the band.
@@ -78,6 +79,17 @@ three steps in SystemVerilog on the genie's Y, with the pilot history starting a
 output symbol after a start or a gap, because that is where the design's own history starts.
 From the eighth symbol of a history on, both implementations see the same pilots, and the model
 checks its equalized carriers against the NumPy output to 1e-3.
+
+The history of a drained symbol ends with the last symbol captured before the drain, because a
+drain may use only the pilots already held. The restart, bandwidth and mode-change sequences
+set that limit from the boundary at which the restart commit was taken. The sleep sequence and
+every accepted park of the scan sequences set it from the last guard that starts before the
+request reaches the block, or from the last window captured whole when the input stops first.
+The race sequences and ``top_commit_sweep`` do not set it. Without
+it the model of ``top_mode_change`` took the pilots of the first GI 1/8 symbols for the
+symbols drained at GI 1/32. Their receiver-view windows back off 32 samples instead of 8, so
+the model mixed pilots whose phase ramps differ by 2π·24k/2048 and its CSI rippled with a
+period of 85 carriers.
 
 The expected CSI comes from a second estimate, made by the same three steps from the carriers
 as the receiver takes them. ``genie.py`` writes these next to Y, with the window Ng/8 samples
@@ -165,6 +177,16 @@ The full-top builds also bind ``erd_tb_sco_trace.sv`` into ``erd_trk``. With ``+
 prints the drift of every fit, the loop word and fit flags of every data symbol, every batch
 estimate and every SCO loop update, and the ``sco`` test prints the residual of each window
 symbol.
+
+With ``+CSI_DUMP=file`` the scoreboard appends every checked symbol to the file, as a line
+``S`` with the output index, the transmitted index and the epoch, followed by one line per
+carrier with the carrier, the block's CSI and the model's. ``dv/gen/csi_drain.py`` reads such a
+dump next to its case folder and forms the expected CSI of chosen symbols in NumPy from the
+receiver-view pilots up to a given symbol and up to s + 3, with the time weights of the genie
+(``stated``) and with the line in time extended past the latest pilot (``extrap``), as the
+model did before. For example, for the drain of ``top_mode_change``::
+
+    dv/gen/csi_drain.py build/gen/mode_change_2k csi.txt 29 27 28 29 --first 23
 
 A new test is a task in one of the sequence files and one line in the dispatch at the end of
 ``erd_tb_top.sv``, which maps the ``TEST`` plusarg to the task. A new sequence file is included
@@ -411,8 +433,11 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - SR-4
      - Passes
    * - ``top_mode_change`` (accept)
-     - Transmitter switches from GI 1/32 to GI 1/8, firmware commits the new guard. Symbols of
-       each epoch carry that epoch's guard, the output ends in the new epoch.
+     - Transmitter switches from GI 1/32 to GI 1/8, firmware commits the new guard at the
+       switch. Symbols of each epoch carry that epoch's guard, the symbol in pass 2 at the
+       commit and the three held ones leave under the old epoch and none after them, the CSI
+       average of each drained symbol is checked against the model with the pilots held at the
+       commit, and the output ends in the new epoch.
      - Mode change mid-stream, DR-07
      - Passes
    * - ``top_track_4k`` (accept)
