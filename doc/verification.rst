@@ -126,6 +126,269 @@ against 23.91 dB on ``cold_2k_16qam``).
 A case can ask for the linear set instead with ``"fir": "linear"``, in which case firmware
 leaves set 0 selected.
 
+SCO loop model
+--------------
+
+The SCO loop of the interface document ("SCO batches and gears") was fixed on a
+floating-point model, ``dv/gen/sco_loop_model.py``, before any RTL figure was taken. It works
+in the carrier domain. Each channel is drawn with the generator's own delay profile and Doppler
+classes, after the same transmitter draws, and every symbol's response at the scattered pilot
+positions is evaluated as ``erd_gen.py`` writes it into ``symbols.txt``. The pilots are that
+truth plus noise at Es/N0 over the pilot boost. On a 12-symbol ``sco_2k_jakes`` folder (seed
+``sco_2k_jakes_m50``) the two agree to 1.9e-6 rad in phase over all 569 positions
+(``--check DIR dv/tests/cases/sco_2k_jakes.json --set symbols=12 --set sco_ppm=-50 --set
+seed=sco_2k_jakes_m50``). The model leaves out inter-carrier interference from Doppler and
+SCO, fixed-point widths, slips and delay steps. The window drifts by (N + Ng)·(SCO − word)
+per symbol, and an update reaches the ratio two data symbols after the last symbol of its
+batch.
+
+Each case runs eight draws at 25 dB in the 5.2 µs exponential profile, quasi-static or at
+fmTU = 0.015, with 2K and 8K at GI 1/4 and F/M = 63/2, and AWGN in 2K GI 1/32 at 1/30. Four
+batch statistics run open loop at the true timing, so the window drifts with the whole SCO.
+They are the SCO paper's section IV estimator exactly (a four-apart fit for every α̂(i, j), β̂(i)
+the LS slope over j, histogram mode with 4 ppm bins), the mean of the batch's four-apart fits,
+neighbour products summed over the batch without a per-position RAM, and the loop's
+per-position sums. The loop then runs closed from a word of 0 (the seed off), through the
+pull-in, gear 1 and the steady gear, and is judged over its window. The table is the output of
+``python3 dv/gen/sco_loop_model.py`` (about 5 CPU-minutes). The error per batch is an RMS over
+every batch and draw, the window RMS is that of the worst draw with the best in parentheses,
+and the pull-in column is the largest |word − truth| from tracking symbol 60.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 9 9 9 9 14 9 9
+
+   * - Case
+     - Paper (ppm)
+     - Fit mean (ppm)
+     - No RAM (ppm)
+     - Loop statistic (ppm)
+     - Window RMS (ppm)
+     - Pull-in (ppm)
+     - Batches discarded
+   * - 2K Jakes 63/2, +10 ppm
+     - 56.89
+     - 22.96
+     - 26.98
+     - 1.23
+     - 1.02 (0.26)
+     - 5.82
+     - 0/144
+   * - 2K Jakes 63/2, −10 ppm
+     - 58.60
+     - 22.12
+     - 26.21
+     - 0.99
+     - 1.43 (0.24)
+     - 5.67
+     - 1/144
+   * - 2K Jakes 63/2, +50 ppm
+     - 51.49
+     - 23.39
+     - 30.07
+     - 1.27
+     - 1.56 (0.34)
+     - 3.07
+     - 0/144
+   * - 2K Jakes 63/2, −50 ppm
+     - 47.93
+     - 22.65
+     - 28.86
+     - 1.11
+     - 1.16 (0.29)
+     - 2.98
+     - 0/144
+   * - 2K Jakes 63/2, +200 ppm
+     - 56.67
+     - 18.11
+     - 22.93
+     - 1.06
+     - 1.01 (0.14)
+     - 6.50
+     - 0/144
+   * - 2K Jakes 63/2, −200 ppm
+     - 34.16
+     - 21.56
+     - 28.02
+     - 1.08
+     - 1.43 (0.28)
+     - 3.73
+     - 0/144
+   * - 8K Jakes 63/2, +10 ppm
+     - 18.64
+     - 9.33
+     - 9.61
+     - 0.26
+     - 0.26 (0.08)
+     - 1.03
+     - 0/144
+   * - 8K Jakes 63/2, −10 ppm
+     - 17.18
+     - 7.50
+     - 7.87
+     - 0.27
+     - 0.36 (0.07)
+     - 1.44
+     - 0/144
+   * - 8K Jakes 63/2, +50 ppm
+     - 21.49
+     - 8.72
+     - 9.74
+     - 0.28
+     - 0.25 (0.14)
+     - 1.03
+     - 1/144
+   * - 8K Jakes 63/2, −50 ppm
+     - 21.24
+     - 8.22
+     - 8.81
+     - 0.27
+     - 0.20 (0.08)
+     - 0.44
+     - 1/144
+   * - 8K Jakes 63/2, +200 ppm
+     - 22.70
+     - 7.66
+     - 8.14
+     - 0.25
+     - 0.22 (0.05)
+     - 0.89
+     - 1/144
+   * - 8K Jakes 63/2, −200 ppm
+     - 18.80
+     - 7.62
+     - 8.41
+     - 0.26
+     - 0.30 (0.07)
+     - 1.06
+     - 0/144
+   * - 2K quasi-static 63/2, +10 ppm
+     - 0.04
+     - 0.04
+     - 0.38
+     - 0.14
+     - 0.19 (0.02)
+     - 0.61
+     - 0/144
+   * - 2K quasi-static 63/2, −10 ppm
+     - 0.03
+     - 0.02
+     - 0.33
+     - 0.04
+     - 0.04 (0.01)
+     - 0.32
+     - 0/144
+   * - 2K quasi-static 63/2, +50 ppm
+     - 0.04
+     - 0.04
+     - 0.42
+     - 0.08
+     - 0.12 (0.01)
+     - 0.55
+     - 0/144
+   * - 2K quasi-static 63/2, −50 ppm
+     - 0.05
+     - 0.06
+     - 0.36
+     - 0.17
+     - 0.16 (0.02)
+     - 0.49
+     - 0/144
+   * - 2K quasi-static 63/2, +200 ppm
+     - 0.50
+     - 0.04
+     - 0.43
+     - 0.09
+     - 0.07 (0.02)
+     - 0.66
+     - 0/144
+   * - 2K quasi-static 63/2, −200 ppm
+     - 0.68
+     - 0.07
+     - 0.43
+     - 0.16
+     - 0.10 (0.04)
+     - 1.15
+     - 0/144
+   * - 2K AWGN 1/30, +10 ppm
+     - 0.00
+     - 0.01
+     - 0.05
+     - 0.01
+     - 0.02 (0.00)
+     - 0.22
+     - 0/144
+   * - 2K AWGN 1/30, −10 ppm
+     - 0.00
+     - 0.00
+     - 0.05
+     - 0.00
+     - 0.02 (0.00)
+     - 0.18
+     - 0/144
+   * - 2K AWGN 1/30, +50 ppm
+     - 0.00
+     - 0.00
+     - 0.05
+     - 0.00
+     - 0.03 (0.00)
+     - 0.25
+     - 0/144
+   * - 2K AWGN 1/30, −50 ppm
+     - 0.00
+     - 0.00
+     - 0.06
+     - 0.00
+     - 0.03 (0.00)
+     - 0.28
+     - 0/144
+   * - 2K AWGN 1/30, +200 ppm
+     - 0.00
+     - 0.00
+     - 0.05
+     - 0.00
+     - 0.03 (0.00)
+     - 0.26
+     - 0/144
+   * - 2K AWGN 1/30, −200 ppm
+     - 0.00
+     - 0.00
+     - 0.05
+     - 0.00
+     - 0.03 (0.00)
+     - 0.23
+     - 0/144
+
+Every case meets the 2 ppm target on every draw, at worst 1.56 ppm (2K Jakes, +50 ppm), and
+the pull-in bound of 10 ppm, at worst 6.50 ppm. The output is released at tracking symbol 36
+on every draw, and the largest error from there on is 6.50 ppm. A loop started 65 ppm off the
+truth, the size of a Jakes seed error (``--seed-ppm 65``), gives window figures within
+0.01 ppm of these and pull-in figures within 0.12 ppm. With a latency of 3 instead of 2
+(``--latency 3 --quick --only Jakes``) the 2K Jakes cases read at most 1.56 ppm and 6.88 ppm.
+The few discarded batches are good batches whose median of fits fell just outside 32 ppm.
+
+The paper's estimator and the mean of fits read 17 to 59 ppm per batch in Jakes, because with
+M = 2 each β̂ is a difference of two single fits and their wander does not average out. The
+per-position sums weight every pilot by its channel power, and the symmetric Doppler spectrum
+leaves their phase on the drift line, so a 71-symbol batch reads about 1 ppm in 2K and
+0.26 ppm in 8K.
+
+``--explain`` shows what limits the slope of the sums. A lag of 64 positions for the coarse line
+in 8K reads 8-symbol batches at 300 ppm to 0.69 ppm RMS, where a lag of 16 reads 13.1 ppm (up
+to 44 ppm) and 128 wraps. Weighting the LS by |S| reads 1.17 ppm against 0.97 ppm unweighted.
+
+The earlier summed model read 6.2 to 9.0 ppm RMS on the −50 ppm Jakes case against 0.21 to
+1.68 ppm at ±200 ppm. The SCO value had no part in that. Every case of the sweep is its own
+channel draw, because ``dv/top/test.mk`` names the generator seed after the case, and in the
+carrier domain the loop sees only SCO − word. Rerun on the very draw of the −50 ppm case, the
+earlier model reads 7.81 ppm at each of the six SCO values, and on the six draws of the sweep
+it reads 14.0 to 14.7 (−10), 7.8 to 10.8 (−50), 1.3 to 1.4 (+10), 0.6 (+50), 0.18 to 0.35
+(+200) and 1.45 to 1.68 ppm (−200) for tracking starts 6 to 14. The two bad draws are those on
+which the earlier slope, a line per pilot phase from neighbours 12 carriers apart anchored at
+the strongest pilot, loses turns on one phase at a deep notch. Its largest batch error on
+those draws is 27.8 and 14.4 ppm, where the loop's slope reads 2.3 and 1.6 ppm on the same
+sums. One draw per case and a window of 1.4 batches then let one spoiled batch set the figure.
+
 Testbench
 ---------
 
