@@ -480,6 +480,170 @@ module erd_trk_tb;
     env.gen.shift_tag_only = 1'b0;
   endtask
 
+  // --------------------------------------------------------- trk_sco_closed
+  // Pilots of the SCO model's channel draws, closed on the design's own loop word and slips.
+  // The check against the model runs on the log afterwards (dv/trk/sco_closed.py), so this
+  // task only drives, closes the loop and logs.
+  task automatic sco_closed_run(string path, int log_fd, output int symbols_done);
+    int fd;
+    int mode_i;
+    int guard_i;
+    int f;
+    int m;
+    int symbols;
+    real ppm;
+    string name;
+    mode_e mode;
+    guard_e guard;
+    int nfft;
+    int ng;
+    int kc;
+    real t_rel = 0.0;
+    int pending = 0;
+    int words[$];
+    int applied_before = 0;
+    cfg_bank_t b;
+    trk_txn t;
+    trk_obs o;
+
+    symbols_done = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      extra(1'b0, {"cannot open the draw ", path});
+      return;
+    end
+    if ($fscanf(fd, "%d %d %d %d %f %d %s\n", mode_i, guard_i, f, m, ppm, symbols, name) != 7) begin
+      extra(1'b0, {"bad header in ", path});
+      $fclose(fd);
+      return;
+    end
+    mode = mode_e'(mode_i);
+    guard = guard_e'(guard_i);
+    nfft = fft_n(mode);
+    ng = guard_len(mode, guard);
+    kc = centre_carrier(mode);
+
+    // Reset gains of the specification: KI = 0 in every SCO gear
+    b = base_bank(f, m, 16);
+    for (int i = 0; i < 3; i++) begin
+      set_gain(b, i, LOOP_SCO, 0, 16'hC000, 0);
+      set_gain(b, i, LOOP_SCO, 1, 16'h8000, 0);
+    end
+    env.set_bank(0, b);
+    env.set_bank(1, b);
+    quiet_scene(mode, guard);
+    env.gen.bank_sel = 1'b0;
+    env.gen.kind = KIND_DATA;
+    env.gen.index = 1000;
+
+    t = new;
+    t.step = STEP_COLD;
+    t.label = {name, ", cold start"};
+    t.tag = env.gen.make_tag(0, 0);
+    env.txn_box.put(t);
+    env.obs_box.get(o);
+    $fdisplay(log_fd, "RUN %0d %0d %0d %0d %0.3f %0d %s", mode_i, guard_i, f, m, ppm, symbols, name);
+    $display("erd_trk_tb: %s: %0dK GI 1/%0d, F/M %0d/%0d, %0.1f ppm, %0d symbols", name, nfft / 1024,
+             32 >> guard_i, f, m, ppm, symbols);
+
+    for (int s = 0; s < symbols; s++) begin
+      int index;
+      int count;
+      int shift;
+      int applied;
+      real scale;
+
+      if ($fscanf(fd, "S %d %d\n", index, count) != 2 || index != s) begin
+        extra(1'b0, $sformatf("%s: symbol %0d missing in the draw", name, s));
+        break;
+      end
+
+      // Window of this symbol: the slips asked for in the last step, and the drift under the
+      // word that the design had two steps ago (an update takes effect two symbols after its
+      // batch)
+      shift = pending;
+      pending = 0;
+      applied = (s >= 2) ? words[s-2] : 0;
+      if (s > 0)
+        t_rel += real'(nfft + ng) * (ppm * 1e-6 + real'(applied_before) / TWO_30) - real'(shift);
+      applied_before = applied;
+
+      if (!env.gen.knobs.randomize()) $fatal(1, "erd_trk_tb: knob randomization failed");
+      env.gen.index = 1000 + s;
+      t = new;
+      t.step = STEP_SYMBOL;
+      t.label = name;
+      t.tag = env.gen.make_tag(shift, env.gen.knobs.exponent);
+      t.cpe_first = env.gen.knobs.cpe_first;
+      t.gap_max = env.gen.knobs.gap_max;
+      t.period = 16 * (nfft + ng);
+      scale = 4000.0 * $pow(2.0, -real'(env.gen.knobs.exponent));
+      for (int i = 0; i < count; i++) begin
+        int  k;
+        real hr;
+        real hi;
+        real turn;
+        if ($fscanf(fd, "%d %f %f\n", k, hr, hi) != 3) begin
+          extra(1'b0, $sformatf("%s: pilot %0d of symbol %0d missing", name, i, s));
+          break;
+        end
+        turn = -TWO_PI * real'(k - kc) * t_rel / real'(nfft);
+        t.carriers.push_back(k);
+        t.re.push_back(env.gen.quantize((hr * $cos(turn) - hi * $sin(turn)) * scale));
+        t.im.push_back(env.gen.quantize((hr * $sin(turn) + hi * $cos(turn)) * scale));
+      end
+      t.cpe = 0;
+      t.delay = env.gen.own_delay(t, nfft, kc);
+      env.txn_box.put(t);
+      env.obs_box.get(o);
+      words.push_back(o.ratio);
+      foreach (o.slip[i]) pending += o.slip[i];
+
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d", s, shift, env.gen.knobs.exponent, applied, o.ratio,
+              o.sco.size());
+      foreach (o.sco[i]) $fwrite(log_fd, " %0d", o.sco[i]);
+      $fwrite(log_fd, "\n");
+      for (int i = 0; i < t.carriers.size(); i++)
+        $fdisplay(log_fd, "P %0d %0d %0d", t.carriers[i], t.re[i], t.im[i]);
+      symbols_done++;
+    end
+    $fdisplay(log_fd, "END %0d", symbols_done);
+    $fclose(fd);
+  endtask
+
+  task automatic test_sco_closed();
+    string list_path;
+    string log_path;
+    string line;
+    string path;
+    int list_fd;
+    int log_fd;
+    int runs = 0;
+    int symbols = 0;
+    if (!$value$plusargs("sco_list=%s", list_path)) finish("trk_sco_closed needs +sco_list=");
+    if (!$value$plusargs("sco_log=%s", log_path)) finish("trk_sco_closed needs +sco_log=");
+    list_fd = $fopen(list_path, "r");
+    if (list_fd == 0) finish({"cannot open ", list_path});
+    log_fd = $fopen(log_path, "w");
+    if (log_fd == 0) finish({"cannot write ", log_path});
+
+    // The scoreboard waits for expectations that this test never sends, so the steps below
+    // reach no model check, and their observations are taken here
+    env.drain();
+    while ($fgets(line, list_fd) != 0) begin
+      int done;
+      if ($sscanf(line, "%s", path) != 1) continue;
+      sco_closed_run(path, log_fd, done);
+      extra(done > 0, {"no symbol driven from ", path});
+      symbols += done;
+      runs++;
+    end
+    $fclose(list_fd);
+    $fclose(log_fd);
+    extra(runs > 0, {"no run in ", list_path});
+    notes = {notes, $sformatf("; %0d closed-loop runs, %0d symbols logged to %s", runs, symbols, log_path)};
+  endtask
+
   // --------------------------------------------------------------- trk_drift
   task automatic test_drift();
     banks(base_bank(1, 30, 0), base_bank(1, 30, 0));
@@ -565,6 +729,7 @@ module erd_trk_tb;
       "trk_clear_freeze": test_clear_freeze();
       "trk_bounds": test_bounds();
       "trk_drift": test_drift();
+      "trk_sco_closed": test_sco_closed();
       default: finish({"unknown test ", test_name});
     endcase
     env.drain();

@@ -8,6 +8,8 @@ TRKV_COMMON := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram
 	rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv $(wildcard rtl/common/erd_recip.sv)
 TRKV_RTL := $(filter-out $(TRKV_UNIT),$(TRKV_COMMON)) $(TRKV_UNIT)
 TRKV_TB := $(TRKV_DIR)/erd_trk_tb_if.sv $(TRKV_DIR)/erd_trk_tb_pkg.sv $(TRKV_DIR)/erd_trk_tb.sv
+TRKV_SCO_DIR := $(TRKV_OUT)/sco_closed
+TRKV_SCO_CASES := jakes_p50 jakes_m50 jakes_p200 jakes_m200 awgn_m200
 TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_sco_switch trk_loops trk_clear_freeze trk_bounds trk_drift
 TESTS += $(TRKV_TESTS)
 
@@ -46,6 +48,46 @@ $$(BUILD)/results/$(1).result: $$(TRKV_OUT)/build.stamp
 endef
 
 $(foreach t,$(TRKV_TESTS),$(eval $(call TRKV_TEST_RULE,$(t))))
+
+# Closed-loop SCO test on the pilots of the SCO model's channel draws. The simulation drives and
+# logs; the verdict comes from the model's check of the log. trk_sco_closed runs two draws in
+# CI, trkv-sco-closed all eight draws of every case, one simulation per case.
+TESTS += trk_sco_closed
+
+$(TRKV_SCO_DIR)/stamp: $(TRKV_DIR)/sco_closed.py dv/gen/sco_loop_model.py dv/gen/erd_gen.py
+	@mkdir -p $(@D)
+	@if $(PYTHON) $(TRKV_DIR)/sco_closed.py export --out $(@D) > $(@D)/export.log 2>&1; \
+	then echo ok > $@; else echo failed > $@; fi
+
+# $(1) result name, $(2) run list, $(3) runs in the list
+define TRKV_SCO_RULE
+$$(BUILD)/results/$(1).result: $$(TRKV_OUT)/build.stamp $$(TRKV_SCO_DIR)/stamp $$(TRKV_DIR)/sco_closed.py
+	@mkdir -p $$(BUILD)/results
+	@rm -f $$@ $$(BUILD)/results/$(1).sim.result
+	@if [ "$$$$(cat $$(TRKV_SCO_DIR)/stamp)" != ok ]; then printf 'FAIL\ndraw export failed\n' > $$@; else \
+	  { test -x $$(TRKV_BIN) && $$(TRKV_BIN) $$(VL_RUN_FLAGS) $$(VL_COV_RUN) +test=trk_sco_closed +seed=19 \
+	    +sco_list=$$(TRKV_SCO_DIR)/$(2).list +sco_log=$$(BUILD)/results/$(1).sim.txt \
+	    +result=$$(BUILD)/results/$(1).sim.result ; } > $$(BUILD)/results/$(1).log 2>&1 || true; \
+	  if [ "$$$$(head -n 1 $$(BUILD)/results/$(1).sim.result 2>/dev/null)" != PASS ] || \
+	    grep -q '%Error' $$(BUILD)/results/$(1).log; then \
+	    printf 'FAIL\nsimulation did not complete\n' > $$@; \
+	  elif ! $(PYTHON) $$(TRKV_DIR)/sco_closed.py check $$(BUILD)/results/$(1).sim.txt --draws $$(TRKV_SCO_DIR) \
+	    --runs $(3) --result $$@ >> $$(BUILD)/results/$(1).log 2>&1; then \
+	    printf 'FAIL\nmodel check crashed\n' > $$@; fi; fi
+	@test -s $$@ || printf 'FAIL\nno verdict\n' > $$@
+	@head -n 1 $$@ | sed 's/^/$(1): /'
+endef
+
+$(eval $(call TRKV_SCO_RULE,trk_sco_closed,ci,2))
+$(foreach c,$(TRKV_SCO_CASES),$(eval $(call TRKV_SCO_RULE,trk_sco_closed_$(c),$(c),8)))
+
+.PHONY: trkv-sco-selftest
+trkv-sco-selftest: $(TRKV_SCO_DIR)/stamp
+	@$(PYTHON) $(TRKV_DIR)/sco_closed.py selftest --draws $(TRKV_SCO_DIR)
+
+.PHONY: trkv-sco-closed
+trkv-sco-closed: $(foreach c,$(TRKV_SCO_CASES),$(BUILD)/results/trk_sco_closed_$(c).result)
+	@dv/summarize.sh $(BUILD)/results dv/known_failures.txt $(foreach c,$(TRKV_SCO_CASES),trk_sco_closed_$(c))
 
 .PHONY: trkv-test
 trkv-test: $(foreach t,$(TRKV_TESTS),$(BUILD)/results/$(t).result)
