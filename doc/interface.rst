@@ -283,8 +283,8 @@ symbol output is then the first data symbol resampled under the word of
 that update, which is tracking symbol 36 when no pull-in batch is
 discarded. The hold is the same with ``TRK.SEED`` = 1 and 0, because in a
 moving channel the seed is as noisy as a single fit and the block cannot
-tell where its stated accuracy holds. The held symbols carry no flag and
-are not counted as dropped. A cold start with a batch-driven word, a warm
+tell where its stated accuracy holds. The held symbols are not counted as
+dropped. A cold start with a batch-driven word, a warm
 start and a restore hold nothing for the SCO loop.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
