@@ -31,6 +31,7 @@ WORD_TOL = 4.0
 CLAMP = 107374.0
 WORD_LIMIT = 322123.0
 AMBIGUOUS_PPM = 2.0
+UNWRAP_MARGIN = 0.01
 PULL_BOUND_PPM = 10.0
 
 
@@ -114,7 +115,24 @@ class Replay:
             sums[members] += product
             fits.append(draw.ppm(model.line_slope(draw.offsets[members], product, draw.spacing), 4))
         lag = 16 * draw.fft_size // 2048
-        return draw.ppm(model.sum_slope(draw.offsets, sums, lag), 4), np.array(fits)
+        return draw.ppm(model.sum_slope(draw.offsets, sums, lag), 4), np.array(fits), self.unwrap_allowance(sums, lag)
+
+    def unwrap_allowance(self, sums, lag):
+        """Largest change of the estimate, in ppm, from positions that either unwrap could take.
+
+        A position whose residual lies within UNWRAP_MARGIN of a half turn may fall on the other
+        side in a design with 16-bit angles (2^-16 turn per angle, and a coarse slope that far
+        off moves the line by under 0.002 rad at the band edge), so flipping it by a turn counts
+        as a match. Each flip moves the slope by 2*pi*|x - xbar| / sum((x - xbar)^2).
+        """
+        x = self.draw.offsets
+        slope = np.angle(np.sum(sums[lag:] * np.conj(sums[:-lag]))) / (x[lag] - x[0])
+        centre = np.mean(x)
+        intercept = np.angle(np.sum(sums * np.exp(-1j * slope * (x - centre))))
+        residual = model.wrap(np.angle(sums) - intercept - slope * (x - centre))
+        close = np.pi - np.abs(residual) < UNWRAP_MARGIN
+        flips = 2 * np.pi * np.abs(x[close] - centre) / np.sum((x - centre) ** 2)
+        return abs(self.draw.ppm(np.sum(flips), 4))
 
     def stimulus_error(self):
         """Largest deviation of the fed pilots from the draw, rotated by the applied words and shifts."""
@@ -167,10 +185,11 @@ def check_run(run, draw_dir, log):
         last = first + length - 1
         if last + 1 >= count:
             break
-        estimate, fits = replay.batch(first, length)
+        estimate, fits, allowance = replay.batch(first, length)
         distance = abs(estimate - model.fit_median(fits)) if gear > 0 else 0.0
         rejected = gear > 0 and distance > model.REJECT_PPM
         expected.append({"last": last, "gear": gear, "estimate": estimate, "rejected": rejected,
+                         "allowance": allowance,
                          "ambiguous": gear > 0 and abs(distance - model.REJECT_PPM) < AMBIGUOUS_PPM})
         if rejected:
             first = last + 1
@@ -193,7 +212,7 @@ def check_run(run, draw_dir, log):
         taken.add(matches[0])
         got = pulses[matches[0]][1]
         difference = abs(got - want)
-        tolerance = SCO_TOL + SCO_REL * abs(want)
+        tolerance = SCO_TOL + SCO_REL * abs(want) + batch["allowance"] * 1e-6 * TWO_30
         if batch["ambiguous"]:
             notes["ambiguous"] += 1
             continue
@@ -323,7 +342,7 @@ def emulate(draw_path, fault, rng):
         gear = model.Schedule.gear(accepted)
         length = model.PULL_LENGTH if gear == 0 else frames + 4 * pairs
         if symbol == first + length - 1:
-            estimate, fits = replay.batch(first, length)
+            estimate, fits, _ = replay.batch(first, length)
             rejected = gear > 0 and abs(estimate - model.fit_median(fits)) > model.REJECT_PPM
             value = round(estimate * 1e-6 * TWO_30)
             record["pulses"].append(value)
