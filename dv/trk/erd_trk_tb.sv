@@ -599,8 +599,8 @@ module erd_trk_tb;
       words.push_back(o.ratio);
       foreach (o.slip[i]) pending += o.slip[i];
 
-      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d", s, shift, env.gen.knobs.exponent, applied, o.ratio,
-              o.sco.size());
+      $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d %0d", s, shift, env.gen.knobs.exponent, applied, o.ratio,
+              o.freq, o.sco.size());
       foreach (o.sco[i]) $fwrite(log_fd, " %0d", o.sco[i]);
       $fwrite(log_fd, "\n");
       for (int i = 0; i < t.carriers.size(); i++)

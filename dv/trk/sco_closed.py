@@ -64,10 +64,10 @@ def read_log(path):
             if fields[0] == "RUN":
                 runs.append({"header": fields[1:], "symbols": [], "end": None})
             elif fields[0] == "S":
-                pulses = [int(value) for value in fields[7:7 + int(fields[6])]]
+                pulses = [int(value) for value in fields[8:8 + int(fields[7])]]
                 runs[-1]["symbols"].append({"index": int(fields[1]), "shift": int(fields[2]),
                                             "exponent": int(fields[3]), "applied": int(fields[4]),
-                                            "word": int(fields[5]), "pulses": pulses,
+                                            "word": int(fields[5]), "freq": int(fields[6]), "pulses": pulses,
                                             "carriers": [], "values": []})
             elif fields[0] == "P":
                 record = runs[-1]["symbols"][-1]
@@ -332,7 +332,7 @@ def emulate(draw_path, fault, rng):
         applied_before = applied
         exponent = int(rng.integers(-1, 2))
         scale = 4000.0 * 2.0 ** -exponent
-        record = {"index": symbol, "shift": 0, "exponent": exponent, "applied": applied, "pulses": [],
+        record = {"index": symbol, "shift": 0, "exponent": exponent, "applied": applied, "freq": 0, "pulses": [],
                   "carriers": [], "values": []}
         for carrier, value in pilots[symbol]:
             rotated = value * np.exp(-2j * np.pi * (carrier - centre) * timing / draw.fft_size) * scale
