@@ -33,6 +33,9 @@ WORD_LIMIT = 322123.0
 AMBIGUOUS_PPM = 2.0
 UNWRAP_MARGIN = 0.01
 PULL_BOUND_PPM = 10.0
+STEP_LIMIT_PPM = 800.0
+STEP_CHANGE_PPM = 250.0
+MARK_MARGIN_PPM = 5.0
 
 
 def export(out):
@@ -134,6 +137,41 @@ class Replay:
         flips = 2 * np.pi * np.abs(x[close] - centre) / np.sum((x - centre) ** 2)
         return abs(self.draw.ppm(np.sum(flips), 4))
 
+    def step_marks(self):
+        """Symbols held by the delay-step mark of the interface document, and fits too close to call.
+
+        A fit marks a step when its drift exceeds 800 ppm over four symbols, or differs by more
+        than 250 ppm from the last accepted fit. The marked symbol and the three after it are
+        held, and the first fit after them is accepted without the second test.
+        """
+        draw = self.draw
+        held = set()
+        close = []
+        last = None
+        hold = 0
+        for symbol in range(4, len(self.symbols)):
+            members, value = self.received(symbol)
+            _, reference = self.received(symbol - 4)
+            ramp = np.exp(-2j * np.pi * draw.offsets[members] * self.net_shift(symbol - 4, symbol)
+                          / draw.fft_size)
+            fit = draw.ppm(model.line_slope(draw.offsets[members], value * np.conj(reference) * ramp,
+                                            draw.spacing), 4)
+            if hold:
+                hold -= 1
+                held.add(symbol)
+                continue
+            change = None if last is None else abs(fit - last)
+            if abs(abs(fit) - STEP_LIMIT_PPM) < MARK_MARGIN_PPM or (
+                    change is not None and abs(change - STEP_CHANGE_PPM) < MARK_MARGIN_PPM):
+                close.append(symbol)
+            if abs(fit) > STEP_LIMIT_PPM or (change is not None and change > STEP_CHANGE_PPM):
+                held.add(symbol)
+                hold = 3
+                last = None
+            else:
+                last = fit
+        return held, close
+
     def stimulus_error(self):
         """Largest deviation of the fed pilots from the draw, rotated by the applied words and shifts."""
         truth = []
@@ -166,7 +204,8 @@ def check_run(run, draw_dir, log):
     symbols = replay.symbols
     count = len(symbols)
     errors = []
-    notes = {"batches": 0, "matched": 0, "ambiguous": 0, "worst_sco": 0.0, "worst_word": 0.0}
+    notes = {"batches": 0, "matched": 0, "ambiguous": 0, "discarded": 0, "held": 0, "worst_sco": 0.0,
+             "worst_word": 0.0}
     if run["end"] is None or count == 0:
         return ["run did not finish"], notes, None
 
@@ -175,7 +214,14 @@ def check_run(run, draw_dir, log):
     if stimulus > 1.5:
         errors.append(f"fed pilots up to {stimulus:.2f} LSB off the draw at the applied timing")
 
-    # Batches by the specification, decided on the model's own estimates
+    # Batches by the specification, decided on the model's own estimates. A batch that holds a
+    # symbol of a delay-step hold is discarded and gives no estimate.
+    held, close = replay.step_marks()
+    notes["held"] = len(held)
+    if close:
+        errors.append(f"step-mark decision within {MARK_MARGIN_PPM:.0f} ppm of its threshold at symbol "
+                      f"{close[0]}, so the batches after it cannot be judged")
+        count = min(count, close[0])
     expected = []
     first = 0
     accepted = 0
@@ -185,10 +231,15 @@ def check_run(run, draw_dir, log):
         last = first + length - 1
         if last + 1 >= count:
             break
+        if held & set(range(first, last + 1)):
+            expected.append({"last": last, "gear": gear, "discarded": True})
+            first = last + 1
+            continue
         estimate, fits, allowance = replay.batch(first, length)
         distance = abs(estimate - model.fit_median(fits)) if gear > 0 else 0.0
         rejected = gear > 0 and distance > model.REJECT_PPM
         expected.append({"last": last, "gear": gear, "estimate": estimate, "rejected": rejected,
+                         "discarded": False,
                          "allowance": allowance,
                          "ambiguous": gear > 0 and abs(distance - model.REJECT_PPM) < AMBIGUOUS_PPM})
         if rejected:
@@ -204,7 +255,15 @@ def check_run(run, draw_dir, log):
         notes["batches"] += 1
         matches = [i for i, (symbol, _) in enumerate(pulses) if symbol in (batch["last"], batch["last"] + 1)
                    and i not in taken]
+        if batch["discarded"]:
+            notes["discarded"] += 1
+            if matches:
+                errors.append(f"batch ending at symbol {batch['last']} holds a delay-step hold, but the DUT "
+                              f"gave an estimate")
+            continue
         want = batch["estimate"] * 1e-6 * TWO_30
+        if batch["rejected"] and not matches:
+            continue
         if len(matches) != 1:
             errors.append(f"batch ending at symbol {batch['last']} (gear {batch['gear']}): "
                           f"{len(matches)} DUT estimates in its two steps, one expected")
@@ -233,7 +292,7 @@ def check_run(run, draw_dir, log):
     word = 0
     settle = {}
     for batch in expected:
-        if not batch["rejected"] and "dut" in batch:
+        if not batch["discarded"] and not batch["rejected"] and "dut" in batch:
             settle[batch["last"] + 1] = batch
     moving = set(settle) | {symbol - 1 for symbol in settle}
     for symbol, record in enumerate(symbols):
@@ -265,7 +324,8 @@ def check_run(run, draw_dir, log):
             errors.append(f"|SCO_EST - truth| reached {worst:.2f} ppm after symbol {model.PULL_BOUND_SYMBOL}")
     slips = sum(1 for record in symbols if record["shift"])
     print(f"{replay.name}: {count} symbols, {notes['batches']} batches ({notes['matched']} matched, "
-          f"{notes['ambiguous']} near the rejection limit), worst |o_sco_est - model| {notes['worst_sco']:.0f} "
+          f"{notes['ambiguous']} near the rejection limit, {notes['discarded']} discarded by "
+          f"{notes['held']} held symbols), worst |o_sco_est - model| {notes['worst_sco']:.0f} "
           f"LSB, worst word {notes['worst_word']:.0f} LSB, {slips} window shifts, stimulus within "
           f"{stimulus:.2f} LSB, pull-in window symbols {model.PULL_BOUND_SYMBOL} to {count - 1}: "
           + (f"worst {worst:.2f} ppm" if worst is not None else "empty"), file=log)
