@@ -475,10 +475,17 @@ the seed takes well under 100 clocks.
      - minor
      - Purge only symbols whose header has not been taken. Behind a sink that
        stopped inside a symbol, keep group 4 on and complete the sleep with
-       a status bit that says so. Otherwise state the transfer in the purge
-       clock in the interface
-     - ``out_unit`` (cut symbol). ``top_sleep_stop_2k`` stops the sink
-       between two symbols, and no proof covers the purge in ``erd_out``
+       a status bit that says so. Fixed in this way. ``erd_out`` keeps the
+       symbol whose header or a later beat has been presented and purges
+       the others, once per sleep, 2^17 clocks into the wait for group 4.
+       Group 4 goes down only with an empty buffer, and the sleep completes
+       with ``STATUS.OUT_HELD``
+     - ``out_unit`` (three stop placements and a purge of an incoming
+       symbol), ``out_unit_purge_race``, ``top_sleep_stop_2k``,
+       ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k``, the
+       ``erd_out_stream`` and ``erd_out_whole`` proofs with a free purge, and
+       ``erd_sbm_pwr``. The old purge fails ``out_unit_2k``, both sink-stop
+       top-level tests and ``a_hold_kept`` (bounded check, step 13)
    * - DC-R8
      - By reading. ``SCAN.PARK`` behind a sink that takes nothing for 2^17
        clocks. ``erd_acq`` raises the retune request with the drained
@@ -587,3 +594,114 @@ the seed takes well under 100 clocks.
      - Addressed by ``top_sco_start_static_2k_ci``, which runs in CI and
        checks every output symbol of a cold start at −200 ppm with the seed
        on. ``top_sco_start_2k_p200``, ``_m200`` (accept)
+
+Findings of the output, scan and acquisition changes
+----------------------------------------------------
+
+The output stream, park, scan and integer-search changes of this release
+were checked by new tests and by free inputs in the proofs, and several
+faults came out of those runs and probes rather than from a review by
+reading. Each row says how the fault was shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-R20
+     - Shown by ``sim_acq_ctx`` with free inputs and by the context proof
+       (step 42, also with the inputs tied off). A tuner acknowledge seen in
+       the last clock of a wait ended the wait and still raised
+       ``RETUNE_TIMEOUT``, and a second wait of the same handshake that ran
+       out raised it again
+     - minor
+     - No timeout is raised in the clock whose acknowledge ends the wait
+     - ``erd_acq_ctx`` (``a_timeout_once``, unbounded) and ``sim_acq_ctx``,
+       which both fail on the old RTL
+   * - DC-R21
+     - By reading (the old README listed it). The ``INT_FAIL`` spacing of 3
+       boundaries in 4K and 8K holds only if the integer answer comes before
+       the second boundary after the second window opens
+     - minor
+     - None needed. The answer takes the FFT time, 65 clocks per list entry
+       and about 20 clocks, at most 23 % of the shortest symbol period with
+       the longest lists. The interface states the rule for every mode, and
+       ``a_int_answer_in_time`` in ``erd_acq`` guards it
+     - ``top_int_fail_4k`` (CI) and ``top_int_fail_8k`` (accept), spacing
+       3, 3 and 3
+   * - DC-R22
+     - By reading. A park whose input stops at the write or between its two
+       boundaries flushed the three held symbols, where a sleep drains them
+       (the same loss as DC-R9)
+     - serious
+     - As DC-R9 for the park. Only the window being captured is abandoned,
+       the unit waits for the FFT to be idle, drains, and saves the slot once
+       the output is empty and the coast has caught up
+     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k`` (both fail
+       on the old design) and ``acc_scan_park_stop_8k`` (accept)
+   * - DC-R23
+     - By reading. No test placed a cold restart or a cold sleep in the clock
+       of a window sample, the placement that once let a sample leave
+       without timing
+     - minor
+     - Placement tests
+     - ``top_restart_race_sample_2k`` (``CTRL.ENABLE`` cleared while
+       tracking) and ``top_sleep_race_sample_2k`` (``CTRL.SLEEP`` in the
+       integer search), which fail with the window output gate removed. A
+       restart commit cannot land on a window sample, because it is taken at
+       a boundary and a window ends at least 8 samples before it
+   * - DC-R24
+     - Shown by a probe. ``CTRL.ENABLE`` cleared while a park waits for its
+       boundaries or its drain. With the input running the park went on into
+       the cold start that followed (``a_one_watch``). With the input
+       stopped the drain waited for a coast that had stopped, so
+       ``SCAN.BUSY`` stayed set and every later park or restore was refused
+       until reset
+     - serious
+     - A disable ends a park whose drain has not ended. The unit goes idle,
+       no slot is written, no request is made and the held symbols are
+       flushed. A raised retune request completes its handshake, and a
+       restore whose acknowledge meets a disable loads nothing
+     - ``top_scan_park_disable_2k`` (fails on the old RTL with the input
+       running and stopped), ``erd_acq_ctx`` (``a_stop_ends_park``,
+       ``a_busy_until_handshake_end``) and ``sim_acq_ctx``
+   * - DC-R25
+     - Shown by a run (``top_sleep_stop_mid_2k``). The drain wait for room
+       counted from the end of the previous pass, not from the sink's last
+       beat, so a drained symbol could be dropped while the sink was still
+       taking (first drop 130,561 clocks after the sink stopped)
+     - minor
+     - The wait restarts on every beat taken, as the interface says
+     - ``sbm_unit`` (a sink taking one word per 40,000 clocks, fails on the
+       old timer) and ``top_sleep_stop_mid_2k``
+   * - DC-R26
+     - Shown by a run (``acc_sco_2k_jakes_p10``). The assertion
+       ``a_corr_bound`` of ``erd_plt_cpe`` summed its margin in 32 bits,
+       which wrapped for every lock energy of 4,278,255,358 or more, and its
+       margin of 1/256 was below the rotator's rounding on small pilots. The
+       datapath was within its error budget
+     - minor
+     - The margin is derived step by step (CORDIC gains, rotator 3.94 LSB
+       per pilot, magnitude 12.93 LSB per sub-band, energy floor) and
+       evaluated as a real
+     - ``plt_cpe_bound``, which fails on the old assertion, and
+       ``acc_sco_2k_jakes_p10`` (accept), which runs past the old failure
+       point
+   * - DC-R27
+     - Shown by a trace of ``top_mode_change``. The testbench model
+       estimated the drained symbols after a guard-change commit with
+       pilots up to s + 3, which the block never captured, and extended the
+       time line past the latest pilot. The block's CSI was right (35.37
+       against 35.56 with the held pilots), the model's was not (27.65 and
+       23.96). The same fault failed ``acc_sleep_ret_8k``
+     - serious (testbench)
+     - The model ends a drained symbol's pilot history at the last captured
+       symbol in the commit, sleep and park sequences, and takes the latest
+       pilot alone past it, as the time weights are 0 to 3/4. The interface
+       states the rule
+     - ``top_mode_change`` and ``acc_sleep_ret_8k`` (accept),
+       ``top_sleep_*_2k``, ``top_scan_*_2k``, ``top_restart_*_2k``
