@@ -682,8 +682,9 @@ bank named in each symbol's tag, per mode, loop and gear.
 Both loops start in gear 0. They shift to gear 1 after ``TRK.GEAR``
 consecutive locked data symbols, and return to gear 0 when lock is lost and
 at every break of the symbol sequence (restart, sleep, dropout, drift past
-the guard, mode change). A cold start clears both loop words. A warm start
-keeps them, so the block wakes with the frequency and ratio it slept with.
+the guard, mode change). A cold start clears the CFO loop word, and the SCO
+loop word unless it is batch-driven (see below). A warm start keeps both, so
+the block wakes with the frequency and ratio it slept with.
 
 A cold start then seeds the SCO loop word before tracking starts, in two
 steps. The two windows of the integer search are one symbol apart, so at
@@ -746,8 +747,36 @@ symbols after the last fit update, and its estimate is the first batch
 error, applied with e(n−1) = 0. From then on the loop takes only batch
 estimates. At the reset ``TRK`` (F = 1, M = 30, ``GEAR`` = 16) the first
 batch update comes about 241 data symbols after tracking starts, and at
-F = 63, M = 2 about 141. A restart, a loop reset, a restored context or a
-loss of lock goes back to the fit error.
+F = 63, M = 2 about 141.
+
+Once a batch estimate has driven the loop, ``SCO_EST`` is batch-driven and
+``DETECT.SCO_BATCH`` is set. The sampling offset is set by the two crystals,
+so a batch-driven word and its status are kept through a loss of lock, a
+mode change, a failed warm verify and the cold acquisition that follows
+each of them, as well as through a sleep. The kept loop takes no fit error
+and no seed, and goes on with the next whole batch. A park saves the word
+and its status into the slot and a restore loads them back. The word is
+cleared, and the seed and the fit error take over again, only after a
+reset, a retune (a park), a restart commit, or while ``CTRL.ENABLE`` is
+clear, because firmware may retune a disabled branch. Without a
+batch-driven word, a cold start clears the word and goes back to the fit
+error as before.
+
+The delayed error e(n−1) of the SCO loop is taken as zero at the first
+update after every change of error source (fit to batch, or batch to fit),
+after a clear, a cold start or a restored context, and after every batch
+of the batch-driven loop that gives no update. Such a batch is discarded
+and counted in ``SCO_BATCH[15:0]``. It is a batch that holds a symbol
+marked as a delay step, misses a reference pair, or is cut short by a break
+of the symbol sequence or by a new F or M. Each batch update is counted in
+``SCO_BATCH[31:16]``.
+
+A batch keeps the F and M it started with. A symbol whose bank has another
+F or M ends the running batch, which is discarded, empties the reference
+store and starts a new batch with the new values, so no pair of the new
+batch reads a reference of the old one. Because ``TRK`` is a restart
+register, a change made by firmware also goes through a restart commit,
+which clears every history anyway.
 
 A step of the channel delay must not reach either loop. The four-symbol
 fit reads a delay step exactly as it reads sampling drift, and a 48-sample
@@ -918,9 +947,11 @@ Background scan
 Firmware can park the live channel, let the branch acquire another one and
 come back. Writing ``SCAN.PARK`` with a slot number drains the held symbols
 as for sleep, then saves the acquisition frequency word, both loop words,
-the gear, the mode and guard, the integer offset, the timing, the measured
+the gear, the batch-driven status of ``SCO_EST``, the mode and guard, the integer offset, the timing, the measured
 clocks per symbol, the predicted position and the symbol index into the
-slot. After a restore ``INT_EST`` reads the restored channel's integer
+slot. The partial SCO batch is not saved, because its reference pilots are
+in the tracking store, which the scanned channel overwrites, so the restored
+loop starts with the next whole batch. After a restore ``INT_EST`` reads the restored channel's integer
 offset again. The slot's own
 symbol timer keeps running, so it goes on predicting the parked channel's
 boundaries. Once the drained symbols have left the output buffer (or after

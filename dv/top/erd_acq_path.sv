@@ -217,6 +217,8 @@ module erd_acq_path
       .o_ctx_freq      (ctx_freq),
       .o_ctx_ratio     (ctx_ratio),
       .o_ctx_gear      (ctx_gear),
+      .o_ctx_sco_batch (),
+      .o_sco_forget    (),
       .i_int_done      (1'b0),
       .i_int_ok        (1'b0),
       .i_int_offset    ('0),

@@ -24,6 +24,8 @@ module erd_trk_tb;
       .i_ctx_freq      ('0),
       .i_ctx_ratio     ('0),
       .i_ctx_gear      (1'b0),
+      .i_ctx_sco_batch (1'b0),
+      .i_sco_forget    (tb_if.sco_forget),
       .i_seed_valid    (1'b0),
       .i_seed          ('0),
       .i_sp_valid      (tb_if.sp_valid),
@@ -536,6 +538,7 @@ module erd_trk_tb;
     tb_if.bank = '0;
     tb_if.clear = 1'b0;
     tb_if.loop_reset = 1'b0;
+    tb_if.sco_forget = 1'b0;
     tb_if.track_en = 1'b0;
     tb_if.lock = 1'b0;
     tb_if.sp_valid = 1'b0;

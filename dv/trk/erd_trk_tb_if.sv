@@ -8,6 +8,7 @@ interface erd_trk_tb_if (
   cfg_bank_t   [        1:0] bank;
   logic                      clear;
   logic                      loop_reset;
+  logic                      sco_forget;
   logic                      track_en;
   logic                      lock;
 

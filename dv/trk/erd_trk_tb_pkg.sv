@@ -653,6 +653,11 @@ package erd_trk_tb_pkg;
         end
       end
       if (batch_n == f + 4 * m - 1 && batch_jump) begin
+        // A discarded batch of the batch-driven loop clears e(n-1)
+        if (!fit_drive && batch_clean) begin
+          e_sco_prev = 0.0;
+          s_tol_prev = 0.0;
+        end
         sco_batches_dropped++;
         batch_n = 0;
       end else if (batch_n == f + 4 * m - 1) begin
@@ -1230,11 +1235,15 @@ package erd_trk_tb_pkg;
         end
         STEP_CLEAR, STEP_LOOP_RESET, STEP_COLD: begin
           @(posedge vif.clk);
+          // Every loop reset of the bench stands for a start on a new
+          // channel, so a batch-driven SCO word is dropped with it
           vif.clear <= (t.step != STEP_LOOP_RESET);
           vif.loop_reset <= (t.step != STEP_CLEAR);
+          vif.sco_forget <= (t.step != STEP_CLEAR);
           @(posedge vif.clk);
           vif.clear <= 1'b0;
           vif.loop_reset <= 1'b0;
+          vif.sco_forget <= 1'b0;
           idle_clocks(64);
         end
         default: idle_clocks(64);

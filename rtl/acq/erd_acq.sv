@@ -82,6 +82,9 @@ module erd_acq
     output logic signed [  PHASE_W-1:0] o_ctx_freq,
     output logic signed [  RATIO_W-1:0] o_ctx_ratio,
     output logic                        o_ctx_gear,
+    output logic                        o_ctx_sco_batch,
+    // A retune, a restart commit or a disable ends a kept SCO word
+    output logic                        o_sco_forget,
     // Status
     output acq_status_t                 o_status,
     output event_t                      o_events
@@ -466,6 +469,7 @@ module erd_acq
       .i_freq_trk         (i_freq_trk),
       .i_ratio_adj        (i_trk_status.ratio_adj),
       .i_gear             (i_trk_status.gear),
+      .i_sco_batch        (i_trk_status.sco_batch),
       .i_mode             (mode_r),
       .i_guard            (guard_r),
       .i_theta            (theta_r),
@@ -483,6 +487,7 @@ module erd_acq
       .o_load_freq_trk    (o_ctx_freq),
       .o_load_ratio_adj   (o_ctx_ratio),
       .o_load_gear        (o_ctx_gear),
+      .o_load_sco_batch   (o_ctx_sco_batch),
       .o_load_mode        (load_mode),
       .o_load_guard       (load_guard),
       .o_load_theta       (load_theta),
@@ -539,10 +544,12 @@ module erd_acq
 
   assign o_capture_abort = capture_abort_r;
 
-  // The smoothed channel delay is not part of a context
+  // The smoothed channel delay and the SCO batch pulses are not part of a context
   logic unused_delay;
-  assign unused_delay = ^i_trk_status.delay;
-  assign o_ctx_load   = restore_load;
+  assign unused_delay = ^{i_trk_status.delay, i_trk_status.sco_steady, i_trk_status.sco_update,
+      i_trk_status.sco_reject};
+  assign o_ctx_load = restore_load;
+  assign o_sco_forget = i_restart || !i_enable || park_start;
 
   // Frequency steps: -angle/2**16 carriers from the correlator, and the
   // integer offset from the pilot search, both scaled by 2**32/N

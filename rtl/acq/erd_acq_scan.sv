@@ -39,6 +39,7 @@ module erd_acq_scan
     input  logic signed [  PHASE_W-1:0] i_freq_trk,
     input  logic signed [  RATIO_W-1:0] i_ratio_adj,
     input  logic                        i_gear,
+    input  logic                        i_sco_batch,
     input  mode_e                       i_mode,
     input  guard_e                      i_guard,
     input  logic        [    POS_W-1:0] i_theta,
@@ -58,6 +59,7 @@ module erd_acq_scan
     output logic signed [  PHASE_W-1:0] o_load_freq_trk,
     output logic signed [  RATIO_W-1:0] o_load_ratio_adj,
     output logic                        o_load_gear,
+    output logic                        o_load_sco_batch,
     output mode_e                       o_load_mode,
     output guard_e                      o_load_guard,
     output logic        [    POS_W-1:0] o_load_theta,
@@ -90,6 +92,7 @@ module erd_acq_scan
     logic signed [PHASE_W-1:0] freq_trk;
     logic signed [RATIO_W-1:0] ratio_adj;
     logic                      gear;
+    logic                      sco_batch;
     mode_e                     mode;
     guard_e                    guard;
     logic [POS_W-1:0]          theta;
@@ -262,6 +265,7 @@ module erd_acq_scan
         slot_q[s].freq_trk  <= i_freq_trk;
         slot_q[s].ratio_adj <= i_ratio_adj;
         slot_q[s].gear      <= i_gear;
+        slot_q[s].sco_batch <= i_sco_batch;
         slot_q[s].mode      <= i_mode;
         slot_q[s].guard     <= i_guard;
         slot_q[s].theta     <= i_theta;
@@ -307,6 +311,7 @@ module erd_acq_scan
   assign o_load_freq_trk = slot_q[slot_r].freq_trk;
   assign o_load_ratio_adj = slot_q[slot_r].ratio_adj;
   assign o_load_gear = slot_q[slot_r].gear;
+  assign o_load_sco_batch = slot_q[slot_r].sco_batch;
   assign o_load_mode = slot_q[slot_r].mode;
   assign o_load_guard = slot_q[slot_r].guard;
   assign o_load_theta = slot_q[slot_r].theta;

@@ -232,6 +232,10 @@ package erd_pkg;
 
   // Tracking loop status, reported to erd_cfg
   typedef struct packed {
+    logic                      sco_batch;
+    logic                      sco_steady;
+    logic                      sco_update;
+    logic                      sco_reject;
     logic                      gear;
     logic signed [RATIO_W-1:0] ratio_adj;
     logic signed [DELAY_W-1:0] delay;
@@ -295,6 +299,7 @@ package erd_pkg;
   localparam logic [APB_AW-1:0] REG_SCO_EST = 12'h100;
   localparam logic [APB_AW-1:0] REG_DELAY_EST = 12'h104;
   localparam logic [APB_AW-1:0] REG_DETECT = 12'h108;
+  localparam logic [APB_AW-1:0] REG_SCO_BATCH = 12'h10C;
   localparam logic [APB_AW-1:0] REG_SCAN = 12'h110;
   localparam logic [APB_AW-1:0] REG_FIR = 12'h400;
   localparam logic [APB_AW-1:0] REG_MAP = 12'h800;

@@ -15,6 +15,8 @@ module erd_est
     input  logic signed [     PHASE_W-1:0]                i_ctx_freq,
     input  logic signed [     RATIO_W-1:0]                i_ctx_ratio,
     input  logic                                          i_ctx_gear,
+    input  logic                                          i_ctx_sco_batch,
+    input  logic                                          i_sco_forget,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
     output logic                                          o_map_rd_bank,
@@ -148,6 +150,8 @@ module erd_est
       .i_ctx_freq      (i_ctx_freq),
       .i_ctx_ratio     (i_ctx_ratio),
       .i_ctx_gear      (i_ctx_gear),
+      .i_ctx_sco_batch (i_ctx_sco_batch),
+      .i_sco_forget    (i_sco_forget),
       .i_seed_valid    (seed_valid),
       .i_seed          (seed),
       .i_sp_valid      (sp_valid),

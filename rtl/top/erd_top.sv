@@ -99,6 +99,8 @@ module erd_top
   logic signed [PHASE_W-1:0] ctx_freq;
   logic signed [RATIO_W-1:0] ctx_ratio;
   logic ctx_gear;
+  logic ctx_sco_batch;
+  logic sco_forget;
 
   // FFT
   logic fft_overrun;
@@ -291,6 +293,8 @@ module erd_top
       .o_ctx_freq      (ctx_freq),
       .o_ctx_ratio     (ctx_ratio),
       .o_ctx_gear      (ctx_gear),
+      .o_ctx_sco_batch (ctx_sco_batch),
+      .o_sco_forget    (sco_forget),
       .i_int_done      (int_done),
       .i_int_ok        (int_ok),
       .i_int_offset    (int_offset),
@@ -359,6 +363,8 @@ module erd_top
       .i_ctx_freq       (ctx_freq),
       .i_ctx_ratio      (ctx_ratio),
       .i_ctx_gear       (ctx_gear),
+      .i_ctx_sco_batch  (ctx_sco_batch),
+      .i_sco_forget     (sco_forget),
       .o_map_rd_en      (map_rd_en),
       .o_map_rd_bank    (map_rd_bank),
       .o_map_rd_addr    (map_rd_addr),

@@ -23,6 +23,9 @@ module erd_trk
     input  logic signed [PHASE_W-1:0] i_ctx_freq,
     input  logic signed [RATIO_W-1:0] i_ctx_ratio,
     input  logic                      i_ctx_gear,
+    input  logic                      i_ctx_sco_batch,
+    // Retune, restart commit or disable: a kept SCO word no longer applies
+    input  logic                      i_sco_forget,
     // SCO seed of a cold acquisition
     input  logic                      i_seed_valid,
     input  logic signed [RATIO_W-1:0] i_seed,
@@ -210,6 +213,7 @@ module erd_trk
 
   // SCO estimator
   logic sco_busy;
+  logic sco_reject;
 
   erd_trk_sco u_sco (
       .i_clk       (i_clk),
@@ -224,6 +228,7 @@ module erd_trk
       .i_drop      (jump_seen_r),
       .o_sco_valid (o_sco_valid),
       .o_sco_est   (o_sco_est),
+      .o_sco_reject(sco_reject),
       .o_busy      (sco_busy)
   );
 
@@ -516,8 +521,8 @@ module erd_trk
   logic sco_req_batch_r;
   logic sco_update;
 
-  assign sco_bank = i_bank[last_tag_r.bank];
-  assign sco_batch = o_sco_valid && gear_r && !fit_drive_r && batch_clean_r && i_track_en && !clear;
+  assign sco_bank   = i_bank[last_tag_r.bank];
+  assign sco_batch  = o_sco_valid && !fit_drive_r && batch_clean_r && i_track_en && !clear;
   assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear;
 
   always_ff @(posedge i_clk) begin
@@ -534,11 +539,26 @@ module erd_trk
   // batch that ends in gear 1, whose estimate is dropped. The next batch then
   // starts on a reference that already sees the last fit update, and its
   // estimate enters with e(n-1) cleared, so the change of source leaves no step.
+  // A batch-driven word is kept through a loss of lock and a cold start, and
+  // the loop then goes on with batches alone.
+  logic sco_batch_r;
+  logic sco_keep;
+
+  assign sco_keep = sco_batch_r && !i_sco_forget;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear || i_loop_reset || !i_lock) begin
+    if (!i_rst_n) begin
       fit_drive_r <= 1'b1;
       batch_clean_r <= 1'b0;
       batch_applied_r <= 1'b0;
+    end else if (i_ctx_load) begin
+      fit_drive_r <= !i_ctx_sco_batch;
+      batch_clean_r <= 1'b0;
+      batch_applied_r <= i_ctx_sco_batch;
+    end else if (i_clear || i_loop_reset || !i_lock || i_sco_forget) begin
+      fit_drive_r <= !sco_keep;
+      batch_clean_r <= 1'b0;
+      batch_applied_r <= sco_keep;
     end else begin
       if (batch_end_fire) begin
         fit_drive_r <= 1'b0;
@@ -553,6 +573,46 @@ module erd_trk
       end
     end
   end
+
+  // Batch-driven status, saved with a parked context
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_sco_forget) begin
+      sco_batch_r <= 1'b0;
+    end else if (i_ctx_load) begin
+      sco_batch_r <= i_ctx_sco_batch;
+    end else if (sco_update && sco_req_batch_r) begin
+      sco_batch_r <= 1'b1;
+    end
+  end
+
+  // A batch of the batch-driven loop that gives no update
+  logic sco_discard;
+
+  assign sco_discard = !fit_drive_r && batch_clean_r && (sco_reject || (o_sco_valid && !sco_batch));
+
+  // e(n-1) starts from zero after a change of error source, a discarded
+  // batch or a cold start
+  logic sco_restart_r;
+  logic sco_last_batch_r;
+  logic sco_fresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || i_loop_reset || i_sco_forget || sco_discard) begin
+      sco_restart_r <= 1'b1;
+    end else if (sco_update) begin
+      sco_restart_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sco_last_batch_r <= 1'b0;
+    end else if (sco_update) begin
+      sco_last_batch_r <= sco_req_batch_r;
+    end
+  end
+
+  assign sco_fresh = sco_restart_r || sco_req_batch_r != sco_last_batch_r;
 
   always_ff @(posedge i_clk) begin
     if (s3_valid_r) begin
@@ -594,11 +654,11 @@ module erd_trk
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_clear (clear),
-      .i_reset (i_loop_reset),
-      .i_load  (i_ctx_load || i_seed_valid),
+      .i_reset (i_loop_reset && !sco_keep),
+      .i_load  (i_ctx_load || (i_seed_valid && !sco_keep)),
       .i_load_u(i_ctx_load ? i_ctx_ratio : i_seed),
       .i_valid (sco_update),
-      .i_fresh (sco_req_batch_r && !batch_applied_r),
+      .i_fresh (sco_fresh),
       .i_err   (sco_req_err_r),
       .i_kp    (sco_req_kp_r),
       .i_ki    (sco_req_ki_r),
@@ -625,6 +685,10 @@ module erd_trk
       .o_delay         (delay_smooth)
   );
 
+  assign o_status.sco_batch = sco_batch_r;
+  assign o_status.sco_steady = 1'b0;
+  assign o_status.sco_update = sco_update && sco_req_batch_r;
+  assign o_status.sco_reject = sco_discard;
   assign o_status.gear = gear_r;
   assign o_status.ratio_adj = o_ratio_adj;
   assign o_status.delay = delay_smooth;

@@ -137,6 +137,7 @@ module erd_trk_pilot
   logic [SLOT_W-1:0] wptr_r;
 
   logic new_batch;
+  logic config_change;
   logic [BATCH_W-1:0] pos;
   logic [6:0] f_now;
   logic [5:0] m_now;
@@ -150,7 +151,8 @@ module erd_trk_pilot
 
   assign bank = i_bank[s1_tag_r.bank];
   assign s1_start = s1_valid_r && s1_sp_r.first;
-  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !s1_consecutive_r;
+  assign config_change = batch_active_r && (bank.trk_f != batch_f_r || bank.trk_m != batch_m_r);
+  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !s1_consecutive_r || config_change;
   assign pos = new_batch ? '0 : pos_r + 1'b1;
   assign f_now = new_batch ? bank.trk_f : batch_f_r;
   assign m_now = new_batch ? bank.trk_m : batch_m_r;
@@ -380,7 +382,8 @@ module erd_trk_pilot
 
   // Store contents: a slot becomes valid once its last pilot is written. A
   // symbol that does not follow the last one empties the store, because the
-  // shifts of the symbols missed in between are unknown.
+  // shifts of the symbols missed in between are unknown. A new F or M empties
+  // it too, so no pair of the new batch reads a reference of the old one.
   logic s4_valid_r;
   car_beat_t s4_sp_r;
   logic [COUNT_PILOT_W-1:0] s4_ord_r;
@@ -392,7 +395,7 @@ module erd_trk_pilot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       slot_valid_r <= '0;
-    end else if (s1_start && !s1_consecutive_r) begin
+    end else if (s1_start && (!s1_consecutive_r || config_change)) begin
       slot_valid_r <= '0;
     end else begin
       if (s2_start && sym_store_r) begin

@@ -19,6 +19,7 @@ module erd_trk_sco
     input  logic                       i_drop,
     output logic                       o_sco_valid,
     output logic signed  [RATIO_W-1:0] o_sco_est,
+    output logic                       o_sco_reject,
     output logic                       o_busy
 );
 
@@ -331,6 +332,23 @@ module erd_trk_sco
           state_r <= ST_IDLE;
         end
       endcase
+    end
+  end
+
+  // A batch that ends without an estimate, or is cut short by the next one
+  logic batch_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      batch_open_r <= 1'b0;
+      o_sco_reject <= 1'b0;
+    end else begin
+      o_sco_reject <= take_done && (i_done_job.batch_first ? batch_open_r : i_done_job.batch_last && !hist_ready);
+      if (take_done && i_done_job.batch_first) begin
+        batch_open_r <= 1'b1;
+      end else if (take_done && i_done_job.batch_last) begin
+        batch_open_r <= 1'b0;
+      end
     end
   end
 

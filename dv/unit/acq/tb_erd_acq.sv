@@ -180,7 +180,9 @@ module tb_erd_acq;
       .o_ctx_load      (ctx_load),
       .o_ctx_freq      (ctx_freq),
       .o_ctx_ratio     (ctx_ratio),
-      .o_ctx_gear      (ctx_gear)
+      .o_ctx_gear      (ctx_gear),
+      .o_ctx_sco_batch (),
+      .o_sco_forget    ()
   );
 
   initial clk = 1'b0;

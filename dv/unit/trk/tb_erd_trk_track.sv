@@ -18,6 +18,12 @@ module tb_erd_trk_track;
   logic loop_reset = 1'b0;
   logic track_en = 1'b1;
   logic lock = 1'b1;
+  logic ctx_load = 1'b0;
+  logic signed [RATIO_W-1:0] ctx_ratio = '0;
+  logic ctx_sco_batch = 1'b0;
+  logic sco_forget = 1'b0;
+  logic seed_valid = 1'b0;
+  logic signed [RATIO_W-1:0] seed = '0;
   logic sp_valid = 1'b0;
   car_beat_t sp;
   sym_tag_t sp_tag;
@@ -49,8 +55,14 @@ module tb_erd_trk_track;
       .i_loop_reset    (loop_reset),
       .i_track_en      (track_en),
       .i_lock          (lock),
-      .i_seed_valid    (1'b0),
-      .i_seed          ('0),
+      .i_ctx_load      (ctx_load),
+      .i_ctx_freq      (freq_trk),
+      .i_ctx_ratio     (ctx_ratio),
+      .i_ctx_gear      (1'b0),
+      .i_ctx_sco_batch (ctx_sco_batch),
+      .i_sco_forget    (sco_forget),
+      .i_seed_valid    (seed_valid),
+      .i_seed          (seed),
       .i_sp_valid      (sp_valid),
       .i_sp            (sp),
       .i_sp_tag        (sp_tag),
@@ -587,6 +599,176 @@ module tb_erd_trk_track;
           "smoothed delay %0d after the long drift, model %0.1f", status.delay, smooth * 256.0));
   endtask
 
+  // Batch-driven SCO word: e(n-1) after a change of source and after a
+  // discarded batch, the word across a loss of lock and a cold start, a new
+  // M mid-batch, a retune and a restored context. The pilots do not follow
+  // the loop, so every batch reads the same beta and e(n-1) is never small.
+  int sco_updates_seen = 0;
+  int sco_rejects_seen = 0;
+
+  always @(posedge clk) begin
+    if (status.sco_update) sco_updates_seen++;
+    if (status.sco_reject) sco_rejects_seen++;
+  end
+
+  // Per symbol: ratio change and estimate of each batch update
+  real word_du[$];
+  real word_e[$];
+  int word_at[$];
+  int word_estimates_at[$];
+
+  task automatic word_symbols(int first, int last, real beta_ppm, int outlier);
+    int period;
+    period = int'(fft_n(MODE_2K) + guard_len(MODE_2K, GUARD_1_32));
+    for (int l = first; l <= last; l++) begin
+      int  updates_before;
+      int  sco_before;
+      real ratio_before;
+      real alpha;
+      updates_before = sco_updates_seen;
+      sco_before = sco_count;
+      ratio_before = real'(ratio_adj);
+      alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l) + (l == outlier ? 10.0 : 0.0);
+      send_symbol(l, MODE_2K, GUARD_1_32, 0, alpha, 0.01 * real'(l) + 0.1, 0.01);
+      repeat (3000) @(posedge clk);
+      if (sco_count != sco_before) word_estimates_at.push_back(l);
+      if (sco_updates_seen != updates_before) begin
+        word_du.push_back(real'(ratio_adj) - ratio_before);
+        word_e.push_back(real'(sco_last));
+        word_at.push_back(l);
+      end
+    end
+  endtask
+
+  // One-clock pulse of seed_valid (0), sco_forget (1) or ctx_load (2)
+  task automatic pulse(int line);
+    @(posedge clk);
+    case (line)
+      0: seed_valid <= 1'b1;
+      1: sco_forget <= 1'b1;
+      default: ctx_load <= 1'b1;
+    endcase
+    @(posedge clk);
+    seed_valid <= 1'b0;
+    sco_forget <= 1'b0;
+    ctx_load <= 1'b0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic sco_word_test();
+    real kp;
+    real ki;
+    real kept;
+    int rejects_before;
+    kp = gain(bank[0].kp[MODE_2K][LOOP_SCO][1]);
+    ki = gain(bank[0].ki[MODE_2K][LOOP_SCO][1]);
+    cold_start();
+    set_bank(1, 2, 1);
+    word_du.delete();
+    word_e.delete();
+    word_at.delete();
+    word_estimates_at.delete();
+    rejects_before = sco_rejects_seen;
+
+    // Batches end at 8 (dropped), 17, 26, 35 (symbol 30 steps by 10
+    // samples, so the batch is discarded) and 44
+    word_symbols(0, 16, 60.0, -1);
+    check(!status.sco_batch, "SCO_BATCH set before the first batch update");
+    word_symbols(17, 44, 60.0, 30);
+    check(word_at.size() == 3, $sformatf("%0d batch updates up to symbol 44, 3 expected", word_at.size()));
+    check(sco_rejects_seen - rejects_before == 1, $sformatf("%0d rejected batches, 1 expected",
+                                                            sco_rejects_seen - rejects_before));
+    if (word_at.size() == 3) begin
+      $display("erd_trk: batch updates at %0d, %0d, %0d, du %0.0f, %0.0f, %0.0f", word_at[0], word_at[1], word_at[2],
+               word_du[0], word_du[1], word_du[2]);
+      check(word_at[0] == 17 && word_at[1] == 26 && word_at[2] == 44, "batch updates not at 17, 26 and 44");
+      check(abs_real(word_du[0] + kp * word_e[0]) <= 3.0, $sformatf(
+            "first batch update %0.0f, model %0.0f with e(n-1) = 0", word_du[0], -kp * word_e[0]));
+      check(abs_real(word_du[1] + kp * word_e[1] + ki * word_e[0]) <= 3.0, $sformatf(
+            "second batch update %0.0f, model %0.0f", word_du[1], -kp * word_e[1] - ki * word_e[0]));
+      check(ki * abs_real(word_e[1]) > 100.0, "e(n-1) term too small to tell a cleared one");
+      check(abs_real(word_du[2] + kp * word_e[2]) <= 3.0, $sformatf(
+            "update after the discarded batch %0.0f, model %0.0f with e(n-1) = 0", word_du[2], -kp * word_e[2]));
+    end
+    check(status.sco_batch, "SCO_BATCH clear after batch updates");
+
+    // Loss of lock and a cold start: the word and its status stay, the seed
+    // is ignored and the next batch drives the loop with e(n-1) = 0
+    kept = real'(ratio_adj);
+    lock <= 1'b0;
+    repeat (20) @(posedge clk);
+    @(posedge clk);
+    clear <= 1'b1;
+    loop_reset <= 1'b1;
+    @(posedge clk);
+    clear <= 1'b0;
+    loop_reset <= 1'b0;
+    seed <= 32'sd12345;
+    pulse(0);
+    lock <= 1'b1;
+    check(real'(ratio_adj) == kept, $sformatf("kept word %0.0f moved to %0d by a cold start", kept, ratio_adj));
+    check(status.sco_batch, "SCO_BATCH lost in a cold start");
+    word_du.delete();
+    word_e.delete();
+    word_at.delete();
+    word_symbols(100, 117, 60.0, -1);
+    check(word_at.size() == 2 && word_at[0] == 108, $sformatf("%0d batch updates after the cold start, 2 expected from 108",
+                                                            word_at.size()));
+    check(real'(ratio_adj) - kept == (word_du.size() > 0 ? word_du[0] : 0.0) + (word_du.size() > 1 ? word_du[1] : 0.0),
+          "the word moved outside batch updates after the cold start");
+    if (word_at.size() > 0) begin
+      check(abs_real(word_du[0] + kp * word_e[0]) <= 3.0, $sformatf(
+            "first update after the cold start %0.0f, model %0.0f with e(n-1) = 0", word_du[0], -kp * word_e[0]));
+    end
+
+    // M from 2 to 3 at symbol 120, mid-batch: the batch restarts there with
+    // the store cleared, so the next estimate comes at 120 + 1 + 12
+    word_du.delete();
+    word_e.delete();
+    word_at.delete();
+    word_estimates_at.delete();
+    rejects_before = sco_rejects_seen;
+    word_symbols(118, 119, 60.0, -1);
+    bank[0].trk_m = 6'd3;
+    bank[1].trk_m = 6'd3;
+    word_symbols(120, 133, 60.0, -1);
+    check(sco_rejects_seen - rejects_before == 1, $sformatf("%0d batches cut by the new M, 1 expected",
+                                                            sco_rejects_seen - rejects_before));
+    check(word_estimates_at.size() == 1 && word_estimates_at[0] == 132, $sformatf(
+          "%0d estimates after the new M, one at 132 expected", word_estimates_at.size()));
+    if (word_at.size() == 1) begin
+      check(abs_real(word_du[0] + kp * word_e[0]) <= 3.0, $sformatf(
+            "update after the new M %0.0f, model %0.0f with e(n-1) = 0", word_du[0], -kp * word_e[0]));
+      check(abs_real(word_e[0] / TWO_30 * 1.0e6 - 60.0) <= 0.05, $sformatf("estimate after the new M %0.3f ppm",
+                                                                             word_e[0] / TWO_30 * 1.0e6));
+    end else begin
+      check(1'b0, $sformatf("%0d updates after the new M, 1 expected", word_at.size()));
+    end
+    bank[1].trk_m = 6'd2;
+
+    // Retune: the word goes at the cold start and the seed is taken
+    pulse(1);
+    check(!status.sco_batch, "SCO_BATCH kept after a retune");
+    cold_start();
+    check(ratio_adj == '0, $sformatf("word %0d after a retune and a cold start", ratio_adj));
+    seed <= 32'sd12345;
+    pulse(0);
+    check(ratio_adj == 32'sd12345, $sformatf("seed not loaded after a retune, word %0d", ratio_adj));
+
+    // Restored context with and without a batch-driven word
+    ctx_ratio <= 32'sd777;
+    ctx_sco_batch <= 1'b1;
+    pulse(2);
+    check(ratio_adj == 32'sd777 && status.sco_batch, "restored batch-driven context");
+    seed <= 32'sd4444;
+    pulse(0);
+    check(ratio_adj == 32'sd777, "seed taken over a restored batch-driven word");
+    ctx_sco_batch <= 1'b0;
+    pulse(2);
+    check(!status.sco_batch, "SCO_BATCH after restoring a context without one");
+    set_bank(1, 2, 0);
+  endtask
+
   initial begin
     if (!$value$plusargs("result=%s", result_path)) begin
       result_path = "trk_track.result";
@@ -655,6 +837,9 @@ module tb_erd_trk_track;
 
     // Window drift
     drift_test();
+
+    // Batch-driven SCO word
+    sco_word_test();
 
     summary = $sformatf(
         "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d gear-0 SCO updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks",
