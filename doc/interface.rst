@@ -521,7 +521,16 @@ Register map
      - read-only
      - 0
      - [1:0] mode in use, [3:2] guard in use, [4] ``GEAR``, [5]
-       ``DETECTED`` (mode and guard come from blind detection)
+       ``DETECTED`` (mode and guard come from blind detection), [6]
+       ``SCO_BATCH`` (``SCO_EST`` is batch-driven), [7] ``SCO_STEADY``
+       (SCO loop in its steady gear)
+   * - 0x10C
+     - ``SCO_BATCH``
+     - read-only, write clears
+     - 0
+     - [15:0] saturating count of rejected SCO batches, [31:16] saturating
+       count of batch-driven SCO updates. A write of any value clears both,
+       and an event in the clock of the write counts as the first
    * - 0x110
      - ``SCAN``
      - write pulses, read status

@@ -253,7 +253,7 @@ static inline int32_t erd_delay_est(uint32_t word)
     return (int32_t)((word & ERD_DELAY_EST_MASK) ^ 0x8000u) - 0x8000;
 }
 
-/* Mode and guard in use, tracking gear, blind detection result in use */
+/* Mode and guard in use, tracking gear, blind detection result in use, SCO loop state */
 #define ERD_DETECT                  0x108u
 #define ERD_DETECT_MODE_SHIFT       0
 #define ERD_DETECT_MODE_MASK        0x00000003u
@@ -263,6 +263,17 @@ static inline int32_t erd_delay_est(uint32_t word)
 #define ERD_DETECT_GEAR_MASK        0x00000010u
 #define ERD_DETECT_DETECTED_SHIFT   5
 #define ERD_DETECT_DETECTED_MASK    0x00000020u
+#define ERD_DETECT_SCO_BATCH_SHIFT  6
+#define ERD_DETECT_SCO_BATCH_MASK   0x00000040u
+#define ERD_DETECT_SCO_STEADY_SHIFT 7
+#define ERD_DETECT_SCO_STEADY_MASK  0x00000080u
+
+/* Rejected SCO batches and batch-driven SCO updates, saturating; a write clears both */
+#define ERD_SCO_BATCH               0x10Cu
+#define ERD_SCO_BATCH_REJECTED_SHIFT 0
+#define ERD_SCO_BATCH_REJECTED_MASK 0x0000FFFFu
+#define ERD_SCO_BATCH_UPDATES_SHIFT 16
+#define ERD_SCO_BATCH_UPDATES_MASK  0xFFFF0000u
 
 /* Scan contexts: PARK and RESTORE are write pulses, reads give the status */
 #define ERD_SCAN                    0x110u

@@ -108,7 +108,6 @@
         12'h0B0,
         12'h0BC,
         12'h0FC,
-        12'h10C,
         12'h180,
         12'h1FC,
         12'h3FC,
@@ -138,6 +137,14 @@
     expect_refused(REG_SCO_EST, 32'h1234, "SCO_EST is read-only");
     expect_refused(REG_DELAY_EST, 32'h1234, "DELAY_EST is read-only");
     expect_refused(REG_DETECT, 32'h3F, "DETECT is read-only");
+
+    // SCO batch counters: write clears, no batch has run yet
+    apb.read(REG_SCO_BATCH, data, error);
+    expect_that(!error && data == '0, $sformatf("SCO_BATCH reads 0x%08h with error %0d before tracking", data, error));
+    apb.write(REG_SCO_BATCH, 32'hFFFF_FFFF, error);
+    expect_that(!error, "SCO_BATCH write refused");
+    apb.access(1'b1, REG_SCO_BATCH, 32'h0, 4'h3, data, error);
+    expect_that(error, "SCO_BATCH write with PSTRB 0x3 accepted");
 
     // Partial strobes
     expect_refused(REG_CSI, 32'h11, "PSTRB 0x1", 4'h1);

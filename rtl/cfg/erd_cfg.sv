@@ -86,6 +86,8 @@ module erd_cfg
   logic [IRQ_W-1:0] irq_mask_r;
   logic irq_r;
   logic [EVENTS-1:0][COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] sco_rejects_r;
+  logic [COUNT_W-1:0] sco_updates_r;
   logic map_data_ok_r;
 
   // Address decode
@@ -102,6 +104,7 @@ module erd_cfg
   logic is_fir;
   logic is_map;
   logic is_scan;
+  logic is_sco_batch;
   logic mapped;
   logic read_only;
   logic [3:0] count_index;
@@ -126,6 +129,7 @@ module erd_cfg
   assign map_addr = i_paddr[MAP_AW+1:2];
   assign is_map = aligned && i_paddr[11] == REG_MAP[11];
   assign is_scan = i_paddr == REG_SCAN;
+  assign is_sco_batch = i_paddr == REG_SCO_BATCH;
 
   always_comb begin
     is_shadow = 1'b0;
@@ -142,7 +146,7 @@ module erd_cfg
 
   assign read_only = is_id || is_status || is_estimate;
   assign mapped = is_id || is_ctrl || is_commit || is_status || is_irq_status || is_irq_mask ||
-      is_shadow || is_count || is_estimate || is_fir || is_map || is_scan;
+      is_shadow || is_count || is_estimate || is_fir || is_map || is_scan || is_sco_batch;
 
   // Access phases
   logic access;
@@ -267,6 +271,25 @@ module erd_cfg
       .o_irq         (irq_r)
   );
 
+  // SCO batch counters, saturating. A write clears both, and a pulse in the
+  // same clock counts as the first.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sco_rejects_r <= '0;
+      sco_updates_r <= '0;
+    end else if (write_ok && is_sco_batch) begin
+      sco_rejects_r <= COUNT_W'(i_trk_status.sco_reject);
+      sco_updates_r <= COUNT_W'(i_trk_status.sco_update);
+    end else begin
+      if (i_trk_status.sco_reject && sco_rejects_r != '1) begin
+        sco_rejects_r <= sco_rejects_r + 1'b1;
+      end
+      if (i_trk_status.sco_update && sco_updates_r != '1) begin
+        sco_updates_r <= sco_updates_r + 1'b1;
+      end
+    end
+  end
+
   // Carrier map
   // APB accesses go to the bank that is idle after this clock, so that a read
   // started in a commit clock that flips the map bank still returns the idle
@@ -341,6 +364,8 @@ module erd_cfg
     detect[3:2] = i_acq_status.guard;
     detect[4] = i_trk_status.gear;
     detect[5] = i_acq_status.detected;
+    detect[6] = i_trk_status.sco_batch;
+    detect[7] = i_trk_status.sco_steady;
   end
 
   always_comb begin
@@ -371,6 +396,8 @@ module erd_cfg
       read_data[DELAY_W-1:0] = i_trk_status.delay;
     end else if (i_paddr == REG_DETECT) begin
       read_data = detect;
+    end else if (is_sco_batch) begin
+      read_data = {sco_updates_r, sco_rejects_r};
     end else if (is_fir) begin
       read_data[COEF_W-1:0] = coef_rdata;
     end else if (is_map) begin

@@ -121,7 +121,8 @@ module tb_erd_cfg;
     K_EST,
     K_FIR,
     K_MAP,
-    K_SCAN
+    K_SCAN,
+    K_SCO_BATCH
   } kind_e;
 
   bit [31:0] m_shadow[int];
@@ -137,6 +138,8 @@ module tb_erd_cfg;
   bit [12:0] m_irq_mask;
   bit m_irq;
   int unsigned m_count[12];
+  int unsigned m_sco_rejects;
+  int unsigned m_sco_updates;
   bit [15:0] m_fir[128];
   bit m_fir_written[32];
 
@@ -224,6 +227,7 @@ module tb_erd_cfg;
       'h10: return K_IRQ_STATUS;
       'h14: return K_IRQ_MASK;
       'h110: return K_SCAN;
+      'h10C: return K_SCO_BATCH;
       default: return K_NONE;
     endcase
   endfunction
@@ -266,6 +270,8 @@ module tb_erd_cfg;
     m_irq_mask = 0;
     m_irq = 0;
     foreach (m_count[i]) m_count[i] = 0;
+    m_sco_rejects = 0;
+    m_sco_updates = 0;
     foreach (m_fir[i]) m_fir[i] = 0;
     foreach (m_fir_written[i]) m_fir_written[i] = 0;
     exp_map_valid = 0;
@@ -441,12 +447,19 @@ module tb_erd_cfg;
             else if (addr == 'h104) rdata = {16'b0, trk_status.delay};
             else
               rdata = {
-                26'b0, acq_status.detected, trk_status.gear, acq_status.guard, acq_status.mode
+                24'b0,
+                trk_status.sco_steady,
+                trk_status.sco_batch,
+                acq_status.detected,
+                trk_status.gear,
+                acq_status.guard,
+                acq_status.mode
               };
           end
           K_FIR: rdata = {16'b0, m_coef((addr - 'h400) / 4, coef_shift)};
           K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
           K_SCAN: rdata = {27'b0, scan_last_slot, 1'b0, scan_valid, scan_busy};
+          K_SCO_BATCH: rdata = {m_sco_updates[15:0], m_sco_rejects[15:0]};
           default: rdata = 0;
         endcase
       end
@@ -502,6 +515,13 @@ module tb_erd_cfg;
     for (int i = 0; i < 12; i++) begin
       if (count_clear == i) m_count[i] = ev_bits[i];
       else if (ev_bits[i] && m_count[i] < 16'hFFFF) m_count[i]++;
+    end
+    if (transfer && pwrite && !err && k == K_SCO_BATCH) begin
+      m_sco_rejects = trk_status.sco_reject;
+      m_sco_updates = trk_status.sco_update;
+    end else begin
+      if (trk_status.sco_reject && m_sco_rejects < 16'hFFFF) m_sco_rejects++;
+      if (trk_status.sco_update && m_sco_updates < 16'hFFFF) m_sco_updates++;
     end
     if (transfer && pwrite && !err && k == K_IRQ_MASK) m_irq_mask = pwdata[12:0];
 
@@ -680,7 +700,9 @@ module tb_erd_cfg;
     rd('h044, d);
     if (!last_err) fail("unmapped read accepted");
     rd('h10C, d);
-    if (!last_err) fail("read past DETECT accepted");
+    if (last_err) fail("SCO_BATCH read refused");
+    rd('h10E, d);
+    if (!last_err) fail("unaligned SCO_BATCH read accepted");
     rd('h600, d);
     if (!last_err) fail("read past the coefficient store accepted");
   endtask
@@ -696,7 +718,7 @@ module tb_erd_cfg;
     expect_wr('h108, 32'h1, 1);
     expect_wr('h044, 32'h1, 1);
     expect_wr('h0FC, 32'h1, 1);
-    expect_wr('h10C, 32'h1, 1);
+    expect_wr('h10C, 32'h1, 0);
     expect_wr('h600, 32'h1, 1);
     // PSTRB
     wr('h034, 32'h3, 4'h7);
@@ -1013,6 +1035,49 @@ module tb_erd_cfg;
     trk_status = '0;
   endtask
 
+  // SCO_BATCH counters and the SCO bits of DETECT
+  task automatic test_sco_batch();
+    expect_wr('h10C, 32'h0, 0);
+    expect_rd('h10C, 32'h0);
+    for (int i = 0; i < 5; i++) begin
+      trk_status.sco_reject = 1;
+      trk_status.sco_update = i < 3;
+      idle(1);
+      trk_status.sco_reject = 0;
+      trk_status.sco_update = 0;
+      idle(2);
+    end
+    expect_rd('h10C, 32'h0003_0005);
+
+    // Updates saturate at 0xFFFF, rejects keep their count
+    trk_status.sco_update = 1;
+    idle(70000);
+    trk_status.sco_update = 0;
+    expect_rd('h10C, 32'hFFFF_0005);
+
+    // A write clears both, and a pulse in the clock of the write counts
+    trk_status.sco_reject = 1;
+    expect_wr('h10C, 32'h0, 0);
+    trk_status.sco_reject = 0;
+    idle(1);
+    expect_rd('h10C, 32'h0000_0001);
+    expect_wr('h10C, 32'hFFFF_FFFF, 0);
+    expect_rd('h10C, 32'h0);
+    wr('h10C, 32'h0, 4'h3);
+    if (!last_err) fail("SCO_BATCH write with PSTRB 3 accepted");
+
+    trk_status.sco_batch = 1;
+    idle(1);
+    expect_rd('h108, 32'h0000_0040);
+    trk_status.sco_steady = 1;
+    idle(1);
+    expect_rd('h108, 32'h0000_00C0);
+    trk_status.sco_batch = 0;
+    idle(1);
+    expect_rd('h108, 32'h0000_0080);
+    trk_status = '0;
+  endtask
+
   // SCAN: refusals against the ready, busy and valid inputs, and the pulses
   int   scan_parks = 0;
   int   scan_restores = 0;
@@ -1259,6 +1324,8 @@ module tb_erd_cfg;
     test_new_fields();
     $display("test: control and estimates");
     test_ctrl_and_estimates();
+    $display("test: SCO batch counters");
+    test_sco_batch();
     $display("test: scan register");
     test_scan();
     $display("test: events");
