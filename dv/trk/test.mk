@@ -5,7 +5,7 @@ TRKV_OUT := $(BUILD)/trkv
 TRKV_BIN := $(TRKV_OUT)/obj/Verd_trk_tb
 TRKV_UNIT := $(shell cat rtl/trk/files.f)
 TRKV_COMMON := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram_1r1w.sv \
-	rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv $(wildcard rtl/common/erd_recip.sv)
+	rtl/common/erd_cordic_vec.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_conj_mult.sv $(wildcard rtl/common/erd_recip.sv)
 TRKV_RTL := $(filter-out $(TRKV_UNIT),$(TRKV_COMMON)) $(TRKV_UNIT)
 TRKV_TB := $(TRKV_DIR)/erd_trk_tb_if.sv $(TRKV_DIR)/erd_trk_tb_pkg.sv $(TRKV_DIR)/erd_trk_tb.sv
 TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_sco_switch trk_loops trk_clear_freeze trk_bounds trk_drift

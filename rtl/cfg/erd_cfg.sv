@@ -139,6 +139,7 @@ module erd_cfg
         8'h04: is_shadow = i_paddr == REG_TRK;
         8'h05, 8'h06: is_shadow = i_paddr[3:2] != 2'b11;
         8'h08, 8'h09, 8'h0A: is_shadow = 32'(i_paddr[5:2]) < GAIN_REGS;
+        8'h0B: is_shadow = i_paddr[3:2] != 2'b11;
         default: is_shadow = 1'b0;
       endcase
     end

@@ -37,11 +37,13 @@ package erd_cfg_pkg;
         end
       end
 
-      // SCO gains, fit error then batch error
+      // SCO gains of the pull-in gear, gear 1 and the steady gear
       bank.kp[m][LOOP_SCO][0] = GAIN_W'(16'hC000);
-      bank.ki[m][LOOP_SCO][0] = GAIN_W'(16'h1000);
+      bank.ki[m][LOOP_SCO][0] = '0;
       bank.kp[m][LOOP_SCO][1] = GAIN_W'(16'h8000);
-      bank.ki[m][LOOP_SCO][1] = GAIN_W'(16'h1000);
+      bank.ki[m][LOOP_SCO][1] = '0;
+      bank.sco_steady_kp[m]   = GAIN_W'(16'h4000);
+      bank.sco_steady_ki[m]   = '0;
     end
     return bank;
   endfunction

@@ -24,6 +24,7 @@ module erd_cfg_shadow
       8'h06: word = bank.recip[addr[3:2]];
       8'h08, 8'h09, 8'h0A:
       word = {bank.ki[gain[3:2]][gain[1]][gain[0]], bank.kp[gain[3:2]][gain[1]][gain[0]]};
+      8'h0B: word = {bank.sco_steady_ki[addr[3:2]], bank.sco_steady_kp[addr[3:2]]};
       default: begin
         case (addr)
           REG_MODE: word[6:0] = {bank.auto_mode, bank.bw, bank.guard, bank.mode};
@@ -58,6 +59,10 @@ module erd_cfg_shadow
       8'h08, 8'h09, 8'h0A: begin
         next.kp[gain[3:2]][gain[1]][gain[0]] = data[15:0];
         next.ki[gain[3:2]][gain[1]][gain[0]] = data[31:16];
+      end
+      8'h0B: begin
+        next.sco_steady_kp[addr[3:2]] = data[15:0];
+        next.sco_steady_ki[addr[3:2]] = data[31:16];
       end
       default: begin
         case (addr)
@@ -115,7 +120,7 @@ module erd_cfg_shadow
     trk_m = data[13:8];
     case (addr[11:4])
       8'h05, 8'h06: return data == '0;
-      8'h08, 8'h09, 8'h0A: return 1'b0;
+      8'h08, 8'h09, 8'h0A, 8'h0B: return 1'b0;
       default: begin
         case (addr)
           REG_MODE: return data[1:0] == 2'd3 || data[5:4] == 2'd3;

@@ -182,6 +182,8 @@ package erd_pkg;
     logic                             trk_seed;
     logic [2:0][1:0][1:0][GAIN_W-1:0] kp;
     logic [2:0][1:0][1:0][GAIN_W-1:0] ki;
+    logic [2:0][GAIN_W-1:0]           sco_steady_kp;
+    logic [2:0][GAIN_W-1:0]           sco_steady_ki;
   } cfg_bank_t;
 
   // Loop and gear indices of the gain arrays
@@ -292,6 +294,7 @@ package erd_pkg;
   localparam logic [APB_AW-1:0] REG_RATIO = 12'h050;
   localparam logic [APB_AW-1:0] REG_RECIP = 12'h060;
   localparam logic [APB_AW-1:0] REG_GAIN = 12'h080;
+  localparam logic [APB_AW-1:0] REG_SCO_GAIN_STEADY = 12'h0B0;
   localparam logic [APB_AW-1:0] REG_COUNT = 12'h0C0;
   localparam logic [APB_AW-1:0] REG_CFO_EST = 12'h0F0;
   localparam logic [APB_AW-1:0] REG_TIMING_EST = 12'h0F4;

@@ -17,9 +17,10 @@ module erd_plt
     input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
     input  logic                                          i_loop_reset,
-    // Pair fit of every tracked symbol, four symbols apart
-    input  logic                                          i_fit_valid,
-    input  logic signed [                31:0]                i_fit_b,
+    // Output release of the SCO loop, and whether its word is batch-driven
+    input  logic                                          i_release,
+    input  logic        [   SYM_IDX_W-1:0]                i_release_index,
+    input  logic                                          i_sco_batch,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
     output logic                                          o_map_rd_bank,
@@ -503,73 +504,50 @@ module erd_plt
     end
   end
 
-  // Output hold of an unseeded cold start. The SCO loop then starts from
-  // zero, and at 200 ppm the window drifts by two samples across the four
-  // symbols of the time interpolation, which spoils every estimate. No data
-  // symbol goes to pass 2 until two fits in a row read less than 1/8 sample
-  // over four symbols, and a held buffer is handed straight back. Its pilots
-  // still reach the estimator and the loops.
-  localparam logic signed [31:0] SETTLED_FIT = 32'sd262144;
-
-  logic fit_valid_r;
-  logic signed [31:0] fit_b_r;
-  logic fit_judged_r;
-  logic fit_settled_r;
-  logic signed [31:0] settled_limit_r;
+  // Output hold of a cold start without a batch-driven SCO word. Until the
+  // fourth pull-in update of the SCO loop has taken effect the window drifts
+  // across the four symbols of the time interpolation, which spoils every
+  // estimate. No data symbol goes to pass 2 before the symbol that erd_trk
+  // names with the release, and a held buffer is handed straight back. Its
+  // pilots still reach the estimator and the loops.
   logic data_hold_r;
-  logic settled_once_r;
+  logic release_r;
+  logic [SYM_IDX_W-1:0] release_index_r;
+  logic [SYM_IDX_W-1:0] release_distance;
+  logic symbol_held;
   logic data_skipped_r;
   logic held_release;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fit_valid_r  <= 1'b0;
-      fit_judged_r <= 1'b0;
-    end else begin
-      fit_valid_r  <= i_fit_valid;
-      fit_judged_r <= fit_valid_r;
+    if (!i_rst_n || (int_done && int_ok)) begin
+      release_r <= 1'b0;
+    end else if (i_release) begin
+      release_r <= 1'b1;
+      release_index_r <= i_release_index;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_fit_valid) begin
-      fit_b_r <= i_fit_b;
-    end
-    if (fit_valid_r) begin
-      fit_settled_r <= fit_b_r < settled_limit_r && fit_b_r > -settled_limit_r;
-    end
-  end
-
-  // The fit slope carries 2**mode fewer fraction bits than the drift
-  always_ff @(posedge i_clk) begin
-    if (int_done && int_ok) begin
-      settled_limit_r <= SETTLED_FIT >>> int'(job_tag_r.mode);
-    end
-  end
+  assign release_distance = job_tag_r.index - release_index_r;
+  assign symbol_held = data_hold_r && !(release_r && !release_distance[SYM_IDX_W-1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_hold_r <= 1'b0;
-      settled_once_r <= 1'b0;
     end else if (int_done && int_ok) begin
-      data_hold_r <= !job_bank.trk_seed;
-      settled_once_r <= 1'b0;
-    end else if (data_hold_r && fit_judged_r) begin
-      settled_once_r <= fit_settled_r;
-      if (fit_settled_r && settled_once_r) begin
-        data_hold_r <= 1'b0;
-      end
+      data_hold_r <= !i_sco_batch;
+    end else if (state_r == ST_DONE && kind_data && data_hold_r && !symbol_held) begin
+      data_hold_r <= 1'b0;
     end
   end
 
   // The first symbol after a held one opens a new sequence
-  assign held_release = state_r == ST_DONE && kind_data && data_hold_r;
+  assign held_release = state_r == ST_DONE && kind_data && symbol_held;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       data_skipped_r <= 1'b0;
     end else if (state_r == ST_DONE && kind_data) begin
-      data_skipped_r <= data_hold_r;
+      data_skipped_r <= symbol_held;
     end
   end
 
@@ -596,7 +574,7 @@ module erd_plt
     endcase
   end
 
-  assign o_pass1_done = state_r == ST_DONE && kind_data && !data_hold_r;
+  assign o_pass1_done = state_r == ST_DONE && kind_data && !symbol_held;
   assign o_pass1_buf  = job_buf_r;
 
   always_comb begin

@@ -85,6 +85,8 @@ module erd_est
   logic signed [31:0] fit_b;
   logic sco_valid;
   logic signed [RATIO_W-1:0] sco_est;
+  logic release_valid;
+  logic [SYM_IDX_W-1:0] release_index;
   logic seed_valid;
   logic signed [RATIO_W-1:0] seed;
 
@@ -97,8 +99,9 @@ module erd_est
       .i_bank           (i_bank),
       .i_clear          (i_clear),
       .i_loop_reset     (i_loop_reset),
-      .i_fit_valid      (fit_valid),
-      .i_fit_b          (fit_b),
+      .i_release        (release_valid),
+      .i_release_index  (release_index),
+      .i_sco_batch      (o_trk_status.sco_batch),
       .o_map_rd_en      (o_map_rd_en),
       .o_map_rd_bank    (o_map_rd_bank),
       .o_map_rd_addr    (o_map_rd_addr),
@@ -173,11 +176,13 @@ module erd_est
       .o_fit_b         (fit_b),
       .o_sco_valid     (sco_valid),
       .o_sco_est       (sco_est),
+      .o_release       (release_valid),
+      .o_release_index (release_index),
       .o_status        (o_trk_status)
   );
 
   logic unused_observation;
-  assign unused_observation = ^{fit_a, sco_valid, sco_est};
+  assign unused_observation = ^{fit_valid, fit_a, fit_b, sco_valid, sco_est};
 
   // Channel estimation
   erd_che #(

@@ -1,60 +1,62 @@
 // Tracking loops. The CFO loop takes one error per data symbol, the common
 // phase error in gear 0 and a quarter of the intercept of the D = 4 pilot
-// fit in gear 1. The SCO loop takes the drift of the D = 4 fit until the
-// first batch of the F/M estimator that ends in gear 1, and the estimate of
-// every later batch. Both are
-// (KP + KI z^-1) / (1 - z^-1) filters with gains of the symbol's bank, and
-// the smoothed channel delay asks for window slips.
+// fit in gear 1. The SCO loop takes one estimate per accepted batch, through
+// a clamped pull-in gear of 8-symbol batches, gear 1 and the steady gear.
+// Both are (KP + KI z^-1) / (1 - z^-1) filters with gains of the symbol's
+// bank, and the smoothed channel delay asks for window slips.
 module erd_trk
   import erd_pkg::*;
   import erd_trk_pkg::*;
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  cfg_bank_t   [        1:0] i_bank,
-    input  logic                      i_clear,
-    input  logic                      i_loop_reset,
-    input  logic                      i_track_en,
-    input  logic                      i_lock,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  cfg_bank_t   [          1:0] i_bank,
+    input  logic                        i_clear,
+    input  logic                        i_loop_reset,
+    input  logic                        i_track_en,
+    input  logic                        i_lock,
     // Loop state of a restored scan context
-    input  logic                      i_ctx_load,
-    input  logic signed [PHASE_W-1:0] i_ctx_freq,
-    input  logic signed [RATIO_W-1:0] i_ctx_ratio,
-    input  logic                      i_ctx_gear,
-    input  logic                      i_ctx_sco_batch,
+    input  logic                        i_ctx_load,
+    input  logic signed [  PHASE_W-1:0] i_ctx_freq,
+    input  logic signed [  RATIO_W-1:0] i_ctx_ratio,
+    input  logic                        i_ctx_gear,
+    input  logic                        i_ctx_sco_batch,
     // Retune, restart commit or disable: a kept SCO word no longer applies
-    input  logic                      i_sco_forget,
+    input  logic                        i_sco_forget,
     // SCO seed of a cold acquisition
-    input  logic                      i_seed_valid,
-    input  logic signed [RATIO_W-1:0] i_seed,
+    input  logic                        i_seed_valid,
+    input  logic signed [  RATIO_W-1:0] i_seed,
     // Scattered pilots of each data symbol
-    input  logic                      i_sp_valid,
-    input  car_beat_t                 i_sp,
-    input  sym_tag_t                  i_sp_tag,
+    input  logic                        i_sp_valid,
+    input  car_beat_t                   i_sp,
+    input  sym_tag_t                    i_sp_tag,
     // Common phase error of each data symbol
-    input  logic                      i_cpe_valid,
-    input  logic signed [ANGLE_W-1:0] i_cpe,
-    input  sym_tag_t                  i_cpe_tag,
+    input  logic                        i_cpe_valid,
+    input  logic signed [  ANGLE_W-1:0] i_cpe,
+    input  sym_tag_t                    i_cpe_tag,
     // Channel delay of each data symbol
-    input  logic                      i_delay_valid,
-    input  logic signed [DELAY_W-1:0] i_delay,
-    input  sym_tag_t                  i_delay_tag,
+    input  logic                        i_delay_valid,
+    input  logic signed [  DELAY_W-1:0] i_delay,
+    input  sym_tag_t                    i_delay_tag,
     // Loop outputs
-    output logic signed [PHASE_W-1:0] o_freq_trk,
-    output logic signed [RATIO_W-1:0] o_ratio_adj,
+    output logic signed [  PHASE_W-1:0] o_freq_trk,
+    output logic signed [  RATIO_W-1:0] o_ratio_adj,
     // Window drift
-    output logic                      o_slip_req_valid,
-    output logic signed [ SLIP_W-1:0] o_slip_req_count,
-    output logic                      o_drift,
+    output logic                        o_slip_req_valid,
+    output logic signed [   SLIP_W-1:0] o_slip_req_count,
+    output logic                        o_drift,
     // Per-symbol fit and per-batch SCO estimate
-    output logic                      o_fit_valid,
-    output logic signed [ANGLE_W-1:0] o_fit_a,
-    output logic signed [       31:0] o_fit_b,
-    output logic                      o_sco_valid,
-    output logic signed [RATIO_W-1:0] o_sco_est,
-    output trk_status_t               o_status
+    output logic                        o_fit_valid,
+    output logic signed [  ANGLE_W-1:0] o_fit_a,
+    output logic signed [         31:0] o_fit_b,
+    output logic                        o_sco_valid,
+    output logic signed [  RATIO_W-1:0] o_sco_est,
+    // Output release of a cold start, from the symbol of this index on
+    output logic                        o_release,
+    output logic        [SYM_IDX_W-1:0] o_release_index,
+    output trk_status_t                 o_status
 );
 
   // A restored context clears every history as a clear does, but keeps its
@@ -85,21 +87,37 @@ module erd_trk
   logic pilot_busy;
   logic job_valid;
   trk_job_t job;
+  logic prod_valid;
+  logic prod_last;
+  logic signed [PN_W-1:0] prod_re;
+  logic signed [PN_W-1:0] prod_im;
+  logic signed [X_W-1:0] prod_x;
+  logic [COUNT_PILOT_W-1:0] prod_ord;
+  logic signed [CUM_W-1:0] prod_shift;
+  sym_tag_t prod_tag;
 
   erd_trk_pilot #(
       .NMAX(NMAX)
   ) u_pilot (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_bank     (i_bank),
-      .i_clear    (clear),
-      .i_track_en (i_track_en),
-      .i_sp_valid (i_sp_valid),
-      .i_sp       (i_sp),
-      .i_sp_tag   (i_sp_tag),
-      .o_busy     (pilot_busy),
-      .o_job_valid(job_valid),
-      .o_job      (job)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bank      (i_bank),
+      .i_clear     (clear),
+      .i_track_en  (i_track_en),
+      .i_sp_valid  (i_sp_valid),
+      .i_sp        (i_sp),
+      .i_sp_tag    (i_sp_tag),
+      .o_busy      (pilot_busy),
+      .o_job_valid (job_valid),
+      .o_job       (job),
+      .o_prod_valid(prod_valid),
+      .o_prod_last (prod_last),
+      .o_prod_re   (prod_re),
+      .o_prod_im   (prod_im),
+      .o_prod_x    (prod_x),
+      .o_prod_ord  (prod_ord),
+      .o_prod_shift(prod_shift),
+      .o_prod_tag  (prod_tag)
   );
 
   // Fit of each pair
@@ -211,27 +229,6 @@ module erd_trk
     end
   end
 
-  // SCO estimator
-  logic sco_busy;
-  logic sco_reject;
-
-  erd_trk_sco u_sco (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_clear     (clear),
-      .i_pair_valid(pair_valid),
-      .i_pair      (pair),
-      .o_pair_ready(pair_ready),
-      .i_done_valid(done_valid),
-      .i_done_job  (done_job),
-      .o_done_ready(done_ready),
-      .i_drop      (jump_seen_r),
-      .o_sco_valid (o_sco_valid),
-      .o_sco_est   (o_sco_est),
-      .o_sco_reject(sco_reject),
-      .o_busy      (sco_busy)
-  );
-
   // Symbol results for the CFO loop: the fit of the last symbol done
   logic fit_have_r;
   logic [SYM_IDX_W-1:0] fit_index_r;
@@ -247,14 +244,11 @@ module erd_trk
     end
   end
 
-  logic fit_batch_last_r;
-
   always_ff @(posedge i_clk) begin
     if (done_valid && done_ready) begin
       fit_index_r <= done_job.tag.index;
       fit_a_r <= done_a;
       last_tag_r <= done_job.tag;
-      fit_batch_last_r <= done_job.batch_last;
     end
   end
 
@@ -412,192 +406,198 @@ module erd_trk
     end
   end
 
-  // SCO error of the symbol in gear 0: e = alpha * 2**9 / (4 (N + Ng)) in
-  // Q2.30, formed as the delay in 2**-(12 - mode) samples, saturated to 16
-  // bits, times the guard scale over 2**11
-  localparam int unsigned DRIFT_W = 16;
-  localparam int unsigned SCO_PROD_W = DRIFT_W + SCALE_W + 1;
-  localparam int unsigned SCO_SHIFT = 11;
-  localparam logic signed [ALPHA_W-1:0] DRIFT_MAX = ALPHA_W'(2 ** (DRIFT_W - 1) - 1);
-  // Data symbols after an SCO update before a fit may drive the next one
-  localparam logic [2:0] SCO_HOLD = 3'd5;
-
-  logic [2:0] since_update_r;
-  logic sco_take;
-  logic signed [ALPHA_W-1:0] drift_shifted;
-  logic signed [DRIFT_W-1:0] drift_sat;
-
-  // Error source of the SCO loop
-  logic fit_drive_r;
-  logic batch_clean_r;
-  logic batch_applied_r;
-  logic batch_end_fire;
-
-  assign batch_end_fire = cfo_fire && gear_r && fit_index_r == cpe_tag_r.index && fit_batch_last_r;
-  assign sco_take = cfo_fire && fit_drive_r && !batch_end_fire && fit_match && !symbol_skip
-      && since_update_r >= SCO_HOLD;
-  assign drift_shifted = fit_alpha_r >>> (9 + int'(cpe_tag_r.mode));
-
-  always_comb begin
-    if (drift_shifted > DRIFT_MAX) begin
-      drift_sat = DRIFT_MAX[DRIFT_W-1:0];
-    end else if (drift_shifted < -DRIFT_MAX) begin
-      drift_sat = -DRIFT_MAX[DRIFT_W-1:0];
-    end else begin
-      drift_sat = drift_shifted[DRIFT_W-1:0];
-    end
-  end
-
-  logic s1_valid_r;
-  logic signed [DRIFT_W-1:0] drift_r;
-  logic [GAIN_W-1:0] sco_sym_kp_r;
-  logic [GAIN_W-1:0] sco_sym_ki_r;
-  logic s2_valid_r;
-  logic signed [SCO_PROD_W-1:0] sco_prod_r;
-  logic signed [SCO_PROD_W-1:0] sco_prod_round;
-  logic s3_valid_r;
-  logic signed [ERR_W-1:0] sco_sym_err_r;
-
-  assign sco_prod_round = sco_prod_r + (SCO_PROD_W'(1) <<< (SCO_SHIFT - 1));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      s3_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= sco_take;
-      s2_valid_r <= s1_valid_r;
-      s3_valid_r <= s2_valid_r && i_track_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sco_take) begin
-      drift_r <= drift_sat;
-      sco_sym_kp_r <= cpe_bank.kp[cpe_tag_r.mode][LOOP_SCO][1'b0];
-      sco_sym_ki_r <= cpe_bank.ki[cpe_tag_r.mode][LOOP_SCO][1'b0];
-    end
-    if (s1_valid_r) begin
-      sco_prod_r <= SCO_PROD_W'(drift_r) * $signed({1'b0, scale_r});
-    end
-    if (s2_valid_r) begin
-      sco_sym_err_r <= ERR_W'(sco_prod_round >>> SCO_SHIFT);
-    end
-  end
-
   logic cfo_busy;
 
   erd_trk_loop #(
       .ERR_W(ERR_W)
   ) u_cfo_loop (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_clear (clear),
-      .i_reset (i_loop_reset),
-      .i_load  (i_ctx_load),
-      .i_load_u(i_ctx_freq),
-      .i_valid (cfo_valid_r && !clear),
-      .i_fresh (1'b0),
-      .i_err   (cfo_err_r),
-      .i_kp    (cfo_kp_r),
-      .i_ki    (cfo_ki_r),
-      .i_negate(1'b0),
-      .i_limit (cfo_limit_r),
-      .o_u     (o_freq_trk),
-      .o_busy  (cfo_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_reset     (i_loop_reset),
+      .i_load      (i_ctx_load),
+      .i_load_u    (i_ctx_freq),
+      .i_valid     (cfo_valid_r && !clear),
+      .i_fresh     (1'b0),
+      .i_err       (cfo_err_r),
+      .i_kp        (cfo_kp_r),
+      .i_ki        (cfo_ki_r),
+      .i_negate    (1'b0),
+      .i_limit     (cfo_limit_r),
+      .i_step_limit(32'd0),
+      .o_u         (o_freq_trk),
+      .o_busy      (cfo_busy)
   );
 
-  // SCO loop requests: the symbol's drift in gear 0, the batch estimate in
-  // gear 1 with the gains of the batch's last symbol. A request waits while
-  // the loop is busy, and a symbol request wins over a batch in the same clock.
+  // SCO loop gears, counted in accepted batch updates: six 8-symbol pull-in
+  // batches, two full batches in gear 1, then the steady gear
+  typedef enum logic [1:0] {
+    SCO_PULL,
+    SCO_ONE,
+    SCO_STEADY
+  } sco_gear_e;
+
+  localparam logic [2:0] PULL_UPDATES = 3'd6;
+  localparam logic [2:0] ONE_UPDATES = 3'd2;
+  localparam logic [2:0] RELEASE_UPDATES = 3'd4;
+  // 100 ppm in Q2.30
+  localparam logic [31:0] PULL_CLAMP = 32'd107374;
+
+  sco_gear_e sco_gear_r;
+  logic sco_pull_gear;
+  logic [2:0] sco_count_r;
+  logic sco_batch_r;
+  logic sco_keep;
   logic sco_loop_busy;
-  cfg_bank_t sco_bank;
-  logic sco_batch;
+  logic sco_update;
+  logic sco_take;
   logic sco_req_r;
   logic signed [ERR_W-1:0] sco_req_err_r;
   logic [GAIN_W-1:0] sco_req_kp_r;
   logic [GAIN_W-1:0] sco_req_ki_r;
-  logic sco_req_batch_r;
-  logic sco_update;
+  logic [31:0] sco_req_clamp_r;
+  logic [SYM_IDX_W-1:0] sco_req_index_r;
+  sco_gear_e sco_req_gear_r;
+  cfg_bank_t sco_bank;
 
-  assign sco_bank   = i_bank[last_tag_r.bank];
-  assign sco_batch  = o_sco_valid && !fit_drive_r && batch_clean_r && i_track_en && !clear;
+  // SCO estimator. A symbol is marked when its fit reads a delay step and
+  // for the three held after it, whose pairs straddle the same step.
+  logic sco_busy;
+  logic sco_reject;
+  logic [SYM_IDX_W-1:0] sco_index;
+  cfg_bank_t done_bank;
+
+  assign pair_ready = 1'b1;
+  assign done_ready = 1'b1;
+  assign done_bank  = i_bank[done_job.tag.bank];
+
+  erd_trk_sco #(
+      .NMAX(NMAX)
+  ) u_sco (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_prod_valid(prod_valid),
+      .i_prod_last (prod_last),
+      .i_prod_re   (prod_re),
+      .i_prod_im   (prod_im),
+      .i_prod_x    (prod_x),
+      .i_prod_ord  (prod_ord),
+      .i_prod_shift(prod_shift),
+      .i_prod_tag  (prod_tag),
+      .i_sym_valid (done_valid && i_track_en),
+      .i_sym_tag   (done_job.tag),
+      .i_sym_fit   (done_fit),
+      .i_sym_alpha (fit_alpha_r),
+      .i_sym_marked(jump_seen_r || skip_left_r != '0),
+      .i_sym_f     (done_bank.trk_f),
+      .i_sym_m     (done_bank.trk_m),
+      .i_pull      (sco_pull_gear),
+      .o_sco_valid (o_sco_valid),
+      .o_sco_reject(sco_reject),
+      .o_sco_est   (o_sco_est),
+      .o_sco_index (sco_index),
+      .o_busy      (sco_busy)
+  );
+
+  assign sco_pull_gear = sco_gear_r == SCO_PULL;
+  assign sco_keep = sco_batch_r && !i_sco_forget;
+  assign sco_bank = i_bank[last_tag_r.bank];
+  assign sco_take = o_sco_valid && i_track_en && !clear;
   assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       sco_req_r <= 1'b0;
-    end else if (s3_valid_r || sco_batch) begin
+    end else if (sco_take) begin
       sco_req_r <= 1'b1;
     end else if (sco_update) begin
       sco_req_r <= 1'b0;
     end
   end
 
-  // The fit drives the loop in gear 1 too, up to the last symbol of the first
-  // batch that ends in gear 1, whose estimate is dropped. The next batch then
-  // starts on a reference that already sees the last fit update, and its
-  // estimate enters with e(n-1) cleared, so the change of source leaves no step.
-  // A batch-driven word is kept through a loss of lock and a cold start, and
-  // the loop then goes on with batches alone.
-  logic sco_batch_r;
-  logic sco_keep;
-
-  assign sco_keep = sco_batch_r && !i_sco_forget;
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fit_drive_r <= 1'b1;
-      batch_clean_r <= 1'b0;
-      batch_applied_r <= 1'b0;
-    end else if (i_ctx_load) begin
-      fit_drive_r <= !i_ctx_sco_batch;
-      batch_clean_r <= 1'b0;
-      batch_applied_r <= i_ctx_sco_batch;
-    end else if (i_clear || i_loop_reset || !i_lock || i_sco_forget) begin
-      fit_drive_r <= !sco_keep;
-      batch_clean_r <= 1'b0;
-      batch_applied_r <= sco_keep;
-    end else begin
-      if (batch_end_fire) begin
-        fit_drive_r <= 1'b0;
-      end
-      if (done_valid && done_ready && done_job.batch_first) begin
-        batch_clean_r <= !fit_drive_r;
-      end else if (sco_update && !sco_req_batch_r) begin
-        batch_clean_r <= 1'b0;
-      end
-      if (sco_update && sco_req_batch_r) begin
-        batch_applied_r <= 1'b1;
-      end
+    if (sco_take) begin
+      sco_req_err_r   <= ERR_W'(o_sco_est);
+      sco_req_index_r <= sco_index;
+      sco_req_gear_r  <= sco_gear_r;
+      sco_req_clamp_r <= sco_gear_r == SCO_PULL ? PULL_CLAMP : 32'd0;
+      case (sco_gear_r)
+        SCO_PULL: begin
+          sco_req_kp_r <= sco_bank.kp[last_tag_r.mode][LOOP_SCO][1'b0];
+          sco_req_ki_r <= sco_bank.ki[last_tag_r.mode][LOOP_SCO][1'b0];
+        end
+        SCO_ONE: begin
+          sco_req_kp_r <= sco_bank.kp[last_tag_r.mode][LOOP_SCO][1'b1];
+          sco_req_ki_r <= sco_bank.ki[last_tag_r.mode][LOOP_SCO][1'b1];
+        end
+        default: begin
+          sco_req_kp_r <= sco_bank.sco_steady_kp[last_tag_r.mode];
+          sco_req_ki_r <= sco_bank.sco_steady_ki[last_tag_r.mode];
+        end
+      endcase
     end
   end
 
-  // Batch-driven status, saved with a parked context
+  // Gear and batch-driven status. A batch-driven word is kept through a loss
+  // of lock and a cold start, and the loop then goes on in the steady gear.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_sco_forget) begin
+      sco_gear_r  <= SCO_PULL;
+      sco_count_r <= '0;
       sco_batch_r <= 1'b0;
     end else if (i_ctx_load) begin
+      sco_gear_r  <= i_ctx_sco_batch ? SCO_STEADY : SCO_PULL;
+      sco_count_r <= '0;
       sco_batch_r <= i_ctx_sco_batch;
-    end else if (sco_update && sco_req_batch_r) begin
-      sco_batch_r <= 1'b1;
+    end else if (i_loop_reset) begin
+      sco_gear_r  <= sco_keep ? SCO_STEADY : SCO_PULL;
+      sco_count_r <= '0;
+    end else if (sco_update) begin
+      if (sco_req_gear_r == SCO_PULL && sco_count_r + 1'b1 == PULL_UPDATES) begin
+        sco_gear_r  <= SCO_ONE;
+        sco_count_r <= '0;
+      end else if (sco_req_gear_r == SCO_ONE && sco_count_r + 1'b1 == ONE_UPDATES) begin
+        sco_gear_r  <= SCO_STEADY;
+        sco_count_r <= '0;
+      end else if (sco_req_gear_r != SCO_STEADY) begin
+        sco_count_r <= sco_count_r + 1'b1;
+      end
+      if (sco_req_gear_r != SCO_PULL) begin
+        sco_batch_r <= 1'b1;
+      end
     end
   end
 
-  // A batch of the batch-driven loop that gives no update
+  // Output release after the fourth pull-in update, from the first symbol
+  // resampled under it, two after the batch end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_release <= 1'b0;
+    end else begin
+      o_release <= sco_update && sco_req_gear_r == SCO_PULL && sco_count_r + 1'b1 == RELEASE_UPDATES;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sco_update) begin
+      o_release_index <= sco_req_index_r + SYM_IDX_W'(2);
+    end
+  end
+
+  // A discarded or rejected full batch
   logic sco_discard;
 
-  assign sco_discard = !fit_drive_r && batch_clean_r && (sco_reject || (o_sco_valid && !sco_batch));
+  assign sco_discard = sco_reject && i_track_en && !clear;
 
-  // e(n-1) starts from zero after a change of error source, a discarded
-  // batch or a cold start
+  // e(n-1) starts from zero after every gear change, discarded batch and
+  // restart
   logic sco_restart_r;
-  logic sco_last_batch_r;
+  sco_gear_e sco_last_gear_r;
   logic sco_fresh;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear || i_loop_reset || i_sco_forget || sco_discard) begin
+    if (!i_rst_n || clear || i_loop_reset || i_sco_forget || sco_reject) begin
       sco_restart_r <= 1'b1;
     end else if (sco_update) begin
       sco_restart_r <= 1'b0;
@@ -605,67 +605,32 @@ module erd_trk
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sco_last_batch_r <= 1'b0;
-    end else if (sco_update) begin
-      sco_last_batch_r <= sco_req_batch_r;
+    if (sco_update) begin
+      sco_last_gear_r <= sco_req_gear_r;
     end
   end
 
-  assign sco_fresh = sco_restart_r || sco_req_batch_r != sco_last_batch_r;
-
-  always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      sco_req_batch_r <= 1'b0;
-    end else if (sco_batch) begin
-      sco_req_batch_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
-      sco_req_err_r <= sco_sym_err_r;
-      sco_req_kp_r  <= sco_sym_kp_r;
-      sco_req_ki_r  <= sco_sym_ki_r;
-    end else if (sco_batch) begin
-      sco_req_err_r <= ERR_W'(o_sco_est);
-      sco_req_kp_r  <= sco_bank.kp[last_tag_r.mode][LOOP_SCO][1'b1];
-      sco_req_ki_r  <= sco_bank.ki[last_tag_r.mode][LOOP_SCO][1'b1];
-    end
-  end
-
-  // A fit sees the old ratio for up to four symbols after an update, and the
-  // symbol after the update is already being captured, so the reference of
-  // the next fit used must come at least two symbols after the update. A
-  // reset or a restored context clears the store, so its first fit is free.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_loop_reset || i_ctx_load) begin
-      since_update_r <= SCO_HOLD;
-    end else if (sco_update) begin
-      since_update_r <= '0;
-    end else if (cfo_fire && since_update_r != SCO_HOLD) begin
-      since_update_r <= since_update_r + 1'b1;
-    end
-  end
+  assign sco_fresh = sco_restart_r || sco_req_gear_r != sco_last_gear_r;
 
   erd_trk_loop #(
       .ERR_W(ERR_W)
   ) u_sco_loop (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_clear (clear),
-      .i_reset (i_loop_reset && !sco_keep),
-      .i_load  (i_ctx_load || (i_seed_valid && !sco_keep)),
-      .i_load_u(i_ctx_load ? i_ctx_ratio : i_seed),
-      .i_valid (sco_update),
-      .i_fresh (sco_fresh),
-      .i_err   (sco_req_err_r),
-      .i_kp    (sco_req_kp_r),
-      .i_ki    (sco_req_ki_r),
-      .i_negate(1'b1),
-      .i_limit (RATIO_LIMIT),
-      .o_u     (o_ratio_adj),
-      .o_busy  (sco_loop_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (clear),
+      .i_reset     (i_loop_reset && !sco_keep),
+      .i_load      (i_ctx_load || (i_seed_valid && !sco_keep)),
+      .i_load_u    (i_ctx_load ? i_ctx_ratio : i_seed),
+      .i_valid     (sco_update),
+      .i_fresh     (sco_fresh),
+      .i_err       (sco_req_err_r),
+      .i_kp        (sco_req_kp_r),
+      .i_ki        (sco_req_ki_r),
+      .i_negate    (1'b1),
+      .i_limit     (RATIO_LIMIT),
+      .i_step_limit(sco_req_clamp_r),
+      .o_u         (o_ratio_adj),
+      .o_busy      (sco_loop_busy)
   );
 
   // Window drift
@@ -686,15 +651,16 @@ module erd_trk
   );
 
   assign o_status.sco_batch = sco_batch_r;
-  assign o_status.sco_steady = 1'b0;
-  assign o_status.sco_update = sco_update && sco_req_batch_r;
+  assign o_status.sco_steady = sco_gear_r == SCO_STEADY;
+  assign o_status.sco_update = sco_update && sco_req_gear_r != SCO_PULL;
   assign o_status.sco_reject = sco_discard;
   assign o_status.gear = gear_r;
   assign o_status.ratio_adj = o_ratio_adj;
   assign o_status.delay = delay_smooth;
 
   logic unused_bits;
-  assign unused_bits = ^{sco_busy, last_tag_r, cpe_tag_r, cpe_bank, sco_bank};
+  assign unused_bits = ^{sco_busy, last_tag_r, cpe_tag_r, cpe_bank, sco_bank, done_bank, pair, pair_ready,
+      done_job};
 
 `ifndef SYNTHESIS
   a_one_symbol_at_a_time :
@@ -732,24 +698,14 @@ module erd_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear || i_loop_reset |=> !gear_r)
   else $error("erd_trk: gear 1 after a start");
 
-  a_batch_after_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_update && sco_req_batch_r |-> !fit_drive_r
-      && batch_clean_r)
-  else $error("erd_trk: batch estimate of a batch that saw a fit update");
+  a_pull_clamped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_update && sco_req_gear_r == SCO_PULL |->
+      sco_req_clamp_r == PULL_CLAMP)
+  else $error("erd_trk: pull-in update without its clamp");
 
-  a_no_fit_after_batch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_update && !sco_req_batch_r |-> !batch_applied_r)
-  else $error("erd_trk: fit update after the first batch update");
-
-  a_no_delay_step_in_sco :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_take |-> fit_alpha_r <= ALPHA_W'(jump_high_r)
-      && fit_alpha_r >= ALPHA_W'(jump_low_r))
-  else $error("erd_trk: SCO loop took a fit that reads a delay step");
-
-  a_sco_done_before_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sp_valid && i_sp.first && i_track_en |-> !sco_busy
-      || !done_job.batch_last)
-  else $error("erd_trk: batch estimate still running at the next symbol");
+  a_kept_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loop_reset && sco_keep |=> sco_gear_r == SCO_STEADY)
+  else $error("erd_trk: kept SCO word left the steady gear at a cold start");
 `endif
 
 endmodule

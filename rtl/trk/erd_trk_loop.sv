@@ -1,7 +1,8 @@
 // Proportional-integral loop filter (KP + KI z^-1) / (1 - z^-1) of one
-// tracking loop. Each update adds KP e(n) + KI e(n-1), negated on request, to
-// the loop word u, which carries 16 fraction bits below its integer part and
-// is held within +/- limit. Only u accumulates, so new gains never step it.
+// tracking loop. Each update adds KP e(n) + KI e(n-1), negated on request and
+// held within +/- step limit when one is given, to the loop word u, which
+// carries 16 fraction bits below its integer part and is held within +/-
+// limit. Only u accumulates, so new gains never step it.
 module erd_trk_loop
   import erd_pkg::*;
 #(
@@ -20,6 +21,7 @@ module erd_trk_loop
     input  logic        [GAIN_W-1:0] i_ki,
     input  logic                     i_negate,
     input  logic        [      31:0] i_limit,
+    input  logic        [      31:0] i_step_limit,
     output logic signed [      31:0] o_u,
     output logic                     o_busy
 );
@@ -40,6 +42,8 @@ module erd_trk_loop
   logic [GAIN_W-1:0] ki_r;
   logic negate_r;
   logic signed [U_W:0] limit_r;
+  logic signed [STEP_W-1:0] step_limit_r;
+  logic step_clamp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -59,6 +63,8 @@ module erd_trk_loop
       ki_r <= i_ki;
       negate_r <= i_negate;
       limit_r <= (U_W + 1)'({1'b0, i_limit}) <<< GAIN_W;
+      step_limit_r <= STEP_W'({1'b0, i_step_limit}) <<< GAIN_W;
+      step_clamp_r <= i_step_limit != '0;
     end
   end
 
@@ -95,14 +101,25 @@ module erd_trk_loop
     end
   end
 
-  // Accumulate, then hold within the limit
+  // Step clamp, then accumulate and hold within the limit
   logic t5_valid_r;
+  logic t6_valid_r;
+  logic signed [STEP_W-1:0] step_held_r;
   logic signed [U_W:0] sum_r;
   logic signed [U_W-1:0] u_r;
 
   always_ff @(posedge i_clk) begin
     if (t4_valid_r) begin
-      sum_r <= (U_W + 1)'(u_r) + (U_W + 1)'(step_r);
+      if (step_clamp_r && step_r > step_limit_r) begin
+        step_held_r <= step_limit_r;
+      end else if (step_clamp_r && step_r < -step_limit_r) begin
+        step_held_r <= -step_limit_r;
+      end else begin
+        step_held_r <= step_r;
+      end
+    end
+    if (t5_valid_r) begin
+      sum_r <= (U_W + 1)'(u_r) + (U_W + 1)'(step_held_r);
     end
   end
 
@@ -113,12 +130,14 @@ module erd_trk_loop
       t3_valid_r <= 1'b0;
       t4_valid_r <= 1'b0;
       t5_valid_r <= 1'b0;
+      t6_valid_r <= 1'b0;
     end else begin
       t1_valid_r <= i_valid;
       t2_valid_r <= t1_valid_r;
       t3_valid_r <= t2_valid_r;
       t4_valid_r <= t3_valid_r;
       t5_valid_r <= t4_valid_r;
+      t6_valid_r <= t5_valid_r;
     end
   end
 
@@ -127,7 +146,7 @@ module erd_trk_loop
       u_r <= '0;
     end else if (i_load) begin
       u_r <= {i_load_u, GAIN_W'(0)};
-    end else if (t5_valid_r && !i_clear) begin
+    end else if (t6_valid_r && !i_clear) begin
       if (sum_r > limit_r) begin
         u_r <= U_W'(limit_r);
       end else if (sum_r < -limit_r) begin
@@ -139,7 +158,7 @@ module erd_trk_loop
   end
 
   assign o_u = u_r[U_W-1:GAIN_W];
-  assign o_busy = t1_valid_r || t2_valid_r || t3_valid_r || t4_valid_r || t5_valid_r;
+  assign o_busy = t1_valid_r || t2_valid_r || t3_valid_r || t4_valid_r || t5_valid_r || t6_valid_r;
 
 `ifndef SYNTHESIS
   a_one_update_at_a_time :
@@ -148,24 +167,24 @@ module erd_trk_loop
 
   // u moves only by the filter increment (held at the limit), a reset or a load
   a_no_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reset && !i_load && !(t5_valid_r && !i_clear) |=>
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reset && !i_load && !(t6_valid_r && !i_clear) |=>
       $stable(
       u_r
   ))
   else $error("erd_trk_loop: u stepped outside an update");
 
   a_increment :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset && !i_load
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t6_valid_r && !i_clear && !i_reset && !i_load
       && sum_r <= limit_r
       && sum_r >= -limit_r |=> u_r == $past(
       u_r
   ) + U_W'($past(
-      step_r
+      step_held_r
   )))
   else $error("erd_trk_loop: u changed by other than KP e(n) + KI e(n-1)");
 
   a_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) t5_valid_r && !i_clear && !i_reset && !i_load |=>
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) t6_valid_r && !i_clear && !i_reset && !i_load |=>
       (U_W + 1)'(u_r) <= limit_r && (U_W + 1)'(u_r) >= -limit_r)
   else $error("erd_trk_loop: u beyond its limit");
 `endif

@@ -10,21 +10,29 @@ module erd_trk_pair
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_clear,
-    input  logic                    i_valid,
-    input  logic                    i_first,
-    input  logic                    i_last,
-    input  logic signed [  X_W-1:0] i_x,
-    input  mode_e                   i_mode,
-    input  logic signed [CUM_W-1:0] i_shift,
-    input  cplx_t                   i_new,
-    input  cplx_t                   i_ref,
-    output logic                    o_done,
-    output logic signed [ SP_W-1:0] o_sum_p,
-    output logic signed [SXP_W-1:0] o_sum_xp,
-    output logic                    o_busy
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_clear,
+    input  logic                            i_valid,
+    input  logic                            i_first,
+    input  logic                            i_last,
+    input  logic signed [          X_W-1:0] i_x,
+    input  logic        [COUNT_PILOT_W-1:0] i_ord,
+    input  mode_e                           i_mode,
+    input  logic signed [        CUM_W-1:0] i_shift,
+    input  cplx_t                           i_new,
+    input  cplx_t                           i_ref,
+    // Narrowed product of each pilot, for the SCO batch sums
+    output logic                            o_prod_valid,
+    output logic                            o_prod_last,
+    output logic signed [         PN_W-1:0] o_prod_re,
+    output logic signed [         PN_W-1:0] o_prod_im,
+    output logic signed [          X_W-1:0] o_prod_x,
+    output logic        [COUNT_PILOT_W-1:0] o_prod_ord,
+    output logic                            o_done,
+    output logic signed [         SP_W-1:0] o_sum_p,
+    output logic signed [        SXP_W-1:0] o_sum_xp,
+    output logic                            o_busy
 );
 
   localparam int unsigned CORDIC_STAGES = 16;
@@ -79,12 +87,14 @@ module erd_trk_pair
   logic p1_first_r;
   logic p1_last_r;
   logic signed [X_W-1:0] p1_x_r;
+  logic [COUNT_PILOT_W-1:0] p1_ord_r;
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       p1_first_r <= i_first;
       p1_last_r <= i_last;
       p1_x_r <= i_x;
+      p1_ord_r <= i_ord;
     end
   end
 
@@ -92,6 +102,7 @@ module erd_trk_pair
   logic p2_first_r;
   logic p2_last_r;
   logic signed [X_W-1:0] p2_x_r;
+  logic [COUNT_PILOT_W-1:0] p2_ord_r;
   logic signed [VEC_W-1:0] vec_re;
   logic signed [VEC_W-1:0] vec_im;
 
@@ -100,8 +111,16 @@ module erd_trk_pair
       p2_first_r <= p1_first_r;
       p2_last_r <= p1_last_r;
       p2_x_r <= p1_x_r;
+      p2_ord_r <= p1_ord_r;
     end
   end
+
+  assign o_prod_valid = p2_valid_r;
+  assign o_prod_last = p2_last_r;
+  assign o_prod_re = PN_W'(narrow(vec_re));
+  assign o_prod_im = PN_W'(narrow(vec_im));
+  assign o_prod_x = p2_x_r;
+  assign o_prod_ord = p2_ord_r;
 
   erd_conj_mult u_conj (
       .i_clk       (i_clk),

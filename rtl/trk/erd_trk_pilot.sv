@@ -9,17 +9,26 @@ module erd_trk_pilot
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  cfg_bank_t [1:0] i_bank,
-    input  logic            i_clear,
-    input  logic            i_track_en,
-    input  logic            i_sp_valid,
-    input  car_beat_t       i_sp,
-    input  sym_tag_t        i_sp_tag,
-    output logic            o_busy,
-    output logic            o_job_valid,
-    output trk_job_t        o_job
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  cfg_bank_t   [              1:0] i_bank,
+    input  logic                            i_clear,
+    input  logic                            i_track_en,
+    input  logic                            i_sp_valid,
+    input  car_beat_t                       i_sp,
+    input  sym_tag_t                        i_sp_tag,
+    output logic                            o_busy,
+    output logic                            o_job_valid,
+    output trk_job_t                        o_job,
+    // Pilot products of the D = 4 pair
+    output logic                            o_prod_valid,
+    output logic                            o_prod_last,
+    output logic signed [         PN_W-1:0] o_prod_re,
+    output logic signed [         PN_W-1:0] o_prod_im,
+    output logic signed [          X_W-1:0] o_prod_x,
+    output logic        [COUNT_PILOT_W-1:0] o_prod_ord,
+    output logic signed [        CUM_W-1:0] o_prod_shift,
+    output sym_tag_t                        o_prod_tag
 );
 
   localparam int unsigned DEPTH = 576 * NMAX / 8192;
@@ -137,7 +146,6 @@ module erd_trk_pilot
   logic [SLOT_W-1:0] wptr_r;
 
   logic new_batch;
-  logic config_change;
   logic [BATCH_W-1:0] pos;
   logic [6:0] f_now;
   logic [5:0] m_now;
@@ -151,12 +159,13 @@ module erd_trk_pilot
 
   assign bank = i_bank[s1_tag_r.bank];
   assign s1_start = s1_valid_r && s1_sp_r.first;
-  assign config_change = batch_active_r && (bank.trk_f != batch_f_r || bank.trk_m != batch_m_r);
-  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !s1_consecutive_r || config_change;
+  assign new_batch = !batch_active_r || batch_end_r || batch_broken_r || !s1_consecutive_r;
   assign pos = new_batch ? '0 : pos_r + 1'b1;
   assign f_now = new_batch ? bank.trk_f : batch_f_r;
   assign m_now = new_batch ? bank.trk_m : batch_m_r;
-  assign ring_mode = m_now == 6'd2;
+  // The SCO batch sums need the D = 4 pair of every symbol, so the store is
+  // always a ring of the last eight symbols and no reference is pinned
+  assign ring_mode = 1'b1;
   assign batch_len = BATCH_W'(f_now) + {m_now, 2'b00} - 1'b1;
   assign quarter = pos >> 2;
   assign phase = pos[1:0];
@@ -382,8 +391,7 @@ module erd_trk_pilot
 
   // Store contents: a slot becomes valid once its last pilot is written. A
   // symbol that does not follow the last one empties the store, because the
-  // shifts of the symbols missed in between are unknown. A new F or M empties
-  // it too, so no pair of the new batch reads a reference of the old one.
+  // shifts of the symbols missed in between are unknown.
   logic s4_valid_r;
   car_beat_t s4_sp_r;
   logic [COUNT_PILOT_W-1:0] s4_ord_r;
@@ -395,7 +403,7 @@ module erd_trk_pilot
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       slot_valid_r <= '0;
-    end else if (s1_start && (!s1_consecutive_r || config_change)) begin
+    end else if (s1_start && !s1_consecutive_r) begin
       slot_valid_r <= '0;
     end else begin
       if (s2_start && sym_store_r) begin
@@ -495,28 +503,54 @@ module erd_trk_pilot
   logic [LANES-1:0] lane_busy;
   logic signed [SP_W-1:0] lane_sum_p[LANES];
   logic signed [SXP_W-1:0] lane_sum_xp[LANES];
+  logic [LANES-1:0] prod_valid;
+  logic [LANES-1:0] prod_last;
+  logic signed [PN_W-1:0] prod_re[LANES];
+  logic signed [PN_W-1:0] prod_im[LANES];
+  logic signed [X_W-1:0] prod_x[LANES];
+  logic [COUNT_PILOT_W-1:0] prod_ord[LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_pair
     erd_trk_pair #(
         .NMAX(NMAX)
     ) u_pair (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_clear (i_clear),
-        .i_valid (s4_valid_r && lane_active_r[l]),
-        .i_first (s4_sp_r.first),
-        .i_last  (s4_sp_r.last),
-        .i_x     (s4_x_r),
-        .i_mode  (sym_tag_r.mode),
-        .i_shift (lane_shift_r[l]),
-        .i_new   (s4_sp_r.value),
-        .i_ref   (ram_rdata[lane_slot_r[l]]),
-        .o_done  (lane_done[l]),
-        .o_sum_p (lane_sum_p[l]),
-        .o_sum_xp(lane_sum_xp[l]),
-        .o_busy  (lane_busy[l])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_clear     (i_clear),
+        .i_valid     (s4_valid_r && lane_active_r[l]),
+        .i_first     (s4_sp_r.first),
+        .i_last      (s4_sp_r.last),
+        .i_x         (s4_x_r),
+        .i_ord       (s4_ord_r),
+        .i_mode      (sym_tag_r.mode),
+        .i_shift     (lane_shift_r[l]),
+        .i_new       (s4_sp_r.value),
+        .i_ref       (ram_rdata[lane_slot_r[l]]),
+        .o_prod_valid(prod_valid[l]),
+        .o_prod_last (prod_last[l]),
+        .o_prod_re   (prod_re[l]),
+        .o_prod_im   (prod_im[l]),
+        .o_prod_x    (prod_x[l]),
+        .o_prod_ord  (prod_ord[l]),
+        .o_done      (lane_done[l]),
+        .o_sum_p     (lane_sum_p[l]),
+        .o_sum_xp    (lane_sum_xp[l]),
+        .o_busy      (lane_busy[l])
     );
   end
+
+  // Products of the lane that carries the D = 4 fit
+  logic prod_lane;
+
+  assign prod_lane = !lane_fit_r[0];
+  assign o_prod_valid = prod_valid[prod_lane] && lane_fit_r[prod_lane] && lane_active_r[prod_lane];
+  assign o_prod_last = prod_last[prod_lane];
+  assign o_prod_re = prod_re[prod_lane];
+  assign o_prod_im = prod_im[prod_lane];
+  assign o_prod_x = prod_x[prod_lane];
+  assign o_prod_ord = prod_ord[prod_lane];
+  assign o_prod_shift = lane_shift_r[prod_lane];
+  assign o_prod_tag = sym_tag_r;
 
   // Sums over the pilots of the symbol
   logic s5_valid_r;

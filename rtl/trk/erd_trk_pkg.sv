@@ -23,6 +23,12 @@ package erd_trk_pkg;
   // Delay of a pair, 1x samples with 21 fraction bits
   localparam int unsigned ALPHA_W = 40;
 
+  // Pilot product of a pair, narrowed for the SCO batch sums
+  localparam int unsigned PN_W = 18;
+
+  // N / (N + Ng) in Q0.16
+  localparam int unsigned GUARD_SCALE_W = 16;
+
   // One pair of the symbol: its role and its phase sums
   typedef struct packed {
     logic                    active;

@@ -1,98 +1,706 @@
-// Sampling-clock offset estimator of the SCO paper (section IV, equations
-// (13) and (14)). The pair delays alpha(i, j) of a batch are summed per
-// reference i, and at j = M the slope over j divided by 4 (N + Ng) gives
-// beta(i). After the last symbol of the batch the histogram mode of the
-// beta values is found by comparing every pair, and their mean leaves.
+// Sampling-clock offset of a batch. The product of every scattered pilot of
+// s with the same pilot of s - 4, with the shift ramp turned out, is summed
+// per pilot position over the batch. At the batch end three passes over the
+// sums give a coarse slope from the lag-G products, an intercept, and the
+// least-squares refinement of the wrapped residual phases. A full batch whose
+// estimate lies more than 32 ppm from the median of its own fits is rejected.
 module erd_trk_sco
   import erd_pkg::*;
   import erd_trk_pkg::*;
-(
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_clear,
-    input  logic                       i_pair_valid,
-    input  pair_result_t               i_pair,
-    output logic                       o_pair_ready,
-    input  logic                       i_done_valid,
-    input  trk_job_t                   i_done_job,
-    output logic                       o_done_ready,
-    input  logic                       i_drop,
-    output logic                       o_sco_valid,
-    output logic signed  [RATIO_W-1:0] o_sco_est,
-    output logic                       o_sco_reject,
-    output logic                       o_busy
+#(
+    parameter int unsigned NMAX = 8192
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_clear,
+    // Products of the D = 4 pair of each pilot
+    input  logic                            i_prod_valid,
+    input  logic                            i_prod_last,
+    input  logic signed [         PN_W-1:0] i_prod_re,
+    input  logic signed [         PN_W-1:0] i_prod_im,
+    input  logic signed [          X_W-1:0] i_prod_x,
+    input  logic        [COUNT_PILOT_W-1:0] i_prod_ord,
+    input  logic signed [        CUM_W-1:0] i_prod_shift,
+    input  sym_tag_t                        i_prod_tag,
+    // Every data symbol, once its fit is done
+    input  logic                            i_sym_valid,
+    input  sym_tag_t                        i_sym_tag,
+    input  logic                            i_sym_fit,
+    input  logic signed [      ALPHA_W-1:0] i_sym_alpha,
+    input  logic                            i_sym_marked,
+    input  logic        [              6:0] i_sym_f,
+    input  logic        [              5:0] i_sym_m,
+    input  logic                            i_pull,
+    // Batch result
+    output logic                            o_sco_valid,
+    output logic                            o_sco_reject,
+    output logic signed [      RATIO_W-1:0] o_sco_est,
+    output logic        [    SYM_IDX_W-1:0] o_sco_index,
+    output logic                            o_busy
 );
 
+  localparam int unsigned POSITIONS = 4 * (576 * NMAX / 8192);
+  localparam int unsigned PAW = $clog2(POSITIONS);
+  localparam int unsigned S_W = 24;
+  localparam int unsigned WORD_W = X_W + 2 * S_W;
+  localparam int unsigned NS_W = 18;
+  localparam int unsigned NS_SHIFT_W = 4;
+  localparam int unsigned ROT_W = NS_W + 2;
+  localparam int unsigned ROT_LAT = 18;
+  localparam int unsigned VEC_W = 34;
+  localparam int unsigned VEC_LAT = 17;
+  localparam int unsigned C_W = 52;
+  localparam int unsigned R_W = 36;
+  localparam int unsigned SX_W = 28;
+  localparam int unsigned SXX_W = 42;
+  localparam int unsigned SR_W = 32;
+  localparam int unsigned SXR_W = 48;
   localparam int unsigned LIMBS = 5;
   localparam int unsigned OP_W = 16 * LIMBS;
   localparam int unsigned RES_W = 2 * OP_W;
   localparam int unsigned NORM_W = 64;
   localparam int unsigned NORM_SHIFT_W = 7;
-  localparam int unsigned OPEN = 8;
-  localparam int unsigned SA_W = ALPHA_W + 6;
-  localparam int unsigned SJA_W = ALPHA_W + 12;
-  localparam int unsigned BETA_AW = 6;
-  localparam int unsigned SUM_W = 40;
-  // 2 ppm and 400 ppm in Q2.30
-  localparam logic signed [32:0] BIN_HALF = 33'sd2147;
+  localparam int unsigned BINS = 64;
+  localparam int unsigned BIN_COUNT_W = 8;
+  localparam int unsigned PULL_LEN = 8;
+  // 400 ppm, 32 ppm and 4 ppm in Q2.30
   localparam logic signed [RATIO_W-1:0] EST_LIMIT = 32'sd429497;
+  localparam logic signed [RATIO_W+1:0] REJECT_LIMIT = 34'sd34360;
+  localparam logic signed [15:0] HALF_BIN = 16'sd4295;
+  // 2**27 / 8 ppm, exactly
+  localparam logic [13:0] BIN_SCALE = 14'd15625;
+
+  // round(2**24 / dx) for the carrier distances of the coarse lag
+  function automatic logic [19:0] lag_recip(logic signed [X_W:0] dx);
+    case (dx)
+      15'sd48:  return 20'd349525;
+      15'sd64:  return 20'd262144;
+      15'sd96:  return 20'd174763;
+      15'sd128: return 20'd131072;
+      15'sd192: return 20'd87381;
+      15'sd256: return 20'd65536;
+      default:  return 20'd0;
+    endcase
+  endfunction
+
+  function automatic logic [SYM_IDX_W-1:0] lag_positions(mode_e mode);
+    case (mode)
+      MODE_2K: return SYM_IDX_W'(16);
+      MODE_4K: return SYM_IDX_W'(32);
+      default: return SYM_IDX_W'(64);
+    endcase
+  endfunction
+
+  function automatic logic [GUARD_SCALE_W-1:0] guard_scale(guard_e guard);
+    case (guard)
+      GUARD_1_32: return 16'd63550;
+      GUARD_1_16: return 16'd61681;
+      GUARD_1_8: return 16'd58254;
+      default: return 16'd52429;
+    endcase
+  endfunction
+
+  function automatic logic signed [NS_W-1:0] narrow(logic signed [S_W-1:0] value,
+                                                    logic [NS_SHIFT_W-1:0] shift);
+    logic signed [S_W-1:0] shifted;
+    shifted = value >>> shift;
+    if (shifted > S_W'(2 ** (NS_W - 1) - 1)) begin
+      return NS_W'(2 ** (NS_W - 1) - 1);
+    end else if (shifted < -S_W'(2 ** (NS_W - 1) - 1)) begin
+      return -NS_W'(2 ** (NS_W - 1) - 1);
+    end
+    return shifted[NS_W-1:0];
+  endfunction
+
+  function automatic logic signed [S_W-1:0] add_sat(logic signed [S_W-1:0] a,
+                                                    logic signed [ROT_W-1:0] b);
+    logic signed [S_W:0] sum;
+    sum = (S_W + 1)'(a) + (S_W + 1)'(b);
+    if (sum > (S_W + 1)'(2 ** (S_W - 1) - 1)) begin
+      return S_W'(2 ** (S_W - 1) - 1);
+    end else if (sum < -(S_W + 1)'(2 ** (S_W - 1) - 1)) begin
+      return -S_W'(2 ** (S_W - 1) - 1);
+    end
+    return sum[S_W-1:0];
+  endfunction
 
   typedef enum logic [4:0] {
     ST_IDLE,
-    ST_Q1,
-    ST_Q2,
-    ST_Q3,
-    ST_QNORM,
-    ST_QRECIP,
-    ST_ACC,
+    ST_MEDIAN,
+    ST_P1,
+    ST_P1_END,
+    ST_CNORM,
+    ST_CVEC,
+    ST_B0,
+    ST_P2,
+    ST_P2_END,
+    ST_RNORM,
+    ST_RVEC,
+    ST_P3,
+    ST_P3_END,
+    ST_DEN,
+    ST_NORM,
+    ST_RECIP,
     ST_NUM,
-    ST_BETA,
-    ST_BSHIFT,
-    ST_BWRITE,
-    ST_HOUTER,
-    ST_HWAIT,
-    ST_HINNER,
-    ST_HDRAIN,
-    ST_HNEXT,
-    ST_MNORM,
-    ST_MRECIP,
-    ST_MMUL,
-    ST_MSHIFT,
-    ST_OUT
+    ST_MUL,
+    ST_SHIFT,
+    ST_EST,
+    ST_DECIDE
   } state_e;
 
   state_e state_r;
   logic launched_r;
 
-  // Batch
-  logic [6:0] f_r;
-  logic [5:0] m_r;
-  logic [BIN_W:0] period_r;
-  logic [6:0] finished_r;
+  // Batch of the symbols as they finish
+  logic batch_open_r;
+  logic have_last_r;
+  logic [SYM_IDX_W-1:0] last_index_r;
+  logic [SYM_IDX_W-1:0] start_r;
+  logic [SYM_IDX_W-1:0] end_index_r;
+  logic [BATCH_W-1:0] len_r;
+  logic pull_r;
   logic bad_r;
-  logic [LAG_W-1:0] next_lag_r[OPEN];
-  logic signed [SA_W-1:0] sum_a_r[OPEN];
-  logic signed [SJA_W-1:0] sum_ja_r[OPEN];
+  mode_e mode_r;
+  guard_e guard_r;
 
-  // Pair being added
-  logic [REF_W-1:0] ref_r;
-  logic [LAG_W-1:0] lag_r;
-  logic signed [ALPHA_W-1:0] alpha_r;
-  logic [2:0] open_index;
+  logic [SYM_IDX_W-1:0] sym_pos;
+  logic sym_new;
+  logic sym_open;
+  logic sym_in;
+  logic sym_end;
 
-  assign open_index = ref_r[2:0];
+  assign sym_new  = !have_last_r || i_sym_tag.index != last_index_r + 1'b1;
+  assign sym_pos  = sym_new ? '0 : i_sym_tag.index - start_r;
+  // A batch opens at a break of the sequence, and otherwise at the first
+  // symbol at or after the start the last batch left
+  assign sym_open = state_r == ST_IDLE && (sym_new || (!batch_open_r && !sym_pos[SYM_IDX_W-1]));
+  assign sym_in   = sym_open || (batch_open_r && sym_pos < SYM_IDX_W'(len_r));
 
-  // Wide multiplier and reciprocal
+  logic [BATCH_W-1:0] open_len;
+  logic [SYM_IDX_W-1:0] cur_pos;
+  logic sym_bad;
+
+  assign open_len = i_pull ? BATCH_W'(PULL_LEN) : BATCH_W'(i_sym_f) + {i_sym_m, 2'b00};
+  assign cur_pos = sym_open ? '0 : sym_pos;
+  assign sym_bad = i_sym_marked || (cur_pos >= SYM_IDX_W'(4) && !i_sym_fit);
+  assign sym_end = i_sym_valid && sym_in && cur_pos + 1'b1 == SYM_IDX_W'(sym_open ? open_len : len_r);
+
+  // Pass results
+  logic accept;
+  logic finish;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      batch_open_r <= 1'b0;
+      have_last_r <= 1'b0;
+      bad_r <= 1'b0;
+      o_sco_reject <= 1'b0;
+    end else begin
+      o_sco_reject <= 1'b0;
+      if (i_sym_valid) begin
+        have_last_r  <= 1'b1;
+        last_index_r <= i_sym_tag.index;
+        if (sym_open) begin
+          batch_open_r <= 1'b1;
+          start_r <= i_sym_tag.index;
+          len_r <= open_len;
+          pull_r <= i_pull;
+          mode_r <= i_sym_tag.mode;
+          guard_r <= i_sym_tag.guard;
+          bad_r <= sym_bad;
+        end else if (sym_in) begin
+          bad_r <= bad_r || sym_bad;
+        end
+        if (sym_end) begin
+          end_index_r  <= i_sym_tag.index;
+          batch_open_r <= 1'b0;
+          // A marked or incomplete batch goes at once
+          if (bad_r || sym_bad) begin
+            o_sco_reject <= 1'b1;
+            start_r <= i_sym_tag.index + 1'b1;
+          end
+        end
+      end
+      if (finish) begin
+        o_sco_reject <= !accept;
+        start_r <= end_index_r + (accept ? SYM_IDX_W'(2) : SYM_IDX_W'(1));
+      end
+    end
+  end
+
+  logic pass_go;
+
+  assign pass_go = sym_end && !(bad_r || sym_bad);
+
+  // Products of the batch's pairs, symbols 4 and later of the batch. The
+  // first four cover every position once and start its sum.
+  logic [SYM_IDX_W-1:0] prod_pos;
+  logic prod_take;
+
+  assign prod_pos = i_prod_tag.index - start_r;
+  assign prod_take = i_prod_valid && batch_open_r && state_r == ST_IDLE && prod_pos >= SYM_IDX_W'(4)
+      && prod_pos < SYM_IDX_W'(len_r);
+
+  logic a1_valid_r;
+  logic a1_fw_r;
+  logic a1_last_r;
+  logic signed [NS_W-1:0] a1_re_r;
+  logic signed [NS_W-1:0] a1_im_r;
+  logic signed [X_W-1:0] a1_x_r;
+  logic [PAW-1:0] a1_addr_r;
+  logic [15:0] a1_angle_r;
+  logic signed [X_W+CUM_W-1:0] ramp;
+
+  assign ramp = X_W'(i_prod_x) * i_prod_shift;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      a1_valid_r <= 1'b0;
+    end else begin
+      a1_valid_r <= prod_take;
+    end
+  end
+
+  // The ramp 2 pi x shift / N is turned out, as the fit removes it
+  always_ff @(posedge i_clk) begin
+    if (prod_take) begin
+      a1_fw_r <= prod_pos < SYM_IDX_W'(8);
+      a1_last_r <= i_prod_last;
+      a1_re_r <= i_prod_re;
+      a1_im_r <= i_prod_im;
+      a1_x_r <= i_prod_x;
+      a1_addr_r <= PAW'({i_prod_ord, i_prod_tag.index[1:0]});
+      a1_angle_r <= -16'(ramp <<< (5 - int'(i_prod_tag.mode)));
+    end
+  end
+
+  // Rotation, shared by the products and pass 2
+  logic rot_valid;
+  logic signed [NS_W-1:0] rot_re;
+  logic signed [NS_W-1:0] rot_im;
+  logic [15:0] rot_angle;
+  logic rot_out_valid;
+  logic signed [ROT_W-1:0] rot_out_re;
+  logic signed [ROT_W-1:0] rot_out_im;
+
+  logic p2_rot_valid_r;
+  logic signed [NS_W-1:0] p2_re_r;
+  logic signed [NS_W-1:0] p2_im_r;
+  logic [15:0] p2_angle_r;
+
+  assign rot_valid = a1_valid_r || p2_rot_valid_r;
+  assign rot_re = a1_valid_r ? a1_re_r : p2_re_r;
+  assign rot_im = a1_valid_r ? a1_im_r : p2_im_r;
+  assign rot_angle = a1_valid_r ? a1_angle_r : p2_angle_r;
+
+  erd_cordic_rot #(
+      .IN_W      (NS_W),
+      .OUT_W     (ROT_W),
+      .ANGLE_W   (16),
+      .ITERATIONS(16),
+      .PER_STAGE (1)
+  ) u_rot (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(rot_valid),
+      .i_re   (rot_re),
+      .i_im   (rot_im),
+      .i_angle(rot_angle),
+      .o_valid(rot_out_valid),
+      .o_re   (rot_out_re),
+      .o_im   (rot_out_im)
+  );
+
+  logic [ROT_LAT-1:0] side_acc_r;
+  logic [ROT_LAT-1:0] side_fw_r;
+  logic [ROT_LAT-1:0] side_last_r;
+  logic [ROT_LAT-1:0][PAW-1:0] side_addr_r;
+  logic [ROT_LAT-1:0][X_W-1:0] side_x_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      side_acc_r <= '0;
+    end else begin
+      side_acc_r <= {side_acc_r[ROT_LAT-2:0], a1_valid_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    side_fw_r   <= {side_fw_r[ROT_LAT-2:0], a1_fw_r};
+    side_last_r <= {side_last_r[ROT_LAT-2:0], a1_last_r};
+    side_addr_r <= {side_addr_r[ROT_LAT-2:0], a1_addr_r};
+    side_x_r    <= {side_x_r[ROT_LAT-2:0], a1_x_r};
+  end
+
+  // Sum store, one word per position: x, then the two rails
+  logic ram_we;
+  logic [PAW-1:0] ram_waddr;
+  logic [WORD_W-1:0] ram_wdata;
+  logic ram_re;
+  logic [PAW-1:0] ram_raddr;
+  logic [WORD_W-1:0] ram_rdata;
+
+  erd_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(POSITIONS)
+  ) u_sums (
+      .i_clk  (i_clk),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata)
+  );
+
+  logic signed [X_W-1:0] word_x;
+  logic signed [S_W-1:0] word_re;
+  logic signed [S_W-1:0] word_im;
+
+  assign word_x  = $signed(ram_rdata[2*S_W+:X_W]);
+  assign word_re = $signed(ram_rdata[S_W+:S_W]);
+  assign word_im = $signed(ram_rdata[S_W-1:0]);
+
+  // Read, add, write
+  logic acc_out;
+  logic r1_valid_r;
+  logic r1_fw_r;
+  logic r1_last_r;
+  logic [PAW-1:0] r1_addr_r;
+  logic signed [X_W-1:0] r1_x_r;
+  logic signed [ROT_W-1:0] r1_re_r;
+  logic signed [ROT_W-1:0] r1_im_r;
+  logic w_valid_r;
+  logic [PAW-1:0] w_addr_r;
+  logic [WORD_W-1:0] w_data_r;
+  logic [3:0][COUNT_PILOT_W-1:0] count_q_r;
+
+  assign acc_out = rot_out_valid && side_acc_r[ROT_LAT-1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      r1_valid_r <= 1'b0;
+      w_valid_r  <= 1'b0;
+    end else begin
+      r1_valid_r <= acc_out;
+      w_valid_r  <= r1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acc_out) begin
+      r1_fw_r   <= side_fw_r[ROT_LAT-1];
+      r1_last_r <= side_last_r[ROT_LAT-1];
+      r1_addr_r <= side_addr_r[ROT_LAT-1];
+      r1_x_r    <= side_x_r[ROT_LAT-1];
+      r1_re_r   <= rot_out_re;
+      r1_im_r   <= rot_out_im;
+    end
+    if (r1_valid_r) begin
+      w_addr_r <= r1_addr_r;
+      if (r1_fw_r) begin
+        w_data_r <= {r1_x_r, S_W'(r1_re_r), S_W'(r1_im_r)};
+      end else begin
+        w_data_r <= {r1_x_r, add_sat(word_re, r1_re_r), add_sat(word_im, r1_im_r)};
+      end
+      if (r1_fw_r && r1_last_r) begin
+        count_q_r[r1_addr_r[1:0]] <= COUNT_PILOT_W'(r1_addr_r[PAW-1:2]) + 1'b1;
+      end
+    end
+  end
+
+  assign ram_we = w_valid_r && i_rst_n;
+
+  // Bits in use by the sums of the batch, so that the passes narrow them to
+  // 18 bits with one shift and keep the precision of small batches
+  logic [S_W-2:0] used_r;
+  logic [NS_SHIFT_W-1:0] ns_shift_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_sym_valid && sym_open)) begin
+      used_r <= '0;
+    end else if (w_valid_r) begin
+      used_r <= used_r | (w_data_r[S_W+:S_W-1] ^ {(S_W - 1) {w_data_r[2*S_W-1]}})
+          | (w_data_r[S_W-2:0] ^ {(S_W - 1) {w_data_r[S_W-1]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_MEDIAN) begin
+      ns_shift_r <= '0;
+      for (int b = NS_W - 1; b < S_W - 1; b++) begin
+        if (used_r[b]) begin
+          ns_shift_r <= NS_SHIFT_W'(b - (NS_W - 2));
+        end
+      end
+    end
+  end
+  assign ram_waddr = w_addr_r;
+  assign ram_wdata = w_data_r;
+
+  // Positions of the passes
+  logic [PAW-1:0] addr_r;
+  logic phase_r;
+  logic addr_valid;
+  logic addr_last;
+  logic [PAW-1:0] lag;
+  logic has_lag;
+
+  assign lag = PAW'(lag_positions(mode_r));
+  assign addr_valid = COUNT_PILOT_W'(addr_r[PAW-1:2]) < count_q_r[addr_r[1:0]];
+  assign addr_last = addr_r == PAW'(POSITIONS - 1);
+  assign has_lag = addr_r >= lag;
+
+  logic pass_read;
+  logic acc_read;
+
+  assign acc_read = acc_out && !side_fw_r[ROT_LAT-1];
+
+  always_comb begin
+    ram_re = 1'b0;
+    ram_raddr = addr_r;
+    pass_read = 1'b0;
+    case (state_r)
+      ST_P1: begin
+        pass_read = addr_valid;
+        ram_re = addr_valid && i_rst_n;
+        ram_raddr = phase_r ? addr_r - lag : addr_r;
+      end
+      ST_P2, ST_P3: begin
+        pass_read = addr_valid;
+        ram_re = addr_valid && i_rst_n;
+      end
+      default: begin
+        ram_re = acc_read && i_rst_n;
+        ram_raddr = side_addr_r[ROT_LAT-1];
+      end
+    endcase
+  end
+
+  // Fit histogram of the batch, 8 ppm bins from -256 ppm
+  logic [BINS-1:0][BIN_COUNT_W-1:0] bin_r;
+  logic [BIN_COUNT_W-1:0] fits_r;
+  logic f1_valid_r;
+  logic f2_valid_r;
+  logic f3_valid_r;
+  logic signed [15:0] f1_drift_r;
+  logic [GUARD_SCALE_W-1:0] f1_scale_r;
+  logic signed [23:0] f2_err_r;
+  logic [5:0] f3_bin_r;
+  logic signed [ALPHA_W-1:0] drift_shifted;
+  logic signed [15:0] drift_sat;
+  logic signed [ALPHA_W-1:0] drift_max;
+  logic signed [38:0] bin_prod;
+  logic signed [11:0] bin_raw;
+  logic hist_take;
+  logic pull_next;
+
+  assign pull_next = sym_open ? i_pull : pull_r;
+
+  assign drift_max = ALPHA_W'(2 ** 15 - 1);
+  assign drift_shifted = i_sym_alpha >>> (9 + int'(i_sym_tag.mode));
+  assign hist_take = i_sym_valid && sym_in && !pull_next && cur_pos >= SYM_IDX_W'(4) && i_sym_fit;
+
+  always_comb begin
+    if (drift_shifted > drift_max) begin
+      drift_sat = 16'sd32767;
+    end else if (drift_shifted < -drift_max) begin
+      drift_sat = -16'sd32767;
+    end else begin
+      drift_sat = drift_shifted[15:0];
+    end
+  end
+
+  assign bin_prod = 39'(f2_err_r) * $signed({1'b0, BIN_SCALE});
+  assign bin_raw  = 12'(bin_prod >>> 27) + 12'sd32;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      f1_valid_r <= 1'b0;
+      f2_valid_r <= 1'b0;
+      f3_valid_r <= 1'b0;
+    end else begin
+      f1_valid_r <= hist_take;
+      f2_valid_r <= f1_valid_r;
+      f3_valid_r <= f2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hist_take) begin
+      f1_drift_r <= drift_sat;
+      f1_scale_r <= guard_scale(i_sym_tag.guard);
+    end
+    if (f1_valid_r) begin
+      f2_err_r <= 24'(($signed({1'b0, f1_scale_r}) * 33'(f1_drift_r) + 33'sd1024) >>> 11);
+    end
+    if (f2_valid_r) begin
+      if (bin_raw < 12'sd0) begin
+        f3_bin_r <= '0;
+      end else if (bin_raw > 12'sd63) begin
+        f3_bin_r <= 6'd63;
+      end else begin
+        f3_bin_r <= bin_raw[5:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_sym_valid && sym_open)) begin
+      bin_r  <= '0;
+      fits_r <= '0;
+    end else if (f3_valid_r) begin
+      bin_r[f3_bin_r] <= bin_r[f3_bin_r] + 1'b1;
+      fits_r <= fits_r + 1'b1;
+    end
+  end
+
+  // Median bin: the first whose cumulative count reaches half the fits
+  logic [5:0] scan_r;
+  logic [BIN_COUNT_W:0] cum_r;
+  logic [BIN_COUNT_W:0] cum_next;
+  logic median_found_r;
+  logic [5:0] median_r;
+
+  assign cum_next = cum_r + (BIN_COUNT_W + 1)'(bin_r[scan_r]);
+
+  // Pass 1: lag products, and the sums of x over the positions
+  logic p1_cur_r;
+  logic p1_pair_r;
+  logic signed [NS_W-1:0] cur_re_r;
+  logic signed [NS_W-1:0] cur_im_r;
+  logic signed [X_W-1:0] cur_x_r;
+  logic m1_valid_r;
+  logic m2_valid_r;
+  logic signed [2*NS_W-1:0] rr_r;
+  logic signed [2*NS_W-1:0] ii_r;
+  logic signed [2*NS_W-1:0] ir_r;
+  logic signed [2*NS_W-1:0] ri_r;
+  logic signed [2*NS_W:0] pr_re_r;
+  logic signed [2*NS_W:0] pr_im_r;
+  logic signed [C_W-1:0] c_re_r;
+  logic signed [C_W-1:0] c_im_r;
+  logic dx_have_r;
+  logic signed [X_W:0] dx_r;
+  logic [PAW:0] count_r;
+  logic signed [SX_W-1:0] sx_r;
+  logic signed [SXX_W-1:0] sxx_r;
+  logic x2_valid_r;
+  logic [2*X_W-1:0] x2_r;
+
+  // Pass 2 and 3
+  logic signed [31:0] b0_r;
+  logic signed [15:0] a0_r;
+  logic q0_valid_r;
+  logic q0_p3_r;
+  logic q1_valid_r;
+  logic q1_p3_r;
+  logic signed [NS_W-1:0] q1_re_r;
+  logic signed [NS_W-1:0] q1_im_r;
+  logic signed [X_W-1:0] q1_x_r;
+  logic signed [X_W+31:0] phi_prod;
+  logic signed [15:0] phi;
+  logic [ROT_LAT-1:0] side_p2_r;
+  logic signed [R_W-1:0] sum_re_r;
+  logic signed [R_W-1:0] sum_im_r;
+  logic [VEC_LAT-1:0] side_p3_r;
+  logic [VEC_LAT-1:0][15:0] side_phi_r;
+  logic [VEC_LAT-1:0][X_W-1:0] side_px_r;
+  logic signed [SR_W-1:0] sr_r;
+  logic signed [SXR_W-1:0] sxr_r;
+  logic t1_valid_r;
+  logic signed [15:0] t1_r_r;
+  logic signed [X_W-1:0] t1_x_r;
+
+  assign phi_prod = (X_W + 32)'(b0_r) * (X_W + 32)'(q1_x_r);
+  assign phi = phi_prod[31:16];
+
+  // Vectoring, shared by the lag sum, the rotated sum and every position
+  logic vec_valid;
+  logic signed [VEC_W-1:0] vec_re;
+  logic signed [VEC_W-1:0] vec_im;
+  logic vec_out_valid;
+  logic signed [15:0] vec_angle;
+  logic [VEC_W+1:0] vec_mag;
+  logic signed [C_W-1:0] norm_re_r;
+  logic signed [C_W-1:0] norm_im_r;
+  logic norm_fits;
+
+  assign norm_fits = norm_re_r[C_W-1:VEC_W-2] == '0 || norm_re_r[C_W-1:VEC_W-2] == '1;
+
+  logic im_fits;
+
+  assign im_fits = norm_im_r[C_W-1:VEC_W-2] == '0 || norm_im_r[C_W-1:VEC_W-2] == '1;
+
+  always_comb begin
+    vec_valid = 1'b0;
+    vec_re = VEC_W'(q1_re_r) <<< (VEC_W - NS_W - 2);
+    vec_im = VEC_W'(q1_im_r) <<< (VEC_W - NS_W - 2);
+    if ((state_r == ST_CVEC || state_r == ST_RVEC) && !launched_r) begin
+      vec_valid = 1'b1;
+      vec_re = norm_re_r[VEC_W-1:0];
+      vec_im = norm_im_r[VEC_W-1:0];
+    end else if (q1_valid_r && q1_p3_r) begin
+      vec_valid = 1'b1;
+    end
+  end
+
+  erd_cordic_vec #(
+      .IN_W   (VEC_W),
+      .ANGLE_W(16),
+      .STAGES (16)
+  ) u_vec (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(vec_valid),
+      .i_re   (vec_re),
+      .i_im   (vec_im),
+      .o_valid(vec_out_valid),
+      .o_angle(vec_angle),
+      .o_mag  (vec_mag)
+  );
+
+  // Wide multiplier and reciprocal of the refinement
   logic mac_start;
   logic signed [OP_W-1:0] mac_a;
   logic signed [OP_W-1:0] mac_b;
   logic signed [OP_W-1:0] mac_c;
   logic signed [OP_W-1:0] mac_d;
-  logic mac_sub;
   logic mac_busy;
   logic mac_done;
   logic signed [RES_W-1:0] mac_result;
-  logic signed [RES_W-1:0] mac_r;
+  logic signed [OP_W-1:0] numer_r;
+
+  logic recip_start;
+  logic recip_busy;
+  logic recip_done;
+  logic [31:0] recip;
+  logic [31:0] recip_r;
+  logic [NORM_W-1:0] den_norm_r;
+  logic [NORM_SHIFT_W-1:0] norm_count_r;
+
+  always_comb begin
+    mac_a = OP_W'(count_r);
+    mac_b = OP_W'(sxx_r);
+    mac_c = OP_W'(sx_r);
+    mac_d = OP_W'(sx_r);
+    case (state_r)
+      ST_NUM: begin
+        mac_b = OP_W'(sxr_r);
+        mac_d = OP_W'(sr_r);
+      end
+      ST_MUL: begin
+        mac_a = numer_r;
+        mac_b = OP_W'(recip_r);
+        mac_c = '0;
+        mac_d = '0;
+      end
+      default: ;
+    endcase
+  end
+
+  assign mac_start   = !launched_r && (state_r == ST_DEN || state_r == ST_NUM || state_r == ST_MUL);
+  assign recip_start = !launched_r && state_r == ST_RECIP;
 
   erd_trk_mac #(
       .LIMBS(LIMBS)
@@ -104,321 +712,368 @@ module erd_trk_sco
       .i_b     (mac_b),
       .i_c     (mac_c),
       .i_d     (mac_d),
-      .i_sub   (mac_sub),
+      .i_sub   (1'b1),
       .o_busy  (mac_busy),
       .o_done  (mac_done),
       .o_result(mac_result)
   );
 
-  logic recip_start;
-  logic recip_busy;
-  logic recip_done;
-  logic [31:0] recip;
-  logic [NORM_W-1:0] norm_r;
-  logic [NORM_SHIFT_W-1:0] norm_count_r;
-
   erd_recip u_recip (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_start(recip_start),
-      .i_d    (norm_r[NORM_W-1-:32]),
+      .i_d    (den_norm_r[NORM_W-1-:32]),
       .o_busy (recip_busy),
       .o_done (recip_done),
       .o_r    (recip)
   );
 
-  // Batch constant 768 / (M (M^2 - 1) (N + Ng)), as K 2**(count - 94)
-  logic [41:0] scale_r;
-  logic [NORM_SHIFT_W-1:0] scale_count_r;
+  logic den_ok;
 
-  // Histogram
-  logic [BETA_AW-1:0] outer_r;
-  logic [BETA_AW-1:0] inner_r;
-  logic signed [31:0] centre_r;
-  logic [6:0] count_r;
-  logic signed [SUM_W-1:0] sum_r;
-  logic [6:0] best_count_r;
-  logic signed [SUM_W-1:0] best_sum_r;
-  logic read_valid_r;
-  logic member_valid_r;
-  logic member_r;
-  logic signed [31:0] member_value_r;
+  assign den_ok = !mac_result[RES_W-1] && mac_result != '0 && mac_result[RES_W-1:NORM_W-1] == '0;
 
-  // Beta store
-  logic beta_we;
-  logic signed [31:0] beta_wdata;
-  logic beta_re;
-  logic [BETA_AW-1:0] beta_raddr;
-  logic [31:0] beta_rdata;
-
-  erd_ram_1r1w #(
-      .WIDTH(32),
-      .DEPTH(1 << BETA_AW)
-  ) u_beta (
-      .i_clk  (i_clk),
-      .i_we   (beta_we),
-      .i_waddr(ref_r),
-      .i_wdata(beta_wdata),
-      .i_re   (beta_re),
-      .i_raddr(beta_raddr),
-      .o_rdata(beta_rdata)
-  );
-
-  // Multiplier operands per step
-  always_comb begin
-    mac_a   = '0;
-    mac_b   = '0;
-    mac_c   = '0;
-    mac_d   = '0;
-    mac_sub = 1'b0;
-    case (state_r)
-      ST_Q1: begin
-        mac_a   = OP_W'(m_r);
-        mac_b   = OP_W'(m_r);
-        mac_c   = OP_W'(1);
-        mac_d   = OP_W'(1);
-        mac_sub = 1'b1;
-      end
-      ST_Q2: begin
-        mac_a = mac_r[OP_W-1:0];
-        mac_b = OP_W'(m_r);
-      end
-      ST_Q3: begin
-        mac_a = mac_r[OP_W-1:0];
-        mac_b = OP_W'(period_r);
-      end
-      ST_ACC: begin
-        mac_a = OP_W'(lag_r);
-        mac_b = OP_W'(alpha_r);
-        mac_c = OP_W'(sum_ja_r[open_index]);
-        mac_d = OP_W'(1);
-      end
-      ST_NUM: begin
-        mac_a   = OP_W'(sum_ja_r[open_index]);
-        mac_b   = OP_W'(2);
-        mac_c   = OP_W'(sum_a_r[open_index]);
-        mac_d   = OP_W'(m_r) + OP_W'(1);
-        mac_sub = 1'b1;
-      end
-      ST_BETA: begin
-        mac_a = mac_r[OP_W-1:0];
-        mac_b = OP_W'(scale_r);
-      end
-      default: begin
-        mac_a = OP_W'(best_sum_r);
-        mac_b = OP_W'(recip);
-      end
-    endcase
-  end
-
-  assign mac_start = !launched_r && (state_r == ST_Q1 || state_r == ST_Q2 || state_r == ST_Q3 || state_r == ST_ACC
-      || state_r == ST_NUM || state_r == ST_BETA || state_r == ST_MMUL);
-  assign recip_start = !launched_r && (state_r == ST_QRECIP || state_r == ST_MRECIP);
-
-  // Rounding shift
+  // Rounding shift of the refinement, in 2**-32 turn per carrier
   logic signed [RES_W-1:0] shift_val_r;
   logic [NORM_SHIFT_W-1:0] shift_left_r;
   logic signed [NORM_W-1:0] rounded;
   logic big;
-  logic signed [31:0] rounded_sat;
+  logic signed [31:0] fine_sat;
 
   assign rounded = $signed(shift_val_r[NORM_W-1:0] + 1'b1) >>> 1;
   assign big = shift_val_r[RES_W-1:NORM_W-1] != '0 && shift_val_r[RES_W-1:NORM_W-1] != '1;
 
   always_comb begin
     if (big || (rounded[NORM_W-1:31] != '0 && rounded[NORM_W-1:31] != '1)) begin
-      rounded_sat = shift_val_r[RES_W-1] ? 32'sh8000_0000 : 32'sh7FFF_FFFF;
+      fine_sat = shift_val_r[RES_W-1] ? 32'sh8000_0001 : 32'sh7FFF_FFFF;
     end else begin
-      rounded_sat = rounded[31:0];
+      fine_sat = rounded[31:0];
     end
   end
 
+  // Estimate and decision
+  logic est_step_r;
+  logic signed [32:0] slope_r;
+  logic signed [49:0] e_prod_r;
+  logic signed [RATIO_W+1:0] e_r;
+  logic signed [RATIO_W+1:0] median_value;
+  logic signed [RATIO_W+1:0] distance;
+  logic signed [RATIO_W-1:0] e_sat;
+
+  assign median_value = (RATIO_W + 2)'($signed(
+      {1'b0, median_r, 1'b0}
+  ) - 8'sd63) * (RATIO_W + 2)'(HALF_BIN);
+  assign distance = e_r - median_value;
+
+  always_comb begin
+    if (e_r > (RATIO_W + 2)'(EST_LIMIT)) begin
+      e_sat = EST_LIMIT;
+    end else if (e_r < -(RATIO_W + 2)'(EST_LIMIT)) begin
+      e_sat = -EST_LIMIT;
+    end else begin
+      e_sat = e_r[RATIO_W-1:0];
+    end
+  end
+
+  assign accept = pull_r || (distance <= REJECT_LIMIT && distance >= -REJECT_LIMIT);
+  assign finish = state_r == ST_DECIDE;
+
   // Sequence
-  logic take_pair;
-  logic take_done;
-  logic hist_ready;
-
-  assign o_pair_ready = state_r == ST_IDLE;
-  assign o_done_ready = state_r == ST_IDLE;
-  assign take_pair = state_r == ST_IDLE && i_pair_valid;
-  assign take_done = state_r == ST_IDLE && i_done_valid && !i_pair_valid;
-  assign hist_ready = !bad_r && !i_drop && finished_r == f_r && f_r != '0;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       state_r <= ST_IDLE;
       launched_r <= 1'b0;
+      phase_r <= 1'b0;
       o_sco_valid <= 1'b0;
     end else begin
       o_sco_valid <= 1'b0;
       case (state_r)
         ST_IDLE: begin
           launched_r <= 1'b0;
-          if (take_pair && i_pair.sco) begin
-            state_r <= ST_ACC;
-          end else if (take_done && i_done_job.batch_first) begin
-            state_r <= ST_Q1;
-          end else if (take_done && i_done_job.batch_last && hist_ready) begin
-            state_r <= ST_HOUTER;
+          addr_r <= '0;
+          phase_r <= 1'b0;
+          if (pass_go) begin
+            state_r <= ST_MEDIAN;
           end
         end
-        ST_Q1, ST_Q2, ST_Q3, ST_NUM, ST_BETA, ST_MMUL: begin
+        ST_MEDIAN: begin
+          // The accumulation drains meanwhile, 22 clocks at most
+          if (scan_r == 6'd63 && !a1_valid_r && side_acc_r == '0 && !r1_valid_r && !w_valid_r) begin
+            state_r <= ST_P1;
+          end
+        end
+        ST_P1: begin
+          if (addr_valid && !phase_r && has_lag) begin
+            phase_r <= 1'b1;
+          end else begin
+            phase_r <= 1'b0;
+            addr_r  <= addr_r + 1'b1;
+            if (addr_last) begin
+              state_r <= ST_P1_END;
+            end
+          end
+        end
+        ST_P1_END: begin
+          if (!p1_cur_r && !p1_pair_r && !m1_valid_r && !m2_valid_r && !x2_valid_r) begin
+            state_r <= ST_CNORM;
+          end
+        end
+        ST_CNORM, ST_RNORM: begin
+          if (norm_fits && im_fits) begin
+            state_r <= state_r == ST_CNORM ? ST_CVEC : ST_RVEC;
+          end
+        end
+        ST_CVEC, ST_RVEC: begin
+          launched_r <= 1'b1;
+          if (vec_out_valid) begin
+            launched_r <= 1'b0;
+            addr_r <= '0;
+            state_r <= state_r == ST_CVEC ? ST_B0 : ST_P3;
+          end
+        end
+        ST_B0: begin
+          state_r <= ST_P2;
+        end
+        ST_P2, ST_P3: begin
+          addr_r <= addr_r + 1'b1;
+          if (addr_last) begin
+            state_r <= state_r == ST_P2 ? ST_P2_END : ST_P3_END;
+          end
+        end
+        ST_P2_END: begin
+          if (!q0_valid_r && !q1_valid_r && side_p2_r == '0 && !p2_rot_valid_r) begin
+            state_r <= ST_RNORM;
+          end
+        end
+        ST_P3_END: begin
+          if (!q0_valid_r && !q1_valid_r && side_p3_r == '0 && !t1_valid_r) begin
+            state_r <= ST_DEN;
+          end
+        end
+        ST_DEN, ST_NUM, ST_MUL: begin
           launched_r <= 1'b1;
           if (mac_done) begin
             launched_r <= 1'b0;
             case (state_r)
-              ST_Q1:   state_r <= ST_Q2;
-              ST_Q2:   state_r <= ST_Q3;
-              ST_Q3:   state_r <= ST_QNORM;
-              ST_NUM:  state_r <= ST_BETA;
-              ST_BETA: state_r <= ST_BSHIFT;
-              default: state_r <= ST_MSHIFT;
+              ST_DEN:  state_r <= den_ok ? ST_NORM : ST_EST;
+              ST_NUM:  state_r <= ST_MUL;
+              default: state_r <= ST_SHIFT;
             endcase
           end
         end
-        ST_ACC: begin
-          launched_r <= 1'b1;
-          if (mac_done) begin
-            launched_r <= 1'b0;
-            state_r <= lag_r == m_r ? ST_NUM : ST_IDLE;
+        ST_NORM: begin
+          if (den_norm_r[NORM_W-1]) begin
+            state_r <= ST_RECIP;
           end
         end
-        ST_QNORM, ST_MNORM: begin
-          if (norm_r[NORM_W-1]) begin
-            state_r <= state_r == ST_QNORM ? ST_QRECIP : ST_MRECIP;
-          end
-        end
-        ST_QRECIP, ST_MRECIP: begin
+        ST_RECIP: begin
           launched_r <= 1'b1;
           if (recip_done) begin
             launched_r <= 1'b0;
-            state_r <= state_r == ST_QRECIP ? ST_IDLE : ST_MMUL;
+            state_r <= ST_NUM;
           end
         end
-        ST_BSHIFT: begin
+        ST_SHIFT: begin
           if (shift_left_r == NORM_SHIFT_W'(1)) begin
-            state_r <= ST_BWRITE;
+            state_r <= ST_EST;
           end
         end
-        ST_BWRITE: begin
-          state_r <= ST_IDLE;
-        end
-        ST_HOUTER: begin
-          state_r <= ST_HWAIT;
-        end
-        ST_HWAIT: begin
-          state_r <= ST_HINNER;
-        end
-        ST_HINNER: begin
-          if (7'(inner_r) == f_r - 1'b1) begin
-            state_r <= ST_HDRAIN;
-          end
-        end
-        ST_HDRAIN: begin
-          if (!read_valid_r && !member_valid_r) begin
-            state_r <= ST_HNEXT;
-          end
-        end
-        ST_HNEXT: begin
-          state_r <= 7'(outer_r) == f_r - 1'b1 ? ST_MNORM : ST_HOUTER;
-        end
-        ST_MSHIFT: begin
-          if (shift_left_r == NORM_SHIFT_W'(1)) begin
-            state_r <= ST_OUT;
+        ST_EST: begin
+          launched_r <= 1'b1;
+          if (est_step_r) begin
+            launched_r <= 1'b0;
+            state_r <= ST_DECIDE;
           end
         end
         default: begin
-          o_sco_valid <= 1'b1;
+          o_sco_valid <= accept;
           state_r <= ST_IDLE;
         end
       endcase
     end
   end
 
-  // A batch that ends without an estimate, or is cut short by the next one
-  logic batch_open_r;
+  // Median scan
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_MEDIAN) begin
+      scan_r <= '0;
+      cum_r <= '0;
+      median_found_r <= 1'b0;
+      if (state_r == ST_IDLE) begin
+        median_r <= 6'd32;
+      end
+    end else if (scan_r != 6'd63 || !median_found_r) begin
+      if (scan_r != 6'd63) begin
+        scan_r <= scan_r + 1'b1;
+      end
+      cum_r <= cum_next;
+      if (!median_found_r && {cum_next, 1'b0} >= (BIN_COUNT_W + 2)'(fits_r)) begin
+        median_found_r <= 1'b1;
+        median_r <= scan_r;
+      end
+    end
+  end
 
+  // Pass 1 pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      batch_open_r <= 1'b0;
-      o_sco_reject <= 1'b0;
+      p1_cur_r   <= 1'b0;
+      p1_pair_r  <= 1'b0;
+      m1_valid_r <= 1'b0;
+      m2_valid_r <= 1'b0;
+      x2_valid_r <= 1'b0;
     end else begin
-      o_sco_reject <= take_done && (i_done_job.batch_first ? batch_open_r : i_done_job.batch_last && !hist_ready);
-      if (take_done && i_done_job.batch_first) begin
-        batch_open_r <= 1'b1;
-      end else if (take_done && i_done_job.batch_last) begin
-        batch_open_r <= 1'b0;
+      p1_cur_r   <= state_r == ST_P1 && pass_read && !phase_r;
+      p1_pair_r  <= state_r == ST_P1 && pass_read && phase_r;
+      m1_valid_r <= p1_pair_r;
+      m2_valid_r <= m1_valid_r;
+      x2_valid_r <= p1_cur_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_MEDIAN) begin
+      c_re_r <= '0;
+      c_im_r <= '0;
+      count_r <= '0;
+      sx_r <= '0;
+      sxx_r <= '0;
+      dx_have_r <= 1'b0;
+      dx_r <= '0;
+    end else begin
+      if (p1_cur_r) begin
+        cur_re_r <= narrow(word_re, ns_shift_r);
+        cur_im_r <= narrow(word_im, ns_shift_r);
+        cur_x_r <= word_x;
+        count_r <= count_r + 1'b1;
+        sx_r <= sx_r + SX_W'(word_x);
+        x2_r <= (2 * X_W)'((2 * X_W)'(word_x) * (2 * X_W)'(word_x));
+      end
+      if (x2_valid_r) begin
+        sxx_r <= sxx_r + SXX_W'(x2_r);
+      end
+      if (p1_pair_r) begin
+        rr_r <= cur_re_r * narrow(word_re, ns_shift_r);
+        ii_r <= cur_im_r * narrow(word_im, ns_shift_r);
+        ir_r <= cur_im_r * narrow(word_re, ns_shift_r);
+        ri_r <= cur_re_r * narrow(word_im, ns_shift_r);
+        if (!dx_have_r) begin
+          dx_have_r <= 1'b1;
+          dx_r <= (X_W + 1)'(cur_x_r) - (X_W + 1)'(word_x);
+        end
+      end
+      if (m1_valid_r) begin
+        pr_re_r <= (2 * NS_W + 1)'(rr_r) + (2 * NS_W + 1)'(ii_r);
+        pr_im_r <= (2 * NS_W + 1)'(ir_r) - (2 * NS_W + 1)'(ri_r);
+      end
+      if (m2_valid_r) begin
+        c_re_r <= c_re_r + C_W'(pr_re_r);
+        c_im_r <= c_im_r + C_W'(pr_im_r);
       end
     end
   end
 
-  // Batch start, pair sums and the beta of each reference
+  // Normalization of the lag sum and the rotated sum for the vectoring
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_P1_END) begin
+      norm_re_r <= c_re_r;
+      norm_im_r <= c_im_r;
+    end else if (state_r == ST_P2_END) begin
+      norm_re_r <= C_W'(sum_re_r);
+      norm_im_r <= C_W'(sum_im_r);
+    end else if ((state_r == ST_CNORM || state_r == ST_RNORM) && !(norm_fits && im_fits)) begin
+      norm_re_r <= norm_re_r >>> 1;
+      norm_im_r <= norm_im_r >>> 1;
+    end
+  end
+
+  // Coarse slope in 2**-32 turn per carrier, and the intercept
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CVEC && vec_out_valid) begin
+      b0_r <= 32'((36'(vec_angle) * $signed({1'b0, lag_recip(dx_r)})) >>> 8);
+    end
+    if (state_r == ST_RVEC && vec_out_valid) begin
+      a0_r <= vec_angle;
+    end
+  end
+
+  // Pass 2 and 3 pipeline: the position, then its line phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      bad_r <= 1'b1;
-      finished_r <= '0;
-      f_r <= '0;
-    end else if (take_done && i_done_job.batch_first) begin
-      bad_r <= i_drop;
-      finished_r <= '0;
-      f_r <= i_done_job.batch_f;
-    end else if (i_drop || (take_pair && i_pair.sco && i_pair.lag != LAG_W'(1)
-        && i_pair.lag != next_lag_r[i_pair.ref_index[2:0]])) begin
-      bad_r <= 1'b1;
-    end else if (state_r == ST_BWRITE) begin
-      finished_r <= finished_r + 1'b1;
+      q0_valid_r <= 1'b0;
+      q1_valid_r <= 1'b0;
+      p2_rot_valid_r <= 1'b0;
+      side_p2_r <= '0;
+      side_p3_r <= '0;
+      t1_valid_r <= 1'b0;
+    end else begin
+      q0_valid_r <= (state_r == ST_P2 || state_r == ST_P3) && pass_read;
+      q1_valid_r <= q0_valid_r;
+      p2_rot_valid_r <= q1_valid_r && !q1_p3_r;
+      side_p2_r <= {side_p2_r[ROT_LAT-2:0], p2_rot_valid_r};
+      side_p3_r <= {side_p3_r[VEC_LAT-2:0], q1_valid_r && q1_p3_r};
+      t1_valid_r <= side_p3_r[VEC_LAT-1] && vec_out_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take_done && i_done_job.batch_first) begin
-      m_r <= i_done_job.batch_m;
-      period_r <= (BIN_W + 1)'(fft_n(
-          i_done_job.tag.mode
-      ) + guard_len(
-          i_done_job.tag.mode, i_done_job.tag.guard
-      ));
+    if ((state_r == ST_P2 || state_r == ST_P3) && pass_read) begin
+      q0_p3_r <= state_r == ST_P3;
     end
-    if (take_pair) begin
-      ref_r   <= i_pair.ref_index;
-      lag_r   <= i_pair.lag;
-      alpha_r <= i_pair.alpha;
+    if (q0_valid_r) begin
+      q1_p3_r <= q0_p3_r;
+      q1_re_r <= narrow(word_re, ns_shift_r);
+      q1_im_r <= narrow(word_im, ns_shift_r);
+      q1_x_r  <= word_x;
     end
-    if (mac_done) begin
-      mac_r <= mac_result;
+    if (q1_valid_r) begin
+      p2_re_r <= q1_re_r;
+      p2_im_r <= q1_im_r;
+      p2_angle_r <= -phi;
     end
-    if (state_r == ST_ACC && mac_done) begin
-      next_lag_r[open_index] <= lag_r + 1'b1;
-      if (lag_r == LAG_W'(1)) begin
-        sum_a_r[open_index]  <= SA_W'(alpha_r);
-        sum_ja_r[open_index] <= SJA_W'(alpha_r);
-      end else begin
-        sum_a_r[open_index]  <= sum_a_r[open_index] + SA_W'(alpha_r);
-        sum_ja_r[open_index] <= mac_result[SJA_W-1:0];
-      end
+    side_phi_r <= {side_phi_r[VEC_LAT-2:0], phi};
+    side_px_r  <= {side_px_r[VEC_LAT-2:0], q1_x_r};
+    if (side_p3_r[VEC_LAT-1] && vec_out_valid) begin
+      t1_r_r <= vec_angle - a0_r - side_phi_r[VEC_LAT-1];
+      t1_x_r <= side_px_r[VEC_LAT-1];
     end
   end
 
-  // Normalization, reciprocal and rounding shift
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_Q3 && mac_done) begin
-      norm_r <= mac_result[NORM_W-1:0];
+    if (state_r == ST_B0) begin
+      sum_re_r <= '0;
+      sum_im_r <= '0;
+    end else if (rot_out_valid && side_p2_r[ROT_LAT-1]) begin
+      sum_re_r <= sum_re_r + R_W'(rot_out_re);
+      sum_im_r <= sum_im_r + R_W'(rot_out_im);
+    end
+    if (state_r == ST_RVEC) begin
+      sr_r  <= '0;
+      sxr_r <= '0;
+    end else if (t1_valid_r) begin
+      sr_r  <= sr_r + SR_W'(t1_r_r);
+      sxr_r <= sxr_r + SXR_W'(t1_x_r) * SXR_W'(t1_r_r);
+    end
+  end
+
+  // Refinement: (P Sxr - Sx Sr) / (P Sxx - Sx^2), as the fit does it
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_DEN && mac_done) begin
+      den_norm_r   <= mac_result[NORM_W-1:0];
       norm_count_r <= '0;
-    end else if (state_r == ST_HNEXT && 7'(outer_r) == f_r - 1'b1) begin
-      norm_r <= NORM_W'(count_r > best_count_r ? count_r : best_count_r);
-      norm_count_r <= '0;
-    end else if ((state_r == ST_QNORM || state_r == ST_MNORM) && !norm_r[NORM_W-1]) begin
-      norm_r <= norm_r << 1;
+    end else if (state_r == ST_NORM && !den_norm_r[NORM_W-1]) begin
+      den_norm_r   <= den_norm_r << 1;
       norm_count_r <= norm_count_r + 1'b1;
     end
-    if (state_r == ST_QRECIP && recip_done) begin
-      scale_r <= (42'(recip) << 9) + (42'(recip) << 8);
-      scale_count_r <= norm_count_r;
+    if (recip_done) begin
+      recip_r <= recip;
     end
-    if ((state_r == ST_BETA || state_r == ST_MMUL) && mac_done) begin
+    if (state_r == ST_NUM && mac_done) begin
+      numer_r <= mac_result[OP_W-1:0];
+    end
+    if (state_r == ST_MUL && mac_done) begin
       shift_val_r  <= mac_result;
-      shift_left_r <= NORM_SHIFT_W'(94) - (state_r == ST_BETA ? scale_count_r : norm_count_r);
-    end else if (state_r == ST_BSHIFT || state_r == ST_MSHIFT) begin
+      shift_left_r <= NORM_SHIFT_W'(78) - norm_count_r;
+    end else if (state_r == ST_SHIFT) begin
       if (shift_left_r > NORM_SHIFT_W'(16)) begin
         shift_val_r  <= shift_val_r >>> 16;
         shift_left_r <= shift_left_r - NORM_SHIFT_W'(16);
@@ -429,83 +1084,44 @@ module erd_trk_sco
     end
   end
 
-  assign beta_we = state_r == ST_BWRITE && i_rst_n;
-
+  // e = -b N / (4 (N + Ng)) in Q2.30, over two clocks. Without a usable
+  // denominator the coarse slope stands alone.
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_BSHIFT && shift_left_r == NORM_SHIFT_W'(1)) begin
-      beta_wdata <= rounded_sat;
-    end
-  end
-
-  // Histogram: every beta against every other, members within 2 ppm
-  assign beta_re = (state_r == ST_HOUTER || state_r == ST_HINNER) && i_rst_n;
-  assign beta_raddr = state_r == ST_HOUTER ? outer_r : inner_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      read_valid_r   <= 1'b0;
-      member_valid_r <= 1'b0;
+    if (state_r != ST_EST) begin
+      est_step_r <= 1'b0;
     end else begin
-      read_valid_r   <= state_r == ST_HINNER;
-      member_valid_r <= read_valid_r;
+      est_step_r <= launched_r;
+    end
+    if (state_r == ST_SHIFT || state_r == ST_DEN) begin
+      slope_r <= 33'(b0_r) + ((state_r == ST_SHIFT) ? 33'(fine_sat) : 33'sd0);
+    end
+    if (state_r == ST_EST && !launched_r) begin
+      e_prod_r <= -(50'(slope_r) * $signed({1'b0, guard_scale(guard_r)}));
+    end
+    if (state_r == ST_EST && launched_r) begin
+      e_r <= (RATIO_W + 2)'((e_prod_r + 50'sd524288) >>> 20);
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (take_done) begin
-      outer_r <= '0;
-      best_count_r <= '0;
-      best_sum_r <= '0;
-    end
-    if (state_r == ST_HOUTER) begin
-      inner_r <= '0;
-      count_r <= '0;
-      sum_r   <= '0;
-    end
-    if (state_r == ST_HWAIT) begin
-      centre_r <= beta_rdata;
-    end
-    if (state_r == ST_HINNER) begin
-      inner_r <= inner_r + 1'b1;
-    end
-    if (read_valid_r) begin
-      logic signed [32:0] diff;
-      diff = 33'(signed'(beta_rdata)) - 33'(centre_r);
-      member_r <= diff <= BIN_HALF && diff >= -BIN_HALF;
-      member_value_r <= beta_rdata;
-    end
-    if (member_valid_r && member_r) begin
-      count_r <= count_r + 1'b1;
-      sum_r   <= sum_r + SUM_W'(member_value_r);
-    end
-    if (state_r == ST_HNEXT) begin
-      outer_r <= outer_r + 1'b1;
-      if (count_r > best_count_r) begin
-        best_count_r <= count_r;
-        best_sum_r   <= sum_r;
-      end
-    end
-  end
-
-  // Estimate, saturated at 400 ppm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       o_sco_est <= '0;
-    end else if (state_r == ST_MSHIFT && shift_left_r == NORM_SHIFT_W'(1)) begin
-      if (rounded_sat > EST_LIMIT) begin
-        o_sco_est <= EST_LIMIT;
-      end else if (rounded_sat < -EST_LIMIT) begin
-        o_sco_est <= -EST_LIMIT;
-      end else begin
-        o_sco_est <= rounded_sat;
-      end
+    end else if (finish && accept) begin
+      o_sco_est <= e_sat;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (finish) begin
+      o_sco_index <= end_index_r;
     end
   end
 
   assign o_busy = state_r != ST_IDLE;
 
   logic unused_bits;
-  assign unused_bits = ^{mac_busy, recip_busy, mac_r[RES_W-1:OP_W], i_pair, i_done_job};
+  assign unused_bits = ^{mac_busy, recip_busy, vec_mag, rot_out_valid, phi_prod[X_W+31:32], phi_prod[15:0], i_prod_tag, i_sym_tag,
+      mac_result[RES_W-1:OP_W], count_q_r};
 
 `ifndef SYNTHESIS
   a_est_bound :
@@ -513,20 +1129,25 @@ module erd_trk_sco
       && o_sco_est >= -EST_LIMIT)
   else $error("erd_trk_sco: estimate out of bounds");
 
-  a_members :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_OUT |-> best_count_r >= 7'd1
-      && best_count_r <= f_r)
-  else $error("erd_trk_sco: histogram mode has %0d members", best_count_r);
+  a_no_product_in_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prod_valid && batch_open_r && prod_pos >= SYM_IDX_W'(4)
+      && prod_pos < SYM_IDX_W'(len_r) |-> state_r == ST_IDLE)
+  else $error("erd_trk_sco: product of the batch while the passes run");
 
-  a_ref_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_pair && i_pair.sco |-> 7'(i_pair.ref_index) < f_r
-      && i_pair.lag >= LAG_W'(1) && i_pair.lag <= m_r)
-  else $error("erd_trk_sco: pair (%0d, %0d) outside the batch", i_pair.ref_index, i_pair.lag);
+  a_no_symbol_in_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym_valid && state_r != ST_IDLE && state_r != ST_MEDIAN
+      |-> i_sym_tag.index == end_index_r + 1'b1)
+  else $error("erd_trk_sco: passes still running two symbols after the batch end");
 
-  a_sums_fit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_ACC && mac_done |->
-      mac_result[RES_W-1:SJA_W-1] == '0 || mac_result[RES_W-1:SJA_W-1] == '1)
-  else $error("erd_trk_sco: weighted delay sum overflow");
+  a_read_write_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_re && ram_we |-> ram_raddr != ram_waddr)
+  else $error("erd_trk_sco: sum read and written in one clock");
+
+  a_sums_known_lag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_B0 |-> lag_recip(
+      dx_r
+  ) != '0)
+  else $error("erd_trk_sco: coarse lag spans %0d carriers", dx_r);
 `endif
 
 endmodule

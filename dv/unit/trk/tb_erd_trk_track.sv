@@ -4,7 +4,7 @@
 module tb_erd_trk_track;
   import erd_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned WATCHDOG_CYCLES = 30_000_000;
   localparam real TWO_PI = 6.283185307179586;
   localparam real TWO_16 = 65536.0;
   localparam real TWO_30 = 1073741824.0;
@@ -319,17 +319,19 @@ module tb_erd_trk_track;
   real sco_e_prev = 0.0;
   int  locked = 0;
   int  gear = 0;
-  // Symbols since the last SCO update, held at 5: in gear 0 a fit drives the
-  // SCO loop only when its reference came two or more symbols after the update
-  localparam int SCO_HOLD = 5;
-  int  sco_since = SCO_HOLD;
   int  sco_symbol_updates = 0;
   real worst_ratio = 0.0;
-  // The fit drives the SCO loop up to the end of the first batch that ends in
-  // gear 1, and only batches that started after that are used
-  bit  fit_drive = 1'b1;
-  bit  batch_clean = 1'b0;
-  bit  batch_applied = 1'b0;
+  // SCO batches: 8-symbol pull-in batches, then F + 4 M symbols. After an
+  // update the next batch starts two symbols after the batch end, after a
+  // discarded one at the next symbol.
+  int  sco_gear = 0;
+  int  sco_gear_count = 0;
+  int  sco_start = 0;
+  int  sco_len = 8;
+  bit  sco_fresh = 1'b1;
+  bit  sco_marked = 1'b0;
+  int  sco_last_gear = 0;
+  localparam real PULL_CLAMP = 107374.0;
 
   function automatic real gain(logic [GAIN_W-1:0] value);
     return real'(value) / 65536.0;
@@ -346,10 +348,33 @@ module tb_erd_trk_track;
     end
   endtask
 
-  task automatic model_sco(real e, mode_e mode, int sco_gear);
-    sco_u -= gain(bank[0].kp[mode][LOOP_SCO][sco_gear]) * e + gain(bank[0].ki[mode][LOOP_SCO][sco_gear]) * sco_e_prev;
+  // One batch update of the design's estimate e with the gains of the gear
+  task automatic model_sco(real e, mode_e mode);
+    real kp;
+    real ki;
+    real du;
+    if (sco_gear == 2) begin
+      kp = gain(bank[0].sco_steady_kp[mode]);
+      ki = gain(bank[0].sco_steady_ki[mode]);
+    end else begin
+      kp = gain(bank[0].kp[mode][LOOP_SCO][sco_gear]);
+      ki = gain(bank[0].ki[mode][LOOP_SCO][sco_gear]);
+    end
+    if (sco_fresh || sco_gear != sco_last_gear) sco_e_prev = 0.0;
+    du = kp * e + ki * sco_e_prev;
+    if (sco_gear == 0 && du > PULL_CLAMP) du = PULL_CLAMP;
+    if (sco_gear == 0 && du < -PULL_CLAMP) du = -PULL_CLAMP;
+    sco_u -= du;
+    if (sco_u > 322123.0) sco_u = 322123.0;
+    if (sco_u < -322123.0) sco_u = -322123.0;
     sco_e_prev = e;
-    sco_since  = 0;
+    sco_fresh = 1'b0;
+    sco_last_gear = sco_gear;
+    sco_gear_count++;
+    if (sco_gear == 0 && sco_gear_count == 6 || sco_gear == 1 && sco_gear_count == 2) begin
+      sco_gear++;
+      sco_gear_count = 0;
+    end
   endtask
 
   task automatic cold_start();
@@ -366,10 +391,12 @@ module tb_erd_trk_track;
     sco_e_prev = 0.0;
     locked = 0;
     gear = 0;
-    sco_since = SCO_HOLD;
-    fit_drive = 1'b1;
-    batch_clean = 1'b0;
-    batch_applied = 1'b0;
+    sco_gear = 0;
+    sco_gear_count = 0;
+    sco_start = 0;
+    sco_len = 8;
+    sco_fresh = 1'b1;
+    sco_marked = 1'b0;
     store_re.delete();
     store_im.delete();
     store_shift.delete();
@@ -418,12 +445,19 @@ module tb_erd_trk_track;
       fits_before = fit_count;
       send_symbol(l, mode, guard, shift, alpha - real'(window), theta * real'(l) + 0.1, theta);
       repeat (settle) @(posedge clk);
+      while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
+      repeat (16) @(posedge clk);
 
-      // Fit of the D = 4 pair, made whenever s - 4 is in the store: with
-      // M > 2 the F references are pinned and the rest is a ring
-      fit_made = l >= 4 && (m_of_run == 2 || f_of_run <= 4 || l - 4 < f_of_run);
-      batch_end = l % (f_of_run + 4 * m_of_run) == f_of_run + 4 * m_of_run - 1;
-      if (l % (f_of_run + 4 * m_of_run) == 0) batch_clean = !fit_drive;
+      // Fit of the D = 4 pair, made whenever s - 4 is in the store, which is
+      // a ring of the last eight symbols
+      fit_made = l >= 4;
+      if (l == sco_start) begin
+        sco_len = sco_gear == 0 ? 8 : f_of_run + 4 * m_of_run;
+        sco_marked = 1'b0;
+      end
+      batch_end = l == sco_start + sco_len - 1;
+      // A pair of the batch that reads the extra delay, or one across it
+      if (l >= sco_start + 4 && l < sco_start + sco_len && (l == outlier || l - 4 == outlier)) sco_marked = 1'b1;
       if (fit_made) begin
         real da;
         real db;
@@ -445,22 +479,6 @@ module tb_erd_trk_track;
         check(fit_count == fits_before, $sformatf("%s symbol %0d: fit without a stored s - 4", name, l));
       end
 
-      // SCO loop from the fit: e = alpha / (4 (N + Ng)) of the design's D = 4
-      // fit. The design shortens the delay to 2**-(12 - mode) samples first,
-      // which costs up to scale / 2**11 (33) LSB of e per update.
-      if (fit_drive && !(gear == 1 && batch_end) && fit_made && sco_since >= SCO_HOLD) begin
-        real alpha_fit;
-        alpha_fit = -real'(fit_last_b) / TWO_32 * real'(n);
-        model_sco(alpha_fit / (4.0 * real'(period)) * TWO_30, mode, 0);
-        batch_clean = 1'b0;
-        sco_symbol_updates++;
-        sco_tol += 33.0 * (gain(bank[0].kp[mode][LOOP_SCO][0]) + gain(bank[0].ki[mode][LOOP_SCO][0]));
-      end else if (sco_since < SCO_HOLD) begin
-        sco_since++;
-      end
-
-      if (gear == 1 && batch_end) fit_drive = 1'b0;
-
       // CFO loop: gear 1 takes a quarter of the design's intercept
       if (gear == 1 && l >= 4) begin
         design_err_angle = real'(fit_last_a) / TWO_16 / 4.0;
@@ -473,19 +491,28 @@ module tb_erd_trk_track;
             "%s symbol %0d: freq_trk %0d, model %0.1f", name, l, freq_trk, cfo_u));
       check(int'(status.gear) == gear, $sformatf("%s symbol %0d: gear %0d, model %0d", name, l, status.gear, gear));
 
-      // SCO estimate and loop
-      if (sco_count != sco_before) begin
+      // SCO estimate of each batch and the loop update. Without noise every
+      // batch reads beta, except one that holds a single pair with the extra
+      // delay, whose two pairs cancel only when both are in it.
+      if (batch_end) begin
         real est_ppm;
+        check(sco_count == sco_before + 1, $sformatf("%s symbol %0d: %0d SCO estimates at the batch end", name, l,
+                                                     sco_count - sco_before));
         est_ppm = real'(sco_last) / TWO_30 * 1.0e6;
-        if (abs_real(est_ppm - beta_ppm) > worst_sco_ppm) worst_sco_ppm = abs_real(est_ppm - beta_ppm);
-        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf(
-              "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
-        // Only a batch that no fit update touched, the first with e(n-1) = 0
-        if (gear == 1 && !fit_drive && batch_clean) begin
-          if (!batch_applied) sco_e_prev = 0.0;
-          model_sco(real'(sco_last), mode, 1);
-          batch_applied = 1'b1;
+        if (!sco_marked) begin
+          if (abs_real(est_ppm - beta_ppm) > worst_sco_ppm) worst_sco_ppm = abs_real(est_ppm - beta_ppm);
+          check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf(
+                "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
         end
+        if (sco_count != sco_before) begin
+          model_sco(real'(sco_last), mode);
+          sco_symbol_updates++;
+          sco_tol += 1.0;
+        end
+        sco_start = l + 2;
+        sco_before = sco_count;
+      end else begin
+        check(sco_count == sco_before, $sformatf("%s symbol %0d: SCO estimate outside a batch end", name, l));
         sco_before = sco_count;
       end
       if (abs_real(real'(ratio_adj) - sco_u) > worst_ratio) worst_ratio = abs_real(real'(ratio_adj) - sco_u);
@@ -599,44 +626,82 @@ module tb_erd_trk_track;
           "smoothed delay %0d after the long drift, model %0.1f", status.delay, smooth * 256.0));
   endtask
 
-  // Batch-driven SCO word: e(n-1) after a change of source and after a
-  // discarded batch, the word across a loss of lock and a cold start, a new
-  // M mid-batch, a retune and a restored context. The pilots do not follow
-  // the loop, so every batch reads the same beta and e(n-1) is never small.
+  // SCO gears and the batch-driven word: the batch schedule and every update
+  // against the model, a discarded batch after a 10-sample delay step, the
+  // word across a loss of lock and a cold start, a new M, a retune and a
+  // restored context. The pilots do not follow the loop, so every batch reads
+  // the same beta and e(n-1) is never small.
   int sco_updates_seen = 0;
   int sco_rejects_seen = 0;
+  int release_seen = 0;
+  int release_at = -1;
 
   always @(posedge clk) begin
     if (status.sco_update) sco_updates_seen++;
     if (status.sco_reject) sco_rejects_seen++;
+    if (u_dut.o_release) begin
+      release_seen++;
+      release_at = int'(u_dut.o_release_index);
+    end
   end
 
-  // Per symbol: ratio change and estimate of each batch update
-  real word_du[$];
-  real word_e[$];
-  int word_at[$];
-  int word_estimates_at[$];
+  int word_updates;
+  int word_discards;
+  int word_first_steady;
+  int word_first_batch;
 
   task automatic word_symbols(int first, int last, real beta_ppm, int outlier);
     int period;
     period = int'(fft_n(MODE_2K) + guard_len(MODE_2K, GUARD_1_32));
     for (int l = first; l <= last; l++) begin
-      int  updates_before;
       int  sco_before;
+      int  rejects_before;
       real ratio_before;
       real alpha;
-      updates_before = sco_updates_seen;
+      bit  batch_end;
       sco_before = sco_count;
+      rejects_before = sco_rejects_seen;
       ratio_before = real'(ratio_adj);
       alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l) + (l == outlier ? 10.0 : 0.0);
       send_symbol(l, MODE_2K, GUARD_1_32, 0, alpha, 0.01 * real'(l) + 0.1, 0.01);
       repeat (3000) @(posedge clk);
-      if (sco_count != sco_before) word_estimates_at.push_back(l);
-      if (sco_updates_seen != updates_before) begin
-        word_du.push_back(real'(ratio_adj) - ratio_before);
-        word_e.push_back(real'(sco_last));
-        word_at.push_back(l);
+      while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
+      repeat (16) @(posedge clk);
+
+      // The step marks its symbol, the three held after it and the four
+      // whose pairs reach back across it
+      if (l == sco_start) begin
+        sco_len = sco_gear == 0 ? 8 : f_of_run + 4 * m_of_run;
+        sco_marked = 1'b0;
       end
+      if (outlier >= 0 && l >= outlier && l <= outlier + 7 && l >= sco_start) sco_marked = 1'b1;
+      batch_end = l == sco_start + sco_len - 1;
+      if (batch_end && !sco_marked) begin
+        real est_ppm;
+        check(sco_count == sco_before + 1, $sformatf("word symbol %0d: %0d estimates at the batch end", l,
+                                                     sco_count - sco_before));
+        est_ppm = real'(sco_last) / TWO_30 * 1.0e6;
+        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf("word symbol %0d: estimate %0.4f ppm, truth %0.4f", l,
+                                                              est_ppm, beta_ppm));
+        if (sco_gear == 1 && sco_gear_count == 0) word_first_batch = l;
+        model_sco(real'(sco_last), MODE_2K);
+        if (sco_gear == 2 && sco_gear_count == 0 && word_first_steady < 0) word_first_steady = l;
+        word_updates++;
+        sco_start = l + 2;
+      end else if (batch_end) begin
+        check(sco_count == sco_before, $sformatf("word symbol %0d: estimate of a batch with a marked symbol", l));
+        check(sco_rejects_seen == rejects_before + 1, $sformatf(
+              "word symbol %0d: discarded batch counted %0d times", l, sco_rejects_seen - rejects_before));
+        sco_fresh = 1'b1;
+        word_discards++;
+        sco_start = l + 1;
+      end else begin
+        check(sco_count == sco_before, $sformatf("word symbol %0d: estimate outside a batch end", l));
+      end
+      check(abs_real(real'(ratio_adj) - sco_u) <= 3.0 + real'(word_updates), $sformatf(
+            "word symbol %0d: ratio_adj %0d, model %0.1f", l, ratio_adj, sco_u));
+      check(int'(status.sco_steady) == int'(sco_gear == 2), $sformatf("word symbol %0d: SCO_STEADY %0d, gear %0d", l,
+                                                                        status.sco_steady, sco_gear));
     end
   endtask
 
@@ -656,44 +721,36 @@ module tb_erd_trk_track;
   endtask
 
   task automatic sco_word_test();
-    real kp;
-    real ki;
     real kept;
-    int rejects_before;
-    kp = gain(bank[0].kp[MODE_2K][LOOP_SCO][1]);
-    ki = gain(bank[0].ki[MODE_2K][LOOP_SCO][1]);
+    int  updates_before;
     cold_start();
     set_bank(1, 2, 1);
-    word_du.delete();
-    word_e.delete();
-    word_at.delete();
-    word_estimates_at.delete();
-    rejects_before = sco_rejects_seen;
+    word_updates = 0;
+    word_discards = 0;
+    word_first_steady = -1;
+    word_first_batch = -1;
+    release_seen = 0;
+    updates_before = sco_updates_seen;
 
-    // Batches end at 8 (dropped), 17, 26, 35 (symbol 30 steps by 10
-    // samples, so the batch is discarded) and 44
-    word_symbols(0, 16, 60.0, -1);
-    check(!status.sco_batch, "SCO_BATCH set before the first batch update");
-    word_symbols(17, 44, 60.0, 30);
-    check(word_at.size() == 3, $sformatf("%0d batch updates up to symbol 44, 3 expected", word_at.size()));
-    check(sco_rejects_seen - rejects_before == 1, $sformatf("%0d rejected batches, 1 expected",
-                                                            sco_rejects_seen - rejects_before));
-    if (word_at.size() == 3) begin
-      $display("erd_trk: batch updates at %0d, %0d, %0d, du %0.0f, %0.0f, %0.0f", word_at[0], word_at[1], word_at[2],
-               word_du[0], word_du[1], word_du[2]);
-      check(word_at[0] == 17 && word_at[1] == 26 && word_at[2] == 44, "batch updates not at 17, 26 and 44");
-      check(abs_real(word_du[0] + kp * word_e[0]) <= 3.0, $sformatf(
-            "first batch update %0.0f, model %0.0f with e(n-1) = 0", word_du[0], -kp * word_e[0]));
-      check(abs_real(word_du[1] + kp * word_e[1] + ki * word_e[0]) <= 3.0, $sformatf(
-            "second batch update %0.0f, model %0.0f", word_du[1], -kp * word_e[1] - ki * word_e[0]));
-      check(ki * abs_real(word_e[1]) > 100.0, "e(n-1) term too small to tell a cleared one");
-      check(abs_real(word_du[2] + kp * word_e[2]) <= 3.0, $sformatf(
-            "update after the discarded batch %0.0f, model %0.0f with e(n-1) = 0", word_du[2], -kp * word_e[2]));
-    end
-    check(status.sco_batch, "SCO_BATCH clear after batch updates");
+    // Pull-in batches end at 7, 16, 25, 34, 43 and 52, gear 1 at 62 and 72,
+    // the steady gear from 82. The extra delay of symbol 86 marks 86 to 93,
+    // which spoils the batches 84 to 92 and 93 to 101, and the next one
+    // runs from 102 to 110.
+    word_symbols(0, 60, 60.0, -1);
+    check(!status.sco_batch, "SCO_BATCH set by pull-in updates");
+    check(release_seen == 1 && release_at == 36, $sformatf("%0d releases, the last from symbol %0d, expected one from 36",
+                                                         release_seen, release_at));
+    word_symbols(61, 111, 60.0, 86);
+    $display("erd_trk: %0d SCO updates, %0d discarded, gear 1 from %0d, steady from %0d", word_updates, word_discards,
+             word_first_batch, word_first_steady);
+    check(word_updates == 10 && word_discards == 2, $sformatf("%0d updates and %0d discards, 10 and 2 expected",
+                                                              word_updates, word_discards));
+    check(sco_updates_seen - updates_before == 4, $sformatf("%0d counted batch updates, 4 expected",
+                                                            sco_updates_seen - updates_before));
+    check(status.sco_batch, "SCO_BATCH clear after gear-1 updates");
 
     // Loss of lock and a cold start: the word and its status stay, the seed
-    // is ignored and the next batch drives the loop with e(n-1) = 0
+    // is ignored and the loop resumes in the steady gear
     kept = real'(ratio_adj);
     lock <= 1'b0;
     repeat (20) @(posedge clk);
@@ -707,48 +764,26 @@ module tb_erd_trk_track;
     pulse(0);
     lock <= 1'b1;
     check(real'(ratio_adj) == kept, $sformatf("kept word %0.0f moved to %0d by a cold start", kept, ratio_adj));
-    check(status.sco_batch, "SCO_BATCH lost in a cold start");
-    word_du.delete();
-    word_e.delete();
-    word_at.delete();
-    word_symbols(100, 117, 60.0, -1);
-    check(word_at.size() == 2 && word_at[0] == 108, $sformatf("%0d batch updates after the cold start, 2 expected from 108",
-                                                            word_at.size()));
-    check(real'(ratio_adj) - kept == (word_du.size() > 0 ? word_du[0] : 0.0) + (word_du.size() > 1 ? word_du[1] : 0.0),
-          "the word moved outside batch updates after the cold start");
-    if (word_at.size() > 0) begin
-      check(abs_real(word_du[0] + kp * word_e[0]) <= 3.0, $sformatf(
-            "first update after the cold start %0.0f, model %0.0f with e(n-1) = 0", word_du[0], -kp * word_e[0]));
-    end
+    check(status.sco_batch && status.sco_steady, "SCO_BATCH or SCO_STEADY lost in a cold start");
+    sco_start = 200;
+    sco_fresh = 1'b1;
+    release_seen = 0;
+    word_symbols(200, 219, 60.0, -1);
+    check(release_seen == 0, "output release after a cold start with a kept word");
 
-    // M from 2 to 3 at symbol 120, mid-batch: the batch restarts there with
-    // the store cleared, so the next estimate comes at 120 + 1 + 12
-    word_du.delete();
-    word_e.delete();
-    word_at.delete();
-    word_estimates_at.delete();
-    rejects_before = sco_rejects_seen;
-    word_symbols(118, 119, 60.0, -1);
+    // M from 2 to 3 mid-batch: the batch finishes with M = 2, the next one
+    // has 13 symbols
     bank[0].trk_m = 6'd3;
     bank[1].trk_m = 6'd3;
-    word_symbols(120, 133, 60.0, -1);
-    check(sco_rejects_seen - rejects_before == 1, $sformatf("%0d batches cut by the new M, 1 expected",
-                                                            sco_rejects_seen - rejects_before));
-    check(word_estimates_at.size() == 1 && word_estimates_at[0] == 132, $sformatf(
-          "%0d estimates after the new M, one at 132 expected", word_estimates_at.size()));
-    if (word_at.size() == 1) begin
-      check(abs_real(word_du[0] + kp * word_e[0]) <= 3.0, $sformatf(
-            "update after the new M %0.0f, model %0.0f with e(n-1) = 0", word_du[0], -kp * word_e[0]));
-      check(abs_real(word_e[0] / TWO_30 * 1.0e6 - 60.0) <= 0.05, $sformatf("estimate after the new M %0.3f ppm",
-                                                                             word_e[0] / TWO_30 * 1.0e6));
-    end else begin
-      check(1'b0, $sformatf("%0d updates after the new M, 1 expected", word_at.size()));
-    end
+    m_of_run = 3;
+    word_symbols(220, 240, 60.0, -1);
+    bank[0].trk_m = 6'd2;
     bank[1].trk_m = 6'd2;
+    m_of_run = 2;
 
     // Retune: the word goes at the cold start and the seed is taken
     pulse(1);
-    check(!status.sco_batch, "SCO_BATCH kept after a retune");
+    check(!status.sco_batch && !status.sco_steady, "SCO_BATCH or SCO_STEADY kept after a retune");
     cold_start();
     check(ratio_adj == '0, $sformatf("word %0d after a retune and a cold start", ratio_adj));
     seed <= 32'sd12345;
@@ -759,13 +794,13 @@ module tb_erd_trk_track;
     ctx_ratio <= 32'sd777;
     ctx_sco_batch <= 1'b1;
     pulse(2);
-    check(ratio_adj == 32'sd777 && status.sco_batch, "restored batch-driven context");
+    check(ratio_adj == 32'sd777 && status.sco_batch && status.sco_steady, "restored batch-driven context");
     seed <= 32'sd4444;
     pulse(0);
     check(ratio_adj == 32'sd777, "seed taken over a restored batch-driven word");
     ctx_sco_batch <= 1'b0;
     pulse(2);
-    check(!status.sco_batch, "SCO_BATCH after restoring a context without one");
+    check(!status.sco_batch && !status.sco_steady, "SCO_BATCH or SCO_STEADY after restoring a context without one");
     set_bank(1, 2, 0);
   endtask
 
@@ -782,6 +817,8 @@ module tb_erd_trk_track;
           bank[b].kp[m][LOOP_SCO][g] = g == 0 ? 16'd16384 : 16'd8192;
           bank[b].ki[m][LOOP_SCO][g] = g == 0 ? 16'd8192 : 16'd4096;
         end
+        bank[b].sco_steady_kp[m] = 16'd4096;
+        bank[b].sco_steady_ki[m] = 16'd2048;
       end
     end
     for (int k = 0; k < 8192; k++) begin
@@ -832,6 +869,22 @@ module tb_erd_trk_track;
     set_bank(1, 2, 3);
     run("8K slip", MODE_8K, GUARD_1_4, 14, 20.0, 0.002, -1, 0.0, 9, 2, 3, 1, 5000);
 
+    // 2K at 250 ppm with the reset pull-in gain 0.75: every pull-in update
+    // is held at the 100 ppm clamp
+    for (int b = 0; b < 2; b++) begin
+      for (int m = 0; m < 3; m++) begin
+        bank[b].kp[m][LOOP_SCO][0] = 16'hC000;
+      end
+    end
+    cold_start();
+    set_bank(1, 2, 0);
+    run("2K clamp", MODE_2K, GUARD_1_32, 24, 250.0, 0.01, -1, 0.0, -1, 0, 0, 3, 3000);
+    for (int b = 0; b < 2; b++) begin
+      for (int m = 0; m < 3; m++) begin
+        bank[b].kp[m][LOOP_SCO][0] = 16'd16384;
+      end
+    end
+
     // Clear during a symbol
     clear_test();
 
@@ -842,7 +895,7 @@ module tb_erd_trk_track;
     sco_word_test();
 
     summary = $sformatf(
-        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d gear-0 SCO updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks",
+        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d SCO batch updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks",
         worst_a,
         worst_b,
         worst_sco_ppm,

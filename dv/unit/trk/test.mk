@@ -3,7 +3,7 @@
 TRK_DIR := dv/unit/trk
 TRK_OUT := $(BUILD)/trk
 TRK_BIN := $(TRK_OUT)/obj/Vtb_erd_trk
-TRK_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv $(shell cat rtl/trk/files.f) \
+TRK_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_conj_mult.sv $(shell cat rtl/trk/files.f) \
 	$(TRK_DIR)/tb_erd_trk.sv
 TESTS += trk_cfo_loop
 
@@ -27,7 +27,7 @@ $(BUILD)/results/trk_cfo_loop.result: $(TRK_OUT)/build.stamp
 
 # erd_trk pilot fit, SCO estimate, gears and window drift against a real-valued model
 TRK_TRACK_BIN := $(TRK_OUT)/obj_track/Vtb_erd_trk_track
-TRK_TRACK_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv \
+TRK_TRACK_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_1r1w.sv rtl/common/erd_cordic_vec.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_conj_mult.sv \
 	$(shell cat rtl/trk/files.f) $(TRK_DIR)/tb_erd_trk_track.sv
 TESTS += trk_track
 
