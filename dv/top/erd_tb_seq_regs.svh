@@ -40,7 +40,9 @@
       for (int i = 0; i < 4; i++)
         table_values.push_back(
             '{REG_GAIN + 12'(4 * (4 * mode + i)),
-            i == 2 ? 32'h1000_C000 : i == 3 ? 32'h1000_8000 : 32'h0800_1000 << mode});
+            i == 2 ? 32'h0000_C000 : i == 3 ? 32'h0000_8000 : 32'h0800_1000 << mode});
+    for (int mode = 0; mode < 3; mode++)
+      table_values.push_back('{REG_SCO_GAIN_STEADY + 12'(4 * mode), 32'h0000_4000});
     for (int i = 0; i < EVENTS; i++) table_values.push_back('{REG_COUNT + 12'(4 * i), 32'h0});
     if (full) begin
       for (int set = 0; set < FIR_SETS; set++)
@@ -105,7 +107,6 @@
         12'h06C,
         12'h070,
         12'h07C,
-        12'h0B0,
         12'h0BC,
         12'h0FC,
         12'h180,

@@ -170,6 +170,7 @@ module tb_erd_cfg;
   function automatic bit [31:0] field_mask(int addr);
     if (addr >= 'h50 && addr <= 'h68) return 32'hFFFF_FFFF;
     if (addr >= 'h80 && addr <= 'hAC) return 32'hFFFF_FFFF;
+    if (addr >= 'hB0 && addr <= 'hB8) return 32'hFFFF_FFFF;
     case (addr)
       'h18: return 32'h0000_007F;
       'h1C: return 32'h0000_1F1F;
@@ -188,9 +189,10 @@ module tb_erd_cfg;
 
   function automatic bit [31:0] shadow_reset(int addr);
     if (addr >= 'h50 && addr <= 'h68) return 32'h4000_0000;
+    if (addr >= 'hB0 && addr <= 'hB8) return 32'h0000_4000;
     if (addr >= 'h80 && addr <= 'hAC) begin
-      if ((addr & 'hC) == 'h8) return 32'h1000_C000;
-      if ((addr & 'hC) == 'hC) return 32'h1000_8000;
+      if ((addr & 'hC) == 'h8) return 32'h0000_C000;
+      if ((addr & 'hC) == 'hC) return 32'h0000_8000;
       case ((addr - 'h80) / 16)
         0: return 32'h0800_1000;
         1: return 32'h1000_2000;
@@ -219,6 +221,7 @@ module tb_erd_cfg;
     if (addr >= 'h18 && addr <= 'h40) return K_SHADOW;
     if (addr inside {'h50, 'h54, 'h58, 'h60, 'h64, 'h68}) return K_SHADOW;
     if (addr >= 'h80 && addr <= 'hAC) return K_SHADOW;
+    if (addr >= 'hB0 && addr <= 'hB8) return K_SHADOW;
     case (addr)
       'h00: return K_ID;
       'h04: return K_CTRL;
@@ -351,6 +354,10 @@ module tb_erd_cfg;
       if (o.kp[m][l][g] != w['h80+4*(4*m+2*l+g)][15:0] ||
           o.ki[m][l][g] != w['h80+4*(4*m+2*l+g)][31:16])
         fail($sformatf("bank %0d GAIN %0d %0d %0d", b, m, l, g));
+    end
+    for (int m = 0; m < 3; m++) begin
+      if (o.sco_steady_kp[m] != w['hB0+4*m][15:0] || o.sco_steady_ki[m] != w['hB0+4*m][31:16])
+        fail($sformatf("bank %0d SCO_GAIN_STEADY %0d", b, m));
     end
   endfunction
 
@@ -686,8 +693,10 @@ module tb_erd_cfg;
     expect_rd('h030, 32'h0000_4804);
     expect_rd('h040, 32'h0110_1E01);
     expect_rd('h0A4, 32'h2000_4000);
-    expect_rd('h0A8, 32'h1000_C000);
-    expect_rd('h0AC, 32'h1000_8000);
+    expect_rd('h0A8, 32'h0000_C000);
+    expect_rd('h0AC, 32'h0000_8000);
+    expect_rd('h0B0, 32'h0000_4000);
+    expect_rd('h0B8, 32'h0000_4000);
     expect_rd('h0EC, 32'h0000_0000);
     expect_rd('h100, 32'h0000_0000);
     expect_rd('h104, 32'h0000_0000);
@@ -1285,6 +1294,7 @@ module tb_erd_cfg;
     for (int a = 'h50; a <= 'h58; a += 4) shadow_addrs.push_back(a);
     for (int a = 'h60; a <= 'h68; a += 4) shadow_addrs.push_back(a);
     for (int a = 'h80; a <= 'hAC; a += 4) shadow_addrs.push_back(a);
+    for (int a = 'hB0; a <= 'hB8; a += 4) shadow_addrs.push_back(a);
     model_reset();
     @(negedge clk);
 
