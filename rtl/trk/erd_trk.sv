@@ -94,6 +94,7 @@ module erd_trk
   logic signed [X_W-1:0] prod_x;
   logic [COUNT_PILOT_W-1:0] prod_ord;
   logic signed [CUM_W-1:0] prod_shift;
+  logic signed [EXP_W-1:0] prod_exp;
   sym_tag_t prod_tag;
 
   erd_trk_pilot #(
@@ -117,6 +118,7 @@ module erd_trk
       .o_prod_x    (prod_x),
       .o_prod_ord  (prod_ord),
       .o_prod_shift(prod_shift),
+      .o_prod_exp  (prod_exp),
       .o_prod_tag  (prod_tag)
   );
 
@@ -484,6 +486,7 @@ module erd_trk
       .i_prod_x    (prod_x),
       .i_prod_ord  (prod_ord),
       .i_prod_shift(prod_shift),
+      .i_prod_exp  (prod_exp),
       .i_prod_tag  (prod_tag),
       .i_sym_valid (done_valid && i_track_en),
       .i_sym_tag   (done_job.tag),

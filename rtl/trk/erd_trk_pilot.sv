@@ -28,6 +28,7 @@ module erd_trk_pilot
     output logic signed [          X_W-1:0] o_prod_x,
     output logic        [COUNT_PILOT_W-1:0] o_prod_ord,
     output logic signed [        CUM_W-1:0] o_prod_shift,
+    output logic signed [        EXP_W-1:0] o_prod_exp,
     output sym_tag_t                        o_prod_tag
 );
 
@@ -303,6 +304,7 @@ module erd_trk_pilot
   logic [SLOTS-1:0][CUM_W-1:0] slot_cum_r;
   logic [SLOTS-1:0][1:0] slot_mode_r;
   logic [SLOTS-1:0][COUNT_PILOT_W-1:0] slot_count_r;
+  logic [SLOTS-1:0][EXP_W-1:0] slot_exp_r;
 
   logic [LANES-1:0][SYM_IDX_W-1:0] target;
   logic [LANES-1:0] target_found;
@@ -374,6 +376,7 @@ module erd_trk_pilot
   logic [LANES-1:0][SLOT_W-1:0] lane_slot_r;
   logic [LANES-1:0][COUNT_PILOT_W-1:0] lane_ref_count_r;
   logic [LANES-1:0][CUM_W-1:0] lane_ref_cum_r;
+  logic [LANES-1:0][EXP_W-1:0] lane_ref_exp_r;
   logic signed [CUM_W-1:0] lane_shift_r[LANES];
 
   always_ff @(posedge i_clk) begin
@@ -385,6 +388,7 @@ module erd_trk_pilot
       for (int l = 0; l < LANES; l++) begin
         lane_ref_count_r[l] <= slot_count_r[lane_slot[l]];
         lane_ref_cum_r[l]   <= slot_cum_r[lane_slot[l]];
+        lane_ref_exp_r[l]   <= slot_exp_r[lane_slot[l]];
       end
     end
   end
@@ -420,6 +424,7 @@ module erd_trk_pilot
       slot_index_r[sym_wslot_r] <= sym_tag_r.index;
       slot_cum_r[sym_wslot_r]   <= sym_cum_r;
       slot_mode_r[sym_wslot_r]  <= sym_tag_r.mode;
+      slot_exp_r[sym_wslot_r]   <= sym_tag_r.exponent;
     end
     if (s4_write && s4_sp_r.last) begin
       slot_count_r[sym_wslot_r] <= s4_ord_r + 1'b1;
@@ -550,6 +555,7 @@ module erd_trk_pilot
   assign o_prod_x = prod_x[prod_lane];
   assign o_prod_ord = prod_ord[prod_lane];
   assign o_prod_shift = lane_shift_r[prod_lane];
+  assign o_prod_exp = EXP_W'(sym_tag_r.exponent) + EXP_W'(lane_ref_exp_r[prod_lane]);
   assign o_prod_tag = sym_tag_r;
 
   // Sums over the pilots of the symbol

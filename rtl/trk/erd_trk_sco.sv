@@ -21,6 +21,7 @@ module erd_trk_sco
     input  logic signed [          X_W-1:0] i_prod_x,
     input  logic        [COUNT_PILOT_W-1:0] i_prod_ord,
     input  logic signed [        CUM_W-1:0] i_prod_shift,
+    input  logic signed [        EXP_W-1:0] i_prod_exp,
     input  sym_tag_t                        i_prod_tag,
     // Every data symbol, once its fit is done
     input  logic                            i_sym_valid,
@@ -241,6 +242,41 @@ module erd_trk_sco
   assign prod_take = i_prod_valid && batch_open_r && state_r == ST_IDLE && prod_pos >= SYM_IDX_W'(4)
       && prod_pos < SYM_IDX_W'(len_r);
 
+  // Products are aligned to the exponent of the first one of the batch
+  logic exp_have_r;
+  logic signed [EXP_W-1:0] batch_exp_r;
+  logic signed [EXP_W-1:0] rel_exp;
+  logic signed [PN_W-1:0] prod_re_aligned;
+  logic signed [PN_W-1:0] prod_im_aligned;
+
+  function automatic logic signed [PN_W-1:0] align(logic signed [PN_W-1:0] value,
+                                                   logic signed [EXP_W-1:0] rel);
+    logic signed [PN_W+3:0] wide;
+    if (rel < 0) begin
+      return value >>> (rel < -EXP_W'(8) ? 8 : -rel);
+    end
+    wide = (PN_W + 4)'(value) <<< (rel > EXP_W'(3) ? 3 : rel);
+    if (wide > (PN_W + 4)'(2 ** (PN_W - 1) - 1)) begin
+      return PN_W'(2 ** (PN_W - 1) - 1);
+    end else if (wide < -(PN_W + 4)'(2 ** (PN_W - 1) - 1)) begin
+      return -PN_W'(2 ** (PN_W - 1) - 1);
+    end
+    return wide[PN_W-1:0];
+  endfunction
+
+  assign rel_exp = exp_have_r ? i_prod_exp - batch_exp_r : '0;
+  assign prod_re_aligned = align(i_prod_re, rel_exp);
+  assign prod_im_aligned = align(i_prod_im, rel_exp);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || (i_sym_valid && sym_open)) begin
+      exp_have_r <= 1'b0;
+    end else if (prod_take && !exp_have_r) begin
+      exp_have_r  <= 1'b1;
+      batch_exp_r <= i_prod_exp;
+    end
+  end
+
   logic a1_valid_r;
   logic a1_fw_r;
   logic a1_last_r;
@@ -266,8 +302,8 @@ module erd_trk_sco
     if (prod_take) begin
       a1_fw_r <= prod_pos < SYM_IDX_W'(8);
       a1_last_r <= i_prod_last;
-      a1_re_r <= i_prod_re;
-      a1_im_r <= i_prod_im;
+      a1_re_r <= prod_re_aligned;
+      a1_im_r <= prod_im_aligned;
       a1_x_r <= i_prod_x;
       a1_addr_r <= PAW'({i_prod_ord, i_prod_tag.index[1:0]});
       a1_angle_r <= -16'(ramp <<< (5 - int'(i_prod_tag.mode)));
