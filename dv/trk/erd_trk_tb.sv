@@ -123,8 +123,10 @@ module erd_trk_tb;
           b.ki[mode][loop][g] = GAIN_W'(16'h0800 << mode);
         end
       end
-      set_gain(b, mode, LOOP_SCO, 0, 16'hC000, 16'h1000);
-      set_gain(b, mode, LOOP_SCO, 1, 16'h8000, 16'h1000);
+      set_gain(b, mode, LOOP_SCO, 0, 16'hC000, 0);
+      set_gain(b, mode, LOOP_SCO, 1, 16'h8000, 0);
+      b.sco_steady_kp[mode] = GAIN_W'(16'h4000);
+      b.sco_steady_ki[mode] = '0;
     end
     return b;
   endfunction
@@ -267,7 +269,7 @@ module erd_trk_tb;
       end
     end
     env.gen.closed_sco = 1'b1;
-    notes = $sformatf("; %0d references rejected by the histogram", env.model.hist_excluded);
+    notes = $sformatf("; %0d SCO batches discarded", env.model.sco_batches_dropped);
   endtask
 
   // -------------------------------------------------------- trk_sco_switch
@@ -574,7 +576,7 @@ module erd_trk_tb;
     notes = {
       notes,
       $sformatf(
-          "; SCO loop: %0d per-symbol updates, %0d batch updates, %0d batches dropped; %0d gear-1 CFO updates on the CPE; %0d delay steps, %0d symbols held",
+          "; SCO loop: %0d pull-in updates, %0d gear-1 and steady updates, %0d batches discarded; %0d gear-1 CFO updates on the CPE; %0d delay steps, %0d symbols held",
           env.model.sco_symbol_updates,
           env.model.sco_batch_updates,
           env.model.sco_batches_dropped,

@@ -188,9 +188,23 @@ package erd_trk_tb_pkg;
     real s_tol_prev;
     bit sco_taken;
     int sco_taken_at;
-    bit fit_drive;
-    bit batch_clean;
-    bit batch_applied;
+
+    // SCO batches and gears
+    localparam real PULL_CLAMP = 107374.0;
+    int sco_gear;
+    int sco_gear_count;
+    int sco_last_gear;
+    bit sco_fresh;
+    bit sco_have_last;
+    int sco_last;
+    bit sco_open;
+    int sco_start;
+    int sco_len;
+    bit sco_pull;
+    bit sco_bad;
+    real sco_sre[int];
+    real sco_sim[int];
+    real sco_fits[$];
     real tol_cfo;
     real tol_sco;
     bit gear;
@@ -236,6 +250,9 @@ package erd_trk_tb_pkg;
       u_sco   = 0.0;
       tol_cfo = 0.0;
       tol_sco = 0.0;
+      sco_gear = 0;
+      sco_gear_count = 0;
+      sco_last_gear = 0;
     endfunction
 
     function void clear_histories();
@@ -262,11 +279,81 @@ package erd_trk_tb_pkg;
       source_reset();
     endfunction
 
-    // The fit drives the SCO loop again after every start and lock fall
+    // A clear or a start restarts the SCO batches and clears e(n-1)
     function void source_reset();
-      fit_drive = 1'b1;
-      batch_clean = 1'b0;
-      batch_applied = 1'b0;
+      sco_fresh = 1'b1;
+      sco_have_last = 1'b0;
+      sco_open = 1'b0;
+      sco_sre.delete();
+      sco_sim.delete();
+      sco_fits.delete();
+    endfunction
+
+    // Slope of the batch sums in three passes, as the batch error in ppm
+    function real batch_slope(mode_e mode, int nfft, int period);
+      int  keys[$];
+      int  lag = 16 << int'(mode);
+      real cr = 0.0;
+      real ci = 0.0;
+      real dx = 0.0;
+      real b0;
+      real xbar = 0.0;
+      real ar = 0.0;
+      real ai = 0.0;
+      real a0;
+      real num = 0.0;
+      real den = 0.0;
+      real b;
+      int  kc = centre_carrier(mode);
+      foreach (sco_sre[k]) keys.push_back(k);
+      if (keys.size() <= lag) begin
+        flag("SCO batch with too few positions");
+        return 0.0;
+      end
+      for (int i = lag; i < keys.size(); i++) begin
+        cr += sco_sre[keys[i]] * sco_sre[keys[i-lag]] + sco_sim[keys[i]] * sco_sim[keys[i-lag]];
+        ci += sco_sim[keys[i]] * sco_sre[keys[i-lag]] - sco_sre[keys[i]] * sco_sim[keys[i-lag]];
+      end
+      dx = real'(keys[lag] - keys[0]);
+      b0 = $atan2(ci, cr) / dx;
+      foreach (keys[i]) xbar += real'(keys[i] - kc);
+      xbar /= real'(keys.size());
+      foreach (keys[i]) begin
+        real ph = -b0 * (real'(keys[i] - kc) - xbar);
+        ar += sco_sre[keys[i]] * $cos(ph) - sco_sim[keys[i]] * $sin(ph);
+        ai += sco_sre[keys[i]] * $sin(ph) + sco_sim[keys[i]] * $cos(ph);
+      end
+      a0 = $atan2(ai, ar);
+      foreach (keys[i]) begin
+        real xi = real'(keys[i] - kc) - xbar;
+        real r = $atan2(sco_sim[keys[i]], sco_sre[keys[i]]) - a0 - b0 * xi;
+        r = TWO_PI * wrap_turn(r / TWO_PI);
+        if (abs_r(abs_r(r) - TWO_PI / 2.0) < 0.05) flag("SCO batch residual within 0.05 rad of a wrap");
+        num += xi * r;
+        den += xi * xi;
+      end
+      b = b0 + num / den;
+      return -b * real'(nfft) / (TWO_PI * 4.0 * real'(period)) * 1.0e6;
+    endfunction
+
+    // Centre of the 8 ppm bin where the fits first reach half their number
+    function real fit_median();
+      int counts[64];
+      int need;
+      int cum = 0;
+      foreach (counts[i]) counts[i] = 0;
+      foreach (sco_fits[i]) begin
+        int b = $rtoi($floor(sco_fits[i] / 8.0)) + 32;
+        if (b < 0) b = 0;
+        if (b > 63) b = 63;
+        counts[b]++;
+      end
+      need = (sco_fits.size() + 1) / 2;
+      for (int i = 0; i < 64; i++) begin
+        cum += counts[i];
+        if (cum >= need) return real'(i - 32) * 8.0 + 4.0;
+      end
+      return 4.0;
     endfunction
 
     function void flag(string what);
@@ -449,7 +536,6 @@ package erd_trk_tb_pkg;
       if (t.step != STEP_SYMBOL && !t.lock) begin
         gear = 1'b0;
         lock_count = 0;
-        source_reset();
       end
       case (t.step)
         STEP_CLEAR: begin
@@ -483,8 +569,6 @@ package erd_trk_tb_pkg;
       int period = nfft + guard_len(t.tag.mode, t.tag.guard);
       cfg_bank_t cfg = bank[t.tag.bank];
       bit gear_used;
-      bit sco_symbol;
-      bit batch_end;
       bit jump;
       bit skip;
       real a4 = 0.0;
@@ -506,23 +590,19 @@ package erd_trk_tb_pkg;
       if (!t.lock) begin
         gear = 1'b0;
         lock_count = 0;
-        source_reset();
       end
       gear_used = gear;
-      batch_end = batch_n == f + 4 * m - 1;
-      if (batch_n == 0) begin
-        batch_clean = !fit_drive;
-        batch_jump  = 1'b0;
-      end
+      if (batch_n == 0) batch_jump = 1'b0;
 
       store[s] = t;
       shift_of[s] = int'(t.tag.shift);
       if (store.exists(s - 200)) store.delete(s - 200);
 
-      // D = 4 fit. With F = 5..8 and M > 2 the store holds only the F
-      // references of the batch, so only batch symbols 4 .. F + 3 have one.
+      // D = 4 fit, whenever s - 4 is in the store, a ring of the last eight
+      // symbols. Fault 12 brings back the old store, which kept only the F
+      // references of a batch with F = 5..8 and M > 2.
       if (pair_ok(s - 4, s) &&
-          (fault == 12 || !(f >= 5 && f <= 8 && m > 2) || (batch_n >= 4 && batch_n <= f + 3))) begin
+          (fault != 12 || !(f >= 5 && f <= 8 && m > 2) || (batch_n >= 4 && batch_n <= f + 3))) begin
         fit_pair(t, store[s-4], net_shift(s - 4, s), a4, b4);
         a4_raw = last_a_raw;
         x.fit_valid = 1'b1;
@@ -588,44 +668,123 @@ package erd_trk_tb_pkg;
         e_tol_prev = e_tol;
       end
 
-      // SCO loop from the drift of the D = 4 fit, once its reference comes
-      // two or more symbols after the symbol of the last update. In gear 1
-      // the fit stops at the end of the first batch, which it taints.
-      sco_symbol = 1'b0;
-      if (fit_drive && !(gear_used && batch_end) && x.fit_valid && !skip &&
-          (!sco_taken || fault == 11 || s - 4 >= sco_taken_at + 2)) begin
-        real drift;
-        real word;
-        real scale;
-        real e_sym;
-        real e_sym_tol;
-        real kps;
-        real kis;
-        drift = -b4 * real'(nfft);
-        word = $floor(drift * $pow(2.0, real'(12 - int'(t.tag.mode))));
-        if (word > 32767.0) word = 32767.0;
-        if (word < -32768.0) word = -32768.0;
-        scale = 32.0 / (1.0 + $pow(2.0, -real'(5 - int'(t.tag.guard))));
-        e_sym = word * scale;
-        e_sym_tol = (DRIFT_WORD_TOL + (FIT_B_TOL + FIT_B_REL * abs_r(b4 * TWO_32)) / TWO_32 *
-                     real'(nfft) * $pow(2.0, real'(12 - int'(t.tag.mode)))) * scale;
-        kps = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][0]);
-        kis = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][0]);
-        if (fault != 10) begin
-          u_sco = clip(u_sco - (kps * e_sym + kis * e_sco_prev), RATIO_ADJ_MAX);
-          tol_sco += WORD_STEP_TOL + kps * e_sym_tol + kis * s_tol_prev;
-          e_sco_prev = e_sym;
-          s_tol_prev = e_sym_tol;
-          sco_taken = 1'b1;
-          sco_taken_at = s;
-          batch_clean = 1'b0;
+      // SCO batches (see the interface, "SCO batches and gears"). A symbol
+      // opens a batch at a break of the sequence, or at or after the start
+      // that the last batch left.
+      begin
+        bit sym_new;
+        bit open;
+        int pos;
+        sym_new = !sco_have_last || s != sco_last + 1;
+        sco_have_last = 1'b1;
+        sco_last = s;
+        open = sym_new || (!sco_open && s >= sco_start);
+        if (open) begin
+          sco_open = 1'b1;
+          sco_start = s;
+          sco_len = (sco_gear == 0) ? 8 : f + 4 * m;
+          sco_pull = sco_gear == 0;
+          sco_bad = 1'b0;
+          sco_sre.delete();
+          sco_sim.delete();
+          sco_fits.delete();
         end
-        sco_symbol = 1'b1;
-        sco_symbol_updates++;
+        pos = s - sco_start;
+        if (sco_open && pos < sco_len) begin
+          if (skip) sco_bad = 1'b1;
+          if (pos >= 4 && !x.fit_valid) sco_bad = 1'b1;
+          if (pos >= 4 && x.fit_valid) begin
+            trk_txn r = store[s-4];
+            int ir = 0;
+            int delta = net_shift(s - 4, s);
+            real ws = $pow(2.0, real'(t.tag.exponent) + real'(r.tag.exponent));
+            for (int is = 0; is < t.carriers.size(); is++) begin
+              real pr;
+              real pi;
+              real turn;
+              int k = t.carriers[is];
+              while (ir < r.carriers.size() && r.carriers[ir] < k) ir++;
+              if (ir >= r.carriers.size()) break;
+              if (r.carriers[ir] != k) continue;
+              pr = real'(t.re[is]) * real'(r.re[ir]) + real'(t.im[is]) * real'(r.im[ir]);
+              pi = real'(t.im[is]) * real'(r.re[ir]) - real'(t.re[is]) * real'(r.im[ir]);
+              turn = -TWO_PI * real'(k - centre_carrier(t.tag.mode)) * real'(delta) / real'(nfft);
+              if (!sco_sre.exists(k)) begin
+                sco_sre[k] = 0.0;
+                sco_sim[k] = 0.0;
+              end
+              sco_sre[k] += ws * (pr * $cos(turn) - pi * $sin(turn));
+              sco_sim[k] += ws * (pr * $sin(turn) + pi * $cos(turn));
+            end
+            if (!sco_pull) sco_fits.push_back(-b4 * real'(nfft) / (4.0 * real'(period)) * 1.0e6);
+          end
+          if (pos == sco_len - 1) begin
+            sco_open = 1'b0;
+            if (sco_bad) begin
+              // Discarded: no update, e(n-1) cleared, the next batch at once
+              sco_fresh = 1'b1;
+              sco_start = s + 1;
+              sco_batches_dropped++;
+            end else begin
+              real e_ppm;
+              real m_ppm;
+              bit accept;
+              e_ppm = batch_slope(t.tag.mode, nfft, period);
+              m_ppm = fit_median();
+              accept = sco_pull || abs_r(e_ppm - m_ppm) <= 32.0;
+              if (!sco_pull && abs_r(abs_r(e_ppm - m_ppm) - 32.0) < 0.5)
+                flag("SCO batch within 0.5 ppm of the rejection limit");
+              batches++;
+              if (!accept) begin
+                sco_fresh = 1'b1;
+                sco_start = s + 1;
+                sco_batches_dropped++;
+              end else begin
+                real kps;
+                real kis;
+                real du;
+                real du_tol;
+                x.sco_valid = 1'b1;
+                x.sco_est = clip(e_ppm * 1.0e-6 * TWO_30, SCO_EST_MAX);
+                x.sco_tol = SCO_TOL + SCO_REL * abs_r(x.sco_est);
+                if (sco_gear == 2) begin
+                  kps = gain_q16(cfg.sco_steady_kp[t.tag.mode]);
+                  kis = gain_q16(cfg.sco_steady_ki[t.tag.mode]);
+                end else begin
+                  kps = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][sco_gear]);
+                  kis = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][sco_gear]);
+                end
+                if ((sco_fresh || sco_gear != sco_last_gear) && fault != 13) begin
+                  e_sco_prev = 0.0;
+                  s_tol_prev = 0.0;
+                end
+                du = kps * x.sco_est + kis * e_sco_prev;
+                du_tol = kps * x.sco_tol + kis * s_tol_prev;
+                if (sco_gear == 0 && fault != 10) begin
+                  if (du > PULL_CLAMP) du = PULL_CLAMP;
+                  if (du < -PULL_CLAMP) du = -PULL_CLAMP;
+                end
+                if (abs_r(abs_r(du) - PULL_CLAMP) < du_tol && sco_gear == 0) du_tol += du_tol;
+                u_sco = clip(u_sco + ((fault == 1) ? 1.0 : -1.0) * du, RATIO_ADJ_MAX);
+                tol_sco += WORD_STEP_TOL + du_tol;
+                e_sco_prev = x.sco_est;
+                s_tol_prev = x.sco_tol;
+                sco_fresh = 1'b0;
+                sco_last_gear = sco_gear;
+                if (sco_gear == 0) sco_symbol_updates++;
+                else sco_batch_updates++;
+                sco_gear_count++;
+                if (sco_gear == 0 && sco_gear_count == 6 || sco_gear == 1 && sco_gear_count == 2) begin
+                  sco_gear++;
+                  sco_gear_count = 0;
+                end
+                sco_start = s + ((fault == 11) ? 1 : 2);
+              end
+            end
+          end
+        end
       end
-
-      if (gear_used && batch_end) fit_drive = 1'b0;
-      x.residual_check = !fit_drive && t.residual_limit_ppm > 0.0;
+      x.residual_check = sco_gear != 0 && t.residual_limit_ppm > 0.0;
       x.sco_true_ppm = t.sco_true_ppm;
       x.residual_limit_ppm = t.residual_limit_ppm;
 
@@ -635,94 +794,7 @@ package erd_trk_tb_pkg;
         if (cfg.gear_symbols != 0 && lock_count >= int'(cfg.gear_symbols) + (fault == 3))
           gear = 1'b1;
       end
-
-      // SCO batch
-      for (int j = 1; j <= m; j++) begin
-        int i = batch_n - 4 * j;
-        if (i >= 0 && i < f) begin
-          real a;
-          real b;
-          if (pair_ok(s - 4 * j, s)) begin
-            fit_pair(t, store[s-4*j], net_shift(s - 4 * j, s), a, b);
-            alpha[i][j] = -b * real'(nfft);
-            if (alpha_add_shift) alpha[i][j] += real'(net_shift(s - 4 * j, s));
-          end else begin
-            flag("batch reference missing");
-            alpha[i][j] = 0.0;
-          end
-        end
-      end
-      if (batch_n == f + 4 * m - 1 && batch_jump) begin
-        // A discarded batch of the batch-driven loop clears e(n-1)
-        if (!fit_drive && batch_clean) begin
-          e_sco_prev = 0.0;
-          s_tol_prev = 0.0;
-        end
-        sco_batches_dropped++;
-        batch_n = 0;
-      end else if (batch_n == f + 4 * m - 1) begin
-        real beta[$];
-        real est;
-        real lo;
-        real hi;
-        real e_sco;
-        real kps;
-        real kis;
-        int members;
-        int members_lo;
-        int members_hi;
-        for (int i = 0; i < f; i++) begin
-          real jm = real'(m + 1) / 2.0;
-          real am = 0.0;
-          real num = 0.0;
-          real den = 0.0;
-          for (int j = 1; j <= m; j++) am += alpha[i][j];
-          am /= real'(m);
-          for (int j = 1; j <= m; j++) begin
-            num += (real'(j) - jm) * (alpha[i][j] - am);
-            den += (real'(j) - jm) * (real'(j) - jm);
-          end
-          beta.push_back(num / den / (4.0 * real'(period)));
-        end
-        est = hist_mode(beta, (fault == 8) ? 1.0 : 2.0e-6, members);
-        lo  = hist_mode(beta, 2.0e-6 - SCO_HIST_MARGIN, members_lo);
-        hi  = hist_mode(beta, 2.0e-6 + SCO_HIST_MARGIN, members_hi);
-        if (members_lo != members || members_hi != members) begin
-          if (abs_r(lo - est) * TWO_30 > SCO_TOL / 2.0 || abs_r(hi - est) * TWO_30 > SCO_TOL / 2.0)
-            flag("SCO histogram member within 0.05 ppm of the 2 ppm window");
-        end
-        hist_excluded += f - members;
-        x.sco_valid = 1'b1;
-        x.sco_est   = clip(est * TWO_30, SCO_EST_MAX);
-        x.sco_tol   = SCO_TOL + SCO_REL * abs_r(x.sco_est);
-        batches++;
-
-        // SCO loop in gear 1: the estimate of a batch that started after the
-        // fit stopped, the first one with e(n-1) cleared
-        e_sco = x.sco_est;
-        kps   = gain_q16(cfg.kp[t.tag.mode][LOOP_SCO][1]);
-        kis   = gain_q16(cfg.ki[t.tag.mode][LOOP_SCO][1]);
-        if (gear_used && !fit_drive && batch_clean) begin
-          if (!batch_applied && fault != 13) begin
-            e_sco_prev = 0.0;
-            s_tol_prev = 0.0;
-          end
-          u_sco = clip(u_sco + ((fault == 1) ? 1.0 : -1.0) * (kps * e_sco + kis * e_sco_prev),
-                       RATIO_ADJ_MAX);
-          tol_sco += WORD_STEP_TOL + kps * x.sco_tol + kis * s_tol_prev;
-          batch_applied = 1'b1;
-          e_sco_prev = e_sco;
-          s_tol_prev = x.sco_tol;
-          sco_taken = 1'b1;
-          sco_taken_at = s;
-          sco_batch_updates++;
-        end else if (gear) begin
-          sco_batches_dropped++;
-        end
-        batch_n = 0;
-      end else begin
-        batch_n++;
-      end
+      batch_n = (batch_n == f + 4 * m - 1) ? 0 : batch_n + 1;
 
       // Window drift
       begin
