@@ -22,8 +22,6 @@ ANGLE_FULL = 65536
 INV_RATIO = 16.0 / 9.0
 INT_RANGE_MAX = 32
 SUBBANDS = {0: 2, 1: 4, 2: 8}
-# A fit under 1/8 sample of drift over four symbols, in the 2K fit scale
-SETTLED_FIT = 1 << 18
 
 
 def centre(mode):
@@ -148,8 +146,8 @@ class Writer:
         self.prev = None
         self.trk_seed = {0: seed_on, 1: seed_on}
         self.hold = False
-        self.settled_once = False
-        self.hold_limit = SETTLED_FIT
+        self.release = None
+        self.sco_batch = False
         self.skipped = False
 
     def buffer(self):
@@ -212,15 +210,15 @@ class Writer:
         self.script.append(f"trk_seed {bank} {int(on)}")
         self.trk_seed[bank] = on
 
-    def fit(self, slope):
-        """One pair fit with slope b. An unseeded start holds its data symbols until two fits in
-        a row stay under the settled drift."""
-        self.script.append(f"fit {slope}")
-        if self.hold:
-            settled = -self.hold_limit < slope < self.hold_limit
-            if settled and self.settled_once:
-                self.hold = False
-            self.settled_once = settled
+    def release_from(self, index):
+        """The SCO loop's release of a cold start: data symbols from index on leave."""
+        self.script.append(f"release {index}")
+        self.release = index
+
+    def set_sco_batch(self, on):
+        """Whether the SCO word is batch-driven, so that a cold start holds nothing."""
+        self.script.append(f"sco_batch {int(on)}")
+        self.sco_batch = on
 
     def flush(self, delay, clear=False):
         """Flush delay clocks after the last symbol was handed over, optionally with a clear.
@@ -273,8 +271,11 @@ class Writer:
             if self.prev is not None and self.prev["index"] + 1 == index:
                 self.cpe.append(self.expect_cpe(mode, cps, cur, exponent, shift, phase, signal) + f" {index}")
             self.prev = {"index": index, "pilots": cur, "exp": exponent, "phase": phase, "signal": signal}
-            self.pass1.append(f"{int(self.hold)} {int(self.skipped)} {buf} {index}")
-            self.skipped = self.hold
+            held = self.hold and not (self.release is not None and (index - self.release) % (1 << 20) < (1 << 19))
+            if self.hold and not held:
+                self.hold = False
+            self.pass1.append(f"{int(held)} {int(self.skipped)} {buf} {index}")
+            self.skipped = held
             if step in flush_at:
                 self.flush(*flush_at[step])
 
@@ -351,9 +352,8 @@ class Writer:
         truth = f"{offsets[0]} 1" if drift != 0.0 or must else "0 0"
         self.ints.append(f"{cand[order[0]]} {int(ok)} {ratio:.4f} {truth}")
         if ok:
-            self.hold = not self.trk_seed[0]
-            self.settled_once = False
-            self.hold_limit = SETTLED_FIT >> mode
+            self.hold = not self.sco_batch
+            self.release = None
         if ok and self.trk_seed[0]:
             bins = (cps + cand[order[0]] - centre(mode)) % n
             expected = sco_seed(mode, cps, mant_b[bins] * np.conj(mant_a[bins]))
@@ -591,6 +591,7 @@ def modes_cases(gen):
         gen.int_pair(0, [offset], [1.0], noise=math.sqrt(0.05), must=True)
 
     # Noise alone in every mode: no lock metric may reach half the energy
+    gen.release_from(0)
     for mode, count in ((0, 4), (1, 3), (2, 3)):
         gen.clear()
         gen.data_block(mode, 90, [0] * count, [4] * count, [0.0] * count, noise=0.5, signal=False)
@@ -638,6 +639,7 @@ def flush_cases(gen):
     gen.phase_pair(0, 0, 5, 4)
 
     # Data after the searches, with a history again
+    gen.release_from(0)
     gen.clear()
     gen.data_block(0, 500, [0, 0, 0], [4, 4, 4], [0.4, 0.45, 0.5])
 
@@ -655,29 +657,28 @@ def stale_cases(gen):
     gen.set_trk_seed(1, False)
     gen.phase_pair(0, 2, 4, 4, drift=0.05, bank=1)
 
-    # Unseeded start: held until two settled fits in a row
+    # Cold start without a batch-driven SCO word, seeded or not: held up to the release
     gen.set_trk_seed(0, False)
     gen.int_pair(0, [5], [1.0], must=True)
     gen.clear()
     # Each block has its own channel, so the blocks are not consecutive and have no CPE between them
     gen.data_block(0, 600, [0, 0], [4, 4], [0.1, 0.2])
-    gen.fit(40000)
-    gen.fit(-300000)
-    gen.fit(-200000)
+    gen.release_from(611)
     gen.data_block(0, 610, [0], [4], [0.3])
-    gen.fit(262143)
     gen.data_block(0, 620, [0, 0], [4, 4], [0.4, 0.5])
-    gen.fit(900000)
-    gen.data_block(0, 630, [0], [4], [0.6])
-
-    # A seeded search ends a hold that never settled
+    gen.set_trk_seed(0, True)
     gen.int_pair(0, [-8], [1.0], must=True)
     gen.clear()
     gen.data_block(0, 700, [0], [4], [0.1])
-    gen.set_trk_seed(0, True)
+    gen.release_from(711)
+    gen.data_block(0, 710, [0, 0, 0], [4, 4, 4], [0.2, 0.3, 0.4])
+
+    # A cold start with a batch-driven word holds nothing
+    gen.set_sco_batch(True)
     gen.int_pair(0, [9], [1.0], must=True)
     gen.clear()
-    gen.data_block(0, 710, [0, 0], [4, 4], [0.2, 0.3])
+    gen.data_block(0, 730, [0, 0], [4, 4], [0.2, 0.3])
+    gen.set_sco_batch(False)
 
 
 def main():
@@ -740,9 +741,8 @@ def main():
     # 8K guard 1/4 at 117 ppm and 200 ppm: untagged drift of 1.2 and 2.05 samples per symbol
     gen.clear()
     gen.data_block(2, 20, [0, 0, 0, 0], [5, 5, 5, 5], [0.2, 0.25, 0.3, 0.35], drift=1.2)
-    # Pair fits, which release the data of an unseeded start after two settled ones in a row
-    for slope in (20000, -90000, -65535, 30000):
-        gen.fit(slope)
+    # The SCO loop's release ends the hold of the searches above from symbol 32 on
+    gen.release_from(32)
     gen.clear()
     gen.data_block(2, 30, [0, 0, 2, 0], [5, 5, 5, 6], [-0.1, -0.05, 0.0, 0.05], drift=2.05)
     gen.clear()

@@ -20,8 +20,9 @@ module tb_erd_plt;
   logic clear = 1'b0;
   logic flush = 1'b0;
   logic loop_reset = 1'b0;
-  logic fit_valid = 1'b0;
-  logic signed [31:0] fit_b = '0;
+  logic sco_release = 1'b0;
+  logic [SYM_IDX_W-1:0] sco_release_index = '0;
+  logic sco_batch = 1'b0;
 
   logic map_rd_en;
   logic map_rd_bank;
@@ -69,8 +70,9 @@ module tb_erd_plt;
       .i_bank           (bank),
       .i_clear          (clear),
       .i_loop_reset     (loop_reset),
-      .i_fit_valid      (fit_valid),
-      .i_fit_b          (fit_b),
+      .i_release        (sco_release),
+      .i_release_index  (sco_release_index),
+      .i_sco_batch      (sco_batch),
       .o_map_rd_en      (map_rd_en),
       .o_map_rd_bank    (map_rd_bank),
       .o_map_rd_addr    (map_rd_addr),
@@ -259,7 +261,7 @@ module tb_erd_plt;
           outstanding <= outstanding - 1;
         end
 
-        // A data buffer comes back here only while an unseeded start holds the output
+        // A data buffer comes back here only while a cold start holds the output
         if (buf_kind[release_buf] == KIND_DATA) begin
           string line;
           int held, gap, buf_id, index;
@@ -693,15 +695,21 @@ module tb_erd_plt;
         void'($sscanf(script[i], "trk_seed %d %d", which, on));
         wait_idle();
         bank[which].trk_seed = on[0];
-      end else if (script[i].substr(0, 2) == "fit") begin
-        int slope;
-        void'($sscanf(script[i], "fit %d", slope));
+      end else if (script[i].substr(0, 6) == "release") begin
+        int index;
+        void'($sscanf(script[i], "release %d", index));
         wait_idle();
         @(posedge clk);
-        fit_valid <= 1'b1;
-        fit_b <= slope;
+        sco_release <= 1'b1;
+        sco_release_index <= SYM_IDX_W'(index);
         @(posedge clk);
-        fit_valid <= 1'b0;
+        sco_release <= 1'b0;
+        repeat (4) @(posedge clk);
+      end else if (script[i].substr(0, 8) == "sco_batch") begin
+        int on;
+        void'($sscanf(script[i], "sco_batch %d", on));
+        wait_idle();
+        sco_batch <= on[0];
         repeat (4) @(posedge clk);
       end else if (script[i].substr(0, 4) == "flush") begin
         int delay, with_clear;
