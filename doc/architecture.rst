@@ -281,64 +281,65 @@ off, which would read as a 223 Hz error. Fitting against k itself would put
 3.8 Hz per ppm of residual SCO into the intercept.
 
 The slope gives the drift of the pair, α̂ = −b·N/2π samples (the shift ramp
-is already out of b, so the known shifts are not added again). The SCO
-estimator of the SCO estimation paper (section III) takes batches of
-F + 4·M data symbols. With F ≤ 4, or M = 2, the store also holds symbol s − 4
-for the fit. The unit still handles F = 5 to 8 with M > 2, where the
-references fill the store and a symbol whose s − 4 is not a reference has no
-fit (gear 1 then uses its CPE), but ``TRK`` refuses that setting. At F = 8,
-M = 32 only a few symbols per batch had a fit, and the SCO loop stalled near
-12 ppm for about 125 symbols. For each reference i the estimator forms
-β̂_i = 768·(2·Σ j·α − (M + 1)·Σ α) / (M·(M² − 1)·(N + Ng)) in Q2.30, the
-least-squares slope over j = 1 to M. The estimate β̂ is the mode of the F
-values: every β̂_i counts the values within 2 ppm of it, the largest count
-wins (the lowest i on a tie), and β̂ is the rounded mean of its members,
-saturated at ±400 ppm. A gap in the index, an abandoned symbol or a missing
-reference drops the batch, and the next data symbol starts a new one.
+is already out of b, so the known shifts are not added again). The store is
+a ring of the last eight symbols, so every data symbol whose s − 4 is stored
+has a fit. The fits drive the CFO loop in gear 1, mark delay steps and feed
+the rejection test of the SCO batches, but they no longer drive the SCO loop.
 
-The CFO loop takes one error per data symbol, the CPE in gear 0 and a
-quarter of the intercept a in gear 1, scaled to a frequency word by
-2^16/(N + Ng). The SCO loop drives the interpolator ratio through
-``SCO_EST`` with Δu = −(KP·e(n) + KI·e(n−1)). It has two error sources. The
-fit error comes from the four-symbol fit of a data symbol,
-e = α̂/(4·(N + Ng)), and always uses the gear-0 SCO gains. The batch error is
-the estimate β̂, once per batch, with the gear-1 gains. We need the fit error
-because with the default F = 1 and M = 30 a batch is 121 symbols, and until
-the loop has pulled in, 200 ppm of drift (half a sample per symbol in 2K at
-guard 1/4) turns the pilots that the time interpolation combines by several
-radians at the band edges. A fit is used only if its reference symbol comes
-two or more data symbols after the symbol of the last SCO update, because
-pilots reach the unit about one symbol after capture and the next fits still
-see the old ratio. Updating on every symbol with KP = 3/4 would be unstable.
-With the reset KP = 3/4 the residual goes from 200 ppm to about 50, 12 and
-3 ppm, one update every 6 symbols.
+The SCO estimate (``erd_trk_sco``) comes from sums, per pilot position, of
+the products of the D = 4 pair. The pair unit hands each product over as it
+forms it, narrowed to 18 bits per rail. We align it to the exponent of the
+first product of the batch (up to 3 bits up, saturating, and 8 down), turn
+the shift ramp out with a pipelined rotation CORDIC, and add it to its
+position in a 2,304 × 62-bit store (x, then 24 bits per rail, saturating).
+The position is 4·(ordinal of the pilot in its symbol) + (index mod 4),
+which puts the positions in carrier order for every pattern the store
+keeps. The four symbols 4 to 7 of a batch write their positions instead of
+adding, so the store needs no clear. At the batch end a sequencer makes the
+three passes of the interface specification. The passes narrow the sums to
+18 bits with one shift per batch, chosen from the bits the batch used, so a
+short batch keeps its precision. Pass 1 reads every position twice, for
+S(i) and S(i − G), and sums the lag products and Σx, Σx² and the count.
+One vectoring CORDIC, shared by all passes, gives the coarse slope and the
+intercept, and in pass 3 the angle of every position. The rotation CORDIC
+of the products turns the sums in pass 2, which never overlaps the
+products. The refinement (P·Σx·r − Σx·Σr)/(P·Σx² − (Σx)²) runs on the wide
+multiplier and the reciprocal, as the fit does, and the error is
+−b·(N/(N + Ng))/2^20 in Q2.30. A full batch takes about 10,500 clocks from
+its last pilot in the full build, far less than a symbol. Any x̄ gives the
+same residuals, so pass 2 and 3 use x itself.
 
-The change from the fit error to the batch error must leave no freeze and no
-step. The fit keeps driving the loop after the gear shift, up to the last
-symbol of the first batch that ends in gear 1, and the fit of that last
-symbol is not used. That batch saw fit updates, so its estimate is dropped.
-The next batch starts on a reference captured at least two symbols after the
-last fit update, so every pair of it sees the final ratio. Its estimate is
-the first batch error, and it enters the filter with e(n−1) cleared, so the
-last fit error does not leak in through KI. From then on only batch
-estimates are used, and only those of batches that no fit update touched.
-At the defaults (F/M = 1/30, ``TRK.GEAR`` = 16) a cold start takes fit
-updates up to about symbol 120 and the first batch update at about symbol
-241. At 63/2 the batches are 71 symbols, so the fit stops at about symbol 70
-and the first batch update comes at about symbol 141. Before this rule the
-loop had no error from the gear shift to the first batch, and the first
-batch update moved a converged loop by about 4 ppm.
+The fit histogram of a full batch has 64 counters of 8 bits. A fit's drift
+word (as the fit error below) is scaled by 2^27 / 8 ppm = 15,625, which puts
+the bin boundaries exactly at multiples of 8 ppm. The median bin is found by
+a 64-clock scan after the batch end.
 
-Gear 1 starts after the update of the ``TRK.GEAR``-th consecutive locked
-symbol, and every clear, loop reset, restored context or loss of lock
-returns the SCO loop to its fit error. A restored context keeps its gear and
-loop words but starts a new first batch.
+The SCO loop takes only the accepted batch estimates. ``erd_trk`` counts the
+gears in accepted updates, picks the gains of the gear (``SCO_GAIN_STEADY``
+in the steady gear), and gives the loop filter a step limit of ±100 ppm in
+the pull-in gear. The limit is one more pipeline stage of ``erd_trk_loop``,
+so both loops now take seven clocks per update. e(n−1) is taken as zero
+after a gear change, a discarded batch, a clear and a cold start. The
+batch start after an update is two symbols after the batch end, so every
+pair of the next batch is resampled under the new word.
+
+A batch-driven word survives a cold start. ``erd_acq`` pulses
+``sco_forget`` on a restart commit and a park, and holds it while
+``CTRL.ENABLE`` is clear, because firmware may retune a disabled branch.
+Without it the loop reset and the seed leave the word and the gear alone,
+and the loop goes on in the steady gear. The scan slot keeps the
+batch-driven bit, and a restore puts the loop into the steady gear when the
+bit is set and into pull-in otherwise. The fourth pull-in update after a
+cold start without a batch-driven word raises a release with the index of
+the first symbol resampled under it, and ``erd_plt`` holds every data
+symbol of that start before it.
 
 A channel delay step looks to the fit like a burst of sampling drift, and
 left alone it runs the SCO loop into its 300 ppm limit and makes the CFO
 word jump. ``erd_trk`` marks a step by either of two tests, and a mark holds
 the marked symbol and the next three, whose pairs all straddle the step.
-Their CFO update and any SCO fit update are skipped. The known shifts are
+Their CFO update is skipped, and an SCO batch that holds one of them is
+discarded. The known shifts are
 not touched, because their ramp is removed in the pair units before the
 fit.
 

@@ -275,25 +275,17 @@ block. The first symbol that leaves is set by how tracking started.
        passed
 
 That symbol carries ``GAP``, and no earlier symbol of the same start is
-output. After a cold start with ``TRK.SEED`` = 1 (the reset value) the SCO
-loop is already seeded when tracking starts (see `Tracking`_), so the first
-symbol needs no hold at 200 ppm.
-
-With ``TRK.SEED`` = 0 the loop starts from zero, and until it has pulled
-in, the window drift spoils the channel estimate. A reliable integer search
-in a bank with ``TRK.SEED`` = 0 therefore holds the output of that start
-back until two consecutive SCO fits (one per data symbol, over the pair four
-symbols apart) each read a drift of less than 1/8 sample over the four
-symbols. That is 12 ppm in 2K GI 1/4 and 3 ppm in 8K GI 1/4. The first
-symbol output is then the first data symbol whose pass 1 ends after the
-second of those fits, and it carries ``GAP``. The held symbols are not
-counted as dropped. A reliable integer search with ``TRK.SEED`` = 1 ends the
-hold, and a warm start or a restore keeps it. For example, at ±200 ppm in
-2K GI 1/4 with F/M = 8/2 and the loop gains of the slip tests, the first
-symbol left 20.1 symbol periods after tracking started, where a seeded
-start outputs after about 4. In a channel whose delay moves between
-symbols, such as Jakes fading, the fits scatter and the hold can last much
-longer.
+output. A cold start while no batch-driven SCO word exists (``DETECT.SCO_BATCH``
+= 0, so after reset, a retune, a restart commit or a start that never
+reached gear 1) is also held back by the SCO loop until its fourth accepted
+pull-in update has taken effect (see `SCO batches and gears`_). The first
+symbol output is then the first data symbol resampled under the word of
+that update, which is tracking symbol 36 when no pull-in batch is
+discarded. The hold is the same with ``TRK.SEED`` = 1 and 0, because in a
+moving channel the seed is as noisy as a single fit and the block cannot
+tell where its stated accuracy holds. The held symbols are not counted as
+dropped. A cold start with a batch-driven word, a warm
+start and a restore hold nothing for the SCO loop.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
@@ -461,7 +453,7 @@ Register map
      - 0x0110_1E01
      - [6:0] ``F``, [13:8] ``M``. Refused unless 1 ≤ F ≤ 64, 2 ≤ M ≤ 32
        and (F ≤ 4 or M = 2). [23:16] ``GEAR``, locked data symbols before
-       the loops shift to gear 1, where 0 keeps gear 0. [24] ``SEED``, 1
+       the CFO loop shifts to gear 1, where 0 keeps gear 0. [24] ``SEED``, 1
        seeds the SCO loop word at a cold start and 0 leaves it at zero
    * - 0x050, 0x054, 0x058
      - ``RATIO_8M``, ``RATIO_7M``, ``RATIO_6M``
@@ -478,9 +470,15 @@ Register map
      - ``GAIN``
      - shadow, no break
      - CFO 2K 0x0800_1000, 4K 0x1000_2000, 8K 0x2000_4000. SCO every
-       mode, gear 0 0x1000_C000, gear 1 0x1000_8000
+       mode, gear 0 0x0000_C000, gear 1 0x0000_8000
      - [15:0] ``KP``, [31:16] ``KI``, unsigned Q0.16. Mode 0 to 2, loop 0
-       (CFO) or 1 (SCO), gear 0 or 1
+       (CFO) or 1 (SCO), gear 0 or 1. SCO gear 0 is the pull-in gear
+   * - 0x0B0 + 4·mode
+     - ``SCO_GAIN_STEADY``
+     - shadow, no break
+     - 0x0000_4000
+     - [15:0] ``KP``, [31:16] ``KI`` of the steady SCO gear, unsigned
+       Q0.16, mode 0 to 2
    * - 0x0C0 + 4·i
      - ``COUNT``
      - read-only, write clears
@@ -520,17 +518,19 @@ Register map
      - ``DETECT``
      - read-only
      - 0
-     - [1:0] mode in use, [3:2] guard in use, [4] ``GEAR``, [5]
-       ``DETECTED`` (mode and guard come from blind detection), [6]
-       ``SCO_BATCH`` (``SCO_EST`` is batch-driven), [7] ``SCO_STEADY``
+     - [1:0] mode in use, [3:2] guard in use, [4] ``GEAR`` (CFO loop),
+       [5] ``DETECTED`` (mode and guard come from blind detection),
+       [6] ``SCO_BATCH`` (``SCO_EST`` is batch-driven), [7] ``SCO_STEADY``
        (SCO loop in its steady gear)
    * - 0x10C
      - ``SCO_BATCH``
      - read-only, write clears
      - 0
-     - [15:0] saturating count of rejected SCO batches, [31:16] saturating
-       count of batch-driven SCO updates. A write of any value clears both,
-       and an event in the clock of the write counts as the first
+     - [15:0] saturating count of discarded SCO batches (rejected,
+       holding a delay step or missing a pair), [31:16] saturating count
+       of accepted gear-1 and steady SCO updates. A write of any value
+       clears both, and an event in the clock of the write counts as the
+       first
    * - 0x110
      - ``SCAN``
      - write pulses, read status
@@ -677,23 +677,23 @@ bank named in each symbol's tag, per mode, loop and gear.
        earlier, wrapped into ±π and divided by four
      - Added to the derotator frequency word, saturated at ±2^31/N
        (half a carrier)
-   * - SCO
-     - Until the first batch that ends in gear 1, every data symbol whose
-       fit is fresh: the delay drift over four symbols from the pilot phase
-       slope, divided by 4·(N + Ng), with the gear-0 gains. After it, once
-       per batch of F + 4·M data symbols: the histogram mode of the F slope
-       estimates β̂ of the SCO estimation paper (section III), each the
-       least-squares slope of the delay over M symbol pairs four apart, with
-       the gear-1 gains
+   * - SCO, once per batch
+     - The phase slope of the four-apart pilot products summed per pilot
+       position over the batch, as a drift over four symbols divided by
+       4·(N + Ng). Batches of 8 data symbols in the pull-in gear and of
+       F + 4·M data symbols after it (see `SCO batches and gears`_)
      - ``SCO_EST``, added to W0 with the opposite sign of the measured
        drift, saturated at ±300 ppm (±322,123)
 
-Both loops start in gear 0. They shift to gear 1 after ``TRK.GEAR``
-consecutive locked data symbols, and return to gear 0 when lock is lost and
+The CFO loop starts in gear 0. It shifts to gear 1 after ``TRK.GEAR``
+consecutive locked data symbols, and returns to gear 0 when lock is lost and
 at every break of the symbol sequence (restart, sleep, dropout, drift past
-the guard, mode change). A cold start clears the CFO loop word, and the SCO
-loop word unless it is batch-driven (see below). A warm start keeps both, so
-the block wakes with the frequency and ratio it slept with.
+the guard, mode change). The SCO loop has three gears of its own, counted
+in accepted batches, and ``TRK.GEAR`` does not move it. A cold start clears
+the CFO word. It clears the SCO word only when no batch-driven SCO word
+exists, because the SCO is set by the two crystals and survives every
+event but a retune. A warm start keeps both, so the block wakes with the
+frequency and ratio it slept with.
 
 A cold start then seeds the SCO loop word before tracking starts, in two
 steps. The two windows of the integer search are one symbol apart, so at
@@ -717,10 +717,15 @@ tracking.
 
 The seed is made only when ``TRK.SEED`` is 1 in the bank of the second
 integer-search window, and the refinement only when it is 1 in the bank of
-the pilot-phase windows. A seed never outlives its launch. With
-``TRK.SEED`` = 0 the loop word stays at zero after a cold start and the SCO
-loop pulls in from its first fit update alone, while the output is held
-back (see `Symbol latency and the first output symbol`_). The pilot-phase
+the pilot-phase windows. A seed never outlives its launch. It is loaded
+only while ``DETECT.SCO_BATCH`` is 0, so only at a cold start after reset,
+a retune or a restart commit, or after a start that never reached gear 1.
+A batch-driven word is never replaced by a seed. The seed only sets where
+the pull-in gear starts, and nothing relies on its stated accuracy, which
+holds in a static channel only. With ``TRK.SEED`` = 0 the loop word stays
+at zero after such a cold start and the pull-in gear starts from there.
+Either way the output is held back until the pull-in has run (see
+`Symbol latency and the first output symbol`_). The pilot-phase
 windows still pass through the CPE path, and only their slope is ignored.
 Because ``TRK`` is a restart register, a change of ``SEED`` causes a
 restart commit, and the new value applies to the cold start that follows. Firmware can clear the field to make
@@ -748,44 +753,123 @@ channel power, which moves the seed (19 ppm in ``plt_modes`` with a random
 four-tap channel) but hardly the refinement, whose step is small (0.8 ppm
 in the same case).
 
-The SCO loop changes its error source without a freeze or a step. The fit
-error stays in use after the gear shift up to the last symbol of the first
-batch that ends in gear 1. The estimate of that batch is dropped, because
-fit updates moved the ratio under it. The next batch starts at least two
-symbols after the last fit update, and its estimate is the first batch
-error, applied with e(n−1) = 0. From then on the loop takes only batch
-estimates. At the reset ``TRK`` (F = 1, M = 30, ``GEAR`` = 16) the first
-batch update comes about 241 data symbols after tracking starts, and at
-F = 63, M = 2 about 141.
+SCO batches and gears
+^^^^^^^^^^^^^^^^^^^^^
 
-Once a batch estimate has driven the loop, ``SCO_EST`` is batch-driven and
-``DETECT.SCO_BATCH`` is set. The sampling offset is set by the two crystals,
-so a batch-driven word and its status are kept through a loss of lock, a
-mode change, a failed warm verify and the cold acquisition that follows
-each of them, as well as through a sleep. The kept loop takes no fit error
-and no seed, and goes on with the next whole batch. A park saves the word
-and its status into the slot and a restore loads them back. The word is
-cleared, and the seed and the fit error take over again, only after a
-reset, a retune (a park), a restart commit, or while ``CTRL.ENABLE`` is
-clear, because firmware may retune a disabled branch. Without a
-batch-driven word, a cold start clears the word and goes back to the fit
-error as before.
+The SCO loop takes one error per batch of data symbols. Inside a batch the
+loop word does not change, so every pilot of the batch was resampled at the
+same ratio and the loop's own drift needs no removal. For every data symbol
+s of the batch whose partner s − 4 is also in the batch, and for every
+scattered pilot k of s, the product Y(s, k)·Y*(s − 4, k), with the ramp of
+the net tagged window shift between the two windows removed as for the fit,
+is added to the sum S(i) of its pilot position i. The positions are the
+carriers that hold a scattered pilot in any symbol of the four-symbol
+cycle, in ascending order (every third carrier in the standard pattern, 569
+in 2K, 1,137 in 4K and 2,273 in 8K), and x(i) is the carrier of position i
+counted from the centre of the band. A common phase of a product drops out
+of the slope and is not removed.
 
-The delayed error e(n−1) of the SCO loop is taken as zero at the first
-update after every change of error source (fit to batch, or batch to fit),
-after a clear, a cold start or a restored context, and after every batch
-of the batch-driven loop that gives no update. Such a batch is discarded
-and counted in ``SCO_BATCH[15:0]``. It is a batch that holds a symbol
-marked as a delay step, misses a reference pair, or is cut short by a break
-of the symbol sequence or by a new F or M. Each batch update is counted in
-``SCO_BATCH[31:16]``.
+At the end of the batch the slope is found in three passes over the sums.
 
-A batch keeps the F and M it started with. A symbol whose bank has another
-F or M ends the running batch, which is discarded, empties the reference
-store and starts a new batch with the new values, so no pair of the new
-batch reads a reference of the old one. Because ``TRK`` is a restart
-register, a change made by firmware also goes through a restart commit,
-which clears every history anyway.
+#. A coarse slope b0 = arg(Σ S(i)·S*(i − G)) / (x(i) − x(i − G)), with G = 16
+   positions in 2K, 32 in 4K and 64 in 8K (48, 96 and 192 carriers in the
+   standard pattern).
+#. An intercept a0 = arg(Σ S(i)·exp(−j·b0·(x(i) − x̄))), with x̄ the mean
+   carrier of the positions.
+#. The residuals r(i) = arg(S(i)) − a0 − b0·(x(i) − x̄), each wrapped into
+   (−π, π], refine the slope to b = b0 + Σ (x(i) − x̄)·r(i) / Σ (x(i) − x̄)².
+
+The batch error is the drift −b·N/(2π) over four symbols divided by
+4·(N + Ng), in ``SCO_EST`` units and with its sign, against the word under
+which the batch was taken. The lag G keeps the band-edge unwrap within half
+a turn. A lag of one position, or 16 in 8K, leaves the coarse line so rough
+that a short batch loses turns at the band edges, and 128 in 8K wraps at a
+300 ppm residual. The coarse slope reads a residual of up to 2,080 ppm in
+2K GI 1/4 and 520 ppm in 8K GI 1/4, above the 500 ppm that a 200 ppm front
+end and a word at its limit can leave. The sums are not weighted, because
+weighting by |S(i)| was worse in fading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 20 42
+
+   * - Gear
+     - Batch
+     - Reset gains (KP, KI)
+     - Leaves the gear
+   * - 0, pull-in
+     - 8 data symbols
+     - 0.75, 0 (``GAIN``, SCO gear 0)
+     - After 6 accepted batches. Every update KP·e is clamped to ±100 ppm
+       (±107,374) before it is added
+   * - 1
+     - F + 4·M data symbols
+     - 0.5, 0 (``GAIN``, SCO gear 1)
+     - After 2 accepted batches. The first accepted update sets
+       ``DETECT.SCO_BATCH``
+   * - Steady
+     - F + 4·M data symbols
+     - 0.25, 0 (``SCO_GAIN_STEADY``)
+     - Stays. ``DETECT.SCO_STEADY`` is set
+
+The update is Δu = KP·e(n) + KI·e(n − 1) with the gains of the gear and
+mode, and e(n − 1) is cleared at every gear change, after every discarded
+batch and at every restart of the batches. The gains are the same in every
+mode. The batch counts, the pull-in batch length and the clamp are fixed.
+
+An update from a batch whose last data symbol is s takes effect on the ratio
+of data symbol s + 2, and the next batch begins with that symbol, the first
+one resampled under the new word. Symbol s + 1 belongs to no batch, so a
+batch period is its length plus 2. The first batch of a start begins with
+the first data symbol of tracking. A change of F or M takes effect at the
+next batch boundary, and that batch starts with cleared sums. A mode,
+pattern or map change and every break of the symbol sequence clear the sums
+and start a new batch at the next data symbol.
+
+The fits of the four-apart pairs still run on every data symbol, for the
+delay-step mark below and for the rejection of full batches. Each fit of a
+gear-1 or steady batch (its F + 4·M − 4 pairs) is binned, as its drift over
+four symbols divided by 4·(N + Ng) in ppm, into 64 bins of 8 ppm from −256
+to +256 ppm, values outside going to the end bins. The batch median m is the
+centre of the bin in which the cumulative count first reaches half the
+number of fits, rounded up. A batch whose error e lies more than 32 ppm from
+m is rejected. Pull-in batches have too few fits for a median and are
+bounded by the clamp instead. A rejected batch and a batch that holds a
+symbol marked as a delay step, or one of the three after it, is discarded.
+It gives no update and is counted in ``SCO_BATCH``, its sums are cleared,
+and the next batch begins with the next data symbol. A batch in which a
+symbol from batch symbol 4 on has no fit (a pilot of the pair missing) is
+discarded and counted the same way.
+
+The word is batch-driven once ``DETECT.SCO_BATCH`` is set. That bit and
+``SCO_EST`` survive loss of lock, a mode change, a failed warm verify, a
+sleep and a park (the word, the bit and the gear are kept in the context
+slot, the sums of a partial batch are dropped). After any of these the SCO
+loop starts a new batch in the steady gear, with no pull-in. Reset, a retune
+and a restart commit clear the bit and the gear, so the next cold start
+pulls in again from the seed or from zero. Clearing ``CTRL.ENABLE`` clears
+them as well, because firmware may retune a disabled branch.
+
+The SCO is judged over a window that starts 60 + 2·(F + 4·M + 2) data
+symbols after the start of tracking and lasts 10·(F + 4·M + 2) data
+symbols, ten full batch periods, in every mode. ``SCO_EST`` is read once per
+data symbol. A discarded batch in the window counts as the word it left in
+place, and a run with no accepted update in the window fails. After a cold
+start from anywhere within ±300 ppm of the truth, |``SCO_EST`` − truth| must
+stay within 10 ppm from data symbol 60 of tracking on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - F/M
+     - Window (data symbols of tracking)
+     - First gear-1 batch
+   * - 63/2 (fading)
+     - 206 to 935
+     - Symbols 54 to 124, its update from symbol 126
+   * - 1/30 (AWGN, the reset ``TRK``)
+     - 306 to 1,535
+     - Symbols 54 to 174, its update from symbol 176
 
 A step of the channel delay must not reach either loop. The four-symbol
 fit reads a delay step exactly as it reads sampling drift, and a 48-sample
@@ -793,17 +877,17 @@ step in 2K GI 1/32 would look like 5,700 ppm. A fit whose drift is larger
 than 4·(N + Ng)·800·10⁻⁶ samples in magnitude therefore marks a delay step.
 The front end stays within 200 ppm and the loop word within 300 ppm, so a
 sampling offset never leaves more than 500 ppm of drift. The limit is 6.76
-samples in 2K GI 1/32 and 32.77 samples in 8K GI 1/4. Neither loop is
+samples in 2K GI 1/32 and 32.77 samples in 8K GI 1/4. The CFO loop is not
 updated on the marked data symbol or on the three after it, because their
-pairs straddle the same step, and the SCO batch that holds a marked symbol
-gives no estimate. Slips are known shifts whose ramp is removed before the
+pairs straddle the same step, and an SCO batch that holds any of these four
+symbols is discarded. Slips are known shifts whose ramp is removed before the
 fit, so they never mark a step.
 
 A fit that differs by more than 4·(N + Ng)·250·10⁻⁶ samples from the last
 accepted fit (one neither marked nor held) also marks a step, and the first
 fit after the four held symbols is accepted without this test. A step
-smaller than that (2.11 samples in 2K GI 1/32) still enters the SCO loop as
-drift, and so does the remainder of a step close to a multiple of N/D for
+smaller than that (2.11 samples in 2K GI 1/32) still enters the batch that
+holds it as drift, unless the batch fails its rejection test, and so does the remainder of a step close to a multiple of N/D for
 the pair spacing D (12 or 16), because such a step turns every pilot pair
 by whole turns.
 
@@ -956,11 +1040,9 @@ Background scan
 Firmware can park the live channel, let the branch acquire another one and
 come back. Writing ``SCAN.PARK`` with a slot number drains the held symbols
 as for sleep, then saves the acquisition frequency word, both loop words,
-the gear, the batch-driven status of ``SCO_EST``, the mode and guard, the integer offset, the timing, the measured
+the CFO gear, the SCO gear with ``DETECT.SCO_BATCH``, the mode and guard, the integer offset, the timing, the measured
 clocks per symbol, the predicted position and the symbol index into the
-slot. The partial SCO batch is not saved, because its reference pilots are
-in the tracking store, which the scanned channel overwrites, so the restored
-loop starts with the next whole batch. After a restore ``INT_EST`` reads the restored channel's integer
+slot. After a restore ``INT_EST`` reads the restored channel's integer
 offset again. The slot's own
 symbol timer keeps running, so it goes on predicting the parked channel's
 boundaries. Once the drained symbols have left the output buffer (or after
