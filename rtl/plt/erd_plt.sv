@@ -527,8 +527,21 @@ module erd_plt
     end
   end
 
+  // Registered off the pass-1 path. A release in the last clock before a
+  // symbol's end holds that symbol too, which only delays the first output.
+  logic released_r;
+
   assign release_distance = job_tag_r.index - release_index_r;
-  assign symbol_held = data_hold_r && !(release_r && !release_distance[SYM_IDX_W-1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= 1'b0;
+    end else begin
+      released_r <= release_r && !release_distance[SYM_IDX_W-1] && !(int_done && int_ok);
+    end
+  end
+
+  assign symbol_held = data_hold_r && !released_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -521,6 +521,8 @@ module erd_trk_sco
   logic f3_valid_r;
   logic signed [15:0] f1_drift_r;
   logic [GUARD_SCALE_W-1:0] f1_scale_r;
+  logic f2b_valid_r;
+  logic signed [32:0] f2_prod_r;
   logic signed [23:0] f2_err_r;
   logic [5:0] f3_bin_r;
   logic signed [ALPHA_W-1:0] drift_shifted;
@@ -552,13 +554,15 @@ module erd_trk_sco
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      f1_valid_r <= 1'b0;
-      f2_valid_r <= 1'b0;
-      f3_valid_r <= 1'b0;
+      f1_valid_r  <= 1'b0;
+      f2_valid_r  <= 1'b0;
+      f2b_valid_r <= 1'b0;
+      f3_valid_r  <= 1'b0;
     end else begin
-      f1_valid_r <= hist_take;
-      f2_valid_r <= f1_valid_r;
-      f3_valid_r <= f2_valid_r;
+      f1_valid_r  <= hist_take;
+      f2_valid_r  <= f1_valid_r;
+      f2b_valid_r <= f2_valid_r;
+      f3_valid_r  <= f2b_valid_r;
     end
   end
 
@@ -568,9 +572,12 @@ module erd_trk_sco
       f1_scale_r <= guard_scale(i_sym_tag.guard);
     end
     if (f1_valid_r) begin
-      f2_err_r <= 24'(($signed({1'b0, f1_scale_r}) * 33'(f1_drift_r) + 33'sd1024) >>> 11);
+      f2_prod_r <= $signed({1'b0, f1_scale_r}) * 33'(f1_drift_r);
     end
     if (f2_valid_r) begin
+      f2_err_r <= 24'((f2_prod_r + 33'sd1024) >>> 11);
+    end
+    if (f2b_valid_r) begin
       if (bin_raw < 12'sd0) begin
         f3_bin_r <= '0;
       end else if (bin_raw > 12'sd63) begin
@@ -603,6 +610,9 @@ module erd_trk_sco
   // Pass 1: lag products, and the sums of x over the positions
   logic p1_cur_r;
   logic p1_pair_r;
+  logic pv_valid_r;
+  logic signed [NS_W-1:0] prev_re_r;
+  logic signed [NS_W-1:0] prev_im_r;
   logic signed [NS_W-1:0] cur_re_r;
   logic signed [NS_W-1:0] cur_im_r;
   logic signed [X_W-1:0] cur_x_r;
@@ -645,6 +655,8 @@ module erd_trk_sco
   logic signed [SR_W-1:0] sr_r;
   logic signed [SXR_W-1:0] sxr_r;
   logic t1_valid_r;
+  logic t2_valid_r;
+  logic signed [X_W+15:0] xr_r;
   logic signed [15:0] t1_r_r;
   logic signed [X_W-1:0] t1_x_r;
 
@@ -798,7 +810,7 @@ module erd_trk_sco
   assign median_value = (RATIO_W + 2)'($signed(
       {1'b0, median_r, 1'b0}
   ) - 8'sd63) * (RATIO_W + 2)'(HALF_BIN);
-  assign distance = e_r - median_value;
+  assign distance = e_r - median_value_r;
 
   always_comb begin
     if (e_r > (RATIO_W + 2)'(EST_LIMIT)) begin
@@ -810,7 +822,19 @@ module erd_trk_sco
     end
   end
 
-  assign accept = pull_r || (distance <= REJECT_LIMIT && distance >= -REJECT_LIMIT);
+  logic accept_r;
+  logic signed [RATIO_W+1:0] median_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_EST && !launched_r) begin
+      median_value_r <= median_value;
+    end
+    if (state_r == ST_EST && est_step_r) begin
+      accept_r <= pull_r || (distance <= REJECT_LIMIT && distance >= -REJECT_LIMIT);
+    end
+  end
+
+  assign accept = accept_r;
   assign finish = state_r == ST_DECIDE;
 
   // Sequence
@@ -849,7 +873,7 @@ module erd_trk_sco
           end
         end
         ST_P1_END: begin
-          if (!p1_cur_r && !p1_pair_r && !m1_valid_r && !m2_valid_r && !x2_valid_r) begin
+          if (!p1_cur_r && !p1_pair_r && !pv_valid_r && !m1_valid_r && !m2_valid_r && !x2_valid_r) begin
             state_r <= ST_CNORM;
           end
         end
@@ -881,7 +905,7 @@ module erd_trk_sco
           end
         end
         ST_P3_END: begin
-          if (!q0_valid_r && !q1_valid_r && side_p3_r == '0 && !t1_valid_r) begin
+          if (!q0_valid_r && !q1_valid_r && side_p3_r == '0 && !t1_valid_r && !t2_valid_r) begin
             state_r <= ST_DEN;
           end
         end
@@ -954,13 +978,15 @@ module erd_trk_sco
     if (!i_rst_n || i_clear) begin
       p1_cur_r   <= 1'b0;
       p1_pair_r  <= 1'b0;
+      pv_valid_r <= 1'b0;
       m1_valid_r <= 1'b0;
       m2_valid_r <= 1'b0;
       x2_valid_r <= 1'b0;
     end else begin
       p1_cur_r   <= state_r == ST_P1 && pass_read && !phase_r;
       p1_pair_r  <= state_r == ST_P1 && pass_read && phase_r;
-      m1_valid_r <= p1_pair_r;
+      pv_valid_r <= p1_pair_r;
+      m1_valid_r <= pv_valid_r;
       m2_valid_r <= m1_valid_r;
       x2_valid_r <= p1_cur_r;
     end
@@ -988,14 +1014,18 @@ module erd_trk_sco
         sxx_r <= sxx_r + SXX_W'(x2_r);
       end
       if (p1_pair_r) begin
-        rr_r <= cur_re_r * narrow(word_re, ns_shift_r);
-        ii_r <= cur_im_r * narrow(word_im, ns_shift_r);
-        ir_r <= cur_im_r * narrow(word_re, ns_shift_r);
-        ri_r <= cur_re_r * narrow(word_im, ns_shift_r);
+        prev_re_r <= narrow(word_re, ns_shift_r);
+        prev_im_r <= narrow(word_im, ns_shift_r);
         if (!dx_have_r) begin
           dx_have_r <= 1'b1;
           dx_r <= (X_W + 1)'(cur_x_r) - (X_W + 1)'(word_x);
         end
+      end
+      if (pv_valid_r) begin
+        rr_r <= cur_re_r * prev_re_r;
+        ii_r <= cur_im_r * prev_im_r;
+        ir_r <= cur_im_r * prev_re_r;
+        ri_r <= cur_re_r * prev_im_r;
       end
       if (m1_valid_r) begin
         pr_re_r <= (2 * NS_W + 1)'(rr_r) + (2 * NS_W + 1)'(ii_r);
@@ -1041,6 +1071,7 @@ module erd_trk_sco
       side_p2_r <= '0;
       side_p3_r <= '0;
       t1_valid_r <= 1'b0;
+      t2_valid_r <= 1'b0;
     end else begin
       q0_valid_r <= (state_r == ST_P2 || state_r == ST_P3) && pass_read;
       q1_valid_r <= q0_valid_r;
@@ -1048,6 +1079,7 @@ module erd_trk_sco
       side_p2_r <= {side_p2_r[ROT_LAT-2:0], p2_rot_valid_r};
       side_p3_r <= {side_p3_r[VEC_LAT-2:0], q1_valid_r && q1_p3_r};
       t1_valid_r <= side_p3_r[VEC_LAT-1] && vec_out_valid;
+      t2_valid_r <= t1_valid_r;
     end
   end
 
@@ -1085,9 +1117,14 @@ module erd_trk_sco
     if (state_r == ST_RVEC) begin
       sr_r  <= '0;
       sxr_r <= '0;
-    end else if (t1_valid_r) begin
-      sr_r  <= sr_r + SR_W'(t1_r_r);
-      sxr_r <= sxr_r + SXR_W'(t1_x_r) * SXR_W'(t1_r_r);
+    end else begin
+      if (t1_valid_r) begin
+        sr_r <= sr_r + SR_W'(t1_r_r);
+        xr_r <= (X_W + 16)'(t1_x_r) * (X_W + 16)'(t1_r_r);
+      end
+      if (t2_valid_r) begin
+        sxr_r <= sxr_r + SXR_W'(xr_r);
+      end
     end
   end
 
