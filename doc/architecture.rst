@@ -324,8 +324,9 @@ batch start after an update is two symbols after the batch end, so every
 pair of the next batch is resampled under the new word.
 
 A batch-driven word survives a cold start. ``erd_acq`` pulses
-``sco_forget`` on a restart commit and a park, and holds it while
-``CTRL.ENABLE`` is clear, because firmware may retune a disabled branch.
+``sco_forget`` on a restart commit and at the tuner acknowledge of a park,
+after the slot has been saved, and holds it while ``CTRL.ENABLE`` is clear,
+because firmware may retune a disabled branch.
 Without it the loop reset and the seed leave the word and the gear alone,
 and the loop goes on in the steady gear. The scan slot keeps the
 batch-driven bit, and a restore puts the loop into the steady gear when the

@@ -83,7 +83,8 @@ module erd_acq
     output logic signed [  RATIO_W-1:0] o_ctx_ratio,
     output logic                        o_ctx_gear,
     output logic                        o_ctx_sco_batch,
-    // A retune, a restart commit or a disable ends a kept SCO word
+    // A retune, a restart commit or a disable ends a kept SCO word. The retune
+    // is taken at the tuner acknowledge of a park, after the slot has been saved
     output logic                        o_sco_forget,
     // Status
     output acq_status_t                 o_status,
@@ -549,7 +550,7 @@ module erd_acq
   assign unused_delay = ^{i_trk_status.delay, i_trk_status.sco_steady, i_trk_status.sco_update,
       i_trk_status.sco_reject};
   assign o_ctx_load = restore_load;
-  assign o_sco_forget = i_restart || !i_enable || park_start;
+  assign o_sco_forget = i_restart || !i_enable || scan_cold;
 
   // Frequency steps: -angle/2**16 carriers from the correlator, and the
   // integer offset from the pilot search, both scaled by 2**32/N
