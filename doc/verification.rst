@@ -656,7 +656,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Drift past the guard
      - See results
    * - ``top_delay_step_2k``
-     - The channel delay steps by 48 samples (3/4 of the guard) after 30 symbols of a 2K GI 1/32
+     - The channel delay steps by 48 samples (3/4 of the guard) after 70 symbols of a 2K GI 1/32
        stream, which keeps every window inside the cyclic prefix. No LOCK_LOST, slips counted,
        DELAY_EST back within 1.5 samples of 0 at the end, and MER within 1 dB of the model over
        the symbols whose model estimate uses pilots from one side of the step only. The CSI of
@@ -666,10 +666,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
    * - ``top_delay_step_small_2k``, ``top_delay_step_small_late_2k`` (accept)
      - The channel delay steps by 4 samples, under the hold limit of 6.76 samples, in a 2K GI 1/32
        stream at 25 dB with the receiver clock 100 ppm fast, the reset loop settings and the seed
-       on. The step comes after 30 symbols, about 7 symbol periods into tracking, and in the
-       accept case after 34, about 11 periods in. Both cases share their seed, so only the
-       step moves. SCO_EST is read once per symbol period from the start of tracking to the end
-       of the stream, and every read must lie within 2 ppm of the true ratio, at least 4 of them
+       on. The step comes after 70 symbols, about 47 symbol periods into tracking (the first
+       segment was 30 symbols before the SCO pull-in held the output of a cold start for 36
+       symbols), and in the accept case after 34, about 11 periods in. Both cases share their
+       seed, so only the step moves. SCO_EST is read once per symbol period from symbol 40 of
+       tracking, after the pull-in, to the end of the stream, and every read must lie within
+       2 ppm of the true ratio, at least 4 of them
        before the step and 16 after it. CFO_EST is read with it, and its largest distance from
        the true offset on each side of the step is reported but not judged. Slips must follow the step, DELAY_EST must end within
        1.5 samples of 0, and neither DRIFT nor LOCK_LOST may count. Every output symbol must
