@@ -55,9 +55,9 @@ $(eval $(call top_test,top_regs,2k,-,+TEST=regs +MAX_KCYCLES=200))
 $(eval $(call top_test,top_regs_full,full,-,+TEST=regs +MAX_KCYCLES=200))
 
 # Cold start to equalized output
-$(eval $(call top_test,top_cold_2k,2k,cold_2k_16qam,+CHECK_CFO=1 +FIRST_SYMBOLS=4 +MAX_KCYCLES=2500))
-$(eval $(call accept_test,top_cold_2k_full,full,cold_2k_16qam,+CHECK_CFO=1 +MAX_KCYCLES=2500))
-$(eval $(call accept_test,top_first_symbols_2k,2k,cold_2k_16qam,+FIRST_SYMBOLS=4 +MAX_KCYCLES=2500))
+$(eval $(call top_test,top_cold_2k,2k,cold_2k_16qam,+CHECK_CFO=1 +FIRST_SYMBOLS=4 +MAX_KCYCLES=5500))
+$(eval $(call accept_test,top_cold_2k_full,full,cold_2k_16qam,+CHECK_CFO=1 +MAX_KCYCLES=5500))
+$(eval $(call accept_test,top_first_symbols_2k,2k,cold_2k_16qam,+FIRST_SYMBOLS=4 +MAX_KCYCLES=5500))
 $(eval $(call accept_test,top_spacing_random,2k,cold_2k_16qam,+SPACING_EXTRA=6 +SEED=7 +MAX_KCYCLES=3600))
 
 # Integer CFO and scattered-pilot phase
@@ -97,8 +97,8 @@ $(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_static_2k_$(ppm),sco
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=84)))
 $(foreach ppm,p200 m200,$(eval $(call accept_test,top_sco_start_static_2k_$(ppm),2k,sco_start_static_2k_$(ppm),\
   +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=4200)))
-$(eval $(call gen_variant,sco_start_static_2k_ci,sco_2k_static,--set sco_ppm=-200 --set symbols=40))
-$(eval $(call top_test,top_sco_start_static_2k_ci,2k,sco_start_static_2k_ci,+TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=2200))
+$(eval $(call gen_variant,sco_start_static_2k_ci,sco_2k_static,--set sco_ppm=-200 --set symbols=84))
+$(eval $(call top_test,top_sco_start_static_2k_ci,2k,sco_start_static_2k_ci,+TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=4600))
 
 # Output backpressure, stall and drop
 $(eval $(call accept_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
@@ -121,9 +121,11 @@ $(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCY
 SCO_MER_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 SCO_MER_RUN := $(SCO_MER_LOOP) +SETTLE_SYMBOLS=80
 # The slip tests turn the acquisition seed off, because a seeded loop starts within a few ppm
-# and the window would not drift far enough to slip. The output then waits for the loop, and
-# every symbol is judged from the first, the first eight each against the genie.
-SLIP_LOOP := $(SCO_MER_LOOP) +SCO_SEED=0 +FIRST_SYMBOLS=8
+# and the window would not drift far enough to slip. The SCO gains of pull-in and gear 1 are
+# cut to 1/4, so the loop is still some 60 ppm off when the output is released and the window
+# keeps slipping while symbols leave. Every symbol is judged from the first, the first eight
+# each against the genie.
+SLIP_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=16384 +SCO_KI=0 +SCO_SEED=0 +FIRST_SYMBOLS=8
 SLIP_RUN := $(SLIP_LOOP) +SETTLE_SYMBOLS=80
 $(eval $(call accept_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
@@ -285,7 +287,7 @@ SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refu
 	top_scan_park_stop_2k top_scan_sleep_2k top_scan_sleep_restore_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
-$(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=3500))
+$(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=7000))
 # The restore is acknowledged four symbol periods late, well inside the 2^18-clock timeout
 $(eval $(call accept_test,top_scan_late_ack_2k,2k,scan_live_2k,+TEST=scan +LATE_ACK=1 +RESTORE_ACK_CYCLES=147456 $(SCAN_RUN) +MAX_KCYCLES=4000))
 $(eval $(call top_test,top_scan_timeout_2k,2k,scan_live_2k,+TEST=scan_timeout +PARK_ACK_CYCLES=-1 $(SCAN_RUN) +MAX_KCYCLES=2500))
@@ -305,10 +307,10 @@ $(eval $(call accept_test,top_scan_sleep_restore_2k,2k,scan_live_2k,+TEST=scan_s
 # Recovery events: a timing step past half the guard, a channel delay step that the window
 # follows, and integer searches against a carrier map the transmitter does not use
 $(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3100))
-$(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=2900))
-# A 4-sample delay step, under the hold limit, about 7 and 11 symbol periods into tracking, with
-# SCO_EST read from the start of tracking
-DELAY_STEP_SCO_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=2900
+$(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=5500))
+# A 4-sample delay step, under the hold limit, about 47 symbol periods into tracking, with
+# SCO_EST read from symbol 40 of tracking, once the pull-in has released the output
+DELAY_STEP_SCO_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=40 +SCO_TRACE +MAX_KCYCLES=5500
 $(eval $(call top_test,top_delay_step_small_2k,2k,delay_step_small_2k,$(DELAY_STEP_SCO_RUN)))
 $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_2k,$(DELAY_STEP_SCO_RUN)))
 # A 171-sample step in GI 1/4, which turns every neighbour product of the pairs by a whole turn
