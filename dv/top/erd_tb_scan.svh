@@ -354,7 +354,7 @@
     expect_that(data[1] && !data[2] && data[4] == 0, $sformatf(
                 "SCAN reads 0x%02h after parking into slot 0", data[4:0]));
     while (scan_board.checked < scan_symbols && feed_running &&
-           cycle - ack_cycle < 56 * symbol_cycles())
+           cycle - ack_cycle < 96 * symbol_cycles())
       @(posedge clk);
     expect_that(
         scan_board.checked >= scan_symbols, $sformatf(

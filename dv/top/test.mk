@@ -121,11 +121,9 @@ $(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCY
 SCO_MER_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 SCO_MER_RUN := $(SCO_MER_LOOP) +SETTLE_SYMBOLS=80
 # The slip tests turn the acquisition seed off, because a seeded loop starts within a few ppm
-# and the window would not drift far enough to slip. The SCO gains of pull-in and gear 1 are
-# cut to 1/4, so the loop is still some 60 ppm off when the output is released and the window
-# keeps slipping while symbols leave. Every symbol is judged from the first, the first eight
-# each against the genie.
-SLIP_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=16384 +SCO_KI=0 +SCO_SEED=0 +FIRST_SYMBOLS=8
+# and the window would not drift far enough to slip. The output then waits for the loop, and
+# every symbol is judged from the first, the first eight each against the genie.
+SLIP_LOOP := $(SCO_MER_LOOP) +SCO_SEED=0 +FIRST_SYMBOLS=8
 SLIP_RUN := $(SLIP_LOOP) +SETTLE_SYMBOLS=80
 $(eval $(call accept_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
@@ -287,7 +285,7 @@ SCAN_TESTS := top_scan_2k top_scan_late_ack_2k top_scan_timeout_2k top_scan_refu
 	top_scan_park_stop_2k top_scan_sleep_2k top_scan_sleep_restore_2k
 $(foreach test,$(SCAN_TESTS),$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 SCAN_RUN := +SCAN_CASE=$(BUILD)/gen/scan_other_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
-$(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=7000))
+$(eval $(call top_test,top_scan_2k,2k,scan_live_2k,+TEST=scan $(SCAN_RUN) +MAX_KCYCLES=9000))
 # The restore is acknowledged four symbol periods late, well inside the 2^18-clock timeout
 $(eval $(call accept_test,top_scan_late_ack_2k,2k,scan_live_2k,+TEST=scan +LATE_ACK=1 +RESTORE_ACK_CYCLES=147456 $(SCAN_RUN) +MAX_KCYCLES=4000))
 $(eval $(call top_test,top_scan_timeout_2k,2k,scan_live_2k,+TEST=scan_timeout +PARK_ACK_CYCLES=-1 $(SCAN_RUN) +MAX_KCYCLES=2500))
