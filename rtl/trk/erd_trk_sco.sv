@@ -805,6 +805,8 @@ module erd_trk_sco
   logic signed [RATIO_W+1:0] e_r;
   logic signed [RATIO_W+1:0] median_value;
   logic signed [RATIO_W+1:0] distance;
+  logic accept_r;
+  logic signed [RATIO_W+1:0] median_value_r;
   logic signed [RATIO_W-1:0] e_sat;
 
   assign median_value = (RATIO_W + 2)'($signed(
@@ -821,9 +823,6 @@ module erd_trk_sco
       e_sat = e_r[RATIO_W-1:0];
     end
   end
-
-  logic accept_r;
-  logic signed [RATIO_W+1:0] median_value_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_EST && !launched_r) begin
