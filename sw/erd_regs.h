@@ -223,6 +223,12 @@ static inline int erd_trk_fm_ok(uint32_t f, uint32_t m)
 #define ERD_GAIN_RESET_2K           0x08001000u
 #define ERD_GAIN_RESET_4K           0x10002000u
 #define ERD_GAIN_RESET_8K           0x20004000u
+#define ERD_GAIN_RESET_SCO_PULL     0x0000C000u
+#define ERD_GAIN_RESET_SCO_GEAR1    0x00008000u
+
+/* Gains of the steady SCO gear per mode, KP and KI as in GAIN */
+#define ERD_SCO_GAIN_STEADY(mode)   (0x0B0u + 4u * (uint32_t)(mode))
+#define ERD_SCO_GAIN_STEADY_RESET   0x00004000u
 
 /* Event counters, indexed like the IRQ bits; any write clears one */
 #define ERD_COUNT(event)            (0x0C0u + 4u * (uint32_t)(event))
