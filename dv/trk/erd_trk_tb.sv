@@ -530,7 +530,6 @@ module erd_trk_tb;
     if (!$value$plusargs("result=%s", result_path)) result_path = {test_name, ".result"};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     env = new(tb_if, longint'(seed));
-    if ($test$plusargs("alpha_add_shift")) env.model.alpha_add_shift = 1'b1;
     if ($test$plusargs("verbose")) env.board.verbose = 1'b1;
     void'($value$plusargs("max_print=%d", env.board.max_print));
     if ($value$plusargs("model_fault=%d", env.model.fault))

@@ -27,7 +27,6 @@ package erd_trk_tb_pkg;
 
   // Decision margins the stimulus keeps away from every threshold
   localparam real DELAY_MARGIN = 16.0;  // 1/256 sample
-  localparam real SCO_HIST_MARGIN = 0.05e-6;
   localparam real UNWRAP_MARGIN = 0.1;  // turn
 
   function automatic real wrap_turn(real x);
@@ -175,7 +174,6 @@ package erd_trk_tb_pkg;
   // Floating-point model of erd_trk as the specification states it
   class trk_model;
     cfg_bank_t bank[2];
-    bit alpha_add_shift;
     // Deliberate model faults, to show that the checks catch them (0 = none)
     int fault;
     real last_a_raw;
@@ -186,8 +184,6 @@ package erd_trk_tb_pkg;
     real u_sco;
     real e_sco_prev;
     real s_tol_prev;
-    bit sco_taken;
-    int sco_taken_at;
 
     // SCO batches and gears
     localparam real PULL_CLAMP = 107374.0;
@@ -214,8 +210,6 @@ package erd_trk_tb_pkg;
     int shift_of[int];
 
     int batch_n;
-    real alpha[64][33];
-    bit batch_jump;
     int skip_left;
     bit accept_have;
     real accept_drift;
@@ -232,7 +226,6 @@ package erd_trk_tb_pkg;
     real min_unwrap_margin = 0.5;
     int fits;
     int batches;
-    int hist_excluded;
     int sco_symbol_updates;
     int sco_batch_updates;
     int sco_batches_dropped;
@@ -259,7 +252,6 @@ package erd_trk_tb_pkg;
       store.delete();
       shift_of.delete();
       batch_n = 0;
-      batch_jump = 1'b0;
       skip_left = 0;
       accept_have = 1'b0;
       accept_drift = 0.0;
@@ -272,8 +264,6 @@ package erd_trk_tb_pkg;
       e_tol_prev = 0.0;
       e_sco_prev = 0.0;
       s_tol_prev = 0.0;
-      sco_taken = 1'b0;
-      sco_taken_at = 0;
       gear = 1'b0;
       lock_count = 0;
       source_reset();
@@ -467,30 +457,6 @@ package erd_trk_tb_pkg;
       fits++;
     endfunction
 
-    // Histogram mode of the per-reference estimates, threshold in ratio units
-    function real hist_mode(real beta[$], real threshold, output int members);
-      int  best = -1;
-      int  best_count = 0;
-      real best_sum = 0.0;
-      for (int i = 0; i < beta.size(); i++) begin
-        int  count = 0;
-        real sum = 0.0;
-        for (int m = 0; m < beta.size(); m++) begin
-          if (abs_r(beta[m] - beta[i]) <= threshold) begin
-            count++;
-            sum += beta[m];
-          end
-        end
-        if (count > best_count) begin
-          best = i;
-          best_count = count;
-          best_sum = sum;
-        end
-      end
-      members = best_count;
-      return best_sum / real'(best_count);
-    endfunction
-
     // Smoothed delay after a candidate input, without changing the state
     function void delay_next(int d, int shift, output real ds_new, output real dref_new);
       if (!have_delay) begin
@@ -538,15 +504,8 @@ package erd_trk_tb_pkg;
         lock_count = 0;
       end
       case (t.step)
-        STEP_CLEAR: begin
-          // A clear leaves the ratio alone, so a fit whose reference came
-          // less than two symbols after the last SCO update is still stale
-          bit taken = sco_taken;
-          int taken_at = sco_taken_at;
-          clear_histories();
-          sco_taken = taken;
-          sco_taken_at = taken_at;
-        end
+        // A clear leaves the loop words and the SCO gear alone
+        STEP_CLEAR: clear_histories();
         STEP_LOOP_RESET, STEP_COLD: begin
           clear_histories();
           reset_loops();
@@ -592,7 +551,6 @@ package erd_trk_tb_pkg;
         lock_count = 0;
       end
       gear_used = gear;
-      if (batch_n == 0) batch_jump = 1'b0;
 
       store[s] = t;
       shift_of[s] = int'(t.tag.shift);
@@ -641,10 +599,7 @@ package erd_trk_tb_pkg;
       end else if (jump) begin
         skip_left = 3;
       end
-      if (jump) begin
-        batch_jump = 1'b1;
-        delay_changes++;
-      end
+      if (jump) delay_changes++;
       if (skip) symbols_skipped++;
 
       // CFO loop

@@ -55,9 +55,8 @@ trkv-test: $(foreach t,$(TRKV_TESTS),$(BUILD)/results/$(t).result)
 # that the checks of that test catch the fault. Not part of TESTS.
 # Entries: fault number, test, seed, SCO corner (-1 for all)
 TRKV_FAULTS := 1:trk_loops:14:-1 2:trk_wrap:12:-1 3:trk_loops:14:-1 4:trk_loops:14:-1 \
-	5:trk_drift:17:-1 6:trk_loops:14:-1 7:trk_wrap:12:-1 8:trk_sco_corners:13:1 9:trk_drift:17:-1 \
-	10:trk_clear_freeze:15:-1 11:trk_clear_freeze:15:-1 12:trk_sco_corners:13:2 \
-	13:trk_loops:14:-1
+	5:trk_drift:17:-1 6:trk_loops:14:-1 7:trk_wrap:12:-1 9:trk_drift:17:-1 \
+	10:trk_sco_switch:18:-1 11:trk_sco_corners:13:-1 12:trk_sco_corners:13:2
 
 .PHONY: trkv-faults
 trkv-faults: $(TRKV_OUT)/build.stamp
