@@ -533,9 +533,11 @@ Register map
      - ``SCO_BATCH``
      - read-only, write clears
      - 0
-     - [15:0] saturating count of discarded SCO batches (rejected or
-       holding a delay step), [31:16] saturating count of accepted
-       gear-1 and steady SCO updates. A write of any value clears both
+     - [15:0] saturating count of discarded SCO batches (rejected,
+       holding a delay step or missing a pair), [31:16] saturating count
+       of accepted gear-1 and steady SCO updates. A write of any value
+       clears both, and an event in the clock of the write counts as the
+       first
    * - 0x110
      - ``SCAN``
      - write pulses, read status
@@ -842,7 +844,9 @@ m is rejected. Pull-in batches have too few fits for a median and are
 bounded by the clamp instead. A rejected batch and a batch that holds a
 symbol marked as a delay step, or one of the three after it, is discarded.
 It gives no update and is counted in ``SCO_BATCH``, its sums are cleared,
-and the next batch begins with the next data symbol.
+and the next batch begins with the next data symbol. A batch in which a
+symbol from batch symbol 4 on has no fit (a pilot of the pair missing) is
+discarded and counted the same way.
 
 The word is batch-driven once ``DETECT.SCO_BATCH`` is set. That bit and
 ``SCO_EST`` survive loss of lock, a mode change, a failed warm verify, a
@@ -850,7 +854,8 @@ sleep and a park (the word, the bit and the gear are kept in the context
 slot, the sums of a partial batch are dropped). After any of these the SCO
 loop starts a new batch in the steady gear, with no pull-in. Reset, a retune
 and a restart commit clear the bit and the gear, so the next cold start
-pulls in again from the seed or from zero.
+pulls in again from the seed or from zero. Clearing ``CTRL.ENABLE`` clears
+them as well, because firmware may retune a disabled branch.
 
 The SCO is judged over a window that starts 60 + 2·(F + 4·M + 2) data
 symbols after the start of tracking and lasts 10·(F + 4·M + 2) data

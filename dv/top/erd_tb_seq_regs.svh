@@ -40,7 +40,9 @@
       for (int i = 0; i < 4; i++)
         table_values.push_back(
             '{REG_GAIN + 12'(4 * (4 * mode + i)),
-            i == 2 ? 32'h1000_C000 : i == 3 ? 32'h1000_8000 : 32'h0800_1000 << mode});
+            i == 2 ? 32'h0000_C000 : i == 3 ? 32'h0000_8000 : 32'h0800_1000 << mode});
+    for (int mode = 0; mode < 3; mode++)
+      table_values.push_back('{REG_SCO_GAIN_STEADY + 12'(4 * mode), 32'h0000_4000});
     for (int i = 0; i < EVENTS; i++) table_values.push_back('{REG_COUNT + 12'(4 * i), 32'h0});
     if (full) begin
       for (int set = 0; set < FIR_SETS; set++)
@@ -105,10 +107,8 @@
         12'h06C,
         12'h070,
         12'h07C,
-        12'h0B0,
         12'h0BC,
         12'h0FC,
-        12'h10C,
         12'h180,
         12'h1FC,
         12'h3FC,
@@ -138,6 +138,14 @@
     expect_refused(REG_SCO_EST, 32'h1234, "SCO_EST is read-only");
     expect_refused(REG_DELAY_EST, 32'h1234, "DELAY_EST is read-only");
     expect_refused(REG_DETECT, 32'h3F, "DETECT is read-only");
+
+    // SCO batch counters: write clears, no batch has run yet
+    apb.read(REG_SCO_BATCH, data, error);
+    expect_that(!error && data == '0, $sformatf("SCO_BATCH reads 0x%08h with error %0d before tracking", data, error));
+    apb.write(REG_SCO_BATCH, 32'hFFFF_FFFF, error);
+    expect_that(!error, "SCO_BATCH write refused");
+    apb.access(1'b1, REG_SCO_BATCH, 32'h0, 4'h3, data, error);
+    expect_that(error, "SCO_BATCH write with PSTRB 0x3 accepted");
 
     // Partial strobes
     expect_refused(REG_CSI, 32'h11, "PSTRB 0x1", 4'h1);

@@ -24,6 +24,8 @@ module erd_trk_tb;
       .i_ctx_freq      ('0),
       .i_ctx_ratio     ('0),
       .i_ctx_gear      (1'b0),
+      .i_ctx_sco_batch (1'b0),
+      .i_sco_forget    (tb_if.sco_forget),
       .i_seed_valid    (1'b0),
       .i_seed          ('0),
       .i_sp_valid      (tb_if.sp_valid),
@@ -121,8 +123,10 @@ module erd_trk_tb;
           b.ki[mode][loop][g] = GAIN_W'(16'h0800 << mode);
         end
       end
-      set_gain(b, mode, LOOP_SCO, 0, 16'hC000, 16'h1000);
-      set_gain(b, mode, LOOP_SCO, 1, 16'h8000, 16'h1000);
+      set_gain(b, mode, LOOP_SCO, 0, 16'hC000, 0);
+      set_gain(b, mode, LOOP_SCO, 1, 16'h8000, 0);
+      b.sco_steady_kp[mode] = GAIN_W'(16'h4000);
+      b.sco_steady_ki[mode] = '0;
     end
     return b;
   endfunction
@@ -265,7 +269,7 @@ module erd_trk_tb;
       end
     end
     env.gen.closed_sco = 1'b1;
-    notes = $sformatf("; %0d references rejected by the histogram", env.model.hist_excluded);
+    notes = $sformatf("; %0d SCO batches discarded", env.model.sco_batches_dropped);
   endtask
 
   // -------------------------------------------------------- trk_sco_switch
@@ -690,7 +694,6 @@ module erd_trk_tb;
     if (!$value$plusargs("result=%s", result_path)) result_path = {test_name, ".result"};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     env = new(tb_if, longint'(seed));
-    if ($test$plusargs("alpha_add_shift")) env.model.alpha_add_shift = 1'b1;
     if ($test$plusargs("verbose")) env.board.verbose = 1'b1;
     void'($value$plusargs("max_print=%d", env.board.max_print));
     if ($value$plusargs("model_fault=%d", env.model.fault))
@@ -700,6 +703,7 @@ module erd_trk_tb;
     tb_if.bank = '0;
     tb_if.clear = 1'b0;
     tb_if.loop_reset = 1'b0;
+    tb_if.sco_forget = 1'b0;
     tb_if.track_en = 1'b0;
     tb_if.lock = 1'b0;
     tb_if.sp_valid = 1'b0;
@@ -736,7 +740,7 @@ module erd_trk_tb;
     notes = {
       notes,
       $sformatf(
-          "; SCO loop: %0d per-symbol updates, %0d batch updates, %0d batches dropped; %0d gear-1 CFO updates on the CPE; %0d delay steps, %0d symbols held",
+          "; SCO loop: %0d pull-in updates, %0d gear-1 and steady updates, %0d batches discarded; %0d gear-1 CFO updates on the CPE; %0d delay steps, %0d symbols held",
           env.model.sco_symbol_updates,
           env.model.sco_batch_updates,
           env.model.sco_batches_dropped,

@@ -5,7 +5,7 @@ TRKV_OUT := $(BUILD)/trkv
 TRKV_BIN := $(TRKV_OUT)/obj/Verd_trk_tb
 TRKV_UNIT := $(shell cat rtl/trk/files.f)
 TRKV_COMMON := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_ram_1r1w.sv \
-	rtl/common/erd_cordic_vec.sv rtl/common/erd_conj_mult.sv $(wildcard rtl/common/erd_recip.sv)
+	rtl/common/erd_cordic_vec.sv rtl/common/erd_cordic_rot.sv rtl/common/erd_conj_mult.sv $(wildcard rtl/common/erd_recip.sv)
 TRKV_RTL := $(filter-out $(TRKV_UNIT),$(TRKV_COMMON)) $(TRKV_UNIT)
 TRKV_TB := $(TRKV_DIR)/erd_trk_tb_if.sv $(TRKV_DIR)/erd_trk_tb_pkg.sv $(TRKV_DIR)/erd_trk_tb.sv
 TRKV_SCO_DIR := $(TRKV_OUT)/sco_closed
@@ -97,9 +97,8 @@ trkv-test: $(foreach t,$(TRKV_TESTS),$(BUILD)/results/$(t).result)
 # that the checks of that test catch the fault. Not part of TESTS.
 # Entries: fault number, test, seed, SCO corner (-1 for all)
 TRKV_FAULTS := 1:trk_loops:14:-1 2:trk_wrap:12:-1 3:trk_loops:14:-1 4:trk_loops:14:-1 \
-	5:trk_drift:17:-1 6:trk_loops:14:-1 7:trk_wrap:12:-1 8:trk_sco_corners:13:1 9:trk_drift:17:-1 \
-	10:trk_clear_freeze:15:-1 11:trk_clear_freeze:15:-1 12:trk_sco_corners:13:2 \
-	13:trk_loops:14:-1
+	5:trk_drift:17:-1 6:trk_loops:14:-1 7:trk_wrap:12:-1 9:trk_drift:17:-1 \
+	10:trk_sco_switch:18:-1 11:trk_sco_corners:13:-1 12:trk_sco_corners:13:2
 
 .PHONY: trkv-faults
 trkv-faults: $(TRKV_OUT)/build.stamp

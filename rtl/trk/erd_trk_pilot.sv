@@ -9,17 +9,27 @@ module erd_trk_pilot
 #(
     parameter int unsigned NMAX = 8192
 ) (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  cfg_bank_t [1:0] i_bank,
-    input  logic            i_clear,
-    input  logic            i_track_en,
-    input  logic            i_sp_valid,
-    input  car_beat_t       i_sp,
-    input  sym_tag_t        i_sp_tag,
-    output logic            o_busy,
-    output logic            o_job_valid,
-    output trk_job_t        o_job
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  cfg_bank_t   [              1:0] i_bank,
+    input  logic                            i_clear,
+    input  logic                            i_track_en,
+    input  logic                            i_sp_valid,
+    input  car_beat_t                       i_sp,
+    input  sym_tag_t                        i_sp_tag,
+    output logic                            o_busy,
+    output logic                            o_job_valid,
+    output trk_job_t                        o_job,
+    // Pilot products of the D = 4 pair
+    output logic                            o_prod_valid,
+    output logic                            o_prod_last,
+    output logic signed [         PN_W-1:0] o_prod_re,
+    output logic signed [         PN_W-1:0] o_prod_im,
+    output logic signed [          X_W-1:0] o_prod_x,
+    output logic        [COUNT_PILOT_W-1:0] o_prod_ord,
+    output logic signed [        CUM_W-1:0] o_prod_shift,
+    output logic signed [        EXP_W-1:0] o_prod_exp,
+    output sym_tag_t                        o_prod_tag
 );
 
   localparam int unsigned DEPTH = 576 * NMAX / 8192;
@@ -154,7 +164,9 @@ module erd_trk_pilot
   assign pos = new_batch ? '0 : pos_r + 1'b1;
   assign f_now = new_batch ? bank.trk_f : batch_f_r;
   assign m_now = new_batch ? bank.trk_m : batch_m_r;
-  assign ring_mode = m_now == 6'd2;
+  // The SCO batch sums need the D = 4 pair of every symbol, so the store is
+  // always a ring of the last eight symbols and no reference is pinned
+  assign ring_mode = 1'b1;
   assign batch_len = BATCH_W'(f_now) + {m_now, 2'b00} - 1'b1;
   assign quarter = pos >> 2;
   assign phase = pos[1:0];
@@ -292,6 +304,7 @@ module erd_trk_pilot
   logic [SLOTS-1:0][CUM_W-1:0] slot_cum_r;
   logic [SLOTS-1:0][1:0] slot_mode_r;
   logic [SLOTS-1:0][COUNT_PILOT_W-1:0] slot_count_r;
+  logic [SLOTS-1:0][EXP_W-1:0] slot_exp_r;
 
   logic [LANES-1:0][SYM_IDX_W-1:0] target;
   logic [LANES-1:0] target_found;
@@ -363,6 +376,7 @@ module erd_trk_pilot
   logic [LANES-1:0][SLOT_W-1:0] lane_slot_r;
   logic [LANES-1:0][COUNT_PILOT_W-1:0] lane_ref_count_r;
   logic [LANES-1:0][CUM_W-1:0] lane_ref_cum_r;
+  logic [LANES-1:0][EXP_W-1:0] lane_ref_exp_r;
   logic signed [CUM_W-1:0] lane_shift_r[LANES];
 
   always_ff @(posedge i_clk) begin
@@ -374,6 +388,7 @@ module erd_trk_pilot
       for (int l = 0; l < LANES; l++) begin
         lane_ref_count_r[l] <= slot_count_r[lane_slot[l]];
         lane_ref_cum_r[l]   <= slot_cum_r[lane_slot[l]];
+        lane_ref_exp_r[l]   <= slot_exp_r[lane_slot[l]];
       end
     end
   end
@@ -409,6 +424,7 @@ module erd_trk_pilot
       slot_index_r[sym_wslot_r] <= sym_tag_r.index;
       slot_cum_r[sym_wslot_r]   <= sym_cum_r;
       slot_mode_r[sym_wslot_r]  <= sym_tag_r.mode;
+      slot_exp_r[sym_wslot_r]   <= sym_tag_r.exponent;
     end
     if (s4_write && s4_sp_r.last) begin
       slot_count_r[sym_wslot_r] <= s4_ord_r + 1'b1;
@@ -492,28 +508,55 @@ module erd_trk_pilot
   logic [LANES-1:0] lane_busy;
   logic signed [SP_W-1:0] lane_sum_p[LANES];
   logic signed [SXP_W-1:0] lane_sum_xp[LANES];
+  logic [LANES-1:0] prod_valid;
+  logic [LANES-1:0] prod_last;
+  logic signed [PN_W-1:0] prod_re[LANES];
+  logic signed [PN_W-1:0] prod_im[LANES];
+  logic signed [X_W-1:0] prod_x[LANES];
+  logic [COUNT_PILOT_W-1:0] prod_ord[LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_pair
     erd_trk_pair #(
         .NMAX(NMAX)
     ) u_pair (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_clear (i_clear),
-        .i_valid (s4_valid_r && lane_active_r[l]),
-        .i_first (s4_sp_r.first),
-        .i_last  (s4_sp_r.last),
-        .i_x     (s4_x_r),
-        .i_mode  (sym_tag_r.mode),
-        .i_shift (lane_shift_r[l]),
-        .i_new   (s4_sp_r.value),
-        .i_ref   (ram_rdata[lane_slot_r[l]]),
-        .o_done  (lane_done[l]),
-        .o_sum_p (lane_sum_p[l]),
-        .o_sum_xp(lane_sum_xp[l]),
-        .o_busy  (lane_busy[l])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_clear     (i_clear),
+        .i_valid     (s4_valid_r && lane_active_r[l]),
+        .i_first     (s4_sp_r.first),
+        .i_last      (s4_sp_r.last),
+        .i_x         (s4_x_r),
+        .i_ord       (s4_ord_r),
+        .i_mode      (sym_tag_r.mode),
+        .i_shift     (lane_shift_r[l]),
+        .i_new       (s4_sp_r.value),
+        .i_ref       (ram_rdata[lane_slot_r[l]]),
+        .o_prod_valid(prod_valid[l]),
+        .o_prod_last (prod_last[l]),
+        .o_prod_re   (prod_re[l]),
+        .o_prod_im   (prod_im[l]),
+        .o_prod_x    (prod_x[l]),
+        .o_prod_ord  (prod_ord[l]),
+        .o_done      (lane_done[l]),
+        .o_sum_p     (lane_sum_p[l]),
+        .o_sum_xp    (lane_sum_xp[l]),
+        .o_busy      (lane_busy[l])
     );
   end
+
+  // Products of the lane that carries the D = 4 fit
+  logic prod_lane;
+
+  assign prod_lane = !lane_fit_r[0];
+  assign o_prod_valid = prod_valid[prod_lane] && lane_fit_r[prod_lane] && lane_active_r[prod_lane];
+  assign o_prod_last = prod_last[prod_lane];
+  assign o_prod_re = prod_re[prod_lane];
+  assign o_prod_im = prod_im[prod_lane];
+  assign o_prod_x = prod_x[prod_lane];
+  assign o_prod_ord = prod_ord[prod_lane];
+  assign o_prod_shift = lane_shift_r[prod_lane];
+  assign o_prod_exp = EXP_W'(sym_tag_r.exponent) + EXP_W'(lane_ref_exp_r[prod_lane]);
+  assign o_prod_tag = sym_tag_r;
 
   // Sums over the pilots of the symbol
   logic s5_valid_r;

@@ -122,7 +122,8 @@ module tb_erd_cfg;
     K_EST,
     K_FIR,
     K_MAP,
-    K_SCAN
+    K_SCAN,
+    K_SCO_BATCH
   } kind_e;
 
   bit [31:0] m_shadow[int];
@@ -138,6 +139,8 @@ module tb_erd_cfg;
   bit [12:0] m_irq_mask;
   bit m_irq;
   int unsigned m_count[12];
+  int unsigned m_sco_rejects;
+  int unsigned m_sco_updates;
   bit [15:0] m_fir[128];
   bit m_fir_written[32];
 
@@ -168,6 +171,7 @@ module tb_erd_cfg;
   function automatic bit [31:0] field_mask(int addr);
     if (addr >= 'h50 && addr <= 'h68) return 32'hFFFF_FFFF;
     if (addr >= 'h80 && addr <= 'hAC) return 32'hFFFF_FFFF;
+    if (addr >= 'hB0 && addr <= 'hB8) return 32'hFFFF_FFFF;
     case (addr)
       'h18: return 32'h0000_007F;
       'h1C: return 32'h0000_1F1F;
@@ -186,9 +190,10 @@ module tb_erd_cfg;
 
   function automatic bit [31:0] shadow_reset(int addr);
     if (addr >= 'h50 && addr <= 'h68) return 32'h4000_0000;
+    if (addr >= 'hB0 && addr <= 'hB8) return 32'h0000_4000;
     if (addr >= 'h80 && addr <= 'hAC) begin
-      if ((addr & 'hC) == 'h8) return 32'h1000_C000;
-      if ((addr & 'hC) == 'hC) return 32'h1000_8000;
+      if ((addr & 'hC) == 'h8) return 32'h0000_C000;
+      if ((addr & 'hC) == 'hC) return 32'h0000_8000;
       case ((addr - 'h80) / 16)
         0: return 32'h0800_1000;
         1: return 32'h1000_2000;
@@ -217,6 +222,7 @@ module tb_erd_cfg;
     if (addr >= 'h18 && addr <= 'h40) return K_SHADOW;
     if (addr inside {'h50, 'h54, 'h58, 'h60, 'h64, 'h68}) return K_SHADOW;
     if (addr >= 'h80 && addr <= 'hAC) return K_SHADOW;
+    if (addr >= 'hB0 && addr <= 'hB8) return K_SHADOW;
     case (addr)
       'h00: return K_ID;
       'h04: return K_CTRL;
@@ -225,6 +231,7 @@ module tb_erd_cfg;
       'h10: return K_IRQ_STATUS;
       'h14: return K_IRQ_MASK;
       'h110: return K_SCAN;
+      'h10C: return K_SCO_BATCH;
       default: return K_NONE;
     endcase
   endfunction
@@ -267,6 +274,8 @@ module tb_erd_cfg;
     m_irq_mask = 0;
     m_irq = 0;
     foreach (m_count[i]) m_count[i] = 0;
+    m_sco_rejects = 0;
+    m_sco_updates = 0;
     foreach (m_fir[i]) m_fir[i] = 0;
     foreach (m_fir_written[i]) m_fir_written[i] = 0;
     exp_map_valid = 0;
@@ -346,6 +355,10 @@ module tb_erd_cfg;
       if (o.kp[m][l][g] != w['h80+4*(4*m+2*l+g)][15:0] ||
           o.ki[m][l][g] != w['h80+4*(4*m+2*l+g)][31:16])
         fail($sformatf("bank %0d GAIN %0d %0d %0d", b, m, l, g));
+    end
+    for (int m = 0; m < 3; m++) begin
+      if (o.sco_steady_kp[m] != w['hB0+4*m][15:0] || o.sco_steady_ki[m] != w['hB0+4*m][31:16])
+        fail($sformatf("bank %0d SCO_GAIN_STEADY %0d", b, m));
     end
   endfunction
 
@@ -442,12 +455,19 @@ module tb_erd_cfg;
             else if (addr == 'h104) rdata = {16'b0, trk_status.delay};
             else
               rdata = {
-                26'b0, acq_status.detected, trk_status.gear, acq_status.guard, acq_status.mode
+                24'b0,
+                trk_status.sco_steady,
+                trk_status.sco_batch,
+                acq_status.detected,
+                trk_status.gear,
+                acq_status.guard,
+                acq_status.mode
               };
           end
           K_FIR: rdata = {16'b0, m_coef((addr - 'h400) / 4, coef_shift)};
           K_MAP: rdata = {19'b0, m_map[!m_map_sel][(addr-'h800)/4]};
           K_SCAN: rdata = {27'b0, scan_last_slot, 1'b0, scan_valid, scan_busy};
+          K_SCO_BATCH: rdata = {m_sco_updates[15:0], m_sco_rejects[15:0]};
           default: rdata = 0;
         endcase
       end
@@ -503,6 +523,13 @@ module tb_erd_cfg;
     for (int i = 0; i < 12; i++) begin
       if (count_clear == i) m_count[i] = ev_bits[i];
       else if (ev_bits[i] && m_count[i] < 16'hFFFF) m_count[i]++;
+    end
+    if (transfer && pwrite && !err && k == K_SCO_BATCH) begin
+      m_sco_rejects = trk_status.sco_reject;
+      m_sco_updates = trk_status.sco_update;
+    end else begin
+      if (trk_status.sco_reject && m_sco_rejects < 16'hFFFF) m_sco_rejects++;
+      if (trk_status.sco_update && m_sco_updates < 16'hFFFF) m_sco_updates++;
     end
     if (transfer && pwrite && !err && k == K_IRQ_MASK) m_irq_mask = pwdata[12:0];
 
@@ -667,8 +694,10 @@ module tb_erd_cfg;
     expect_rd('h030, 32'h0000_4804);
     expect_rd('h040, 32'h0110_1E01);
     expect_rd('h0A4, 32'h2000_4000);
-    expect_rd('h0A8, 32'h1000_C000);
-    expect_rd('h0AC, 32'h1000_8000);
+    expect_rd('h0A8, 32'h0000_C000);
+    expect_rd('h0AC, 32'h0000_8000);
+    expect_rd('h0B0, 32'h0000_4000);
+    expect_rd('h0B8, 32'h0000_4000);
     expect_rd('h0EC, 32'h0000_0000);
     expect_rd('h100, 32'h0000_0000);
     expect_rd('h104, 32'h0000_0000);
@@ -681,7 +710,9 @@ module tb_erd_cfg;
     rd('h044, d);
     if (!last_err) fail("unmapped read accepted");
     rd('h10C, d);
-    if (!last_err) fail("read past DETECT accepted");
+    if (last_err) fail("SCO_BATCH read refused");
+    rd('h10E, d);
+    if (!last_err) fail("unaligned SCO_BATCH read accepted");
     rd('h600, d);
     if (!last_err) fail("read past the coefficient store accepted");
   endtask
@@ -697,7 +728,7 @@ module tb_erd_cfg;
     expect_wr('h108, 32'h1, 1);
     expect_wr('h044, 32'h1, 1);
     expect_wr('h0FC, 32'h1, 1);
-    expect_wr('h10C, 32'h1, 1);
+    expect_wr('h10C, 32'h1, 0);
     expect_wr('h600, 32'h1, 1);
     // PSTRB
     wr('h034, 32'h3, 4'h7);
@@ -1014,6 +1045,49 @@ module tb_erd_cfg;
     trk_status = '0;
   endtask
 
+  // SCO_BATCH counters and the SCO bits of DETECT
+  task automatic test_sco_batch();
+    expect_wr('h10C, 32'h0, 0);
+    expect_rd('h10C, 32'h0);
+    for (int i = 0; i < 5; i++) begin
+      trk_status.sco_reject = 1;
+      trk_status.sco_update = i < 3;
+      idle(1);
+      trk_status.sco_reject = 0;
+      trk_status.sco_update = 0;
+      idle(2);
+    end
+    expect_rd('h10C, 32'h0003_0005);
+
+    // Updates saturate at 0xFFFF, rejects keep their count
+    trk_status.sco_update = 1;
+    idle(70000);
+    trk_status.sco_update = 0;
+    expect_rd('h10C, 32'hFFFF_0005);
+
+    // A write clears both, and a pulse in the clock of the write counts
+    trk_status.sco_reject = 1;
+    expect_wr('h10C, 32'h0, 0);
+    trk_status.sco_reject = 0;
+    idle(1);
+    expect_rd('h10C, 32'h0000_0001);
+    expect_wr('h10C, 32'hFFFF_FFFF, 0);
+    expect_rd('h10C, 32'h0);
+    wr('h10C, 32'h0, 4'h3);
+    if (!last_err) fail("SCO_BATCH write with PSTRB 3 accepted");
+
+    trk_status.sco_batch = 1;
+    idle(1);
+    expect_rd('h108, 32'h0000_0040);
+    trk_status.sco_steady = 1;
+    idle(1);
+    expect_rd('h108, 32'h0000_00C0);
+    trk_status.sco_batch = 0;
+    idle(1);
+    expect_rd('h108, 32'h0000_0080);
+    trk_status = '0;
+  endtask
+
   // SCAN: refusals against the ready, busy and valid inputs, and the pulses
   int   scan_parks = 0;
   int   scan_restores = 0;
@@ -1221,6 +1295,7 @@ module tb_erd_cfg;
     for (int a = 'h50; a <= 'h58; a += 4) shadow_addrs.push_back(a);
     for (int a = 'h60; a <= 'h68; a += 4) shadow_addrs.push_back(a);
     for (int a = 'h80; a <= 'hAC; a += 4) shadow_addrs.push_back(a);
+    for (int a = 'hB0; a <= 'hB8; a += 4) shadow_addrs.push_back(a);
     model_reset();
     @(negedge clk);
 
@@ -1260,6 +1335,8 @@ module tb_erd_cfg;
     test_new_fields();
     $display("test: control and estimates");
     test_ctrl_and_estimates();
+    $display("test: SCO batch counters");
+    test_sco_batch();
     $display("test: scan register");
     test_scan();
     $display("test: events");
