@@ -29,6 +29,8 @@ The channel is applied in this order:
 #. CFO, given in carriers of the first mode or in Hz;
 #. the receiver sampling clock, by windowed-sinc interpolation (64 taps, Kaiser) at
    2/T (1 + SCO), so a negative SCO is a slow receiver;
+#. fades, given in 1x samples of the receiver with a depth in dB, which scale the signal but
+   not the noise (the true channel of each symbol carries the mean gain over its samples);
 #. AWGN, where the SNR is Es/N0 of a unit-power data carrier;
 #. scaling to the front-end level (-12 dBFS RMS by default) and 12-bit rounding, with clipped
    rails counted;

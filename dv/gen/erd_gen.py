@@ -39,6 +39,7 @@ DEFAULTS = {
     "dc_offset": 0.0,
     "channel": {"profile": "awgn"},
     "dropouts": [],
+    "fades": [],
     "segments": None,
     "boost_q14": 21845,
     "sp_spacing": 12,
@@ -366,6 +367,13 @@ def generate(case, out_dir, map_dir):
     else:
         rx = interpolate(rx, origin + np.arange(count) / rate)
 
+    # Deep fades of the signal alone, given in 1x samples of the receiver as start, length and
+    # depth in dB. The noise stays, so the lock test fails inside a fade.
+    fade_gain = np.ones(count)
+    for start, length, depth_db in case["fades"]:
+        fade_gain[2 * start:2 * (start + length)] = 10 ** (-depth_db / 20)
+    rx = rx * fade_gain
+
     # Noise, defined as Es/N0 of a unit-power data carrier
     sigma2 = 2 * size0 * amplitude ** 2 / 10 ** (case["snr_db"] / 10)
     rx = rx + np.sqrt(sigma2 / 2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
@@ -409,6 +417,7 @@ def generate(case, out_dir, map_dir):
             taps = gains
         response = np.exp(-2j * np.pi * np.outer(offset, np.arange(len(taps)) + 2 * rec["delay"])
                           / (2 * size * stretch)) @ taps
+        response = response * np.mean(fade_gain[span])
         if truth and not switch_sample and (mode, guard) != (truth[-1]["mode"], truth[-1]["guard"]):
             switch_sample = int(start * rate)
         if truth and rec["segment"] != truth[-1]["segment"]:
@@ -438,6 +447,8 @@ def generate(case, out_dir, map_dir):
         "clipped": clipped, "dropouts": len(dropouts), "amplitude": amplitude * scale,
         "period_us": period_us, "delay_spread_us": taps_rms, "fm_tu": fm_tu, "dc_offset": dc,
         "switch_sample": switch_sample,
+        "fade_sample": 2 * case["fades"][0][0] if case["fades"] else -1,
+        "fade_end_sample": 2 * sum(case["fades"][0][:2]) if case["fades"] else -1,
     }
     with open(out_dir / "params.txt", "w") as handle:
         for key, value in params.items():
