@@ -26,6 +26,9 @@ task automatic test_sco_start();
   int min_symbols = plusarg_int("MIN_SYMBOLS", 8);
   int first_symbols = plusarg_int("FIRST_SYMBOLS", 8);
   real margin = plusarg_real("MER_MARGIN", 1.0);
+  real bound = plusarg_real("PULL_IN_PPM", 0.0);
+  real bound_from = real'(plusarg_int("PULL_IN_FROM", 0));
+  bit every_symbol = $test$plusargs("EVERY_SYMBOL");
   real worst_first;
   real mer;
   real genie_mer;
@@ -47,6 +50,7 @@ task automatic test_sco_start();
   if (!reached) return;
   track_cycle = cycle;
   seed_watch_stop = 1;
+  if (bound > 0.0) start_sco_watch();
   read_register(REG_SCO_EST, data);
   if (seed_ppm == 0.0) figures.push_back("no SCO seed seen before tracking");
   else
@@ -60,6 +64,10 @@ task automatic test_sco_start();
   while (driver.running) @(posedge clk);
   cycles(4 * symbol_cycles());
   read_register(REG_SCO_EST, data);
+  if (bound > 0.0) begin
+    stop_sco_watch();
+    check_pull_in(bound_from, 1e9, bound);
+  end
 
   // Every output symbol must match its transmitted symbol
   expect_that(scoreboard.checked >= min_symbols, $sformatf(
@@ -78,8 +86,9 @@ task automatic test_sco_start();
               genie_mer
               ));
 
-  // Each of the first symbols on its own
+  // Each of the first symbols on its own, or every one
   check_first_symbols(first_symbols, margin, worst_first);
+  if (every_symbol) judge_every_symbol(margin);
 
   figures.push_back($sformatf(
                     "%0d symbols out, the first is sent symbol %0d, %.1f symbol periods after tracking started",

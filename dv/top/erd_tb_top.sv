@@ -93,6 +93,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_reconfig.svh"
   `include "dv/top/erd_tb_race.svh"
   `include "dv/top/erd_tb_sco_start.svh"
+  `include "dv/top/erd_tb_sco_window.svh"
   `include "dv/top/erd_tb_seq_events.svh"
 
   // Main sequence
@@ -153,6 +154,8 @@ module erd_tb_top
       "regs": test_regs();
       "sco": test_sco();
       "sco_start": test_sco_start();
+      "sco_pull_in": test_sco_pull_in();
+      "sco_keep": test_sco_keep();
       "sco_mer": test_sco_mer();
       "sleep": test_sleep();
       "sleep_out": test_sleep_out();
