@@ -422,20 +422,62 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        symbols.
      - Frequency tracking target
      - See results
-   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200`` (accept)
-     - 2K GI 1/4 at +200 and -200 ppm, 25 dB, AWGN and a quasi-static channel with the 5.2 us
-       profile. F = 8, M = 2, SCO gains 3/4 and 1/16. The residual is the RMS of SCO_EST against
-       the true ratio, read once per symbol over 32 symbols after 80 symbols of tracking, and
-       must be 2 ppm or less.
-     - SCO tracking target, DR-02
-     - See results
-   * - ``top_sco_2k_jakes_p200``, ``_m200`` (accept)
-     - 2K GI 1/4 at +200 and -200 ppm, 25 dB, the 5.2 us exponential profile with Jakes
-       Doppler at fmTU = 0.015, F = 63, M = 2 and the reset SCO gains. SCO_EST is read once
-       per symbol over 100 symbols after 60 of tracking, and its RMS against the true ratio
-       must be 2 ppm or less. Each run takes 8,500 kcycles.
+   * - ``acc_sco_2k_awgn_*``, ``acc_sco_2k_static_*``, ``acc_sco_2k_jakes_*`` (accept)
+     - The SCO sweep in 2K, one draw per case: +-10, +-50 and +-200 ppm at 25 dB, in AWGN at
+       GI 1/32 with the reset ``TRK`` (F/M = 1/30), and through the 5.2 us exponential profile
+       at GI 1/4, quasi-static and with Jakes Doppler at fmTU = 0.015, with F/M = 63/2. The
+       reset SCO gains are used. ``SCO_EST`` is read twice per symbol period from the start of
+       tracking. The residual is the RMS of ``SCO_EST`` against the true ratio over the
+       residual window of the specification (symbols 206 to 935 of tracking at 63/2, 306 to
+       1535 at 1/30) and must be 2 ppm or less. Every read from symbol 60 on must be within the
+       10 ppm pull-in bound. The window must hold at least one batch update (``SCO_BATCH``
+       [31:16] counted at both ends of it), ``DETECT.SCO_BATCH`` must be set at its end, and a
+       run whose stimulus ends inside the window fails. Every output symbol must match its
+       transmitted symbol and lie within 1 dB of the genie on its own. A fading run costs about
+       17 CPU-minutes, an AWGN run about 23.
+     - SCO tracking target, DR-02, DC-R14, DC-R15, DC-R18
+     - Not yet run on the new loop
+   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``,
+       ``top_sco_2k_jakes_p200``, ``_m200`` (accept)
+     - The same runs as the sweep cases of the same channel and SCO, kept under their
+       earlier names.
      - SCO tracking target in fading, DC-6
-     - Known failures
+     - Not yet run on the new loop
+   * - ``acc_sco_8k_jakes_m200`` (accept)
+     - The sweep checks on the full build in 8K GI 1/4, Jakes, -200 ppm, F/M = 63/2, over the
+       same window in symbols. The case holds 980 symbols, and the run takes about 157,000
+       kcycles.
+     - SCO tracking target in 8K
+     - Not yet run on the new loop
+   * - ``acc_sco_start_jakes_2k_*``, ``acc_sco_start_jakes_noseed_2k_*`` (accept)
+     - Cold starts in 2K GI 1/4 Jakes at +-10, +-50 and +-200 ppm, F/M = 63/2, with
+       ``TRK.SEED`` at 1 and at 0 on the same draw, 240 symbols. Every output symbol must match
+       its transmitted symbol and lie within 1 dB of the genie, and every ``SCO_EST`` read
+       from symbol 60 of tracking to the end must be within the 10 ppm pull-in bound. About
+       4 CPU-minutes each.
+     - Pull-in and output release in a moving channel, DC-R16
+     - Not yet run on the new loop
+   * - ``acc_sco_keep_lock_lost_2k``, ``acc_sco_keep_guard_2k`` (accept)
+     - A converged loop word across loss of lock and across a guard change, 2K Jakes at
+       +200 ppm, F/M = 63/2. In the first case a 40 dB fade of the signal alone (six symbol
+       periods from stream symbol 290) makes the lock test fail, and in the second the
+       transmitter moves from GI 1/4 to 1/8 after 290 symbols while the block runs in automatic
+       mode. Before the event the word must be batch-driven, in the steady gear and within the
+       pull-in bound. From the moment tracking is left until it is reached again ``SCO_EST`` is
+       read 16 times a period and must not move, and ``DETECT.SCO_BATCH`` must stay set.
+       Tracking must resume in the steady gear, a batch update must follow, and every read from
+       the event on must be within the pull-in bound. Every output symbol except those sent
+       from four periods before the event to one after it is judged against the genie. About
+       7 CPU-minutes each.
+     - Survival of the loop word, DC-R17
+     - Not yet run on the new loop
+   * - ``top_sco_jakes_ci``
+     - CI case of the pull-in: 2K GI 1/4 Jakes at -200 ppm, F/M = 63/2, 175 symbols. The
+       first batch update must come within 140 symbol periods of the start of tracking, and
+       every ``SCO_EST`` read from symbol 60 to two periods after that update must be within
+       the pull-in bound. Every output symbol is judged against the genie. About 3 CPU-minutes.
+     - Pull-in bound and the first batch update
+     - Not yet run on the new loop
    * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
      - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. Every output symbol must match
        its transmitted symbol, the first carries ``GAP`` and each of the first eight is within
@@ -784,6 +826,8 @@ cases.
      - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k``, ``top_int_fail_2k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
+   * - SCO pull-in in Jakes fading up to the first batch update
+     - ``top_sco_jakes_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
      - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
    * - Restart commit and park in the boundary clock, restore one clock before a window start
@@ -813,6 +857,9 @@ from that test, and CI checks the function with a shorter case:
      - ``big_cold_8k_ci``
    * - ``top_sco_start_static_2k_p200``, ``_m200``
      - ``top_sco_start_static_2k_ci``
+   * - ``acc_sco_start_jakes_2k_*``, ``acc_sco_start_jakes_noseed_2k_*``, the pull-in bound
+       of the SCO sweep
+     - ``top_sco_jakes_ci``
    * - ``top_acq_4k_guard0`` to ``guard2`` (100 trials)
      - ``top_acq_4k_guard0_ci`` to ``guard2_ci`` (20 trials)
    * - ``top_first_symbols_2k``
@@ -1183,11 +1230,11 @@ Acceptance targets
    * - Frequency residual 2 Hz or less after 100, 50 and 25 symbols in 2K, 4K and 8K
      - ``top_track_2k``, ``top_track_4k``, ``top_track_8k`` (accept)
    * - SCO residual 2 ppm RMS, 10 to 200 ppm, quasi-static and fmTU 0.015
-     - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``,
-       ``top_sco_2k_jakes_p200``, ``_m200`` (known failures), and the sweep
-       ``acc_sco_2k_*`` over 10, 50 and 200 ppm of both signs in AWGN, quasi-static and Jakes
-       channels (accept; the Jakes cases use F = 63, M = 2, because the channel's own mean delay
-       moves between symbols four apart)
+     - The sweep ``acc_sco_2k_*`` over 10, 50 and 200 ppm of both signs in AWGN, quasi-static
+       and Jakes channels, the same runs under the names ``top_sco_2k_awgn_p200``, ``_m200``,
+       ``top_sco_2k_static_m200``, ``top_sco_2k_jakes_p200`` and ``_m200``, and
+       ``acc_sco_8k_jakes_m200`` (accept; the fading cases use F = 63, M = 2, because the
+       channel's own mean delay moves between symbols four apart)
    * - MER within 1 dB of the genie at 25 dB with 200 ppm SCO
      - ``top_slip_200ppm_slow``, ``_fast`` (2K), ``top_sco_start_2k_p200``, ``_m200`` (2K, from
        the first output symbol), ``acc_mer_8k_p200``, ``_m200``, ``acc_sco_start_8k_p200``,
@@ -1199,7 +1246,9 @@ Acceptance targets
 The warm-start figure is the number of symbol periods from the first input sample after the
 gap to the start of the first data window of the new burst, taken Ng/8 (at least 8) samples
 before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST`` against the
-true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip
+true ratio over the residual window that ``doc/interface.rst`` sets under Tracking, which starts
+206 symbols into tracking and is ten batches long (730 symbols at F/M = 63/2, 1230 at 1/30). A
+discarded batch leaves the word as it was and counts with that value. The slip
 tests write ``TRK.SEED`` = 0, because a seeded loop starts within a few ppm of the true ratio
 and the window then does not drift far enough to slip. The slip and 8K MER tests at 200 ppm
 take their MER after 80 symbols, but like ``top_sco_start_2k_p200`` and ``_m200`` and the 8K

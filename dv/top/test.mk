@@ -69,20 +69,43 @@ $(eval $(call accept_test,top_track_2k,2k,track_2k_100hz,+TEST=track +TRACK_SYMB
 $(eval $(call accept_test,top_track_4k,full,track_4k_100hz,+TEST=track +TRACK_SYMBOLS=50 +MAX_KCYCLES=6000))
 
 # Sampling-clock tracking with the reset SCO gains, at F/M = 1/30 (the reset TRK) in AWGN and
-# F/M = 63/2 in the fading channels. SCO_EST is read once per symbol from the fit-driven loop
-# through the first batch update, which comes about 242 symbols after tracking starts at
-# 1/30 and about 142 at 63/2.
-SCO_AWGN_RUN := +TEST=sco +SETTLE_SYMBOLS=100 +WINDOW_SYMBOLS=160
-SCO_FADING_RUN := +TEST=sco +TRK_F=63 +TRK_M=2 +SETTLE_SYMBOLS=60 +WINDOW_SYMBOLS=100
+# F/M = 63/2 in the fading channels. SCO_EST is read twice per symbol period from the start of
+# tracking. Every read is held to the pull-in bound, the residual is the RMS against the true
+# ratio over the residual window of the specification, and the window must hold a batch
+# update. Every output symbol is judged against the genie from the first one.
+SCO_PULL_IN := +PULL_IN_PPM=10 +PULL_IN_FROM=60
+SCO_WINDOW_2K_1_30 := +WINDOW_START=306 +WINDOW_SYMBOLS=1230
+SCO_WINDOW_2K_63_2 := +WINDOW_START=206 +WINDOW_SYMBOLS=730
+SCO_WINDOW_8K_63_2 := +WINDOW_START=206 +WINDOW_SYMBOLS=730
+SCO_AWGN_RUN := +TEST=sco $(SCO_WINDOW_2K_1_30) $(SCO_PULL_IN)
+SCO_FADING_RUN := +TEST=sco +TRK_F=63 +TRK_M=2 $(SCO_WINDOW_2K_63_2) $(SCO_PULL_IN)
+SCO_8K_RUN := +TEST=sco +TRK_F=63 +TRK_M=2 $(SCO_WINDOW_8K_63_2) $(SCO_PULL_IN)
+# Each case runs to the end of its window. Tracking starts within about 25 symbols of the
+# stream, and the case carries 30 more symbols than the window end.
+SCO_SYMBOLS_AWGN := 1580
+SCO_SYMBOLS_FADING := 980
+SCO_SYMBOLS_8K := 980
+SCO_KCYCLES_AWGN := 56000
+SCO_KCYCLES_FADING := 42000
+SCO_KCYCLES_8K := 168000
 SCO_PPM_NAMES := p10 m10 p50 m50 p200 m200
 sco_ppm = $(subst m,-,$(subst p,,$(1)))
-$(foreach profile,awgn static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
-  $(eval $(call gen_variant,sco_2k_$(profile)_$(ppm),sco_2k_$(profile),--set sco_ppm=$(call sco_ppm,$(ppm))))))
-$(eval $(call accept_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
-$(eval $(call accept_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=11000))
-$(eval $(call accept_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
-$(eval $(call accept_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
-$(eval $(call accept_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=8500))
+$(foreach ppm,$(SCO_PPM_NAMES),\
+  $(eval $(call gen_variant,sco_2k_awgn_$(ppm),sco_2k_awgn,--set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=$(SCO_SYMBOLS_AWGN))))
+$(foreach profile,static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
+  $(eval $(call gen_variant,sco_2k_$(profile)_$(ppm),sco_2k_$(profile),--set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=$(SCO_SYMBOLS_FADING)))))
+$(eval $(call accept_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_AWGN)))
+$(eval $(call accept_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_AWGN)))
+$(eval $(call accept_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
+$(eval $(call accept_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
+$(eval $(call accept_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
+
+# CI: a short Jakes pull-in at -200 ppm, the bound on every read up to the first batch update.
+# Six pull-in batches and one full batch of 71 symbols place that update about 130 symbols
+# into tracking, and the test allows 140.
+$(eval $(call gen_variant,sco_jakes_ci,sco_2k_jakes,--set sco_ppm=-200 --set symbols=175))
+$(eval $(call top_test,top_sco_jakes_ci,2k,sco_jakes_ci,+TEST=sco_pull_in +TRK_F=63 +TRK_M=2 \
+  +FIRST_BATCH_BY=140 $(SCO_PULL_IN) +MAX_KCYCLES=7500))
 
 # Cold start at 200 ppm with the reset loop settings: every output symbol matched and within
 # 1 dB of the genie from the first one, each of the first eight on its own
@@ -248,11 +271,36 @@ ACCEPT_JOBS ?= 3
 $(eval $(call accept_test,top_track_8k,full,track_8k_100hz,+TEST=track +TRACK_SYMBOLS=25 +MAX_KCYCLES=8000))
 $(eval $(call accept_test,top_track_8k_g4_200ppm,full,track_8k_g4_200ppm,+TEST=track +TRACK_SYMBOLS=25 +EXPECT_SLIPS=1 +MAX_KCYCLES=9000))
 
-# SCO sweep: 10, 50 and 200 ppm of both signs, AWGN, quasi-static and Jakes
+# SCO sweep over the residual window: 10, 50 and 200 ppm of both signs, AWGN, quasi-static
+# and Jakes in 2K, and Jakes at -200 ppm in 8K GI 1/4
 $(foreach ppm,$(SCO_PPM_NAMES),\
-  $(eval $(call accept_test,acc_sco_2k_awgn_$(ppm),2k,sco_2k_awgn_$(ppm),$(SCO_AWGN_RUN) +MAX_KCYCLES=11000)))
+  $(eval $(call accept_test,acc_sco_2k_awgn_$(ppm),2k,sco_2k_awgn_$(ppm),$(SCO_AWGN_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_AWGN))))
 $(foreach profile,static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
-  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_FADING_RUN) +MAX_KCYCLES=8500))))
+  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))))
+$(eval $(call gen_variant,sco_8k_jakes_m200,sco_8k_jakes,--set symbols=$(SCO_SYMBOLS_8K)))
+$(eval $(call accept_test,acc_sco_8k_jakes_m200,full,sco_8k_jakes_m200,$(SCO_8K_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_8K)))
+
+# Cold starts in Jakes with the seed on and off, on the same draw: every output symbol judged
+# against the genie and every SCO_EST read held to the pull-in bound, to the window start
+$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call gen_variant,sco_start_jakes_2k_$(ppm),sco_2k_jakes,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=240)))
+SCO_START_JAKES_RUN := +TEST=sco_start +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) \
+  +MAX_KCYCLES=10500
+$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_2k_$(ppm),2k,\
+  sco_start_jakes_2k_$(ppm),$(SCO_START_JAKES_RUN))))
+$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_noseed_2k_$(ppm),2k,\
+  sco_start_jakes_2k_$(ppm),$(SCO_START_JAKES_RUN) +SCO_SEED=0)))
+
+# A converged loop word across loss of lock in a 40 dB fade of six symbol periods, and across
+# a transmitter guard change from 1/4 to 1/8 in automatic mode, both at +200 ppm in Jakes. The
+# event comes after stream symbol 290, in the steady gear, and 120 symbols follow it, enough
+# for the cold acquisition and one steady batch. SCO_EST must not move through the acquisition
+# (the limit is below one LSB), SCO_BATCH must stay set, and every read from the event on must
+# hold the pull-in bound.
+SCO_KEEP_RUN := +TEST=sco_keep +TRK_F=63 +TRK_M=2 $(SCO_PULL_IN) +KEEP_PPM=0.0005 +EVENT_AFTER=240 \
+  +MAX_KCYCLES=18500
+$(eval $(call accept_test,acc_sco_keep_lock_lost_2k,2k,sco_keep_lock_lost_2k,$(SCO_KEEP_RUN)))
+$(eval $(call accept_test,acc_sco_keep_guard_2k,2k,sco_keep_guard_2k,$(SCO_KEEP_RUN)))
 
 # MER at 200 ppm in 8K, both signs
 $(foreach ppm,p200 m200,$(eval $(call gen_variant,mer_8k_$(ppm),mer_8k_200ppm,--set sco_ppm=$(call sco_ppm,$(ppm)))))
