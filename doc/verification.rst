@@ -453,7 +453,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Cold starts in 2K GI 1/4 Jakes at +-10, +-50 and +-200 ppm, F/M = 63/2, with
        ``TRK.SEED`` at 1 and at 0 on the same draw, 240 symbols. Every output symbol must match
        its transmitted symbol and lie within 1 dB of the genie, and every ``SCO_EST`` read
-       from symbol 60 of tracking to the end must be within the 10 ppm pull-in bound. About
+       from symbol 60 of tracking to the end must be within the 10 ppm pull-in bound. The
+       run must also hold a batch update and end with ``DETECT.SCO_BATCH`` set. About
        4 CPU-minutes each.
      - Pull-in and output release in a moving channel, DC-R16
      - Not yet run on the new loop

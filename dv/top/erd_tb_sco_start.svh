@@ -29,6 +29,10 @@ task automatic test_sco_start();
   real bound = plusarg_real("PULL_IN_PPM", 0.0);
   real bound_from = real'(plusarg_int("PULL_IN_FROM", 0));
   bit every_symbol = $test$plusargs("EVERY_SYMBOL");
+  bit expect_batch = $test$plusargs("EXPECT_BATCH");
+  int rejected;
+  int updates;
+  logic [31:0] detect;
   real worst_first;
   real mer;
   real genie_mer;
@@ -67,6 +71,19 @@ task automatic test_sco_start();
   if (bound > 0.0) begin
     stop_sco_watch();
     check_pull_in(bound_from, 1e9, bound);
+  end
+
+  // The run reaches past the first batch update
+  if (expect_batch) begin
+    read_sco_batch(rejected, updates);
+    read_register(REG_DETECT, detect);
+    figures.push_back($sformatf(
+                      "%0d batch updates and %0d rejected batches in the run, DETECT.SCO_BATCH %0d",
+                      updates,
+                      rejected,
+                      detect[DETECT_SCO_BATCH]
+                      ));
+    expect_that(updates > 0 && detect[DETECT_SCO_BATCH], "no batch update in the run");
   end
 
   // Every output symbol must match its transmitted symbol

@@ -91,7 +91,12 @@ function automatic void check_pull_in(real from_period, real to_period, real bou
                     bound
                     ));
   expect_that(reads > 0, $sformatf(
-              "no SCO_EST read between %.1f and %.1f periods of tracking", from_period, to_period));
+              "no SCO_EST read from %.1f periods of tracking to %0s",
+              from_period,
+              to_period < 1e8 ? $sformatf(
+                  "%.1f", to_period
+              ) : "the end of the run"
+              ));
   expect_that(worst <= bound, $sformatf(
               "SCO_EST %.2f ppm from the truth %.1f periods into tracking, pull-in bound %.1f",
               worst,

@@ -281,11 +281,12 @@ $(eval $(call gen_variant,sco_8k_jakes_m200,sco_8k_jakes,--set symbols=$(SCO_SYM
 $(eval $(call accept_test,acc_sco_8k_jakes_m200,full,sco_8k_jakes_m200,$(SCO_8K_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_8K)))
 
 # Cold starts in Jakes with the seed on and off, on the same draw: every output symbol judged
-# against the genie and every SCO_EST read held to the pull-in bound, to the window start
+# against the genie and every SCO_EST read held to the pull-in bound, to the window start,
+# with at least one batch update in the run
 $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call gen_variant,sco_start_jakes_2k_$(ppm),sco_2k_jakes,\
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=240)))
 SCO_START_JAKES_RUN := +TEST=sco_start +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) \
-  +MAX_KCYCLES=10500
+  +EXPECT_BATCH +MAX_KCYCLES=10500
 $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_2k_$(ppm),2k,\
   sco_start_jakes_2k_$(ppm),$(SCO_START_JAKES_RUN))))
 $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_noseed_2k_$(ppm),2k,\
