@@ -287,10 +287,10 @@ $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call gen_variant,sco_start_jakes_2k_$(pp
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=240)))
 SCO_START_JAKES_RUN := +TEST=sco_start +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) \
   +EXPECT_BATCH +MAX_KCYCLES=10500
-$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_2k_$(ppm),2k,\
-  sco_start_jakes_2k_$(ppm),$(SCO_START_JAKES_RUN))))
-$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_noseed_2k_$(ppm),2k,\
-  sco_start_jakes_2k_$(ppm),$(SCO_START_JAKES_RUN) +SCO_SEED=0)))
+$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_2k_$(ppm),2k,sco_start_jakes_2k_$(ppm),\
+  $(SCO_START_JAKES_RUN))))
+$(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_noseed_2k_$(ppm),2k,sco_start_jakes_2k_$(ppm),\
+  $(SCO_START_JAKES_RUN) +SCO_SEED=0)))
 
 # A converged loop word across loss of lock in a 40 dB fade of six symbol periods, and across
 # a transmitter guard change from 1/4 to 1/8 in automatic mode, both at +200 ppm in Jakes. The
