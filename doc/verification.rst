@@ -459,17 +459,16 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Pull-in and output release in a moving channel, DC-R16
      - Not yet run on the new loop
    * - ``acc_sco_keep_lock_lost_2k``, ``acc_sco_keep_guard_2k`` (accept)
-     - A converged loop word across loss of lock and across a guard change, 2K Jakes at
-       +200 ppm, F/M = 63/2. In the first case a 40 dB fade of the signal alone (six symbol
-       periods from stream symbol 290) makes the lock test fail, and in the second the
-       transmitter moves from GI 1/4 to 1/8 after 290 symbols while the block runs in automatic
-       mode. Before the event the word must be batch-driven, in the steady gear and within the
-       pull-in bound. From the moment tracking is left until it is reached again ``SCO_EST`` is
-       read 16 times a period and must not move, and ``DETECT.SCO_BATCH`` must stay set.
-       Tracking must resume in the steady gear, a batch update must follow, and every read from
-       the event on must be within the pull-in bound. Every output symbol except those sent
-       from four periods before the event to one after it is judged against the genie. About
-       7 CPU-minutes each.
+     - A converged loop word across loss of lock and across a guard change, 2K Jakes at +200 ppm,
+       F/M = 63/2. In the first case a 40 dB fade of the signal alone (six symbol periods from
+       stream symbol 290) makes the lock test fail, and in the second the transmitter moves from GI
+       1/4 to 1/8 after 290 symbols while the block runs in automatic mode. About 140 symbols follow
+       the event. Before the event the word must be batch-driven, in the steady gear and within the
+       pull-in bound. From the moment tracking is left until it is reached again ``SCO_EST`` is read
+       16 times a period and must not move, and ``DETECT.SCO_BATCH`` must stay set. Tracking must
+       resume in the steady gear, a batch update must follow, and every read from the event on must
+       be within the pull-in bound. Every output symbol except those sent from four periods before
+       the event to one after it is judged against the genie. About 8 CPU-minutes each.
      - Survival of the loop word, DC-R17
      - Not yet run on the new loop
    * - ``top_sco_jakes_ci``

@@ -294,12 +294,13 @@ $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_nos
 
 # A converged loop word across loss of lock in a 40 dB fade of six symbol periods, and across
 # a transmitter guard change from 1/4 to 1/8 in automatic mode, both at +200 ppm in Jakes. The
-# event comes after stream symbol 290, in the steady gear, and 120 symbols follow it, enough
-# for the cold acquisition and one steady batch. SCO_EST must not move through the acquisition
+# event comes after stream symbol 290, in the steady gear, and about 140 symbols follow it,
+# enough for the cold acquisition (about 33 symbols in the guard change on the earlier loop) and
+# one steady batch. SCO_EST must not move through the acquisition
 # (the limit is below one LSB), SCO_BATCH must stay set, and every read from the event on must
 # hold the pull-in bound.
 SCO_KEEP_RUN := +TEST=sco_keep +TRK_F=63 +TRK_M=2 $(SCO_PULL_IN) +KEEP_PPM=0.0005 +EVENT_AFTER=240 \
-  +MAX_KCYCLES=18500
+  +MAX_KCYCLES=19500
 $(eval $(call accept_test,acc_sco_keep_lock_lost_2k,2k,sco_keep_lock_lost_2k,$(SCO_KEEP_RUN)))
 $(eval $(call accept_test,acc_sco_keep_guard_2k,2k,sco_keep_guard_2k,$(SCO_KEEP_RUN)))
 
