@@ -475,9 +475,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - CI case of the pull-in: 2K GI 1/4 Jakes at -200 ppm, F/M = 63/2, 175 symbols. The
        first batch update must come within 140 symbol periods of the start of tracking, and
        every ``SCO_EST`` read from symbol 60 to two periods after that update must be within
-       the pull-in bound. Every output symbol is judged against the genie. About 3 CPU-minutes.
+       the pull-in bound. Every output symbol is judged against the genie. 1.6 to 3 CPU-minutes.
      - Pull-in bound and the first batch update
-     - Not yet run on the new loop
+     - Known failure. The first batch update came 125.3 periods into tracking and the bound
+       held (2.66 ppm at worst from symbol 60), but 18 of the 88 output symbols were 1.0 to
+       2.27 dB below the genie on their own, 14 of them after symbol 60, while the MER over
+       all of them was 13.66 dB against the genie's 12.31 dB
    * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
      - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. Every output symbol must match
        its transmitted symbol, the first carries ``GAP`` and each of the first eight is within
