@@ -433,8 +433,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        10 ppm pull-in bound. The window must hold at least one batch update (``SCO_BATCH``
        [31:16] counted at both ends of it), ``DETECT.SCO_BATCH`` must be set at its end, and a
        run whose stimulus ends inside the window fails. Every output symbol must match its
-       transmitted symbol and lie within 1 dB of the genie on its own. A fading run costs about
-       17 CPU-minutes, an AWGN run about 23.
+       transmitted symbol and lie within 1 dB of the genie on its own. At the rate of the CI
+       case (about 80,000 clocks per CPU-second) a fading run simulates for about 8 CPU-minutes
+       and an AWGN run for about 11, and each case takes about 7 CPU-minutes to generate.
      - SCO tracking target, DR-02, DC-R14, DC-R15, DC-R18
      - Not yet run on the new loop
    * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``,
@@ -446,7 +447,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
    * - ``acc_sco_8k_jakes_m200`` (accept)
      - The sweep checks on the full build in 8K GI 1/4, Jakes, -200 ppm, F/M = 63/2, over the
        same window in symbols. The case holds 980 symbols, and the run takes about 157,000
-       kcycles.
+       kcycles, about 46 CPU-minutes at the 57,000 clocks per CPU-second of a short 8K run. The
+       case takes an estimated 16 CPU-minutes to generate, and its ground truth about 1 GB of
+       testbench memory.
      - SCO tracking target in 8K
      - Not yet run on the new loop
    * - ``acc_sco_start_jakes_2k_*``, ``acc_sco_start_jakes_noseed_2k_*`` (accept)
@@ -455,7 +458,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        its transmitted symbol and lie within 1 dB of the genie, and every ``SCO_EST`` read
        from symbol 60 of tracking to the end must be within the 10 ppm pull-in bound. The
        run must also hold a batch update and end with ``DETECT.SCO_BATCH`` set. About
-       4 CPU-minutes each.
+       2 CPU-minutes of simulation each, and 2 to generate each draw.
      - Pull-in and output release in a moving channel, DC-R16
      - Not yet run on the new loop
    * - ``acc_sco_keep_lock_lost_2k``, ``acc_sco_keep_guard_2k`` (accept)
@@ -468,14 +471,16 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        16 times a period and must not move, and ``DETECT.SCO_BATCH`` must stay set. Tracking must
        resume in the steady gear, a batch update must follow, and every read from the event on must
        be within the pull-in bound. Every output symbol except those sent from four periods before
-       the event to one after it is judged against the genie. About 8 CPU-minutes each.
+       the event to one after it is judged against the genie. About 4 CPU-minutes of simulation
+       and 3 of generation each.
      - Survival of the loop word, DC-R17
      - Not yet run on the new loop
    * - ``top_sco_jakes_ci``
      - CI case of the pull-in: 2K GI 1/4 Jakes at -200 ppm, F/M = 63/2, 175 symbols. The
        first batch update must come within 140 symbol periods of the start of tracking, and
        every ``SCO_EST`` read from symbol 60 to two periods after that update must be within
-       the pull-in bound. Every output symbol is judged against the genie. 1.6 to 3 CPU-minutes.
+       the pull-in bound. Every output symbol is judged against the genie. The run took 80
+       CPU-seconds and the case 74 CPU-seconds to generate.
      - Pull-in bound and the first batch update
      - Known failure. The first batch update came 125.3 periods into tracking and the bound
        held (2.66 ppm at worst from symbol 60), but 18 of the 88 output symbols were 1.0 to
