@@ -160,13 +160,13 @@ plusargs.
      - Cover groups and the code that samples them
    * - ``erd_tb_env.svh``
      - Helpers shared by the sequences (plusargs, waits, counters, warm-start figure)
-   * - ``erd_tb_seq_*.svh``, ``erd_tb_scan.svh``, ``erd_tb_reconfig.svh``
+   * - ``erd_tb_seq_*.svh``, ``erd_tb_scan.svh``, ``erd_tb_reconfig.svh``, ``erd_tb_sco_*.svh``
      - Test sequences, one task per test
 
 The full-top builds also bind ``erd_tb_sco_trace.sv`` into ``erd_trk``. With ``+SCO_TRACE`` it
 prints the drift of every fit, the loop word and fit flags of every data symbol, every batch
-estimate and every SCO loop update, and the ``sco`` test prints the residual of each window
-symbol.
+estimate and every SCO loop update, and the SCO tests print every read of ``SCO_EST`` against
+the truth.
 
 A new test is a task in one of the sequence files and one line in the dispatch at the end of
 ``erd_tb_top.sv``, which maps the ``TEST`` plusarg to the task. A new sequence file is included
