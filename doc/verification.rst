@@ -29,6 +29,8 @@ The channel is applied in this order:
 #. CFO, given in carriers of the first mode or in Hz;
 #. the receiver sampling clock, by windowed-sinc interpolation (64 taps, Kaiser) at
    2/T (1 + SCO), so a negative SCO is a slow receiver;
+#. fades, given in 1x samples of the receiver with a depth in dB, which scale the signal but
+   not the noise (the true channel of each symbol carries the mean gain over its samples);
 #. AWGN, where the SNR is Es/N0 of a unit-power data carrier;
 #. scaling to the front-end level (-12 dBFS RMS by default) and 12-bit rounding, with clipped
    rails counted;
@@ -433,13 +435,13 @@ plusargs.
      - Cover groups and the code that samples them
    * - ``erd_tb_env.svh``
      - Helpers shared by the sequences (plusargs, waits, counters, warm-start figure)
-   * - ``erd_tb_seq_*.svh``, ``erd_tb_scan.svh``, ``erd_tb_reconfig.svh``
+   * - ``erd_tb_seq_*.svh``, ``erd_tb_scan.svh``, ``erd_tb_reconfig.svh``, ``erd_tb_sco_*.svh``
      - Test sequences, one task per test
 
 The full-top builds also bind ``erd_tb_sco_trace.sv`` into ``erd_trk``. With ``+SCO_TRACE`` it
 prints the drift of every fit, the loop word and fit flags of every data symbol, every batch
-estimate and every SCO loop update, and the ``sco`` test prints the residual of each window
-symbol.
+estimate and every SCO loop update, and the SCO tests print every read of ``SCO_EST`` against
+the truth.
 
 With ``+CSI_DUMP=file`` the scoreboard appends every checked symbol to the file, as a line
 ``S`` with the output index, the transmitted index and the epoch, followed by one line per
@@ -708,20 +710,70 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        symbols.
      - Frequency tracking target
      - See results
-   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200`` (accept)
-     - 2K GI 1/4 at +200 and -200 ppm, 25 dB, AWGN and a quasi-static channel with the 5.2 us
-       profile. F = 8, M = 2, SCO gains 3/4 and 1/16. The residual is the RMS of SCO_EST against
-       the true ratio, read once per symbol over 32 symbols after 80 symbols of tracking, and
-       must be 2 ppm or less.
-     - SCO tracking target, DR-02
-     - See results
-   * - ``top_sco_2k_jakes_p200``, ``_m200`` (accept)
-     - 2K GI 1/4 at +200 and -200 ppm, 25 dB, the 5.2 us exponential profile with Jakes
-       Doppler at fmTU = 0.015, F = 63, M = 2 and the reset SCO gains. SCO_EST is read once
-       per symbol over 100 symbols after 60 of tracking, and its RMS against the true ratio
-       must be 2 ppm or less. Each run takes 8,500 kcycles.
+   * - ``acc_sco_2k_awgn_*``, ``acc_sco_2k_static_*``, ``acc_sco_2k_jakes_*`` (accept)
+     - The SCO sweep in 2K, one draw per case: +-10, +-50 and +-200 ppm at 25 dB, in AWGN at
+       GI 1/32 with the reset ``TRK`` (F/M = 1/30), and through the 5.2 us exponential profile
+       at GI 1/4, quasi-static and with Jakes Doppler at fmTU = 0.015, with F/M = 63/2. The
+       reset SCO gains are used. ``SCO_EST`` is read twice per symbol period from the start of
+       tracking. The residual is the RMS of ``SCO_EST`` against the true ratio over the
+       residual window of the specification (symbols 206 to 935 of tracking at 63/2, 306 to
+       1535 at 1/30) and must be 2 ppm or less. Every read from symbol 60 on must be within the
+       10 ppm pull-in bound. The window must hold at least one batch update (``SCO_BATCH``
+       [31:16] counted at both ends of it), ``DETECT.SCO_BATCH`` must be set at its end, and a
+       run whose stimulus ends inside the window fails. Every output symbol must match its
+       transmitted symbol and lie within 1 dB of the genie on its own. At the rate of the CI
+       case (about 80,000 clocks per CPU-second) a fading run simulates for about 8 CPU-minutes
+       and an AWGN run for about 11, and each case takes about 7 CPU-minutes to generate.
+     - SCO tracking target, DR-02, DC-R14, DC-R15, DC-R18
+     - Not yet run on the new loop
+   * - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``,
+       ``top_sco_2k_jakes_p200``, ``_m200`` (accept)
+     - The same runs as the sweep cases of the same channel and SCO, kept under their
+       earlier names.
      - SCO tracking target in fading, DC-6
-     - Known failures
+     - Not yet run on the new loop
+   * - ``acc_sco_8k_jakes_m200`` (accept)
+     - The sweep checks on the full build in 8K GI 1/4, Jakes, -200 ppm, F/M = 63/2, over the
+       same window in symbols. The case holds 980 symbols, and the run takes about 157,000
+       kcycles, about 46 CPU-minutes at the 57,000 clocks per CPU-second of a short 8K run. The
+       case takes an estimated 16 CPU-minutes to generate, and its ground truth about 1 GB of
+       testbench memory.
+     - SCO tracking target in 8K
+     - Not yet run on the new loop
+   * - ``acc_sco_start_jakes_2k_*``, ``acc_sco_start_jakes_noseed_2k_*`` (accept)
+     - Cold starts in 2K GI 1/4 Jakes at +-10, +-50 and +-200 ppm, F/M = 63/2, with
+       ``TRK.SEED`` at 1 and at 0 on the same draw, 240 symbols. Every output symbol must match
+       its transmitted symbol and lie within 1 dB of the genie, and every ``SCO_EST`` read
+       from symbol 60 of tracking to the end must be within the 10 ppm pull-in bound. The
+       run must also hold a batch update and end with ``DETECT.SCO_BATCH`` set. About
+       2 CPU-minutes of simulation each, and 2 to generate each draw.
+     - Pull-in and output release in a moving channel, DC-R16
+     - Not yet run on the new loop
+   * - ``acc_sco_keep_lock_lost_2k``, ``acc_sco_keep_guard_2k`` (accept)
+     - A converged loop word across loss of lock and across a guard change, 2K Jakes at +200 ppm,
+       F/M = 63/2. In the first case a 40 dB fade of the signal alone (six symbol periods from
+       stream symbol 290) makes the lock test fail, and in the second the transmitter moves from GI
+       1/4 to 1/8 after 290 symbols while the block runs in automatic mode. About 140 symbols follow
+       the event. Before the event the word must be batch-driven, in the steady gear and within the
+       pull-in bound. From the moment tracking is left until it is reached again ``SCO_EST`` is read
+       16 times a period and must not move, and ``DETECT.SCO_BATCH`` must stay set. Tracking must
+       resume in the steady gear, a batch update must follow, and every read from the event on must
+       be within the pull-in bound. Every output symbol except those sent from four periods before
+       the event to one after it is judged against the genie. About 4 CPU-minutes of simulation
+       and 3 of generation each.
+     - Survival of the loop word, DC-R17
+     - Not yet run on the new loop
+   * - ``top_sco_jakes_ci``
+     - CI case of the pull-in: 2K GI 1/4 Jakes at -200 ppm, F/M = 63/2, 175 symbols. The
+       first batch update must come within 140 symbol periods of the start of tracking, and
+       every ``SCO_EST`` read from symbol 60 to two periods after that update must be within
+       the pull-in bound. Every output symbol is judged against the genie. The run took 80
+       CPU-seconds and the case 74 CPU-seconds to generate.
+     - Pull-in bound and the first batch update
+     - Known failure. The first batch update came 125.3 periods into tracking and the bound
+       held (2.66 ppm at worst from symbol 60), but 18 of the 88 output symbols were 1.0 to
+       2.27 dB below the genie on their own, 14 of them after symbol 60, while the MER over
+       all of them was 13.66 dB against the genie's 12.31 dB
    * - ``top_slip_200ppm_slow``, ``_fast`` (accept)
      - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. Every output symbol must match
        its transmitted symbol, the first carries ``GAP`` and each of the first eight is within
@@ -1143,6 +1195,8 @@ cases.
        ``top_int_fail_4k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
+   * - SCO pull-in in Jakes fading up to the first batch update
+     - ``top_sco_jakes_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
      - ``top_sleep_stop_2k``, ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k``,
        ``top_sleep_burst_end_2k``
@@ -1175,6 +1229,9 @@ from that test, and CI checks the function with a shorter case:
      - ``big_cold_8k_ci``
    * - ``top_sco_start_static_2k_p200``, ``_m200``
      - ``top_sco_start_static_2k_ci``
+   * - ``acc_sco_start_jakes_2k_*``, ``acc_sco_start_jakes_noseed_2k_*``, the pull-in bound
+       of the SCO sweep
+     - ``top_sco_jakes_ci``
    * - ``top_acq_4k_guard0`` to ``guard2`` (100 trials)
      - ``top_acq_4k_guard0_ci`` to ``guard2_ci`` (20 trials)
    * - ``top_first_symbols_2k``
@@ -1686,11 +1743,11 @@ Acceptance targets
    * - Frequency residual 2 Hz or less after 100, 50 and 25 symbols in 2K, 4K and 8K
      - ``top_track_2k``, ``top_track_4k``, ``top_track_8k`` (accept)
    * - SCO residual 2 ppm RMS, 10 to 200 ppm, quasi-static and fmTU 0.015
-     - ``top_sco_2k_awgn_p200``, ``_m200``, ``top_sco_2k_static_m200``,
-       ``top_sco_2k_jakes_p200``, ``_m200`` (known failures), and the sweep
-       ``acc_sco_2k_*`` over 10, 50 and 200 ppm of both signs in AWGN, quasi-static and Jakes
-       channels (accept; the Jakes cases use F = 63, M = 2, because the channel's own mean delay
-       moves between symbols four apart)
+     - The sweep ``acc_sco_2k_*`` over 10, 50 and 200 ppm of both signs in AWGN, quasi-static
+       and Jakes channels, the same runs under the names ``top_sco_2k_awgn_p200``, ``_m200``,
+       ``top_sco_2k_static_m200``, ``top_sco_2k_jakes_p200`` and ``_m200``, and
+       ``acc_sco_8k_jakes_m200`` (accept; the fading cases use F = 63, M = 2, because the
+       channel's own mean delay moves between symbols four apart)
    * - MER within 1 dB of the genie at 25 dB with 200 ppm SCO
      - ``top_slip_200ppm_slow``, ``_fast`` (2K), ``top_sco_start_2k_p200``, ``_m200`` (2K, from
        the first output symbol), ``acc_mer_8k_p200``, ``_m200``, ``acc_sco_start_8k_p200``,
@@ -1702,7 +1759,9 @@ Acceptance targets
 The warm-start figure is the number of symbol periods from the first input sample after the
 gap to the start of the first data window of the new burst, taken Ng/8 (at least 8) samples
 before the end of its guard interval. The SCO residual is the RMS of ``SCO_EST`` against the
-true ratio, read once per symbol over 32 symbols after 80 symbols of tracking. The slip
+true ratio over the residual window that ``doc/interface.rst`` sets under Tracking, which starts
+206 symbols into tracking and is ten batches long (730 symbols at F/M = 63/2, 1230 at 1/30). A
+discarded batch leaves the word as it was and counts with that value. The slip
 tests write ``TRK.SEED`` = 0, because a seeded loop starts within a few ppm of the true ratio
 and the window then does not drift far enough to slip. The slip and 8K MER tests at 200 ppm
 take their MER after 80 symbols, but like ``top_sco_start_2k_p200`` and ``_m200`` and the 8K
