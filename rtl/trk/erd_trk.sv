@@ -442,6 +442,7 @@ module erd_trk
   localparam logic [2:0] PULL_UPDATES = 3'd6;
   localparam logic [2:0] ONE_UPDATES = 3'd2;
   localparam logic [2:0] RELEASE_UPDATES = 3'd4;
+  localparam int unsigned LIMIT_W = 14;
   // 100 ppm in Q2.30
   localparam logic [31:0] PULL_CLAMP = 32'd107374;
 
@@ -460,7 +461,25 @@ module erd_trk
   logic [31:0] sco_req_clamp_r;
   logic [SYM_IDX_W-1:0] sco_req_index_r;
   sco_gear_e sco_req_gear_r;
+  logic sco_req_small_r;
+  logic sco_small;
+  logic sco_negative;
+  logic [RATIO_W-1:0] sco_magnitude;
+  logic [LIMIT_W-1:0] sco_limit;
   cfg_bank_t sco_bank;
+
+  // Release limit of 1/8 sample of drift over four symbols, 2**25 / (N + Ng)
+  // rounded down. The 2K value is shifted by the mode, which rounds the same.
+  function automatic logic [LIMIT_W-1:0] release_limit(mode_e mode, guard_e guard);
+    logic [LIMIT_W-1:0] limit_2k;
+    case (guard)
+      GUARD_1_32: limit_2k = 14'd15887;
+      GUARD_1_16: limit_2k = 14'd15420;
+      GUARD_1_8: limit_2k = 14'd14563;
+      default: limit_2k = 14'd13107;
+    endcase
+    return limit_2k >> mode;
+  endfunction
 
   // SCO estimator. A symbol is marked when its fit reads a delay step and
   // for the three held after it, whose pairs straddle the same step.
@@ -509,6 +528,12 @@ module erd_trk
   assign sco_take = o_sco_valid && i_track_en && !clear;
   assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear;
 
+  // |e| <= limit without a negation. For e < 0 the complement ~e is |e| - 1.
+  assign sco_limit = release_limit(last_tag_r.mode, last_tag_r.guard);
+  assign sco_negative = o_sco_est[RATIO_W-1];
+  assign sco_magnitude = sco_negative ? ~o_sco_est : o_sco_est;
+  assign sco_small = sco_magnitude < RATIO_W'(sco_limit) || !sco_negative && sco_magnitude == RATIO_W'(sco_limit);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       sco_req_r <= 1'b0;
@@ -524,6 +549,7 @@ module erd_trk
       sco_req_err_r   <= ERR_W'(o_sco_est);
       sco_req_index_r <= sco_index;
       sco_req_gear_r  <= sco_gear_r;
+      sco_req_small_r <= sco_small;
       sco_req_clamp_r <= sco_gear_r == SCO_PULL ? PULL_CLAMP : 32'd0;
       case (sco_gear_r)
         SCO_PULL: begin
@@ -572,13 +598,29 @@ module erd_trk
     end
   end
 
-  // Output release after the fourth pull-in update, from the first symbol
-  // resampled under it, two after the batch end
+  // Output release at the first pull-in update whose estimate is within the
+  // release limit, or at the fourth, from the first symbol resampled under it,
+  // two after the batch end. Only the first release of a start is sent,
+  // because erd_plt takes a later one as a new release index.
+  logic sco_release;
+  logic sco_released_r;
+
+  assign sco_release = sco_update && sco_req_gear_r == SCO_PULL && !sco_released_r
+      && (sco_req_small_r || sco_count_r + 1'b1 == RELEASE_UPDATES) && !i_loop_reset && !i_sco_forget;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_loop_reset || i_sco_forget || i_ctx_load) begin
+      sco_released_r <= 1'b0;
+    end else if (sco_release) begin
+      sco_released_r <= 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_release <= 1'b0;
     end else begin
-      o_release <= sco_update && sco_req_gear_r == SCO_PULL && sco_count_r + 1'b1 == RELEASE_UPDATES;
+      o_release <= sco_release;
     end
   end
 
@@ -709,6 +751,22 @@ module erd_trk
   a_kept_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_loop_reset && sco_keep |=> sco_gear_r == SCO_STEADY)
   else $error("erd_trk: kept SCO word left the steady gear at a cold start");
+
+  // A restored context without a batch-driven word pulls in and releases
+  // again, so it ends the count as a loop reset does
+  logic a_release_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_loop_reset || i_ctx_load) begin
+      a_release_seen_r <= 1'b0;
+    end else if (o_release) begin
+      a_release_seen_r <= 1'b1;
+    end
+  end
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !a_release_seen_r)
+  else $error("erd_trk: second output release since the last loop reset");
 `endif
 
 endmodule
