@@ -127,6 +127,8 @@ module tb_erd_trk_track;
   end
 
   // Observed outputs
+  int release_seen = 0;
+  int release_at = -1;
   int fit_count = 0;
   int fit_last_a;
   int fit_last_b;
@@ -169,6 +171,10 @@ module tb_erd_trk_track;
     end
     if (drift) begin
       drift_count++;
+    end
+    if (u_dut.o_release) begin
+      release_seen++;
+      release_at = int'(u_dut.o_release_index);
     end
   end
 
@@ -332,6 +338,10 @@ module tb_erd_trk_track;
   bit  sco_marked = 1'b0;
   int  sco_last_gear = 0;
   localparam real PULL_CLAMP = 107374.0;
+  // Output release: the first pull-in update whose estimate is within 1/8
+  // sample of drift over four symbols, or the fourth
+  bit  model_released = 1'b0;
+  int  model_release_at = -1;
 
   function automatic real gain(logic [GAIN_W-1:0] value);
     return real'(value) / 65536.0;
@@ -345,6 +355,17 @@ module tb_erd_trk_track;
     locked++;
     if (gear_symbols != 0 && locked >= gear_symbols) begin
       gear = 1;
+    end
+  endtask
+
+  function automatic real release_limit(mode_e mode, guard_e guard);
+    return TWO_30 / (32.0 * real'(fft_n(mode) + guard_len(mode, guard)));
+  endfunction
+
+  task automatic model_release(real e, mode_e mode, guard_e guard, int batch_end);
+    if (sco_gear == 0 && !model_released && (abs_real(e) <= release_limit(mode, guard) || sco_gear_count == 3)) begin
+      model_released = 1'b1;
+      model_release_at = batch_end + 2;
     end
   endtask
 
@@ -397,6 +418,10 @@ module tb_erd_trk_track;
     sco_len = 8;
     sco_fresh = 1'b1;
     sco_marked = 1'b0;
+    model_released = 1'b0;
+    model_release_at = -1;
+    release_seen = 0;
+    release_at = -1;
     store_re.delete();
     store_im.delete();
     store_shift.delete();
@@ -505,6 +530,7 @@ module tb_erd_trk_track;
                 "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, beta_ppm));
         end
         if (sco_count != sco_before) begin
+          model_release(real'(sco_last), mode, guard, l);
           model_sco(real'(sco_last), mode);
           sco_symbol_updates++;
           sco_tol += 1.0;
@@ -515,6 +541,9 @@ module tb_erd_trk_track;
         check(sco_count == sco_before, $sformatf("%s symbol %0d: SCO estimate outside a batch end", name, l));
         sco_before = sco_count;
       end
+      check(release_seen == int'(model_released) && release_at == model_release_at, $sformatf(
+            "%s symbol %0d: %0d releases, the last from %0d, model %0d from %0d", name, l, release_seen, release_at,
+            model_released, model_release_at));
       if (abs_real(real'(ratio_adj) - sco_u) > worst_ratio) worst_ratio = abs_real(real'(ratio_adj) - sco_u);
       check(abs_real(real'(ratio_adj) - sco_u) <= sco_tol, $sformatf(
             "%s symbol %0d: ratio_adj %0d, model %0.1f", name, l, ratio_adj, sco_u));
@@ -633,22 +662,17 @@ module tb_erd_trk_track;
   // the same beta and e(n-1) is never small.
   int sco_updates_seen = 0;
   int sco_rejects_seen = 0;
-  int release_seen = 0;
-  int release_at = -1;
 
   always @(posedge clk) begin
     if (status.sco_update) sco_updates_seen++;
     if (status.sco_reject) sco_rejects_seen++;
-    if (u_dut.o_release) begin
-      release_seen++;
-      release_at = int'(u_dut.o_release_index);
-    end
   end
 
   int word_updates;
   int word_discards;
   int word_first_steady;
   int word_first_batch;
+  real word_offset = 0.0;
 
   task automatic word_symbols(int first, int last, real beta_ppm, int outlier);
     int period;
@@ -662,7 +686,7 @@ module tb_erd_trk_track;
       sco_before = sco_count;
       rejects_before = sco_rejects_seen;
       ratio_before = real'(ratio_adj);
-      alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l) + (l == outlier ? 10.0 : 0.0);
+      alpha = 2.5 + word_offset + beta_ppm * 1.0e-6 * real'(period) * real'(l) + (l == outlier ? 10.0 : 0.0);
       send_symbol(l, MODE_2K, GUARD_1_32, 0, alpha, 0.01 * real'(l) + 0.1, 0.01);
       repeat (3000) @(posedge clk);
       while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
@@ -720,6 +744,42 @@ module tb_erd_trk_track;
     repeat (8) @(posedge clk);
   endtask
 
+  // Output release in 2K GI 1/32, whose limit is 14.80 ppm: beta_first up to
+  // symbol change - 1, then beta_later with the delay kept continuous, so that
+  // no fit reads a step
+  task automatic release_case(real beta_first, int change, real beta_later, int last, int expect_at);
+    int period;
+    period = int'(fft_n(MODE_2K) + guard_len(MODE_2K, GUARD_1_32));
+    cold_start();
+    set_bank(1, 2, 1);
+    word_updates = 0;
+    word_discards = 0;
+    word_first_steady = -1;
+    word_first_batch = -1;
+    word_offset = 0.0;
+    word_symbols(0, change - 1, beta_first, -1);
+    if (change <= last) begin
+      word_offset = (beta_first - beta_later) * 1.0e-6 * real'(period) * real'(change);
+      word_symbols(change, last, beta_later, -1);
+    end
+    word_offset = 0.0;
+    check(release_seen == 1 && release_at == expect_at, $sformatf(
+          "%0.1f ppm, then %0.1f ppm from %0d: %0d releases, the last from symbol %0d, expected one from %0d",
+          beta_first, beta_later, change, release_seen, release_at, expect_at));
+  endtask
+
+  task automatic release_test();
+    // Every pull-in batch below the limit: released once, at the first update
+    release_case(10.0, 61, 10.0, 60, 9);
+    // Either side of the limit
+    release_case(14.6, 41, 14.6, 40, 9);
+    release_case(15.0, 41, 15.0, 40, 36);
+    release_case(-14.6, 41, -14.6, 40, 9);
+    release_case(-15.0, 41, -15.0, 40, 36);
+    // Two batches above the limit, then below from the third
+    release_case(60.0, 18, 5.0, 40, 27);
+  endtask
+
   task automatic sco_word_test();
     real kept;
     int  updates_before;
@@ -738,8 +798,9 @@ module tb_erd_trk_track;
     // runs from 102 to 110.
     word_symbols(0, 60, 60.0, -1);
     check(!status.sco_batch, "SCO_BATCH set by pull-in updates");
-    check(release_seen == 1 && release_at == 36, $sformatf("%0d releases, the last from symbol %0d, expected one from 36",
-                                                         release_seen, release_at));
+    check(release_seen == 1 && release_at == 36, $sformatf(
+          "60 ppm: %0d releases, the last from symbol %0d, expected one at the fourth update from 36", release_seen,
+          release_at));
     word_symbols(61, 111, 60.0, 86);
     $display("erd_trk: %0d SCO updates, %0d discarded, gear 1 from %0d, steady from %0d", word_updates, word_discards,
              word_first_batch, word_first_steady);
@@ -801,6 +862,20 @@ module tb_erd_trk_track;
     ctx_sco_batch <= 1'b0;
     pulse(2);
     check(!status.sco_batch && !status.sco_steady, "SCO_BATCH or SCO_STEADY after restoring a context without one");
+
+    // That context pulls in again and releases once more
+    sco_u = real'(ratio_adj);
+    sco_gear = 0;
+    sco_gear_count = 0;
+    sco_start = 300;
+    sco_fresh = 1'b1;
+    release_seen = 0;
+    release_at = -1;
+    word_updates = 0;
+    word_symbols(300, 312, 10.0, -1);
+    check(release_seen == 1 && release_at == 309, $sformatf(
+          "%0d releases after restoring a context without a batch-driven word, the last from %0d, expected one from 309",
+          release_seen, release_at));
     set_bank(1, 2, 0);
   endtask
 
@@ -869,6 +944,21 @@ module tb_erd_trk_track;
     set_bank(1, 2, 3);
     run("8K slip", MODE_8K, GUARD_1_4, 14, 20.0, 0.002, -1, 0.0, 9, 2, 3, 1, 5000);
 
+    // Either side of the release limits of 8K GI 1/4 (3.05 ppm) and 4K GI 1/8
+    // (6.78 ppm), released from symbol 9 or not at all
+    cold_start();
+    set_bank(1, 2, 0);
+    run("8K below the limit", MODE_8K, GUARD_1_4, 10, 2.8, 0.002, -1, 0.0, -1, 0, 0, 1, 5000);
+    cold_start();
+    set_bank(1, 2, 0);
+    run("8K above the limit", MODE_8K, GUARD_1_4, 10, 3.3, 0.002, -1, 0.0, -1, 0, 0, 1, 5000);
+    cold_start();
+    set_bank(1, 2, 0);
+    run("4K below the limit", MODE_4K, GUARD_1_8, 10, -6.5, 0.03, -1, 0.0, -1, 0, 0, 1, 4000);
+    cold_start();
+    set_bank(1, 2, 0);
+    run("4K above the limit", MODE_4K, GUARD_1_8, 10, -7.0, 0.03, -1, 0.0, -1, 0, 0, 1, 4000);
+
     // 2K at 250 ppm with the reset pull-in gain 0.75: every pull-in update
     // is held at the 100 ppm clamp
     for (int b = 0; b < 2; b++) begin
@@ -890,6 +980,9 @@ module tb_erd_trk_track;
 
     // Window drift
     drift_test();
+
+    // Output release
+    release_test();
 
     // Batch-driven SCO word
     sco_word_test();
