@@ -330,10 +330,16 @@ because firmware may retune a disabled branch.
 Without it the loop reset and the seed leave the word and the gear alone,
 and the loop goes on in the steady gear. The scan slot keeps the
 batch-driven bit, and a restore puts the loop into the steady gear when the
-bit is set and into pull-in otherwise. The fourth pull-in update after a
-cold start without a batch-driven word raises a release with the index of
-the first symbol resampled under it, and ``erd_plt`` holds every data
-symbol of that start before it.
+bit is set and into pull-in otherwise. After a cold start without a
+batch-driven word, the first pull-in update whose estimate is within the
+release limit, or else the fourth, raises a release with the index of the
+first symbol resampled under it, and ``erd_plt`` holds every data symbol of
+that start before it. The limit 2^25 / (N + Ng) is a table of the four 2K
+values, one per guard, shifted right by the mode, which rounds down exactly
+as the division does. The estimate is compared as it is taken, a clock
+ahead of its update. A flag set by the release and cleared by a loop reset,
+a forget and a restore keeps it to one per start, because ``erd_plt`` moves
+its release index to the last one it is sent.
 
 A channel delay step looks to the fit like a burst of sampling drift, and
 left alone it runs the SCO loop into its 300 ppm limit and makes the CFO

@@ -279,14 +279,22 @@ block. The first symbol that leaves is set by how tracking started.
 That symbol carries ``GAP``, and no earlier symbol of the same start is
 output. A cold start while no batch-driven SCO word exists (``DETECT.SCO_BATCH``
 = 0, so after reset, a retune, a restart commit or a start that never
-reached gear 1) is also held back by the SCO loop until its fourth accepted
-pull-in update has taken effect (see `SCO batches and gears`_). The first
-symbol output is then the first data symbol resampled under the word of
-that update, which is tracking symbol 36 when no pull-in batch is
-discarded. The hold is the same with ``TRK.SEED`` = 1 and 0, because in a
-moving channel the seed is as noisy as a single fit and the block cannot
-tell where its stated accuracy holds. The held symbols are not counted as
-dropped. A cold start with a batch-driven word, a warm
+reached gear 1) is also held back by the SCO loop. The hold ends at the
+first accepted pull-in update whose batch error e (the estimate itself,
+before KP and the clamp) satisfies |e| ≤ T, or at the fourth accepted
+pull-in update if none has done so before (see `SCO batches and gears`_).
+T is 1/8 sample of drift over four symbols, T = 2^30 / (32·(N + Ng)) in
+``SCO_EST`` units, for the mode and guard of the batch. That is 14.8 ppm in
+2K GI 1/32, 12.2 ppm in 2K GI 1/4 and 3.05 ppm in 8K GI 1/4. The first
+symbol output is the first data symbol resampled under the word of that
+update, two after the batch end. When no pull-in batch is discarded this is
+tracking symbol 9 if the first batch already reads within T, and tracking
+symbol 36 at the latest. Only the first release of a start counts, and the
+later pull-in updates of the same start never hold the output again. The
+seed releases nothing by itself, and the rule is the same with
+``TRK.SEED`` = 1 and 0. A good seed does make the first pull-in batch read
+small, so a seeded start in a static channel can be output from tracking
+symbol 9. The held symbols are not counted as dropped. A cold start with a batch-driven word, a warm
 start and a restore hold nothing for the SCO loop.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
@@ -731,7 +739,7 @@ A batch-driven word is never replaced by a seed. The seed only sets where
 the pull-in gear starts, and nothing relies on its stated accuracy, which
 holds in a static channel only. With ``TRK.SEED`` = 0 the loop word stays
 at zero after such a cold start and the pull-in gear starts from there.
-Either way the output is held back until the pull-in has run (see
+Either way the output is held back until a pull-in update releases it (see
 `Symbol latency and the first output symbol`_). The pilot-phase
 windows still pass through the CPE path, and only their slope is ignored.
 Because ``TRK`` is a restart register, a change of ``SEED`` causes a
