@@ -374,9 +374,13 @@ and the pull-in column is the largest |word − truth| from tracking symbol 60.
      - 0/144
 
 Every case meets the 2 ppm target on every draw, at worst 1.56 ppm (2K Jakes, +50 ppm), and
-the pull-in bound of 10 ppm, at worst 6.50 ppm. The output is released at tracking symbol 36
-on every draw, and the largest error from there on is 6.50 ppm. A loop started 65 ppm off the
-truth, the size of a Jakes seed error (``--seed-ppm 65``), gives window figures within
+the pull-in bound of 10 ppm, at worst 6.50 ppm. The model releases the output as the block
+does, at the first pull-in batch that reads within 1/8 sample of drift over four symbols or
+else at the fourth. The latest release over the draws is tracking symbol 9 at ±10 ppm in AWGN
+and the quasi-static channel, 18 to 36 in the other cases up to ±50 ppm, and 36 in every case
+at ±200 ppm. The largest error from the release on is 7.84 ppm (2K Jakes, −10 ppm), where a
+release at the fourth update read 6.50 ppm. A loop started 65 ppm off the truth, the size of
+a Jakes seed error (``--seed-ppm 65``), gives window figures within
 0.01 ppm of these and pull-in figures within 0.12 ppm. With a latency of 3 instead of 2
 (``--latency 3 --quick --only Jakes``) the 2K Jakes cases read at most 1.56 ppm and 6.88 ppm.
 Each of the few discarded batches cost one batch period, and none moved the window figure past the target.

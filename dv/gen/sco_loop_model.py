@@ -230,7 +230,7 @@ def closed_loop(draw, sco, schedule):
         applied = word[first]
         rejected = gear > 0 and abs(estimate - fit_median(fits)) > REJECT_PPM
         batches.append({"symbol": symbol, "gear": gear, "error": applied + estimate - sco,
-                        "rejected": rejected})
+                        "estimate": estimate, "rejected": rejected})
         if not rejected:
             step = KP[gear] * estimate
             if gear == 0:
@@ -401,6 +401,15 @@ def window_of(frames, pairs):
 RELEASE_BATCHES = 4
 
 
+def release_symbol(draw, batches):
+    """First symbol under the pull-in update that releases the output: the first whose estimate is
+    within 1/8 sample of drift over four symbols, or else the fourth."""
+    limit = 1e6 / (32.0 * draw.period)
+    pulls = [b for b in batches if b["gear"] == 0 and not b["rejected"]]
+    small = [b for b in pulls[:RELEASE_BATCHES] if abs(b["estimate"]) <= limit]
+    return (small[0] if small else pulls[RELEASE_BATCHES - 1])["symbol"] + LATENCY
+
+
 def case_list(quick):
     cases = []
     for ppm in (10, -10, 50, -50, 200, -200):
@@ -424,7 +433,7 @@ def run_case(name, mode, guard, profile, frames, pairs, ppm, draws, seed_ppm):
         residual = word - ppm
         window = residual[start:start + length]
         updates = [b for b in batches if start <= b["symbol"] < start + length and not b["rejected"]]
-        release = [b["symbol"] for b in batches if b["gear"] == 0 and not b["rejected"]][RELEASE_BATCHES - 1] + LATENCY
+        release = release_symbol(draw, batches)
         rows.append({"paper": np.sqrt(np.mean(errors["paper"] ** 2)),
                      "neighbour": np.sqrt(np.mean(errors["neighbour"] ** 2)),
                      "summed": np.sqrt(np.mean(errors["summed"] ** 2)),
@@ -465,8 +474,9 @@ def main():
           "estimator, the mean of the fits, neighbour products summed without a RAM and the loop's statistic; "
           "closed: full-batch error in the loop")
     print("window RMS: residual of the loop word over the window, worst and best draw (ppm)")
-    print(f"pull-in: largest |word - truth| from tracking symbol {PULL_BOUND_SYMBOL}, and from the release "
-          f"after pull-in batch {RELEASE_BATCHES}")
+    print(f"pull-in: largest |word - truth| from tracking symbol {PULL_BOUND_SYMBOL}; latest release and the "
+          f"largest |word - truth| from it, the release coming at the first pull-in batch within 1/8 sample "
+          f"of drift or at batch {RELEASE_BATCHES}")
     print("%-22s %5s %8s %8s %8s %8s %8s %13s %8s %12s %9s" % (
         "case", "ppm", "paper", "fit mean", "no RAM", "summed", "closed", "window RMS", "pull-in", "release",
         "rejected"))
