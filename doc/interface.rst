@@ -294,8 +294,8 @@ later pull-in updates of the same start never hold the output again. The
 seed releases nothing by itself, and the rule is the same with
 ``TRK.SEED`` = 1 and 0. A good seed does make the first pull-in batch read
 small, so a seeded start in a static channel can be output from tracking
-symbol 9. The held symbols are not counted as dropped. A cold start with a batch-driven word, a warm
-start and a restore hold nothing for the SCO loop.
+symbol 9. The held symbols are not counted as dropped. A cold start with a
+batch-driven word, a warm start and a restore hold nothing for the SCO loop.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
