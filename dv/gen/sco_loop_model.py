@@ -230,7 +230,7 @@ def closed_loop(draw, sco, schedule):
         applied = word[first]
         rejected = gear > 0 and abs(estimate - fit_median(fits)) > REJECT_PPM
         batches.append({"symbol": symbol, "gear": gear, "error": applied + estimate - sco,
-                        "rejected": rejected})
+                        "estimate": estimate, "rejected": rejected})
         if not rejected:
             step = KP[gear] * estimate
             if gear == 0:
@@ -398,7 +398,26 @@ def window_of(frames, pairs):
     """First tracking symbol and length of the residual window."""
     batch = frames + 4 * pairs + 2
     return PULL_BOUND_SYMBOL + 2 * batch, 10 * batch
+
+
 RELEASE_BATCHES = 4
+
+
+def release_limit(draw):
+    """An eighth of a sample of drift over four symbols, in ppm (2^30 / (32 (N + Ng)) in SCO_EST)."""
+    return 1e6 / (32 * draw.period)
+
+
+def release_symbol(batches, limit=None):
+    """First output symbol: the first pull-in update that reads within the limit, at the latest the fourth.
+
+    Without a limit this is the earlier rule, the fourth accepted pull-in update alone.
+    """
+    pulls = [b for b in batches if b["gear"] == 0 and not b["rejected"]][:RELEASE_BATCHES]
+    chosen = pulls[-1]
+    if limit is not None:
+        chosen = next(b for b in pulls if abs(b["estimate"]) <= limit or b is pulls[-1])
+    return chosen["symbol"] + LATENCY
 
 
 def case_list(quick):
@@ -412,7 +431,7 @@ def case_list(quick):
     return cases
 
 
-def run_case(name, mode, guard, profile, frames, pairs, ppm, draws, seed_ppm):
+def run_case(name, mode, guard, profile, frames, pairs, ppm, draws, seed_ppm, fourth=False):
     start, length = window_of(frames, pairs)
     symbols = start + length
     rows = []
@@ -424,7 +443,8 @@ def run_case(name, mode, guard, profile, frames, pairs, ppm, draws, seed_ppm):
         residual = word - ppm
         window = residual[start:start + length]
         updates = [b for b in batches if start <= b["symbol"] < start + length and not b["rejected"]]
-        release = [b["symbol"] for b in batches if b["gear"] == 0 and not b["rejected"]][RELEASE_BATCHES - 1] + LATENCY
+        release = release_symbol(batches, None if fourth else release_limit(draw))
+        held = release_symbol(batches)
         rows.append({"paper": np.sqrt(np.mean(errors["paper"] ** 2)),
                      "neighbour": np.sqrt(np.mean(errors["neighbour"] ** 2)),
                      "summed": np.sqrt(np.mean(errors["summed"] ** 2)),
@@ -433,9 +453,9 @@ def run_case(name, mode, guard, profile, frames, pairs, ppm, draws, seed_ppm):
                      "rms": np.sqrt(np.mean(window ** 2)) if len(updates) else np.inf,
                      "pull": np.max(np.abs(residual[PULL_BOUND_SYMBOL:])),
                      "release": release, "release_error": np.max(np.abs(residual[release:])),
+                     "held": held, "held_error": np.max(np.abs(residual[held:])),
                      "rejected": sum(b["rejected"] for b in batches), "batches": len(batches)})
     return rows
-
 
 
 def main():
@@ -451,6 +471,8 @@ def main():
                         help="case field override for --check, as erd_gen.py takes it")
     parser.add_argument("--explain", action="store_true",
                         help="rerun the earlier summed model on the draws of the earlier sweep")
+    parser.add_argument("--fourth-update", action="store_true",
+                        help="release the output at the fourth pull-in update only (the earlier rule)")
     parser.add_argument("--latency", type=int, default=2,
                         help="data symbols from the last of a batch to the first under its update")
     args = parser.parse_args()
@@ -465,23 +487,32 @@ def main():
           "estimator, the mean of the fits, neighbour products summed without a RAM and the loop's statistic; "
           "closed: full-batch error in the loop")
     print("window RMS: residual of the loop word over the window, worst and best draw (ppm)")
-    print(f"pull-in: largest |word - truth| from tracking symbol {PULL_BOUND_SYMBOL}, and from the release "
-          f"after pull-in batch {RELEASE_BATCHES}")
-    print("%-22s %5s %8s %8s %8s %8s %8s %13s %8s %12s %9s" % (
+    print(f"pull-in: largest |word - truth| from tracking symbol {PULL_BOUND_SYMBOL}")
+    if args.fourth_update:
+        print(f"release: first output symbol after pull-in update {RELEASE_BATCHES}, worst and median draw, "
+              "and the largest |word - truth| from it on")
+    else:
+        print(f"release: first output symbol after the first pull-in update whose estimate is within 1/(32 (N + Ng)), "
+              f"at the latest update {RELEASE_BATCHES}, worst and median draw, and the largest |word - truth| from it "
+              f"on; fourth: the same after update {RELEASE_BATCHES} alone")
+    print("%-22s %5s %8s %8s %8s %8s %8s %13s %8s %17s %12s %9s" % (
         "case", "ppm", "paper", "fit mean", "no RAM", "summed", "closed", "window RMS", "pull-in", "release",
-        "rejected"))
+        "" if args.fourth_update else "fourth", "rejected"))
     for case in case_list(args.quick):
         if args.only and args.only not in case[0]:
             continue
-        rows = run_case(*case, args.draws, args.seed_ppm)
+        rows = run_case(*case, args.draws, args.seed_ppm, args.fourth_update)
 
         def rms(key):
             return np.sqrt(np.mean([row[key] ** 2 for row in rows]))
         window = [row["rms"] for row in rows]
-        print("%-22s %5d %8.2f %8.2f %8.2f %8.2f %8.2f %6.2f %6.2f %8.2f %4d %7.2f %4d/%d" % (
+        releases = sorted(row["release"] for row in rows)
+        fourth = "" if args.fourth_update else "%4d %7.2f" % (
+            max(row["held"] for row in rows), max(row["held_error"] for row in rows))
+        print("%-22s %5d %8.2f %8.2f %8.2f %8.2f %8.2f %6.2f %6.2f %8.2f %4d %4d %7.2f %12s %4d/%d" % (
             case[0], case[6], rms("paper"), rms("fit_mean"), rms("neighbour"), rms("summed"), rms("closed"), max(window),
-            min(window), max(row["pull"] for row in rows), max(row["release"] for row in rows),
-            max(row["release_error"] for row in rows), sum(row["rejected"] for row in rows),
+            min(window), max(row["pull"] for row in rows), releases[-1], releases[len(releases) // 2],
+            max(row["release_error"] for row in rows), fourth, sum(row["rejected"] for row in rows),
             sum(row["batches"] for row in rows)), flush=True)
 
 
