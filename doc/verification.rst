@@ -374,12 +374,126 @@ and the pull-in column is the largest |word − truth| from tracking symbol 60.
      - 0/144
 
 Every case meets the 2 ppm target on every draw, at worst 1.56 ppm (2K Jakes, +50 ppm), and
-the pull-in bound of 10 ppm, at worst 6.50 ppm. The output is released at tracking symbol 36
-on every draw, and the largest error from there on is 6.50 ppm. A loop started 65 ppm off the
-truth, the size of a Jakes seed error (``--seed-ppm 65``), gives window figures within
-0.01 ppm of these and pull-in figures within 0.12 ppm. With a latency of 3 instead of 2
+the pull-in bound of 10 ppm, at worst 6.50 ppm. A loop started 65 ppm off the truth, the size
+of a Jakes seed error (``--seed-ppm 65``), gives window figures within 0.01 ppm of these
+(0.02 ppm on the best draw) and pull-in figures within 0.12 ppm. A loop started 2 ppm off, as
+a good seed leaves it in a static channel (``--seed-ppm 2``), gives them within 0.01 ppm and
+0.10 ppm, at worst 1.56 ppm and 6.40 ppm. With a latency of 3 instead of 2
 (``--latency 3 --quick --only Jakes``) the 2K Jakes cases read at most 1.56 ppm and 6.88 ppm.
 Each of the few discarded batches cost one batch period, and none moved the window figure past the target.
+
+The output of a cold start is released at the first pull-in update whose batch estimate lies
+within an eighth of a sample of drift over four symbols, 1/(32·(N + Ng)), and at the latest at
+the fourth pull-in update. That limit is 12.2 ppm in 2K GI 1/4, 14.8 ppm in 2K GI 1/32 and
+3.05 ppm in 8K GI 1/4. The model applies this rule by default, and ``--fourth-update`` gives
+the earlier rule, the fourth pull-in update alone. The rule only decides which symbols leave
+the block, so the loop words are the same under both rules, and the runs with and without
+``--fourth-update`` print the same window and pull-in figures on every row. The table covers
+the six SCO values and eight draws of each case. It gives the first output symbol of the
+worst draw and of the median draw (the later of the two middle draws, as a range over the
+six SCO values), and the largest |word − truth| from the first output symbol on, for the new
+rule and for the fourth update alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 12 12 20 20
+
+   * - Case
+     - Loop start
+     - First output, worst
+     - First output, median
+     - Largest error from the release (ppm)
+     - Same, fourth update alone (ppm)
+   * - 2K Jakes 63/2
+     - Word 0
+     - 36
+     - 9 to 36
+     - 7.84
+     - 6.50
+   * - 2K quasi-static 63/2
+     - Word 0
+     - 36
+     - 9 to 36
+     - 3.46
+     - 2.23
+   * - 2K AWGN 1/30
+     - Word 0
+     - 36
+     - 9 to 36
+     - 3.27
+     - 1.61
+   * - 8K Jakes 63/2
+     - Word 0
+     - 36
+     - 18 to 36
+     - 2.39
+     - 2.39
+   * - 2K Jakes 63/2
+     - 65 ppm off
+     - 27
+     - 27
+     - 10.25
+     - 6.42
+   * - 2K quasi-static 63/2
+     - 65 ppm off
+     - 27
+     - 27
+     - 1.59
+     - 1.27
+   * - 2K AWGN 1/30
+     - 65 ppm off
+     - 27
+     - 27
+     - 1.27
+     - 0.50
+   * - 8K Jakes 63/2
+     - 65 ppm off
+     - 36
+     - 36
+     - 1.69
+     - 1.69
+   * - 2K Jakes 63/2
+     - 2 ppm off
+     - 9
+     - 9
+     - 6.40
+     - 6.40
+   * - 2K quasi-static 63/2
+     - 2 ppm off
+     - 9
+     - 9
+     - 1.33
+     - 1.25
+   * - 2K AWGN 1/30
+     - 2 ppm off
+     - 9
+     - 9
+     - 0.72
+     - 0.27
+   * - 8K Jakes 63/2
+     - 2 ppm off
+     - 9
+     - 9
+     - 1.92
+     - 1.62
+
+Under the earlier rule every draw of every case released at symbol 36. With the word starting
+at 0 the release follows the true SCO. At ±10 ppm the first 2K batch reads under the limit on
+most draws and the output starts at symbol 9 (18 on the worst Jakes draws), at ±50 ppm it
+starts at 18 or 27, and at ±200 ppm the first three batches read far above it (the first
+update is clamped to 100 ppm), so the output still starts at 36. A loop started 65 ppm off in 2K needs three updates to come under the
+limit, and in 8K, where the limit is four times tighter, it needs all four. A loop started
+2 ppm off releases at symbol 9 on every draw in every case, 8K included.
+
+The price is a larger error on the first symbols out. With KP = 0.75 a releasing update can
+leave the word at about a quarter of the limit, so with the word started at 0 the largest
+error from the release on in the static and AWGN cases is 3.46 ppm, where the fourth update
+left 2.23 ppm. In 2K Jakes an 8-symbol pull-in batch reads several ppm off, so a batch can
+come in under the limit while the word is further out. The worst draw (2K Jakes, +200 ppm, started
+65 ppm low) read 10.0 ppm on its second batch against a true residual of 17.75 ppm, released
+at symbol 18 and left the word 10.25 ppm off on that symbol, above the 10 ppm that the pull-in
+bound allows from symbol 60. No target applies before symbol 60, and the pull-in bound from
+symbol 60 and every window figure are unchanged.
 
 The paper's estimator and the mean of fits read 17 to 59 ppm per batch in Jakes, because with
 M = 2 each β̂ is a difference of two single fits and their wander does not average out. The
