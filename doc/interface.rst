@@ -279,15 +279,26 @@ block. The first symbol that leaves is set by how tracking started.
 That symbol carries ``GAP``, and no earlier symbol of the same start is
 output. A cold start while no batch-driven SCO word exists (``DETECT.SCO_BATCH``
 = 0, so after reset, a retune, a restart commit or a start that never
-reached gear 1) is also held back by the SCO loop until its fourth accepted
-pull-in update has taken effect (see `SCO batches and gears`_). The first
-symbol output is then the first data symbol resampled under the word of
-that update, which is tracking symbol 36 when no pull-in batch is
-discarded. The hold is the same with ``TRK.SEED`` = 1 and 0, because in a
-moving channel the seed is as noisy as a single fit and the block cannot
-tell where its stated accuracy holds. The held symbols are not counted as
-dropped. A cold start with a batch-driven word, a warm
-start and a restore hold nothing for the SCO loop.
+reached gear 1) is also held back by the SCO loop (see `SCO batches and
+gears`_). The hold ends at the first accepted pull-in update whose batch
+estimate e, taken before KP and the clamp, satisfies |e| ≤ 2^30 / (32·(N + Ng))
+in ``SCO_EST`` units (an eighth of a sample of drift over four symbols), or
+at the fourth accepted pull-in update if none does. The limit is 14.8 ppm
+in 2K GI 1/32, 12.2 ppm in 2K GI 1/4 and 3.05 ppm in 8K GI 1/4. The first
+symbol output is the first data symbol resampled under the word of that
+update. When no pull-in batch is discarded that is tracking symbol 9, 18,
+27 or 36. Only the first release of a start counts, and later pull-in
+updates never hold the output again. The seed releases nothing by itself,
+but a good seed makes the first batch read small. For example, a start
+with the word 2 ppm off (a seed in a static channel) is released at
+tracking symbol 9, a start 65 ppm off (a seed in a Jakes channel) at 27 in
+2K and at 36 in 8K, and a start with the word at 0 and the true SCO at
+200 ppm at 36. The first symbols out can carry a larger error than under
+a fixed hold. In the SCO model the word was at most 10.25 ppm off from
+the release on (2K Jakes, started 65 ppm off), against 6.50 ppm with the
+release at the fourth update. The held symbols are not counted as
+dropped. A cold start with a batch-driven word, a warm start and a
+restore hold nothing for the SCO loop.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
