@@ -281,7 +281,7 @@ output. A cold start while no batch-driven SCO word exists (``DETECT.SCO_BATCH``
 = 0, so after reset, a retune, a restart commit or a start that never
 reached gear 1) is also held back by the SCO loop (see `SCO batches and
 gears`_). The hold ends at the first accepted pull-in update whose batch
-estimate e, taken before KP and the clamp, satisfies |e| ≤ 2^30 / (32·(N + Ng))
+estimate, taken before KP and the clamp, lies within ±2^30 / (32·(N + Ng))
 in ``SCO_EST`` units (an eighth of a sample of drift over four symbols), or
 at the fourth accepted pull-in update if none does. The limit is 14.8 ppm
 in 2K GI 1/32, 12.2 ppm in 2K GI 1/4 and 3.05 ppm in 8K GI 1/4. The first

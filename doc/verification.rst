@@ -391,8 +391,8 @@ the block, so the loop words are the same under both rules, and the runs with an
 ``--fourth-update`` print the same window and pull-in figures on every row. The table covers
 the six SCO values and eight draws of each case. It gives the first output symbol of the
 worst draw and of the median draw (the later of the two middle draws, as a range over the
-six SCO values), and the largest |word − truth| from the first output symbol on, for the new
-rule and for the fourth update alone.
+six SCO values), and the largest error of the word against the truth from the first output
+symbol on, for the new rule and for the fourth update alone.
 
 .. list-table::
    :header-rows: 1
