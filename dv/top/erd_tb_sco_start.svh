@@ -104,8 +104,8 @@ task automatic test_sco_start();
               ));
 
   // Each of the first symbols on its own, or every one
-  check_first_symbols(first_symbols, margin, worst_first);
-  if (every_symbol) judge_every_symbol(margin);
+  check_first_symbols(first_symbols, plusarg_real("SYMBOL_MARGIN", margin), worst_first);
+  if (every_symbol) judge_every_symbol(plusarg_real("SYMBOL_MARGIN", margin));
 
   figures.push_back($sformatf(
                     "%0d symbols out, the first is sent symbol %0d, %.1f symbol periods after tracking started",

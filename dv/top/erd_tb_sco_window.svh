@@ -153,6 +153,7 @@ function automatic void judge_every_symbol(real margin, int unsigned skip_from =
   int  judged = 0;
   int  poor = 0;
   int  first_poor = -1;
+  int  below_1db = 0;
   foreach (scoreboard.results[i]) begin
     int  position = stimulus.find(scoreboard.results[i].tx_index);
     real line = position < 0 ? 0.0 : 2.0 * stimulus.symbols[position].boundary;
@@ -160,17 +161,20 @@ function automatic void judge_every_symbol(real margin, int unsigned skip_from =
     if (skip_to > skip_from && line >= real'(skip_from) && line < real'(skip_to)) continue;
     judged++;
     if (shortfall < worst) worst = shortfall;
+    if (shortfall < -1.0) below_1db++;
     if (shortfall < -margin) begin
       poor++;
       if (first_poor < 0) first_poor = i;
     end
   end
   figures.push_back($sformatf(
-                    "%0d output symbols, %0d judged one by one, %0d unmatched, worst %.2f dB from the genie",
+                    "%0d output symbols, %0d judged one by one against %.1f dB, %0d unmatched, worst %.2f dB from the genie, %0d more than 1 dB below it",
                     scoreboard.checked,
                     judged,
+                    margin,
                     scoreboard.unmatched,
-                    judged > 0 ? worst : 0.0
+                    judged > 0 ? worst : 0.0,
+                    below_1db
                     ));
   expect_that(judged > 0, "no output symbol judged");
   expect_that(scoreboard.unmatched == 0, $sformatf(
@@ -258,7 +262,7 @@ task automatic test_sco();
 
   expect_that(scoreboard.checked >= min_symbols, $sformatf(
               "%0d symbols out, at least %0d expected", scoreboard.checked, min_symbols));
-  judge_every_symbol(margin);
+  judge_every_symbol(plusarg_real("SYMBOL_MARGIN", margin));
   figures.push_back(scoreboard.mer_summary());
 endtask
 
@@ -322,7 +326,7 @@ task automatic test_sco_pull_in();
   expect_that(updates == 0 || detect[DETECT_SCO_BATCH],
               "DETECT.SCO_BATCH clear after the first batch update");
   check_pull_in(bound_from, first_at < 0.0 ? real'(first_by) : first_at + 2.0, bound);
-  judge_every_symbol(margin);
+  judge_every_symbol(plusarg_real("SYMBOL_MARGIN", margin));
   figures.push_back(scoreboard.mer_summary());
 endtask
 
@@ -482,7 +486,7 @@ task automatic test_sco_keep();
   end
 
   // Every output symbol, except those sent from four periods before the event to one after it
-  judge_every_symbol(margin, event_line > 4 * period ? event_line - 4 * period : 0,
+  judge_every_symbol(plusarg_real("SYMBOL_MARGIN", margin), event_line > 4 * period ? event_line - 4 * period : 0,
                      event_end + period);
   if (!fade)
     expect_that(scoreboard.wrong_mode == 0, $sformatf(

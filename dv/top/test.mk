@@ -74,6 +74,11 @@ $(eval $(call accept_test,top_track_4k,full,track_4k_100hz,+TEST=track +TRACK_SY
 # ratio over the residual window of the specification, and the window must hold a batch
 # update. Every output symbol is judged against the genie from the first one.
 SCO_PULL_IN := +PULL_IN_PPM=10 +PULL_IN_FROM=60
+# In Jakes fading the block and the genie differ by up to about 2.3 dB on single symbols in
+# either direction, where the pilots of one of them sit in a fade, so there every symbol is
+# judged against 3 dB, as in the delay-step tests, while the MER over the run keeps its
+# 1 dB. A loop error that spoils the data costs far more than that.
+SCO_JAKES_MARGIN := +SYMBOL_MARGIN=3
 SCO_WINDOW_2K_1_30 := +WINDOW_START=306 +WINDOW_SYMBOLS=1230
 SCO_WINDOW_2K_63_2 := +WINDOW_START=206 +WINDOW_SYMBOLS=730
 SCO_WINDOW_8K_63_2 := +WINDOW_START=206 +WINDOW_SYMBOLS=730
@@ -97,15 +102,15 @@ $(foreach profile,static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
 $(eval $(call accept_test,top_sco_2k_awgn_p200,2k,sco_2k_awgn_p200,$(SCO_AWGN_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_AWGN)))
 $(eval $(call accept_test,top_sco_2k_awgn_m200,2k,sco_2k_awgn_m200,$(SCO_AWGN_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_AWGN)))
 $(eval $(call accept_test,top_sco_2k_static_m200,2k,sco_2k_static_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
-$(eval $(call accept_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
-$(eval $(call accept_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
+$(eval $(call accept_test,top_sco_2k_jakes_p200,2k,sco_2k_jakes_p200,$(SCO_FADING_RUN) $(SCO_JAKES_MARGIN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
+$(eval $(call accept_test,top_sco_2k_jakes_m200,2k,sco_2k_jakes_m200,$(SCO_FADING_RUN) $(SCO_JAKES_MARGIN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))
 
 # CI: a short Jakes pull-in at -200 ppm, the bound on every read up to the first batch update.
 # Six pull-in batches and one full batch of 71 symbols place that update about 130 symbols
 # into tracking, and the test allows 140.
 $(eval $(call gen_variant,sco_jakes_ci,sco_2k_jakes,--set sco_ppm=-200 --set symbols=175))
 $(eval $(call top_test,top_sco_jakes_ci,2k,sco_jakes_ci,+TEST=sco_pull_in +TRK_F=63 +TRK_M=2 \
-  +FIRST_BATCH_BY=140 $(SCO_PULL_IN) +MAX_KCYCLES=7500))
+  +FIRST_BATCH_BY=140 $(SCO_PULL_IN) $(SCO_JAKES_MARGIN) +MAX_KCYCLES=7500))
 
 # Cold start at 200 ppm with the reset loop settings: every output symbol matched and within
 # 1 dB of the genie from the first one, each of the first eight on its own
@@ -276,16 +281,16 @@ $(eval $(call accept_test,top_track_8k_g4_200ppm,full,track_8k_g4_200ppm,+TEST=t
 $(foreach ppm,$(SCO_PPM_NAMES),\
   $(eval $(call accept_test,acc_sco_2k_awgn_$(ppm),2k,sco_2k_awgn_$(ppm),$(SCO_AWGN_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_AWGN))))
 $(foreach profile,static jakes,$(foreach ppm,$(SCO_PPM_NAMES),\
-  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_FADING_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))))
+  $(eval $(call accept_test,acc_sco_2k_$(profile)_$(ppm),2k,sco_2k_$(profile)_$(ppm),$(SCO_FADING_RUN) $(if $(filter jakes,$(profile)),$(SCO_JAKES_MARGIN)) +MAX_KCYCLES=$(SCO_KCYCLES_FADING)))))
 $(eval $(call gen_variant,sco_8k_jakes_m200,sco_8k_jakes,--set symbols=$(SCO_SYMBOLS_8K)))
-$(eval $(call accept_test,acc_sco_8k_jakes_m200,full,sco_8k_jakes_m200,$(SCO_8K_RUN) +MAX_KCYCLES=$(SCO_KCYCLES_8K)))
+$(eval $(call accept_test,acc_sco_8k_jakes_m200,full,sco_8k_jakes_m200,$(SCO_8K_RUN) $(SCO_JAKES_MARGIN) +MAX_KCYCLES=$(SCO_KCYCLES_8K)))
 
 # Cold starts in Jakes with the seed on and off, on the same draw: every output symbol judged
 # against the genie and every SCO_EST read held to the pull-in bound, to the window start,
 # with at least one batch update in the run
 $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call gen_variant,sco_start_jakes_2k_$(ppm),sco_2k_jakes,\
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=240)))
-SCO_START_JAKES_RUN := +TEST=sco_start +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) \
+SCO_START_JAKES_RUN := +TEST=sco_start +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) $(SCO_JAKES_MARGIN) \
   +EXPECT_BATCH +MAX_KCYCLES=10500
 $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_2k_$(ppm),2k,sco_start_jakes_2k_$(ppm),\
   $(SCO_START_JAKES_RUN))))
@@ -299,7 +304,7 @@ $(foreach ppm,$(SCO_PPM_NAMES),$(eval $(call accept_test,acc_sco_start_jakes_nos
 # one steady batch. SCO_EST must not move through the acquisition
 # (the limit is below one LSB), SCO_BATCH must stay set, and every read from the event on must
 # hold the pull-in bound.
-SCO_KEEP_RUN := +TEST=sco_keep +TRK_F=63 +TRK_M=2 $(SCO_PULL_IN) +KEEP_PPM=0.0005 +EVENT_AFTER=240 \
+SCO_KEEP_RUN := +TEST=sco_keep +TRK_F=63 +TRK_M=2 $(SCO_PULL_IN) $(SCO_JAKES_MARGIN) +KEEP_PPM=0.0005 +EVENT_AFTER=240 \
   +MAX_KCYCLES=19500
 $(eval $(call accept_test,acc_sco_keep_lock_lost_2k,2k,sco_keep_lock_lost_2k,$(SCO_KEEP_RUN)))
 $(eval $(call accept_test,acc_sco_keep_guard_2k,2k,sco_keep_guard_2k,$(SCO_KEEP_RUN)))
