@@ -705,3 +705,119 @@ reading. Each row says how the fault was shown.
        states the rule
      - ``top_mode_change`` and ``acc_sleep_ret_8k`` (accept),
        ``top_sleep_*_2k``, ``top_scan_*_2k``, ``top_restart_*_2k``
+
+Review of the SCO loop in a moving channel
+------------------------------------------
+
+A reviewer who had the requirements and the erd_trk paragraph of the plan,
+with the measured Jakes facts, worked the cases of the 5.2 µs exponential
+channel at fmTU = 0.015 by hand. The loop was then specified from a
+floating-point model (``dv/gen/sco_loop_model.py``, eight channel draws per
+case at ±10, ±50 and ±200 ppm, see the verification document) before any
+RTL figure was taken, and built to that specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-R14
+     - 2K GI 1/4, Jakes, F/M = 63/2, ±200 ppm. With M = 2 every β̂ of the
+       SCO paper's estimator is one four-apart fit (60 to 70 ppm RMS), the
+       channel's delay wander stays correlated for about 8 symbols, and the
+       batch mean telescopes to the wander at its ends, 12 to 18 ppm per
+       batch. The histogram mode cannot remove an error that is not made of
+       outliers. In the model the section IV estimator read 34 to 59 ppm RMS
+       per batch in 2K Jakes and the mean of the fits 18 to 23
+     - serious
+     - The batch statistic is the per-position sum of the four-apart pilot
+       products over the batch, with one least-squares slope of those sums
+       (a coarse line from positions 16, 32 or 64 apart, a centred intercept
+       and an unweighted refinement). It reads 1.0 to 1.3 ppm RMS per batch
+       in 2K Jakes and 0.25 to 0.28 in 8K. A batch more than 32 ppm from the
+       median of its own fits is discarded and counted in ``SCO_BATCH``
+     - The model sweep, ``trk_sco_corners`` and ``trk_sco_switch`` (RTL
+       against the floating-point statistic), ``trk_sco_closed`` (closed
+       loop on the model's pilots), ``acc_sco_2k_*`` and
+       ``acc_sco_8k_jakes_m200`` (accept)
+   * - DC-R15
+     - With 16 ppm per batch a steady error of 2 ppm needs a 32-batch time
+       constant, and a window of four batches after the first batch update
+       still holds 88 % of the starting error
+     - serious
+     - With the summed statistic a batch reads about 1.2 ppm, so a steady
+       gear of KP = 1/4 (floor 0.38 σ) suffices. The window is fixed in the
+       specification at 60 + 2·(F + 4·M + 2) symbols after the start of
+       tracking, ten batch periods long (symbols 206 to 935 at 63/2, 306 to
+       1535 at 1/30)
+     - The model (worst draw 1.56 ppm RMS), ``acc_sco_2k_*`` (accept), every
+       SCO test prints its window
+   * - DC-R16
+     - Pull-in carried the single-fit error: a seed as noisy as a fit, a
+       clamp on each step but not on their sum, and a release rule that
+       passed on about 15 % of fits whatever the error. Band-edge pilots
+       turned by 1.3 to 1.7 rad at 50 to 65 ppm off
+     - serious
+     - Pull-in on 8-symbol batches of the same statistic, each update
+       clamped to ±100 ppm, six of them, then two batches in gear 1 at
+       KP = 1/2. The output of a start with no batch-driven word is held
+       until the first pull-in update whose estimate is within 1/8 sample
+       of drift over four symbols, or the fourth. The numeric bound is
+       |``SCO_EST`` − truth| ≤ 10 ppm from tracking symbol 60
+     - The model (pull-in at worst 6.50 ppm, error after the release at
+       worst 10.25 ppm), ``trk_track`` (release once per start, at the
+       update the rule names), ``top_sco_jakes_ci`` (bound and first batch
+       update), ``acc_sco_start_jakes_*`` (accept, seed on and off)
+   * - DC-R17
+     - A converged word in Jakes was thrown away by every cold
+       re-acquisition (guard change, loss of lock in a fade, two failed warm
+       verifies) and replaced by a seed about 65 ppm off
+     - serious
+     - ``SCO_EST``, ``DETECT.SCO_BATCH`` and the gear survive loss of lock, a
+       mode change, a failed warm verify, a sleep and a park (in the slot,
+       without the partial batch). Reset, a retune, a restart commit and
+       clearing ``CTRL.ENABLE`` clear them. The seed is loaded only when no
+       batch-driven word exists, and a kept word resumes in the steady gear
+     - ``trk_track`` (loss of lock, cold start, retune, restored contexts),
+       ``top_scan_2k``, ``acc_sco_keep_lock_lost_2k`` and
+       ``acc_sco_keep_guard_2k`` (accept)
+   * - DC-R18
+     - The residual window started at a design event (the first batch
+       update), so the 95 ppm jump before it was left out, and discarded
+       batches would have moved the window later
+     - serious
+     - The window is counted in symbols after the start of tracking, a
+       discarded batch counts as its held word, and a run with no accepted
+       update in the window fails
+     - Every SCO test prints its window and fails on an empty one or on one
+       without a batch update (``dv/top/erd_tb_sco_window.svh``)
+   * - DC-R19
+     - The first update after a discarded batch carried e(n−1) through KI.
+       A change of F or M in mid-batch paired the wrong references. Bursts
+       shorter than a batch never finish one
+     - minor
+     - e(n−1) is taken as zero after every gear change, discarded batch and
+       restart. A change of F or M takes effect at the next batch boundary
+       with the sums cleared. The reference store is a ring of eight
+       symbols, so every symbol has its four-apart fit whatever F and M. A
+       burst shorter than F + 4·M + 2 data symbols only keeps its word
+     - ``trk_track``. Short bursts are listed in the README known issues
+   * - DC-R28
+     - Found when the loop was joined with the other changes. A fixed hold
+       of the output up to the fourth pull-in update (tracking symbol 36)
+       cost every cold start 27 symbols against the earlier design, also
+       with a seed that is 2 ppm off in AWGN, and several CI cases of 40
+       symbols put out nothing
+     - minor
+     - The release is taken at the first pull-in update whose estimate is
+       within 1/8 sample of drift over four symbols, or at the fourth.
+       A seeded start in AWGN or a static channel is output from tracking
+       symbol 9
+     - ``trk_track`` (release at 9, 27 and 36 as the rule says, once per
+       start), ``top_cold_2k`` and ``top_sco_start_static_2k_ci`` (first
+       output at tracking symbol 9). In the model the error after the
+       release rises from 6.50 to at most 10.25 ppm
