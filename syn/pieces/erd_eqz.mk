@@ -1,0 +1,6 @@
+# Die of erd_eqz, spread for the router
+# At 40% utilization the reciprocal multipliers left over 5,000 violations after
+# the first detailed-routing pass and the router grew past 10 GB, so we give the
+# piece a third more area and a lower placement density.
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY = 0.50
