@@ -314,6 +314,13 @@ word (as the fit error below) is scaled by 2^27 / 8 ppm = 15,625, which puts
 the bin boundaries exactly at multiples of 8 ppm. The median bin is found by
 a 64-clock scan after the batch end.
 
+``erd_trk_sco`` holds the batch sequence, the passes, both CORDICs, the wide
+multiplier and the decision. The product admission, the sum store and its
+read-add-write are placed in ``erd_trk_sco_sum``, and the histogram with its
+median scan in ``erd_trk_sco_hist``. The rotation CORDIC stays in the parent
+because pass 2 shares it, so the sum unit hands each product out for rotation
+and takes it back 18 clocks later.
+
 The SCO loop takes only the accepted batch estimates. ``erd_trk`` counts the
 gears in accepted updates, picks the gains of the gear (``SCO_GAIN_STEADY``
 in the steady gear), and gives the loop filter a step limit of ±100 ppm in

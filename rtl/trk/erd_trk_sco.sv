@@ -42,10 +42,7 @@ module erd_trk_sco
 
   localparam int unsigned POSITIONS = 4 * (576 * NMAX / 8192);
   localparam int unsigned PAW = $clog2(POSITIONS);
-  localparam int unsigned S_W = 24;
-  localparam int unsigned WORD_W = X_W + 2 * S_W;
   localparam int unsigned NS_W = 18;
-  localparam int unsigned NS_SHIFT_W = 4;
   localparam int unsigned ROT_W = NS_W + 2;
   localparam int unsigned ROT_LAT = 18;
   localparam int unsigned VEC_W = 34;
@@ -61,15 +58,11 @@ module erd_trk_sco
   localparam int unsigned RES_W = 2 * OP_W;
   localparam int unsigned NORM_W = 64;
   localparam int unsigned NORM_SHIFT_W = 7;
-  localparam int unsigned BINS = 64;
-  localparam int unsigned BIN_COUNT_W = 8;
   localparam int unsigned PULL_LEN = 8;
   // 400 ppm, 32 ppm and 4 ppm in Q2.30
   localparam logic signed [RATIO_W-1:0] EST_LIMIT = 32'sd429497;
   localparam logic signed [RATIO_W+1:0] REJECT_LIMIT = 34'sd34360;
   localparam logic signed [15:0] HALF_BIN = 16'sd4295;
-  // 2**27 / 8 ppm, exactly
-  localparam logic [13:0] BIN_SCALE = 14'd15625;
 
   // round(2**24 / dx) for the carrier distances of the coarse lag
   function automatic logic [19:0] lag_recip(logic signed [X_W:0] dx);
@@ -99,30 +92,6 @@ module erd_trk_sco
       GUARD_1_8: return 16'd58254;
       default: return 16'd52429;
     endcase
-  endfunction
-
-  function automatic logic signed [NS_W-1:0] narrow(logic signed [S_W-1:0] value,
-                                                    logic [NS_SHIFT_W-1:0] shift);
-    logic signed [S_W-1:0] shifted;
-    shifted = value >>> shift;
-    if (shifted > S_W'(2 ** (NS_W - 1) - 1)) begin
-      return NS_W'(2 ** (NS_W - 1) - 1);
-    end else if (shifted < -S_W'(2 ** (NS_W - 1) - 1)) begin
-      return -NS_W'(2 ** (NS_W - 1) - 1);
-    end
-    return shifted[NS_W-1:0];
-  endfunction
-
-  function automatic logic signed [S_W-1:0] add_sat(logic signed [S_W-1:0] a,
-                                                    logic signed [ROT_W-1:0] b);
-    logic signed [S_W:0] sum;
-    sum = (S_W + 1)'(a) + (S_W + 1)'(b);
-    if (sum > (S_W + 1)'(2 ** (S_W - 1) - 1)) begin
-      return S_W'(2 ** (S_W - 1) - 1);
-    end else if (sum < -(S_W + 1)'(2 ** (S_W - 1) - 1)) begin
-      return -S_W'(2 ** (S_W - 1) - 1);
-    end
-    return sum[S_W-1:0];
   endfunction
 
   typedef enum logic [4:0] {
@@ -231,103 +200,90 @@ module erd_trk_sco
 
   logic pass_go;
 
+  logic batch_restart;
+
   assign pass_go = sym_end && !(bad_r || sym_bad);
+  assign batch_restart = i_sym_valid && sym_open;
 
-  // Products of the batch's pairs, symbols 4 and later of the batch. The
-  // first four cover every position once and start its sum.
-  logic [SYM_IDX_W-1:0] prod_pos;
-  logic prod_take;
+  // Per-position sums
+  logic [PAW-1:0] addr_r;
+  logic phase_r;
+  logic [PAW-1:0] lag;
+  logic pass_read;
+  logic pass_state;
+  logic [PAW-1:0] pass_addr;
+  logic sum_rot_valid;
+  logic signed [NS_W-1:0] sum_rot_re;
+  logic signed [NS_W-1:0] sum_rot_im;
+  logic [15:0] sum_rot_angle;
+  logic rot_out_valid;
+  logic signed [ROT_W-1:0] rot_out_re;
+  logic signed [ROT_W-1:0] rot_out_im;
+  logic signed [X_W-1:0] read_x;
+  logic signed [NS_W-1:0] read_re;
+  logic signed [NS_W-1:0] read_im;
+  logic [3:0][COUNT_PILOT_W-1:0] count;
+  logic sum_busy;
 
-  assign prod_pos = i_prod_tag.index - start_r;
-  assign prod_take = i_prod_valid && batch_open_r && state_r == ST_IDLE && prod_pos >= SYM_IDX_W'(4)
-      && prod_pos < SYM_IDX_W'(len_r);
+  assign pass_state = state_r == ST_P1 || state_r == ST_P2 || state_r == ST_P3;
+  assign pass_addr  = (state_r == ST_P1 && phase_r) ? addr_r - lag : addr_r;
 
-  // Products are aligned to the exponent of the first one of the batch
-  logic exp_have_r;
-  logic signed [EXP_W-1:0] batch_exp_r;
-  logic signed [EXP_W-1:0] rel_exp;
-  logic signed [PN_W-1:0] prod_re_aligned;
-  logic signed [PN_W-1:0] prod_im_aligned;
-
-  function automatic logic signed [PN_W-1:0] align(logic signed [PN_W-1:0] value,
-                                                   logic signed [EXP_W-1:0] rel);
-    logic signed [PN_W+3:0] wide;
-    if (rel < 0) begin
-      return value >>> (rel < -EXP_W'(8) ? 8 : -rel);
-    end
-    wide = (PN_W + 4)'(value) <<< (rel > EXP_W'(3) ? 3 : rel);
-    if (wide > (PN_W + 4)'(2 ** (PN_W - 1) - 1)) begin
-      return PN_W'(2 ** (PN_W - 1) - 1);
-    end else if (wide < -(PN_W + 4)'(2 ** (PN_W - 1) - 1)) begin
-      return -PN_W'(2 ** (PN_W - 1) - 1);
-    end
-    return wide[PN_W-1:0];
-  endfunction
-
-  assign rel_exp = exp_have_r ? i_prod_exp - batch_exp_r : '0;
-  assign prod_re_aligned = align(i_prod_re, rel_exp);
-  assign prod_im_aligned = align(i_prod_im, rel_exp);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || (i_sym_valid && sym_open)) begin
-      exp_have_r <= 1'b0;
-    end else if (prod_take && !exp_have_r) begin
-      exp_have_r  <= 1'b1;
-      batch_exp_r <= i_prod_exp;
-    end
-  end
-
-  logic a1_valid_r;
-  logic a1_fw_r;
-  logic a1_last_r;
-  logic signed [NS_W-1:0] a1_re_r;
-  logic signed [NS_W-1:0] a1_im_r;
-  logic signed [X_W-1:0] a1_x_r;
-  logic [PAW-1:0] a1_addr_r;
-  logic [15:0] a1_angle_r;
-  logic signed [X_W+CUM_W-1:0] ramp;
-
-  assign ramp = X_W'(i_prod_x) * i_prod_shift;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      a1_valid_r <= 1'b0;
-    end else begin
-      a1_valid_r <= prod_take;
-    end
-  end
-
-  // The ramp 2 pi x shift / N is turned out, as the fit removes it
-  always_ff @(posedge i_clk) begin
-    if (prod_take) begin
-      a1_fw_r <= prod_pos < SYM_IDX_W'(8);
-      a1_last_r <= i_prod_last;
-      a1_re_r <= prod_re_aligned;
-      a1_im_r <= prod_im_aligned;
-      a1_x_r <= i_prod_x;
-      a1_addr_r <= PAW'({i_prod_ord, i_prod_tag.index[1:0]});
-      a1_angle_r <= -16'(ramp <<< (5 - int'(i_prod_tag.mode)));
-    end
-  end
+  erd_trk_sco_sum #(
+      .NMAX   (NMAX),
+      .NS_W   (NS_W),
+      .ROT_W  (ROT_W),
+      .ROT_LAT(ROT_LAT)
+  ) u_sum (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_restart   (batch_restart),
+      .i_open      (batch_open_r),
+      .i_idle      (state_r == ST_IDLE),
+      .i_start     (start_r),
+      .i_len       (len_r),
+      .i_prod_valid(i_prod_valid),
+      .i_prod_last (i_prod_last),
+      .i_prod_re   (i_prod_re),
+      .i_prod_im   (i_prod_im),
+      .i_prod_x    (i_prod_x),
+      .i_prod_ord  (i_prod_ord),
+      .i_prod_shift(i_prod_shift),
+      .i_prod_exp  (i_prod_exp),
+      .i_prod_tag  (i_prod_tag),
+      .o_rot_valid (sum_rot_valid),
+      .o_rot_re    (sum_rot_re),
+      .o_rot_im    (sum_rot_im),
+      .o_rot_angle (sum_rot_angle),
+      .i_rot_valid (rot_out_valid),
+      .i_rot_re    (rot_out_re),
+      .i_rot_im    (rot_out_im),
+      .i_scan      (state_r == ST_MEDIAN),
+      .i_pass      (pass_state),
+      .i_pass_read (pass_read),
+      .i_pass_addr (pass_addr),
+      .o_word_x    (read_x),
+      .o_word_re   (read_re),
+      .o_word_im   (read_im),
+      .o_count     (count),
+      .o_busy      (sum_busy)
+  );
 
   // Rotation, shared by the products and pass 2
   logic rot_valid;
   logic signed [NS_W-1:0] rot_re;
   logic signed [NS_W-1:0] rot_im;
   logic [15:0] rot_angle;
-  logic rot_out_valid;
-  logic signed [ROT_W-1:0] rot_out_re;
-  logic signed [ROT_W-1:0] rot_out_im;
 
   logic p2_rot_valid_r;
   logic signed [NS_W-1:0] p2_re_r;
   logic signed [NS_W-1:0] p2_im_r;
   logic [15:0] p2_angle_r;
 
-  assign rot_valid = a1_valid_r || p2_rot_valid_r;
-  assign rot_re = a1_valid_r ? a1_re_r : p2_re_r;
-  assign rot_im = a1_valid_r ? a1_im_r : p2_im_r;
-  assign rot_angle = a1_valid_r ? a1_angle_r : p2_angle_r;
+  assign rot_valid = sum_rot_valid || p2_rot_valid_r;
+  assign rot_re = sum_rot_valid ? sum_rot_re : p2_re_r;
+  assign rot_im = sum_rot_valid ? sum_rot_im : p2_im_r;
+  assign rot_angle = sum_rot_valid ? sum_rot_angle : p2_angle_r;
 
   erd_cordic_rot #(
       .IN_W      (NS_W),
@@ -347,265 +303,41 @@ module erd_trk_sco
       .o_im   (rot_out_im)
   );
 
-  logic [ROT_LAT-1:0] side_acc_r;
-  logic [ROT_LAT-1:0] side_fw_r;
-  logic [ROT_LAT-1:0] side_last_r;
-  logic [ROT_LAT-1:0][PAW-1:0] side_addr_r;
-  logic [ROT_LAT-1:0][X_W-1:0] side_x_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      side_acc_r <= '0;
-    end else begin
-      side_acc_r <= {side_acc_r[ROT_LAT-2:0], a1_valid_r};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    side_fw_r   <= {side_fw_r[ROT_LAT-2:0], a1_fw_r};
-    side_last_r <= {side_last_r[ROT_LAT-2:0], a1_last_r};
-    side_addr_r <= {side_addr_r[ROT_LAT-2:0], a1_addr_r};
-    side_x_r    <= {side_x_r[ROT_LAT-2:0], a1_x_r};
-  end
-
-  // Sum store, one word per position: x, then the two rails
-  logic ram_we;
-  logic [PAW-1:0] ram_waddr;
-  logic [WORD_W-1:0] ram_wdata;
-  logic ram_re;
-  logic [PAW-1:0] ram_raddr;
-  logic [WORD_W-1:0] ram_rdata;
-
-  erd_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(POSITIONS)
-  ) u_sums (
-      .i_clk  (i_clk),
-      .i_we   (ram_we),
-      .i_waddr(ram_waddr),
-      .i_wdata(ram_wdata),
-      .i_re   (ram_re),
-      .i_raddr(ram_raddr),
-      .o_rdata(ram_rdata)
-  );
-
-  logic signed [X_W-1:0] word_x;
-  logic signed [S_W-1:0] word_re;
-  logic signed [S_W-1:0] word_im;
-
-  assign word_x  = $signed(ram_rdata[2*S_W+:X_W]);
-  assign word_re = $signed(ram_rdata[S_W+:S_W]);
-  assign word_im = $signed(ram_rdata[S_W-1:0]);
-
-  // Read, add, write
-  logic acc_out;
-  logic r1_valid_r;
-  logic r1_fw_r;
-  logic r1_last_r;
-  logic [PAW-1:0] r1_addr_r;
-  logic signed [X_W-1:0] r1_x_r;
-  logic signed [ROT_W-1:0] r1_re_r;
-  logic signed [ROT_W-1:0] r1_im_r;
-  logic w_valid_r;
-  logic [PAW-1:0] w_addr_r;
-  logic [WORD_W-1:0] w_data_r;
-  logic [3:0][COUNT_PILOT_W-1:0] count_q_r;
-
-  assign acc_out = rot_out_valid && side_acc_r[ROT_LAT-1];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      r1_valid_r <= 1'b0;
-      w_valid_r  <= 1'b0;
-    end else begin
-      r1_valid_r <= acc_out;
-      w_valid_r  <= r1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (acc_out) begin
-      r1_fw_r   <= side_fw_r[ROT_LAT-1];
-      r1_last_r <= side_last_r[ROT_LAT-1];
-      r1_addr_r <= side_addr_r[ROT_LAT-1];
-      r1_x_r    <= side_x_r[ROT_LAT-1];
-      r1_re_r   <= rot_out_re;
-      r1_im_r   <= rot_out_im;
-    end
-    if (r1_valid_r) begin
-      w_addr_r <= r1_addr_r;
-      if (r1_fw_r) begin
-        w_data_r <= {r1_x_r, S_W'(r1_re_r), S_W'(r1_im_r)};
-      end else begin
-        w_data_r <= {r1_x_r, add_sat(word_re, r1_re_r), add_sat(word_im, r1_im_r)};
-      end
-      if (r1_fw_r && r1_last_r) begin
-        count_q_r[r1_addr_r[1:0]] <= COUNT_PILOT_W'(r1_addr_r[PAW-1:2]) + 1'b1;
-      end
-    end
-  end
-
-  assign ram_we = w_valid_r && i_rst_n;
-
-  // Bits in use by the sums of the batch, so that the passes narrow them to
-  // 18 bits with one shift and keep the precision of small batches
-  logic [S_W-2:0] used_r;
-  logic [NS_SHIFT_W-1:0] ns_shift_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_sym_valid && sym_open)) begin
-      used_r <= '0;
-    end else if (w_valid_r) begin
-      used_r <= used_r | (w_data_r[S_W+:S_W-1] ^ {(S_W - 1) {w_data_r[2*S_W-1]}})
-          | (w_data_r[S_W-2:0] ^ {(S_W - 1) {w_data_r[S_W-1]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_MEDIAN) begin
-      ns_shift_r <= '0;
-      for (int b = NS_W - 1; b < S_W - 1; b++) begin
-        if (used_r[b]) begin
-          ns_shift_r <= NS_SHIFT_W'(b - (NS_W - 2));
-        end
-      end
-    end
-  end
-  assign ram_waddr = w_addr_r;
-  assign ram_wdata = w_data_r;
-
   // Positions of the passes
-  logic [PAW-1:0] addr_r;
-  logic phase_r;
   logic addr_valid;
   logic addr_last;
-  logic [PAW-1:0] lag;
   logic has_lag;
 
   assign lag = PAW'(lag_positions(mode_r));
-  assign addr_valid = COUNT_PILOT_W'(addr_r[PAW-1:2]) < count_q_r[addr_r[1:0]];
+  assign addr_valid = COUNT_PILOT_W'(addr_r[PAW-1:2]) < count[addr_r[1:0]];
   assign addr_last = addr_r == PAW'(POSITIONS - 1);
   assign has_lag = addr_r >= lag;
 
-  logic pass_read;
-  logic acc_read;
+  assign pass_read = pass_state && addr_valid;
 
-  assign acc_read = acc_out && !side_fw_r[ROT_LAT-1];
-
-  always_comb begin
-    ram_re = 1'b0;
-    ram_raddr = addr_r;
-    pass_read = 1'b0;
-    case (state_r)
-      ST_P1: begin
-        pass_read = addr_valid;
-        ram_re = addr_valid && i_rst_n;
-        ram_raddr = phase_r ? addr_r - lag : addr_r;
-      end
-      ST_P2, ST_P3: begin
-        pass_read = addr_valid;
-        ram_re = addr_valid && i_rst_n;
-      end
-      default: begin
-        ram_re = acc_read && i_rst_n;
-        ram_raddr = side_addr_r[ROT_LAT-1];
-      end
-    endcase
-  end
-
-  // Fit histogram of the batch, 8 ppm bins from -256 ppm
-  logic [BINS-1:0][BIN_COUNT_W-1:0] bin_r;
-  logic [BIN_COUNT_W-1:0] fits_r;
-  logic f1_valid_r;
-  logic f2_valid_r;
-  logic f3_valid_r;
-  logic signed [15:0] f1_drift_r;
-  logic [GUARD_SCALE_W-1:0] f1_scale_r;
-  logic f2b_valid_r;
-  logic signed [32:0] f2_prod_r;
-  logic signed [23:0] f2_err_r;
-  logic [5:0] f3_bin_r;
-  logic signed [ALPHA_W-1:0] drift_shifted;
-  logic signed [15:0] drift_sat;
-  logic signed [ALPHA_W-1:0] drift_max;
-  logic signed [38:0] bin_prod;
-  logic signed [11:0] bin_raw;
+  // Fit histogram of the batch
   logic hist_take;
   logic pull_next;
+  logic scan_last;
+  logic [5:0] median_bin;
 
   assign pull_next = sym_open ? i_pull : pull_r;
-
-  assign drift_max = ALPHA_W'(2 ** 15 - 1);
-  assign drift_shifted = i_sym_alpha >>> (9 + int'(i_sym_tag.mode));
   assign hist_take = i_sym_valid && sym_in && !pull_next && cur_pos >= SYM_IDX_W'(4) && i_sym_fit;
 
-  always_comb begin
-    if (drift_shifted > drift_max) begin
-      drift_sat = 16'sd32767;
-    end else if (drift_shifted < -drift_max) begin
-      drift_sat = -16'sd32767;
-    end else begin
-      drift_sat = drift_shifted[15:0];
-    end
-  end
-
-  assign bin_prod = 39'(f2_err_r) * $signed({1'b0, BIN_SCALE});
-  assign bin_raw  = 12'(bin_prod >>> 27) + 12'sd32;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      f1_valid_r  <= 1'b0;
-      f2_valid_r  <= 1'b0;
-      f2b_valid_r <= 1'b0;
-      f3_valid_r  <= 1'b0;
-    end else begin
-      f1_valid_r  <= hist_take;
-      f2_valid_r  <= f1_valid_r;
-      f2b_valid_r <= f2_valid_r;
-      f3_valid_r  <= f2b_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hist_take) begin
-      f1_drift_r <= drift_sat;
-      f1_scale_r <= guard_scale(i_sym_tag.guard);
-    end
-    if (f1_valid_r) begin
-      f2_prod_r <= $signed({1'b0, f1_scale_r}) * 33'(f1_drift_r);
-    end
-    if (f2_valid_r) begin
-      f2_err_r <= 24'((f2_prod_r + 33'sd1024) >>> 11);
-    end
-    if (f2b_valid_r) begin
-      if (bin_raw < 12'sd0) begin
-        f3_bin_r <= '0;
-      end else if (bin_raw > 12'sd63) begin
-        f3_bin_r <= 6'd63;
-      end else begin
-        f3_bin_r <= bin_raw[5:0];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (i_sym_valid && sym_open)) begin
-      bin_r  <= '0;
-      fits_r <= '0;
-    end else if (f3_valid_r) begin
-      bin_r[f3_bin_r] <= bin_r[f3_bin_r] + 1'b1;
-      fits_r <= fits_r + 1'b1;
-    end
-  end
-
-  // Median bin: the first whose cumulative count reaches half the fits
-  logic [5:0] scan_r;
-  logic [BIN_COUNT_W:0] cum_r;
-  logic [BIN_COUNT_W:0] cum_next;
-  logic median_found_r;
-  logic [5:0] median_r;
-
-  assign cum_next = cum_r + (BIN_COUNT_W + 1)'(bin_r[scan_r]);
+  erd_trk_sco_hist u_hist (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_restart  (batch_restart),
+      .i_take     (hist_take),
+      .i_alpha    (i_sym_alpha),
+      .i_mode     (i_sym_tag.mode),
+      .i_scale    (guard_scale(i_sym_tag.guard)),
+      .i_idle     (state_r == ST_IDLE),
+      .i_scan     (state_r == ST_MEDIAN),
+      .o_scan_last(scan_last),
+      .o_median   (median_bin)
+  );
 
   // Pass 1: lag products, and the sums of x over the positions
   logic p1_cur_r;
@@ -810,7 +542,7 @@ module erd_trk_sco
   logic signed [RATIO_W-1:0] e_sat;
 
   assign median_value = (RATIO_W + 2)'($signed(
-      {1'b0, median_r, 1'b0}
+      {1'b0, median_bin, 1'b0}
   ) - 8'sd63) * (RATIO_W + 2)'(HALF_BIN);
   assign distance = e_r - median_value_r;
 
@@ -856,7 +588,7 @@ module erd_trk_sco
         end
         ST_MEDIAN: begin
           // The accumulation drains meanwhile, 22 clocks at most
-          if (scan_r == 6'd63 && !a1_valid_r && side_acc_r == '0 && !r1_valid_r && !w_valid_r) begin
+          if (scan_last && !sum_busy) begin
             state_r <= ST_P1;
           end
         end
@@ -951,27 +683,6 @@ module erd_trk_sco
     end
   end
 
-  // Median scan
-  always_ff @(posedge i_clk) begin
-    if (state_r != ST_MEDIAN) begin
-      scan_r <= '0;
-      cum_r <= '0;
-      median_found_r <= 1'b0;
-      if (state_r == ST_IDLE) begin
-        median_r <= 6'd32;
-      end
-    end else if (scan_r != 6'd63 || !median_found_r) begin
-      if (scan_r != 6'd63) begin
-        scan_r <= scan_r + 1'b1;
-      end
-      cum_r <= cum_next;
-      if (!median_found_r && {cum_next, 1'b0} >= (BIN_COUNT_W + 2)'(fits_r)) begin
-        median_found_r <= 1'b1;
-        median_r <= scan_r;
-      end
-    end
-  end
-
   // Pass 1 pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -1002,22 +713,22 @@ module erd_trk_sco
       dx_r <= '0;
     end else begin
       if (p1_cur_r) begin
-        cur_re_r <= narrow(word_re, ns_shift_r);
-        cur_im_r <= narrow(word_im, ns_shift_r);
-        cur_x_r <= word_x;
+        cur_re_r <= read_re;
+        cur_im_r <= read_im;
+        cur_x_r <= read_x;
         count_r <= count_r + 1'b1;
-        sx_r <= sx_r + SX_W'(word_x);
-        x2_r <= (2 * X_W)'((2 * X_W)'(word_x) * (2 * X_W)'(word_x));
+        sx_r <= sx_r + SX_W'(read_x);
+        x2_r <= (2 * X_W)'((2 * X_W)'(read_x) * (2 * X_W)'(read_x));
       end
       if (x2_valid_r) begin
         sxx_r <= sxx_r + SXX_W'(x2_r);
       end
       if (p1_pair_r) begin
-        prev_re_r <= narrow(word_re, ns_shift_r);
-        prev_im_r <= narrow(word_im, ns_shift_r);
+        prev_re_r <= read_re;
+        prev_im_r <= read_im;
         if (!dx_have_r) begin
           dx_have_r <= 1'b1;
-          dx_r <= (X_W + 1)'(cur_x_r) - (X_W + 1)'(word_x);
+          dx_r <= (X_W + 1)'(cur_x_r) - (X_W + 1)'(read_x);
         end
       end
       if (pv_valid_r) begin
@@ -1088,9 +799,9 @@ module erd_trk_sco
     end
     if (q0_valid_r) begin
       q1_p3_r <= q0_p3_r;
-      q1_re_r <= narrow(word_re, ns_shift_r);
-      q1_im_r <= narrow(word_im, ns_shift_r);
-      q1_x_r  <= word_x;
+      q1_re_r <= read_re;
+      q1_im_r <= read_im;
+      q1_x_r  <= read_x;
     end
     if (q1_valid_r) begin
       p2_re_r <= q1_re_r;
@@ -1192,8 +903,8 @@ module erd_trk_sco
   assign o_busy = state_r != ST_IDLE;
 
   logic unused_bits;
-  assign unused_bits = ^{mac_busy, recip_busy, vec_mag, rot_out_valid, phi_prod[X_W+31:32], phi_prod[15:0], i_prod_tag, i_sym_tag,
-      mac_result[RES_W-1:OP_W], count_q_r};
+  assign unused_bits = ^{mac_busy, recip_busy, vec_mag, rot_out_valid, phi_prod[X_W+31:32], phi_prod[15:0], i_sym_tag,
+      mac_result[RES_W-1:OP_W], count};
 
 `ifndef SYNTHESIS
   a_est_bound :
@@ -1201,19 +912,10 @@ module erd_trk_sco
       && o_sco_est >= -EST_LIMIT)
   else $error("erd_trk_sco: estimate out of bounds");
 
-  a_no_product_in_passes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_prod_valid && batch_open_r && prod_pos >= SYM_IDX_W'(4)
-      && prod_pos < SYM_IDX_W'(len_r) |-> state_r == ST_IDLE)
-  else $error("erd_trk_sco: product of the batch while the passes run");
-
   a_no_symbol_in_passes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sym_valid && state_r != ST_IDLE && state_r != ST_MEDIAN
       |-> i_sym_tag.index == end_index_r + 1'b1)
   else $error("erd_trk_sco: passes still running two symbols after the batch end");
-
-  a_read_write_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_re && ram_we |-> ram_raddr != ram_waddr)
-  else $error("erd_trk_sco: sum read and written in one clock");
 
   a_sums_known_lag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_B0 |-> lag_recip(
