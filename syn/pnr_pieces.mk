@@ -134,7 +134,7 @@ erd_plt_walk.pieces := u_est.u_plt.u_walk
 
 erd_trk_own.module := erd_trk
 erd_trk_own.params := NMAX 2048
-erd_trk_own.remove := u_pilot u_fit u_sco u_cfo_loop u_sco_loop
+erd_trk_own.remove := u_pilot u_fit u_cfo_loop u_sco u_sco_loop
 erd_trk_own.pieces := u_est.u_trk
 
 erd_trk_loop.module := erd_trk_loop
@@ -168,7 +168,7 @@ erd_trk_pair_cordic.remove :=
 erd_trk_pair_cordic.pieces := u_est.u_trk.u_pilot.g_pair[0].u_pair.u_cordic u_est.u_trk.u_pilot.g_pair[1].u_pair.u_cordic
 
 erd_trk_sco.module := erd_trk_sco
-erd_trk_sco.params := 
+erd_trk_sco.params := NMAX 2048
 erd_trk_sco.remove := 
 erd_trk_sco.pieces := u_est.u_trk.u_sco
 
