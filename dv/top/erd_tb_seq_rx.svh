@@ -275,6 +275,8 @@
     int  min_symbols = plusarg_int("MIN_SYMBOLS", 8);
     int  first_symbols = plusarg_int("FIRST_SYMBOLS", 0);
     real margin = plusarg_real("MER_MARGIN", 1.0);
+    bit  output_around = plusarg_int("SLIP_OUTPUT_AROUND", 1) != 0;
+    int  min_slips = plusarg_int("MIN_SLIPS", 0);
     real worst_first;
     longint unsigned track_cycle;
     real settle_1x;
@@ -395,5 +397,6 @@
                       slip_lines.size(),
                       checked_slips
                       ));
-    expect_that(checked_slips > 0, "no slip with output symbols around it");
+    expect_that(slips >= min_slips, $sformatf("%0d slips, at least %0d expected", slips, min_slips));
+    if (output_around) expect_that(checked_slips > 0, "no slip with output symbols around it");
   endtask
