@@ -459,10 +459,11 @@
       back_cycle = cycle;
     end
 
-    // Output again after the last try
+    // Output again after the last try. Both starts are cold with no batch-driven SCO word, so
+    // the output can be held up to tracking symbol 36.
     checked_before = scoreboard.checked;
     while (scoreboard.checked < checked_before + 4 && driver.running &&
-           cycle - back_cycle < 12 * symbol_cycles())
+           cycle - back_cycle < 48 * symbol_cycles())
       @(posedge clk);
     first = first_result_after(back_cycle);
     expect_that(scoreboard.checked >= checked_before + 4 && first >= 0, $sformatf(

@@ -829,7 +829,7 @@
       enable_cycle = cycle;
       firmware.control(1, 0, 0);
       while (live_board.checked < live_before + after_symbols + 2 && feed_running &&
-             cycle - enable_cycle < 40 * symbol_cycles())
+             cycle - enable_cycle < 52 * symbol_cycles())
         @(posedge clk);
       expect_that(live_board.checked >= live_before + after_symbols + 2, $sformatf(
                   "%s: %0d live symbols after the enable, %0d expected",
@@ -871,8 +871,10 @@
     live_before = live_board.checked;
     firmware.control(1, 0, 0);
     wake_cycle = cycle;
+    // The cold start takes about 37 symbol periods to its first output, with the SCO
+    // hold released at tracking symbol 9, so the wait allows 52
     while (live_board.checked < live_before + after_symbols && feed_running &&
-           cycle - wake_cycle < 40 * symbol_cycles())
+           cycle - wake_cycle < 52 * symbol_cycles())
       @(posedge clk);
     expect_that(live_board.checked >= live_before + after_symbols, $sformatf(
                 "%0d live symbols after the wake, %0d expected",

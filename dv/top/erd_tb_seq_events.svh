@@ -615,7 +615,7 @@
     end
     firmware.load_map(stimulus);
     firmware.commit();
-    wait_symbols(min_symbols, longint'(fail_periods) * symbol_cycles());
+    wait_symbols(min_symbols, longint'(plusarg_int("RECOVER_PERIODS", fail_periods)) * symbol_cycles());
     driver.stop();
     read_register(REG_INT_EST, data);
     figures.push_back($sformatf(
