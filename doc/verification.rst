@@ -789,7 +789,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Passes
    * - ``top_reset_traffic``
      - Reset in the middle of traffic with input running, then an APB read and an input
-       sample in the first cycle after reset, reset values, and a second cold start to output.
+       sample in the first cycle after reset, reset values, and a second cold start to output
+       (``traffic_2k_64qam`` run for 88 symbols, because that start is held for the SCO loop).
      - Reset under traffic
      - Passes
    * - ``top_commit_sweep`` (accept)
@@ -892,24 +893,26 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - 2K GI 1/4 at -200 and +200 ppm with ``TRK.SEED`` = 0. Every output symbol must match
        its transmitted symbol, the first carries ``GAP`` and each of the first eight is within
        1 dB of the genie. MER within 1 dB of the genie (given the true SCO) over the symbols
-       after 80 of tracking, and around each slip the worst of three symbols no more than 1 dB
-       further below the genie than the symbols 4 to 8 away.
+       after 80 of tracking, and at least two slips counted. The unseeded loop pulls in before
+       the first output symbol, so every slip comes while the output is held, and the check
+       of the symbols around a slip (worst of three no more than 1 dB further below the genie
+       than the symbols 4 to 8 away) is off (``+SLIP_OUTPUT_AROUND=0``). ``top_delay_step_2k``
+       keeps a slip with output on both sides in CI.
      - MER target at 200 ppm, slip during drift, DR-04
      - See results
    * - ``top_slip_200ppm_ci``
      - The checks of ``top_slip_200ppm_slow`` on a 76-symbol stream at -200 ppm, with the MER
-       taken after 14 symbols of tracking and at least 8 symbols. The output starts after the
-       first two slips, so the stream must reach the third (sent symbol 60 in
-       ``top_slip_200ppm_slow``) with four symbols after it.
+       taken after 14 symbols of tracking and at least 8 symbols.
      - Slip during drift
      - See results
    * - ``top_slip_pilot_8_2_2k``, ``top_slip_pilot_16_4_2k`` (accept)
      - The checks of ``top_slip_200ppm_slow`` and ``_fast`` with scattered pilots at spacing 8
-       (shift 2) and 16 (shift 4). At least one slip must be seen with output on both sides.
+       (shift 2) and 16 (shift 4).
      - Slip during drift with every scattered-pilot pattern
      - See results
    * - ``top_dropout``
-     - Input dropout of 1.5 symbol periods in the middle of a window. At least 24 symbols out,
+     - Input dropout of 1.5 symbol periods in the middle of a window, after 42 symbols, once
+       the SCO hold of the cold start has released the output. At least 24 symbols out,
        DROPOUT counted, warm-start figure of 4 symbol periods or less.
      - DR-10, DR-11
      - See results
@@ -1095,9 +1098,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        waits for the FFT or its drain (the testbench reads the unit's state). ``SCAN.BUSY``
        must fall within 2 clocks of the write's access phase, ``SCAN`` must read idle with no
        slot valid and ``ACQ_STATE`` idle two symbol periods later, and no retune request may
-       rise at any time. Once enabled again the branch must output six live symbols within 40
+       rise at any time. Once enabled again the branch must output six live symbols within 52
        symbol periods, none unmatched, the first with GAP and the first four within 1 dB of
-       the genie. The live case runs 150 symbols, because each cold start takes about 28
+       the genie. The live case runs 150 symbols, because each cold start takes about 37
        symbol periods to its first output.
      - Disable during a park
      - See results
@@ -1156,7 +1159,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Commits with no break
      - See results
    * - ``top_drift_2k``
-     - The transmitter's timing steps 80 samples late (2.5 guards) after 30 symbols of a 2K
+     - The transmitter's timing steps 80 samples late (2.5 guards) after 42 symbols of a 2K
        GI 1/32 stream. DRIFT counted once and its status bit set, the first symbol out after the
        event with GAP, nothing sent before the event out after it, at least four symbols after
        it. MER within 1 dB of the model over the symbols before the step and over those after
@@ -1209,7 +1212,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        checked on the synchronizer's own boundaries: the four failures must come exactly three
        boundaries apart with no cold launch between them, and the fourth must launch cold
        acquisition in the clock of its event. A restart commit of the right map then leads to
-       output with INT_EST exact and MER within 1 dB of the model.
+       six output symbols within 50 symbol periods, with INT_EST exact and MER within 1 dB of
+       the model.
      - Integer search failure
      - See results
    * - ``top_int_fail_4k``, ``top_int_fail_8k`` (accept)
@@ -1266,12 +1270,12 @@ cases.
      - ``top_stall_drop``
    * - ``sleep_2k_ci``
      - ``sleep_2k``
-     - 54 symbols instead of 66, which leaves six output symbols after the wake
+     - 66 symbols instead of 78, which leaves six output symbols after the wake
      - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_stop_wake_2k``,
        ``top_sleep_burst_end_2k``
    * - ``auto_guard_early_2k_ci``
      - ``auto_guard_early_2k``
-     - 50 symbols at GI 1/8 instead of 60
+     - 66 symbols at GI 1/8 instead of 60, for the SCO hold of the second cold start
      - ``top_auto_guard_early_2k``
 
 .. list-table::
@@ -1881,7 +1885,7 @@ and the window then does not drift far enough to slip. The slip and 8K MER tests
 take their MER after 80 symbols, but like ``top_sco_start_2k_p200`` and ``_m200`` and the 8K
 cold starts they tolerate no unmatched symbol and score every output symbol from the first.
 Without the seed the block holds its output until the SCO loop has pulled in, so the slips
-of these tests, which come while the loop pulls in, can fall before the first output symbol.
+of these tests, which come while the loop pulls in, fall before the first output symbol.
 
 Corner cases
 ------------

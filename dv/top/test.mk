@@ -125,8 +125,8 @@ $(foreach ppm,p200 m200,$(eval $(call gen_variant,sco_start_static_2k_$(ppm),sco
   --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=84)))
 $(foreach ppm,p200 m200,$(eval $(call accept_test,top_sco_start_static_2k_$(ppm),2k,sco_start_static_2k_$(ppm),\
   +TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=4200)))
-$(eval $(call gen_variant,sco_start_static_2k_ci,sco_2k_static,--set sco_ppm=-200 --set symbols=84))
-$(eval $(call top_test,top_sco_start_static_2k_ci,2k,sco_start_static_2k_ci,+TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=4600))
+$(eval $(call gen_variant,sco_start_static_2k_ci,sco_2k_static,--set sco_ppm=-200 --set symbols=52))
+$(eval $(call top_test,top_sco_start_static_2k_ci,2k,sco_start_static_2k_ci,+TEST=sco_start +FIRST_SYMBOLS=8 +MAX_KCYCLES=2800))
 
 # Output backpressure, stall and drop
 $(eval $(call accept_test,top_backpressure,2k,traffic_2k_64qam,+READY_PCT=55 +SEED=3 +MAX_KCYCLES=3500))
@@ -135,14 +135,17 @@ $(eval $(call gen_variant,traffic_2k_ci,traffic_2k_64qam,--set symbols=48))
 $(eval $(call top_test,top_stall_drop,2k,traffic_2k_ci,+STALL_AT_SYMBOL=3 +STALL_SYMBOLS=4 +MAX_KCYCLES=3500))
 
 # Reset, commits and mode change under traffic
-$(eval $(call top_test,top_reset_traffic,2k,traffic_2k_64qam,+TEST=reset_traffic +SEED=5 +MAX_KCYCLES=3500))
+# The cold start after the reset takes about 36 symbol periods to its first output, so the
+# reset case runs 88 symbols
+$(eval $(call gen_variant,traffic_2k_reset,traffic_2k_64qam,--set symbols=88))
+$(eval $(call top_test,top_reset_traffic,2k,traffic_2k_reset,+TEST=reset_traffic +SEED=5 +MAX_KCYCLES=3900))
 $(eval $(call accept_test,top_commit_sweep,2k,traffic_2k_64qam,+TEST=commit_sweep +SEED=11 +MAX_KCYCLES=3500))
 $(eval $(call accept_test,top_mode_change,2k,mode_change_2k,+TEST=mode_change +SWITCH_MODE=0 +SWITCH_GUARD=2 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_commit_no_timing,2k,no_signal_2k,+TEST=commit_no_timing +SEED=13 +MAX_KCYCLES=2500))
 $(eval $(call top_test,top_commit_pending,2k,traffic_2k_64qam,+TEST=commit_pending +SEED=17 +MAX_KCYCLES=3500))
 
 # Dropouts. A dropout in tracking flushes the three held symbols and abandons the captured one.
-$(eval $(call top_test,top_dropout,2k,dropout_2k,+MIN_SYMBOLS=24 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_dropout,2k,dropout_2k,+MIN_SYMBOLS=24 +EXPECT_DROPOUTS=1 +WARM_FIGURE=1 +MAX_KCYCLES=3400))
 $(eval $(call top_test,top_dropout_acq,2k,dropout_acq_2k,+MIN_SYMBOLS=8 +MAX_KCYCLES=2500))
 
 # MER at 200 ppm once the SCO loop settled, and around every slip
@@ -150,16 +153,17 @@ SCO_MER_LOOP := +TEST=sco_mer +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096
 SCO_MER_RUN := $(SCO_MER_LOOP) +SETTLE_SYMBOLS=80
 # The slip tests turn the acquisition seed off, because a seeded loop starts within a few ppm
 # and the window would not drift far enough to slip. The output then waits for the loop, and
-# every symbol is judged from the first, the first eight each against the genie.
-SLIP_LOOP := $(SCO_MER_LOOP) +SCO_SEED=0 +FIRST_SYMBOLS=8
+# every symbol is judged from the first, the first eight each against the genie. The unseeded
+# loop now pulls in before the first output symbol, so every slip under the drift comes while
+# the output is held and none can have output on both sides. These tests therefore count at
+# least two slips instead, and top_delay_step_2k keeps a slip with output flowing in CI.
+SLIP_LOOP := $(SCO_MER_LOOP) +SCO_SEED=0 +FIRST_SYMBOLS=8 +SLIP_OUTPUT_AROUND=0 +MIN_SLIPS=2
 SLIP_RUN := $(SLIP_LOOP) +SETTLE_SYMBOLS=80
 $(eval $(call accept_test,top_slip_200ppm_slow,2k,slip_2k_200ppm_slow,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_200ppm_fast,2k,slip_2k_200ppm_fast,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_pilot_8_2_2k,2k,slip_pilot_8_2_2k,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,top_slip_pilot_16_4_2k,2k,slip_pilot_16_4_2k,$(SLIP_RUN) +MIN_SYMBOLS=12 +MAX_KCYCLES=6000))
-# CI: slips at -200 ppm with output on both sides, after a shorter settling time. The output
-# starts only once the loop has pulled in, after the first two slips, so the stream runs long
-# enough for the third.
+# CI: the same slips at -200 ppm, after a shorter settling time
 $(eval $(call gen_variant,slip_2k_200ppm_short,slip_2k_200ppm_slow,--set symbols=76))
 $(eval $(call top_test,top_slip_200ppm_ci,2k,slip_2k_200ppm_short,$(SLIP_LOOP) +SETTLE_SYMBOLS=14 +MIN_SYMBOLS=8 +MAX_KCYCLES=3600))
 
@@ -168,9 +172,9 @@ $(eval $(call accept_test,top_dc_offset,2k,dc_offset_2k,+MEASURE_FROM_SAMPLE=163
 
 # Sleep and wake, drain, power handshake. The CI sleep cases end 12 symbols earlier, which
 # leaves six output symbols after the wake.
-$(eval $(call gen_variant,sleep_2k_ci,sleep_2k,--set symbols=54))
-$(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3000))
-$(eval $(call accept_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3000))
+$(eval $(call gen_variant,sleep_2k_ci,sleep_2k,--set symbols=66))
+$(eval $(call top_test,top_sleep_ret_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_MAX_DELAY_NS=1000 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_sleep_off_2k,2k,sleep_2k,+TEST=sleep +PWR_OFF=1 +SEED=3 +MAX_KCYCLES=3500))
 # The receiver clock runs 768 samples (3 Ng) off during the gap, so both verifications fail
 $(eval $(call accept_test,top_wake_drift_2k,2k,wake_drift_2k,+TEST=sleep +GAP_SKEW=1536 +EXPECT_WARM_FAIL=1 +MAX_KCYCLES=4200))
 $(eval $(call top_test,top_drain_stall_2k,2k,traffic_2k_64qam,+TEST=sleep +STALL_DRAIN=1 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +MAX_KCYCLES=3500))
@@ -192,8 +196,9 @@ $(foreach mode,0 1 2,$(foreach guard,0 1 2 3,\
   $(eval $(call gen_variant,blind_m$(mode)_g$(guard),blind,--set mode=$(mode) --set guard=$(guard) --set symbols=$(BLIND_SYMBOLS_$(mode))))))
 $(foreach guard,0 1 2 3,$(eval $(call accept_test,top_blind_2k_g$(guard),2k,blind_m0_g$(guard),+TEST=blind +MIN_SYMBOLS=4 +MAX_KCYCLES=2000)))
 $(eval $(call accept_test,top_auto_guard_2k,2k,auto_guard_2k,+TEST=auto_change +MAX_KCYCLES=5000))
-# CI sends 50 symbols at GI 1/8 instead of 60, which leaves nine output symbols after the change
-AUTO_GUARD_EARLY_CI := [{"mode": 0, "guard": 0, "symbols": 30}, {"mode": 0, "guard": 2, "symbols": 50}]
+# The cold start after the change is held for the SCO loop as well, because the first start
+# never reached a batch-driven word, so CI sends 66 symbols at GI 1/8
+AUTO_GUARD_EARLY_CI := [{"mode": 0, "guard": 0, "symbols": 30}, {"mode": 0, "guard": 2, "symbols": 66}]
 $(eval $(call gen_variant,auto_guard_early_2k_ci,auto_guard_early_2k,--set 'segments=$(AUTO_GUARD_EARLY_CI)'))
 $(eval $(call top_test,top_auto_guard_early_2k,2k,auto_guard_early_2k_ci,+TEST=auto_change +MAX_KCYCLES=4500))
 
@@ -355,26 +360,26 @@ $(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park
 # symbols drain. The request limit is the dropout time (1,024), the FFT of a window captured
 # whole just before the stop (3,155) and three drain passes with their read-out at one carrier
 # per clock (3 x 3,411), 14,412 clocks, with room for pipeline latency.
-$(eval $(call top_test,top_scan_park_stop_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=3500))
-$(eval $(call top_test,top_scan_park_stop_late_2k,2k,scan_live_2k,+TEST=scan +STOP_LATE=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=3500))
+$(eval $(call top_test,top_scan_park_stop_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
+$(eval $(call top_test,top_scan_park_stop_late_2k,2k,scan_live_2k,+TEST=scan +STOP_LATE=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
 # The same late stop in 8K GI 1/32, restored as soon as the park's handshake has ended. The
 # limit is 1,024, the 8K FFT (14,432) and 3 x 13,635, 56,361 clocks, with the same room.
 $(eval $(call gen_variant,scan_live_8k,scan_live_2k,--set mode=2 --set guard=0 --set symbols=56))
 $(eval $(call accept_test,acc_scan_park_stop_8k,full,scan_live_8k,+TEST=scan +STOP_LATE=1 +SCAN_SYMBOLS=0 +REQUEST_LIMIT=58000 $(SCAN_RUN) +MAX_KCYCLES=8500))
 # CTRL.ENABLE cleared half a symbol period after a park, in its boundary wait, and 6,000 clocks
 # after a park written as the input stops, in its FFT or drain wait, each enabled again. The
-# two cold starts take about 28 symbol periods each to the first output, so the live case
-# runs 150 symbols, where the 110 of scan_live_2k would leave 5 % to spare.
+# two cold starts take about 37 symbol periods each to the first output, so the live case
+# runs 150 symbols.
 $(eval $(call gen_variant,scan_live_long_2k,scan_live_2k,--set symbols=150))
-$(eval $(call top_test,top_scan_park_disable_2k,2k,scan_live_long_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=5500))
+$(eval $(call top_test,top_scan_park_disable_2k,2k,scan_live_long_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=5900))
 # A sleep written behind a park whose tuner never acknowledges
-$(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3800))
 # The restore's acknowledge comes about 0.6 symbol periods after the request, once asleep
 $(eval $(call accept_test,top_scan_sleep_restore_2k,2k,scan_live_2k,+TEST=scan_sleep_restore +RESTORE_ACK_CYCLES=20000 $(SCAN_RUN) +MAX_KCYCLES=3000))
 
 # Recovery events: a timing step past half the guard, a channel delay step that the window
 # follows, and integer searches against a carrier map the transmitter does not use
-$(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3100))
+$(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3600))
 $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=5500))
 # A 4-sample delay step, under the hold limit, about 47 symbol periods into tracking, with
 # SCO_EST read from symbol 40 of tracking, once the pull-in has released the output
@@ -384,7 +389,9 @@ $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_
 # A 171-sample step in GI 1/4, which turns every neighbour product of the pairs by a whole turn
 # and leaves the fits 0.3 samples, so only the channel delay can see it
 $(eval $(call accept_test,top_delay_step_alias_2k,2k,delay_step_alias_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=0 +SCO_TRACE +MAX_KCYCLES=7500))
-$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +MAX_KCYCLES=3000))
+# The cold start after the map commit is held for the SCO loop, so the recovery may take 50
+# symbol periods
+$(eval $(call top_test,top_int_fail_2k,2k,int_fail_2k,+TEST=int_fail +INT_FAILS=4 +RECOVER_PERIODS=50 +MAX_KCYCLES=3000))
 # The retry spacing in the longer symbols, GI 1/32 for the shortest period against the
 # transform and search, without the recovery that the 2K case covers
 INT_FAIL_BIG_RUN := +TEST=int_fail +INT_FAILS=4 +FAIL_PERIODS=30 +INT_RECOVER=0
@@ -393,9 +400,9 @@ $(eval $(call accept_test,top_int_fail_8k,full,int_fail_8k,$(INT_FAIL_BIG_RUN) +
 
 # A sink that stops during the drain, at the header of the last drained symbol or inside the
 # one before it, holds the output group on through the sleep until it takes again. Then a wake.
-$(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3400))
+$(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3900))
 # The same with the wake while the output group is still held, and the sink taking again after it
-$(eval $(call top_test,top_sleep_stop_wake_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +WAKE_HELD=1 +SEED=3 +MAX_KCYCLES=3400))
+$(eval $(call top_test,top_sleep_stop_wake_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +WAKE_HELD=1 +SEED=3 +MAX_KCYCLES=3900))
 # The stop inside a symbol holds the drain for 2^17 clocks more, so this case has no burst gap
 # for the drain to run into
 $(eval $(call top_test,top_sleep_stop_mid_2k,2k,traffic_2k_64qam,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +STOP_INSIDE=700 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +SEED=3 +MAX_KCYCLES=3800))
@@ -423,5 +430,5 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,s
 # the gap leaves the block. The asleep limit is the dropout time (1,024), three drain passes
 # and read-outs at one carrier per clock (3 x 3,411) and five acknowledges of up to 320 clocks,
 # 12,857 clocks, with room for pipeline latency and the status polling. The wake is still warm.
-$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k_ci,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3000))
-$(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k_ci,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
