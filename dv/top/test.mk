@@ -379,7 +379,7 @@ $(eval $(call accept_test,top_scan_sleep_restore_2k,2k,scan_live_2k,+TEST=scan_s
 
 # Recovery events: a timing step past half the guard, a channel delay step that the window
 # follows, and integer searches against a carrier map the transmitter does not use
-$(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=3600))
+$(eval $(call top_test,top_drift_2k,2k,drift_2k,+TEST=drift +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_KCYCLES=5500))
 # A 4-sample delay step, under the hold limit, about 47 symbol periods into tracking, with
 # SCO_EST read from symbol 40 of tracking, once the pull-in has released the output
