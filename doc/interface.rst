@@ -298,9 +298,10 @@ a fixed hold. In the SCO model the word was at most 10.25 ppm off from
 the release on (2K Jakes, started 65 ppm off), against 6.50 ppm with the
 release at the fourth update. The held symbols are not counted as
 dropped. A cold start with a batch-driven word, a warm start and a
-restore hold nothing for the SCO loop. A warm start, a dropout or a wake that comes while a cold start's output
-is still held keeps that hold, because the word has not pulled in yet, and
-the output then starts at the SCO release.
+restore hold nothing for the SCO loop. A warm start, a dropout or a wake
+that comes while a cold start's output is still held keeps that hold,
+because the word has not pulled in yet, and the output then starts at the
+SCO release.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
