@@ -112,6 +112,13 @@ def read_pieces(tree):
     return units, values["PNR_TABLE_NMAX"][0]
 
 
+def piece_entry(tree, commit, unit):
+    """Lines of one unit's entry in the piece table of a commit, with the table's NMAX."""
+    text = git(tree, "show", f"{commit}:syn/pnr_pieces.mk", check=False).stdout
+    return [line for line in text.splitlines()
+            if line.startswith(f"{unit}.") or line.startswith("PNR_TABLE_NMAX")]
+
+
 def pnr_sources(tree, slang, flow, unit, piece):
     """Flow settings, the unit's die settings and every RTL file that its module tree reads."""
     with tempfile.TemporaryDirectory() as folder:
@@ -328,8 +335,15 @@ def summarize(args):
             if git(tree, "cat-file", "-e", row["commit"] + "^{commit}", check=False).returncode:
                 currency[key] = f"commit {row['commit'][:10]} is not in this repository"
             else:
+                # A layout reads only its own entry of the piece table, so a change to
+                # another unit's entry leaves its row current
+                table = "syn/pnr_pieces.mk"
+                files = [path for path in paths if path != table]
                 changed = git(tree, "diff", "--name-only", row["commit"], head, "--",
-                              *paths).stdout.split()
+                              *files).stdout.split()
+                if table in paths and piece_entry(tree, row["commit"], row["unit"]) != \
+                        piece_entry(tree, head, row["unit"]):
+                    changed.append(f"{table} ({row['unit']})")
                 local = [line[3:] for line in dirty(tree, paths)]
                 if changed:
                     more = f" and {len(changed) - 3} more" if len(changed) > 3 else ""
