@@ -229,9 +229,13 @@
           end
         end
         if (best_position < 0 || best < 3.0) return null;
-        aligned = 1;
         index_offset = stimulus.symbols[best_position].index - symbol.index;
-        history_first = stimulus.symbols[best_position].index;
+        // The first start after reset has no batch-driven SCO word, so its output waits for
+        // the SCO release, at least nine data symbols into tracking, while pass 1 goes on.
+        // The pilots of the four symbols before the first output are then held, and they are
+        // all that the two latest values of every position can use.
+        history_first = stimulus.symbols[best_position].index - (aligned ? 0 : 4);
+        aligned = 1;
         history_last = 32'h7FFF_FFFF;
         tb_note($sformatf(
                 "output index %0d is transmitted symbol %0d (MER %.1f dB)",
