@@ -562,7 +562,11 @@ the seed takes well under 100 clocks.
        the SCO loop takes one fit (``SCO_EST`` 24.28 ppm off), the CPE of
        the step symbol moves ``CFO_EST`` by 0.035 carriers, and 7 symbols
        fall 3.3 to 5.3 dB below the model. A hold on a large CPE of a
-       single symbol is a possible fix that has not been tried
+       single symbol is a possible fix that has not been tried. With the
+       batch loop of this release the same case puts the step inside the
+       SCO pull-in, before the first output, and ``SCO_EST`` was up to
+       25.69 ppm off after it (accept). A batch that holds a marked step is
+       discarded, but an aliased step is not marked
    * - DC-R12
      - By reading, not shown reachable. ``have_seed_r`` of ``erd_plt_seed``
        is cleared only by a flush, a new seed or a refinement, and the cold

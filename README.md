@@ -139,13 +139,19 @@ reported as known failures and do not fail the run.
 ## Measured results
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
-this design on a clean clone before it landed. Accept is the `make accept`
-run of this design, of which 82 of the 132 tests had run when the design
-landed (see the known issues). Design is a run of the named test on this
-design outside those two. Earlier is a run on a design before this one,
-either the release before or this release before its last changes were
-joined, and its figure has not been measured again. Tests marked accept run
-in `make accept`. The targets are the customer's requirements.
+this design on a clean clone before it landed. Accept is a part of
+`make accept` (14 of its 149 tests) that ran on the RTL of this design with
+the testbench before its last changes, which lengthened short cases for the
+SCO output hold and started the model's pilot history before the first
+output. Its rows are in `dv/results/accept.tsv`. Design is a run of the named
+target on this design outside those two. Earlier is a run on a design before
+this one, either the release before or this release before its last changes
+were joined, and its figure has not been measured again. This release
+rebuilt the SCO loop, and a cold start now holds its output until the loop
+has pulled in, so every earlier figure of a cold start (which symbol comes
+out first, and the first symbols against the genie) is from the loop before.
+Tests marked accept run in `make accept`. The targets are the customer's
+requirements.
 
 | Figure | Measured | Target | Run |
 | --- | --- | --- | --- |
