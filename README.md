@@ -220,225 +220,181 @@ of tracking at F/M = 1/30, 60 to 160 at 63/2).
 
 Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 
-1. The SCO target in Jakes fading is missed. `top_sco_2k_jakes_p200` and
-   `_m200` (accept, known failures, 2K GI 1/4, 25 dB, 5.2 µs exponential
-   profile at fmTU = 0.015, F/M = 63/2, reset gains) read 16.4 and 90.4 ppm RMS.
-   The pair units once unwrapped their phases step by step along the
-   carriers and lost whole turns at deep fades (114.8 ppm RMS at +200 ppm
-   before), which the line unwrap of DC-6 removes. What is left comes from
-   the channel itself, whose mean delay moves between symbols four apart
-   and reads as 60 to 70 ppm RMS of apparent SCO in each four-apart fit
-   (`dv/gen/sco_pair_noise.py` on the generated pilots). The fit-driven
-   loop takes one such fit per update, and the last fit update before the
-   hand-over to the batch estimate stays in the loop word until the first
-   batch update, about 70 symbols later. At −200 ppm that fit came from a
-   pair next to a deep flat fade, read −143 ppm and moved the word 95 ppm
-   to the 300 ppm limit, where it stayed until the batch update at window
-   symbol 83 (traced with `+SCO_TRACE`, see the architecture document). At
-   +200 ppm the last fit left the word 18.4 ppm off. A coherence gate on
-   single fits cannot tell those fits apart. A closed-loop model
-   (`dv/gen/sco_loop_model.py`) of an estimator that sums the products per
-   carrier, with the loop's own drift rotated out, reads 1.45 to 1.68 ppm
-   RMS at −200 ppm and 0.21 to 0.39 ppm RMS at +200 ppm, where the same
-   model of the loop as built reads 3 to 96 ppm depending on where tracking
-   starts. On the −50 ppm Jakes case of the sweep the same estimator still
-   reads 6.2 to 9.0 ppm RMS, so it is not enough on every channel. It is
-   not built. A rerun on this design read 89.8 and 16.3 ppm RMS. Of the
-   `acc_sco_*` sweep only the AWGN ±200 ppm cases had finished in the
-   acceptance run when this release landed.
-2. The acquisition SCO seed leaves the loop within about 2 ppm when
-   tracking starts, so at 200 ppm the window no longer drifts far enough to
-   slip. The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`,
-   `_fast`, `top_slip_pilot_*`) clear `TRK.SEED` to test a slip under
-   200 ppm drift. With the seed on, slips come only from a moving channel
-   delay (`top_delay_step_2k`). With the seed off, the loop starts from
-   zero, and the block holds its output until two SCO fits in a row read
-   less than 1/8 sample of drift over four symbols (see the interface
-   document). Before that hold, the first 6 output symbols of every slip
-   test matched no transmitted symbol. The slip tests now judge every
-   output symbol. At 200 ppm the first two of their three slips come
-   while the output is held, so only the third has output on both sides,
-   and `top_slip_200ppm_ci` runs 76 symbols to reach it. An unseeded start
-   in a fading channel has not been run. Its fits scatter with the
-   channel, so its hold can last much longer.
-3. The testbench forms the expected CSI from the carriers as the receiver
-   takes them (window Ng/8 before the end of the guard, cubic
-   interpolation), not from the genie's own FFT. Against the genie's
-   carriers the first output symbol of `acc_sco_start_8k_p200` and `_m200`
-   correlated only 0.868 and 0.871, because its single-pilot estimate saw
-   the noise of 256 other samples and, at 200 ppm, the interpolator's edge
-   droop of up to 7 % in power. The per-carrier check judges only symbols
-   whose model CSI spreads by 8 units or more, so in 2K AWGN it judges none
-   and in 8K AWGN it judges noise. The four-branch model
-   (`dv/multi/gen_multi.py`) still weights its combiner by the genie's own
-   estimate.
-4. The SCO seed follows the power-weighted centres of the sub-bands, so in
-   frequency-selective channels the integer-window seed was 19 to 27 ppm off
-   in the unit cases, and the refinement on the pilot-phase pair 0.8 ppm in
-   the one case run. At the top level in the quasi-static 5.2 µs channel at
-   ±200 ppm (`top_sco_start_static_2k_*`) the seed was 12.6 and 26.6 ppm off
-   and the word 2.8 and 2.4 ppm off when tracking started, and every output
-   symbol passed. In that channel the genie's own MER falls to −2.4 dB on
-   single symbols, apparently where its pilot estimate sits in a deep fade.
-   That can put the design's aggregate above the genie's (14.09 against
-   7.85 dB in the CI case), so there the aggregate check is weaker than the
-   check of each of the first eight. Later symbols were up to 1.9 dB below
-   the genie one by one, which no check covers. No Jakes cold start has
-   been run.
-5. Fine timing at 200 ppm: in the correlator's unit test at +200 ppm in 8K
+1. The SCO loop was rebuilt in this release on per-position sums of the
+   four-apart pilot products, with a clamped pull-in, a first and a steady
+   gear and a kept word (see the interface and architecture documents). In
+   the floating-point model it meets 2 ppm RMS on every draw of the sweep
+   (worst 1.56 ppm, 2K Jakes). At the top level the accept part read 0.500 ppm RMS (Jakes +200 ppm),
+   1.496 (−200), 0.654 (−50), 0.397 (+10), 0.030 (quasi-static −200) and 0.004 (AWGN
+   +200 at 1/30) over the window, with the pull-in bound held (at most 3.85
+   ppm), and the word unmoved through a loss of lock in a fade and a guard
+   change in Jakes (`acc_sco_keep_lock_lost_2k`, `acc_sco_keep_guard_2k`).
+   All the fading cases but `acc_sco_2k_jakes_m200` fail another check,
+   which compares every output symbol with the genie (within 3 dB in Jakes,
+   1 dB in the quasi-static channel). There 5 to 41 of 924 symbols (39 in
+   `acc_sco_2k_jakes_p200`, 12 of 378 in the loss-of-lock case) fall below
+   it, by up to 5.4 dB, although over the whole run the block's MER is 1.2
+   to 5.7 dB above the genie's. The genie's own pilot estimate is erratic
+   from symbol to symbol in these channels, and whether the block loses on
+   those symbols for a reason of its own (its window follows the channel's
+   wandering delay with 150 to 170 slips over the window in Jakes) has not
+   been traced. These cases are known failures. The cases of
+   the sweep not named there have not run on this design, and
+   `top_sco_2k_jakes_*`, `acc_sco_2k_jakes_*` and the closed-loop
+   `trk_sco_closed_*` runs outside CI stay in the known-failure list until
+   they have. The SCO residual is judged only from tracking symbol 206
+   (63/2) or 306 (1/30), which takes 17 to 25 minutes of simulation per 2K
+   case and about an hour in 8K.
+2. Against the model's floating-point batch estimates the RTL's Jakes
+   batches differed by 0.41 ppm RMS in pull-in and 0.10 ppm RMS in gear 1
+   (worst 3.0 ppm) in the closed-loop bench of the design before its last
+   alignment change (`make trkv-sco-closed`), beyond that bench's tolerance
+   of 0.1 ppm plus 1 %. AWGN batches matched. The cause has not been found,
+   and the five `trk_sco_closed_*` cases have not run on this design.
+   `trk_sco_closed` (CI, two draws) passes with a pull-in of 2.05 ppm.
+3. A cold start with no batch-driven SCO word holds its output until the
+   first pull-in update that reads within 1/8 sample of drift over four
+   symbols, or the fourth (tracking symbol 9 with a good seed, at most 36).
+   The first output symbols can carry a larger SCO error than later ones.
+   In the model the word was at most 10.25 ppm off from the release on
+   (2K Jakes, started 65 ppm off) and the 10 ppm bound holds only from
+   tracking symbol 60. `top_sco_jakes_ci` (CI, known failure) judges every
+   symbol of a Jakes cold start at −200 ppm against 3 dB of the genie and
+   finds 3 symbols below it, the first sent symbol 49 at 11.80 dB against
+   15.27 dB, while the pull-in bound and the first batch update hold. A
+   warm start, a dropout or a wake during that hold keeps it.
+4. With the seed off at 200 ppm the loop pulls in before the first output
+   symbol, so every slip under that drift comes while the output is held.
+   The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`, `_fast`,
+   `top_slip_pilot_*`) now count at least two slips under the drift and
+   judge every output symbol, and no longer look for output on both sides
+   of a slip. A slip with output on both sides is covered by
+   `top_delay_step_2k` (13 slips while the output flows, CI).
+5. A batch that holds a marked delay step, or one of the three symbols
+   after it, is discarded, and a step under 4·(N + Ng)·250·10⁻⁶ samples is
+   not marked and enters one batch. A step close to a multiple of N/12
+   (DC-R11) aliases in both the pair products and the channel delay
+   measurement. `top_delay_step_alias_2k` (accept, known failure)
+   puts the 171-sample step at tracking symbol 7, which is now
+   inside the SCO pull-in and before the first output symbol. `SCO_EST` was
+   up to 25.69 ppm off after it and the 87 symbols after the step read
+   22.81 dB against the model's 23.64 dB. The case has not been moved to the
+   steady gear. The six symbols whose channel estimates span a delay step are
+   not judged, because any step spoils them in the model as well.
+6. Time-sliced bursts shorter than F + 4·M + 2 data symbols (73 at 63/2)
+   never finish an SCO batch, so the word is kept but not refined in them.
+7. The testbench forms the expected CSI from the carriers as the receiver
+   takes them, and from the pilots the block holds, so a drained symbol
+   after a commit, a sleep or a park is estimated from the pilots up to
+   the last captured symbol. The race sequences and `top_commit_sweep`
+   still give the model pilots that the block never held, and the sleep and
+   park limit is set from the request time, which can hold one symbol too
+   many when a request lands just before a boundary. The per-carrier check
+   judges only symbols whose model CSI spreads by 8 units or more, so in 2K
+   AWGN it judges none. The four-branch model (`dv/multi/gen_multi.py`)
+   still weights its combiner by the genie's own estimate.
+8. Fine timing at 200 ppm: in the correlator's unit test at +200 ppm in 8K
    GI 1/4 (`cpc_8k_g4_p200`, known failure) the fine timing is 8 samples
    off where 6.1 is allowed, because the full-band timing metric is weak at
-   that offset (the copy of the prefix sits 1.64 samples off the lag). A
-   model study found that correcting the drift over the L averaged symbols
-   cannot fix it, because the single-symbol peak scatters by about 70
-   samples RMS there. Adding a low-passed metric to the full-band one
-   brought the case to 4 samples, but one more GI 1/8 timing trial of the
-   first 20 came out a sample late (17 of 20 acquired where 18 are needed,
-   against 18 without it) in the CI run of the joined design, so it was
-   taken back. Every failed trial of the CI set, with and without it, is
-   one sample late. Coarse and fine
-   timing from the low-passed products alone had failed the GI 1/32 trials
-   in the release before.
-6. A channel delay step smaller than 4·(N + Ng)·250·10⁻⁶ samples (2.11
-   samples in 2K GI 1/32, 10.2 in 8K GI 1/4) is not marked and enters the
-   SCO loop as up to 250 ppm of drift. Larger steps under the hold limit are
-   marked, because their fits move by more than 250 ppm from the last
-   accepted fit (DC-R10 of the design review). `top_delay_step_small_2k`
-   and `top_delay_step_small_late_2k` pass. A step close to a multiple of
-   N/12 (or N/16 with spacing 16) still passes, because both the pair
-   products and the channel delay measurement alias it (DC-R11, not fixed).
-   In `top_delay_step_alias_2k` (accept, known failure) a 171-sample step
-   in 2K GI 1/4 reads as 31 ppm, `SCO_EST` ends 24.28 ppm off and 7 symbols
-   fall 3.3 to 5.3 dB below the model. That case also misses two of its
-   other checks, because `SCO_EST` is already 2.87 ppm off before the step
-   and the step lies outside the ±85.3-sample range of the delay
-   measurement, so no slip follows. A hold on a single very large CPE
-   (−0.388 carriers at the step symbol, against about ±0.003 otherwise) was
-   not tried. A step within the first four symbols of an SCO batch also
-   drops that batch. The six symbols whose channel estimates span a step
-   are not judged. The block reads −0.5 and −0.6 dB on them in the two
-   4-sample cases, and the model, which interpolates its pilots in time in
-   the same way, reads −19.3 and −11.0 dB, so any delay step spoils them.
-7. After `DRIFT` the warm verify searches ±Ng/2 around the predicted
+   that offset. A low-passed metric fixed it but cost a GI 1/8 timing trial
+   in CI, and it was taken back.
+9. After `DRIFT` the warm verify searches ±Ng/2 around the predicted
    boundary, where the peak no longer is, so both verifications fail and
-   the branch recovers by a cold start (28.9 symbol periods to the first
-   window in `top_drift_2k`). The `INT_FAIL` spacing of 3 boundaries is
-   exact in 2K only. In 4K and 8K it holds only if the answer arrives
-   before the next boundary, which no test checks.
-8. When the output group is forced off after 2^17 clocks with nothing
-   taken, a beat waiting on the stream is withdrawn (`o_m_axis_tvalid` falls
-   without a transfer) and a symbol that the sink had started is cut short
-   without `o_m_axis_tlast`. The interface document lists both as
-   exceptions of the stream rules, as for a reset. The top-level test
-   (`top_sleep_stop_2k`) stops the sink between two symbols, and the cut
-   case is checked in `out_unit` only. No proof covers the purge.
-   `acc_drain_slow_ret_8k` and `top_drain_slow_8k` passed in the
-   acceptance run.
-9. A `MAP` read whose access phase began in reset waits one clock. The
-   interface document says so, and the design was not changed.
-10. A park written as the input stops ends its wait on the dropout time.
-    The held symbols are flushed, the timer coasts, and the slot is saved
-    once the coast has caught up (`top_scan_park_stop_2k`). A sleep written
-    during a park waits for the drain, and is taken at once while a park or
-    restore waits for the tuner (`top_scan_sleep_2k`,
-    `top_scan_sleep_restore_2k`). Only a stop at the park write is tested,
-    not one between the two boundaries of the wait, and neither path is
-    tested in 4K or 8K. The context proof ties the new dropout and park
-    inputs off, so these paths are checked in simulation only.
-11. A stop decided in the clock of a window sample let that sample leave
-    the window unit one clock later without valid timing
-    (`acc_restore_race_2k` stopped on `a_window_with_timing`). The window
-    output is now gated with the run flag that the stop clears, and
-    `top_restore_race_start_2k` covers that placement in CI. A cold restart
-    or a cold sleep on a window sample takes the same gate, and no test
-    places one there.
-12. No four-branch case runs in CI, because the four-branch simulator takes
+   the branch recovers by a cold start. The `INT_FAIL` spacing of 3
+   boundaries holds in every mode and is checked in 2K and 4K (CI) and 8K
+   (accept) at GI 1/32 and the fastest input, and only the 2K case runs the
+   recovery after the map commit.
+10. A sink that stops in sleep with a symbol on the stream keeps the output
+    group on until it has taken that symbol, and one that never takes
+    again keeps it on for good (`STATUS.OUT_HELD`). The purge is proved
+    with free inputs in the small build of `erd_out`, and at the real sizes
+    only for stream stability. No top-level case purges several symbols in
+    the full build. Reset and a change of `PWR_OFF` while the group is held
+    are exercised only in the proofs and their Verilator runs, and
+    `CTRL.ENABLE` cleared while held only in `out_unit`.
+11. A sleep drain held up by a stopped sink that runs into a burst gap
+    raises `DROPOUT`, and the wake ends in `WARM_FAIL` (found by a probe,
+    the same on the design before). Not fixed.
+12. A `MAP` read whose access phase began in reset waits one clock. The
+    interface document says so, and the design was not changed.
+13. A park whose input stops at the write or between its two boundaries
+    drains its held symbols as a sleep does, and a disable ends a park that
+    has not asked the tuner. Both are tested in 2K (and the stop in 8K,
+    accept), each at one placement. A disable during the tuner wait, a
+    restart commit during a park (ignored until the acknowledge, by
+    reading) and a disable during the FFT wait are covered only by the
+    context proof of the scan unit or not at all. With a park of a start
+    whose output is still held by the SCO loop, and a restore of a context
+    with a batch-driven word, the restored channel stays held until its
+    next cold start (found by reading, not run).
+14. A cold restart and a cold sleep in the clock of a window sample are
+    placed once each in CI. A restart commit cannot land there. The cold
+    sleep that falls back from tracking before the rate is measured is not
+    placed.
+15. No four-branch case runs in CI, because the four-branch simulator takes
     about 20 CPU-minutes to build. `multi_scan_short_2k`, `multi_scan_2k`
     and `multi_mrc_2k` passed in the acceptance run of the release before
     and have not run on this design.
-13. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
+16. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
     (55.8 dB, `fft_sqnr_offtone_8k`, known failure). Rounding the exact
     spectrum of those windows once to 16-bit mantissas with the best common
-    exponent gives 58.5 dB, so no 16-bit output can pass this case, and the
-    design is 2.7 dB below that bound.
-14. The whole-symbol order proof of `erd_out` holds in a small build (7, 11
-    and 15 carriers, a 16-word buffer). At the real carrier counts the
-    bounded run sees no output, because a symbol leaves only once it is
-    whole, so order there is checked in simulation. The proof assumes at
-    most two symbols between their pass-2 start and their first beat,
-    which the assertion `a_out_upstream_bound` of `erd_top` checks in every
-    top-level test. The new scan assertions `a_one_request_per_command`
-    and `a_request_before_drop` are checked in simulation only, because
-    the context proof reads the RTL with `SYNTHESIS` defined.
-15. `make pnr` fails, because 8 of the 45 layouts are done. They are
-    routed with no DRC violation, no unrouted net and no negative slack at
-    WC or BC: the whole resampler (`erd_rsmp_own`, `erd_rsmp_farrow`, `erd_rsmp_hb`, `erd_rsmp_nco`, `erd_rsmp_rot`), `erd_che_own` with its 14 macros, `erd_acq_scan` and `erd_acq_corr_own` (table in `syn/README.rst`). Detailed routing costs
-    about 4 CPU-minutes per 1,000 cells here, so the whole 2K-maximum build
-    needs some 30 CPU-hours of it. `erd_che_fir` was killed for memory in
-    its router's second iteration (10.4 GB, 3,391 violations at 60 % after
-    6,304 after the first), and `erd_eqz` reached detailed routing twice
-    without finishing. The other pieces reached floorplan with their macros
-    placed, or were not started where their RTL changed in this release.
-    The flow takes every piece of the 2K-maximum build (51 pieces in 45
-    layouts), and `make pnr-equiv` proves all 13 own-logic pieces equal to
-    their units. The wiring between pieces and the clock tree above them
-    are not laid out, every piece port takes the full 625 ps budget, and
-    feed-through nets of the own-logic pieces become buffers (5,668 of the
-    6,907 cells of `erd_top_own`). The 2K-maximum netlist (576,728 cells,
-    118 macros, synthesized before this release's last RTL changes) leaves
-    reset with every control output known from an all-X start in Icarus
-    (`make gate-top2k`, `gate_reset_2k`), and the `erd_out` netlist matches
-    its RTL on every clock (`make gate-lockstep`). The cold start on the
-    2K-maximum netlist (`gate_cold_2k`) now builds in about 42 minutes, but
-    it runs at about 106 clocks per CPU-second, so its 1.5 million clocks
-    need about four CPU-hours. It was stopped at about 410,000 clocks, with
-    no error and no symbol out yet.
-16. Timing before placement is met at the slow corner (`make synth`,
-    +755 ps), including the wide products of the Farrow interpolator, the
-    blind-detection decision and the channel-delay weights, the delay-step
-    compares and the SCO seed reciprocal. After placement it is shown only
-    for the routed pieces of known issue 15.
-17. The trace of the SCO loop (`+SCO_TRACE`) is bound into the full-top
-    builds only, not into the acquisition assembly.
-18. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
+    exponent gives 58.5 dB, so no 16-bit output can pass this case.
+17. The whole-symbol order proof of `erd_out` holds in a small build. At
+    the real carrier counts order is checked in simulation, with the
+    assertion `a_out_upstream_bound` of `erd_top` in every top-level test.
+    The scan unit's request, drop and timeout assertions are proved in the
+    context proof, and its other assertions are checked in simulation only.
+18. The lock metric of `erd_plt_cpe` can read above the pilot energy on very
+    small pilots (1.13 of it at 1 LSB, 1 % at 100 LSB), because the
+    shift-ramp rotator keeps only 2 fraction bits. Real pilots are far
+    larger (4.4·10⁻⁴ at the Jakes case's mean level). The assertion's bound
+    is derived from the datapath's rounding (`plt_cpe_bound`).
+19. `make pnr` fails, because 4 of the 45 layouts have result rows
+    on this release's sources (`syn/results/pnr.tsv`, `make pnr-summary`).
+    They are routed with no DRC violation, no unrouted net and no negative
+    slack at WC or BC, and two of them (`erd_che_delay`, `erd_eqz`) read
+    `erd_pkg`, which changed after they ran, so their rows are not current. `erd_eqz`, which had never finished detailed routing,
+    routed at 30 % utilization and a placement density of 0.50 (11.5 GB
+    peak), and `erd_che_fir` runs with the same settings. The eight pieces
+    routed in the release before have no rows, because their work folders
+    were not kept. Detailed routing costs about 4 CPU-minutes per 1,000
+    cells here, so the whole 2K-maximum build needs some 30 CPU-hours. The
+    wiring between pieces and the clock tree above them are not laid out,
+    and every piece port takes the full 625 ps budget. The 2K-maximum
+    netlist was synthesized before this release, so `gate_reset_2k` and the
+    netlist cold start have not run on its RTL.
+20. Timing of this release's RTL before placement is not shown. `make synth`
+    was started on the design with the new SCO loop and had not finished when
+    the design landed, so the last figure (+755 ps at the slow corner,
+    631,172 cells) is from the release before. The new SCO batch estimator
+    (a 2,304-word sum store, the fit histogram, the shared CORDICs and the
+    refinement) and the release compare are pipelined by reasoning only.
+21. The SCO estimator is split into `erd_trk_sco`, `erd_trk_sco_sum` and
+    `erd_trk_sco_hist`. The split left every result file of the eleven
+    `trk_*` tests byte-identical, and its Yosys equivalence proof did not
+    finish (1,235 of 4,951 bits proven, none failed). `erd_trk_sco` still
+    holds about 820 lines of logic. The pilot unit still runs its old F/M
+    batch bookkeeping and lag-2 lane, which the new loop does not use.
+22. The trace of the SCO loop (`+SCO_TRACE`) is bound into the full-top
+    builds only, not into the acquisition assembly, and still labels
+    pull-in updates as fit updates.
+23. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
     coverage, because the CI tests move the window earlier only by one
-    sample (the slip case) or by four (the guard change). Slips of 1 to 4
-    samples and stuffs of 1 and 4 are reached in CI.
-19. The three architecture changes of the release before (DC-4 to DC-6 in
-    the design review document), the output purge, the drain that flushes
-    before the fourth data symbol and the dropout watch of a warm sleep
-    were reviewed by reading only. Of the findings, DC-R6, DC-R9, DC-R10 and
-    DC-R12 are fixed, each with a test that fails on the old behaviour
-    (`out_unit_purge_race`, `top_sleep_burst_end_2k`, `trk_drift` and
-    `top_delay_step_small_2k`, `plt_seed_stale`). DC-R8 is stated in the
-    interface instead of fixed, and DC-R13 is covered by
-    `top_sco_start_static_2k_ci`. DC-R7 and DC-R11 are not fixed. A park
-    whose input stops before its second boundary still flushes the held
-    symbols, where a sleep now drains them (`top_scan_park_stop_2k`).
-20. `.ci/run` spends 113.3 CPU-minutes of its 150 and took 39 minutes on 8
-    cores loaded by other runs. No run was pinned to two cores, so the
-    90-minute aim on two cores is not shown. A first run of the same code
-    with the machine at a load of 20 failed only because the sleep proof
-    (`erd_acq_sleep`) reached its 1,200-second wall-clock limit after 244
-    CPU-seconds. On its own it passes in about 340 seconds.
-21. `make accept` ran 82 of its 132 tests on this design: every test of the
-    paths this release changed (sleep, slips, delay steps, SCO cold starts,
-    scan and restart commits), the 2K blind detection, pilot patterns,
-    integer offsets, tracking in 2K and 4K, `big_cold_8k` and the 22 seeds
-    of the register unit test. All passed but `top_delay_step_alias_2k`
-    (known issue 6) and `top_mode_change` (known issue 22). The run was cut
-    to these tests for time. Not run on this design: the 300 timing trials
-    on the full top and on the acquisition assembly, the other 8K cases, the
-    SCO sweep at 10 and 50 ppm and in Jakes fading, `top_sco_2k_*`, the
-    four-branch cases and the blind detection of 4K and 8K. Their figures
-    above are earlier ones.
-22. `top_mode_change` (accept, known failure) fails the per-carrier CSI
-    check on the two symbols output after the guard-change commit (sent 28
-    and 29). Their CSI averages 35.37 on both, where the model gives 27.65
-    and 23.96, with a correlation of 0.12 and 0.07, while their MER is within
-    0.8 dB of the genie. The test passed in the acceptance run of the release
-    before, which used the testbench before the per-carrier CSI check and
-    the receiver-view CSI model. It fails in the same way on the RTL of the
-    release before with today's testbench, so it does not come from this
-    release's RTL changes. Whether the design or the model is wrong there
-    has not been traced, so these symbols may carry wrong CSI.
+    sample or by four.
+24. {CI}
+25. `make accept` ran 14 of its 149 tests on the RTL of this design, with the
+    testbench before its last changes: the SCO cases named in item 1, the
+    two kept-word cases, the Jakes cold starts at −200 ppm with the seed and
+    at +200 ppm without it, `top_int_fail_8k`, `acc_scan_park_stop_8k`,
+    `top_mode_change`, `top_delay_step_alias_2k` and `acc_sco_2k_jakes_p10`.
+    `top_mode_change` and `acc_scan_park_stop_8k` failed there on a short
+    case and on the model's pilot history, which the last testbench changes
+    fix. `top_mode_change` then passed on its longer case (31 symbols, 2 gap
+    flags, 23.62 dB) in a run of the accept simulator outside make, and
+    `acc_scan_park_stop_8k` has not run again. The Jakes cold start at
+    −200 ppm passed (pull-in 1.47 ppm) and the unseeded one at +200 ppm
+    failed on 15 symbols below the genie by 3 dB (first output 40.1 symbol
+    periods after tracking started). Every other accept test, among them the
+    300 timing trials, the other SCO cases, every 8K case but the two above,
+    the four-branch cases and the blind detection, has not run on this
+    design, and their figures above are earlier ones.
