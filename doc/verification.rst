@@ -849,7 +849,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        and an AWGN run for about 11, and each case takes about 7 CPU-minutes to generate.
      - SCO tracking target, DR-02, DC-R14, DC-R15, DC-R18
      - Residual 0.500 (Jakes +200), 1.496 (Jakes −200), 0.654 (Jakes −50), 0.397 (Jakes +10), 0.030
-       (quasi-static −200) and 0.004 ppm RMS (AWGN +200), pull-in at most 3.85 ppm. The
+       (quasi-static −200) and 0.004 ppm RMS (AWGN +200), pull-in at most 4.66 ppm. The
        fading cases but Jakes −200 fail on single symbols below the genie (5 to 41 of 924),
        while their MER over the run is 1.2 to 2.3 dB above the genie's. The others have not
        run

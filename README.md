@@ -226,12 +226,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    the floating-point model it meets 2 ppm RMS on every draw of the sweep
    (worst 1.56 ppm, 2K Jakes). At the top level the accept part read 0.500 ppm RMS (Jakes +200 ppm),
    1.496 (−200), 0.654 (−50), 0.397 (+10), 0.030 (quasi-static −200) and 0.004 (AWGN
-   +200 at 1/30) over the window, with the pull-in bound held (at most 3.85
+   +200 at 1/30) over the window, with the pull-in bound held (at most 4.66
    ppm), and the word unmoved through a loss of lock in a fade and a guard
    change in Jakes (`acc_sco_keep_lock_lost_2k`, `acc_sco_keep_guard_2k`).
    All the fading cases but `acc_sco_2k_jakes_m200` fail another check,
    which compares every output symbol with the genie (within 3 dB in Jakes,
-   1 dB in the quasi-static channel). There 5 to 41 of 924 symbols (39 in
+   1 dB in the quasi-static channel). There 3 to 41 of 924 symbols (39 in
    `acc_sco_2k_jakes_p200`, 12 of 378 in the loss-of-lock case) fall below
    it, by up to 5.4 dB, although over the whole run the block's MER is 1.2
    to 5.7 dB above the genie's. The genie's own pilot estimate is erratic
