@@ -363,12 +363,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     and every piece port takes the full 625 ps budget. The 2K-maximum
     netlist was synthesized before this release, so `gate_reset_2k` and the
     netlist cold start have not run on its RTL.
-20. Timing of this release's RTL before placement is not shown. `make synth`
-    was started on the design with the new SCO loop and had not finished when
-    the design landed, so the last figure (+755 ps at the slow corner,
-    631,172 cells) is from the release before. The new SCO batch estimator
-    (a 2,304-word sum store, the fit histogram, the shared CORDICs and the
-    refinement) and the release compare are pipelined by reasoning only.
+20. Timing before placement is met at the slow corner (`make synth`, +804 ps,
+    678,549 cells and 262 macros), including the new SCO batch estimator
+    (+881 ps at its worst path). That synthesis ran on this release's RTL
+    before the SCO estimator was split into three modules, a move that
+    left every `trk_*` result byte-identical. After placement timing is
+    shown only for the routed pieces of item 19.
 21. The SCO estimator is split into `erd_trk_sco`, `erd_trk_sco_sum` and
     `erd_trk_sco_hist`. The split left every result file of the eleven
     `trk_*` tests byte-identical, and its Yosys equivalence proof did not
