@@ -155,42 +155,42 @@ requirements.
 
 | Figure | Measured | Target | Run |
 | --- | --- | --- | --- |
-| Equalized MER, 2K, 25 dB AWGN, 16-QAM, 20-sample offset, CFO 2.45 carriers (`top_cold_2k`) | 23.47 dB, genie-synchronized reference 23.65 dB, worst symbol 0.49 dB below it, CFO_EST 2.450 carriers | within 1 dB of the reference | CI |
-| Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 32 symbols, `big_cold_8k` accept) | 4K 23.64 dB against 23.67 dB, 8K (32 symbols) 23.49 dB against 23.57 dB; 8K full case 23.60 dB against 23.66 dB, CSI correlation 0.9858 | within 1 dB | CI, accept |
-| Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.51 dB, reference 28.70 dB | within 1 dB | accept |
-| Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 and 0.33 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, 1.6 and 0.7 ppm off when tracking starts | no unmatched symbol, within 1 dB | accept |
+| Equalized MER, 2K, 25 dB AWGN, 16-QAM, 20-sample offset, CFO 2.45 carriers (`top_cold_2k`) | 23.65 dB, genie-synchronized reference 23.74 dB, worst symbol 0.33 dB below it, CFO_EST 2.450 carriers, 49 symbols out, the first at tracking symbol 9 | within 1 dB of the reference | CI |
+| Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 48 symbols, `big_cold_8k` accept) | 4K 23.71 dB against 23.75 dB over 11 symbols, 8K (48 symbols) 23.70 dB against 23.79 dB over 13 symbols, CSI 0.99 of the model (CI); 8K full case 23.60 dB against 23.66 dB, CSI correlation 0.9858 (earlier, before the SCO hold) | within 1 dB | CI, earlier |
+| Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.51 dB, reference 28.70 dB | within 1 dB | earlier |
+| Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 and 0.33 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, 1.6 and 0.7 ppm off when tracking starts | no unmatched symbol, within 1 dB | earlier |
 | 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst | no unmatched symbol, within 1 dB | earlier |
-| Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_p200`, `_m200`, accept; `top_sco_start_static_2k_ci`, −200 ppm on another channel draw, 40 symbols) | none unmatched, the first out is sent symbol 23, MER 14.46 and 12.40 dB against the genie's 14.67 and 11.07 dB, each of the first eight within 0.15 and 0.03 dB, CSI correlation 0.9965 and 0.9958 at worst. SCO seed 12.6 and 26.6 ppm off, 2.8 and 2.4 ppm off when tracking starts. CI case 14.09 dB against 7.85 dB, first eight within 0.86 dB, seed 12.6 ppm off and 0.2 ppm at tracking | no unmatched symbol, within 1 dB | accept, CI |
-| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, after 80 symbols of tracking at F/M = 8/2 (`top_slip_200ppm_fast`, `_slow`, accept), short case after 14 symbols (`top_slip_200ppm_ci`), every output symbol judged | +200 ppm 23.56 dB against 23.70 dB, −200 ppm 23.60 dB against 23.74 dB, 3 slips each, 1 with output on both sides. None unmatched, the first out is sent symbol 39, 20.1 symbol periods after tracking started, each of the first eight within 0.26 and 0.42 dB of the genie. Short case (76 symbols) 23.57 dB against 23.67 dB over 34 symbols, first eight within 0.25 dB, 3 slips, 1 with output on both sides | within 1 dB, no unmatched symbol | accept, CI |
-| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference | acquired, MER within 1 dB | accept |
+| Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_ci`, −200 ppm, 52 symbols; `top_sco_start_static_2k_p200`, `_m200`, accept) | CI case: none unmatched, the first out is sent symbol 32, 13.1 symbol periods after tracking started (tracking symbol 9), MER 15.70 dB against the genie's 10.60 dB, first eight within 0.25 dB, CSI correlation 0.9992 at worst, seed 40.9 ppm off and 1.57 ppm at tracking. The accept cases have not run on this design | no unmatched symbol, within 1 dB | CI |
+| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, F/M = 8/2 (`top_slip_200ppm_ci`, 76 symbols; `top_slip_200ppm_fast`, `_slow`, accept) | 6 slips under the drift, all while the output is held, none unmatched, the first out is sent symbol 59, 40.1 symbol periods after tracking started, 23.55 dB against 23.72 dB over 14 symbols, first eight within 0.31 dB (CI). The accept cases have not run on this design | within 1 dB, no unmatched symbol, at least 2 slips | CI |
+| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference | acquired, MER within 1 dB | earlier |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
-| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8) (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
-| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | accept, earlier |
-| SCO residual at 25 dB with the reset gains, 2K, F/M = 1/30 in AWGN (GI 1/32) and 63/2 in the 5.2 µs exponential channel (GI 1/4), from the fit-driven loop through the first batch update (`acc_sco_2k_awgn_p200`, `_m200`, `acc_sco_2k_static_m200`; the same cases as `top_sco_2k_awgn_p200`, `_m200`, `top_sco_2k_static_m200`; Jakes `top_sco_2k_jakes_p200`, `_m200`, accept) | AWGN +200 ppm 0.093, −200 ppm 0.135 ppm RMS, quasi-static −200 ppm 0.716 ppm RMS (accept). Jakes +200 ppm 16.3 and −200 ppm 89.8 ppm RMS (known failures, see the known issues; earlier, +200 ppm 16.3 again on the delay-step change). The 10 and 50 ppm cases of the `acc_sco_*` sweep have not run | 2 ppm RMS or less | accept, earlier |
-| Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 0.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.57 dB against the model's 23.70 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
-| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm, about 7 symbol periods into tracking (`top_delay_step_small_2k`) and 11 periods in (`top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.23 and 0.49 ppm of the truth after the step, `CFO_EST` within 0.0002 and 0.0001 carriers, 3 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.59 dB against the model's 23.72 dB over 34 and 30 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.5 and −0.6 dB on them, the model −19.3 and −11.0 dB) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI, accept |
-| Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.12 symbol periods after the step, two failed verifications, `WARM_FAIL`, first window 28.91 periods after the event, 23.42 dB against 23.56 dB after it | recovered without firmware | CI |
-| Integer search against a carrier map that the transmitter does not use (`top_int_fail_2k`) | `INT_FAIL` 4 times in 23.3 symbol periods, 3 boundaries apart, cold acquisition started in the clock of the fourth, no lock, nothing output; recovered after the map commit | nothing output, retries as the interface document says, recovered after the right map | CI |
-| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`, `top_sleep_burst_end_2k`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF` (`top_sleep_off_2k`, accept); 8K 2.53 after sleep, 3.03 after a dropout (earlier) | 4 or less | CI, accept, earlier |
-| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 10,822 clocks after the request, the three held symbols (sent 27 to 29, the last window captured whole) drained, none dropped, no `DROPOUT`, warm start 2.60, MER 23.35 dB against 23.37 dB (CI); the same with `PWR_OFF`, MER 23.47 dB against 23.47 dB (accept) | asleep within 13,500 clocks, every window captured whole before the gap output | CI, accept |
-| Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.36 dB against 23.61 dB | recovered without firmware | accept |
-| Sink that stops for good during a sleep with `PWR_OFF` (`top_sleep_stop_2k`) | sink stopped after sent symbol 27, 1 symbol dropped and counted at the output-group timeout, no beat of it after the wake, `GAP` and `DROP` on the next header, warm start 2.60, MER 23.50 dB against 23.56 dB | dropped whole, counted and flagged | CI |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
+| Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
+| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | Jakes +200 ppm 0.500, −200 ppm 1.496, −50 ppm 0.654, +10 ppm 0.397, quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS; pull-in at most 4.66 ppm; 8 to 10 batch updates in each window; the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`). The fading cases but Jakes −200 ppm fail the per-symbol comparison with the genie (known issue 1), and the other 13 cases of the sweep have not run on this design | 2 ppm RMS or less, 10 ppm pull-in bound | accept (testbench before its last changes) |
+| Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 3.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.61 dB against the model's 23.76 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
+| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case has not run on this design | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
+| Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
+| Integer search against a carrier map that the transmitter does not use, GI 1/32 (`top_int_fail_2k`, `top_int_fail_4k`; 8K `top_int_fail_8k`, accept) | `INT_FAIL` 4 times in 23.3 symbol periods in 2K and 4K, 3 boundaries apart, each 5,972 and 11,776 clocks after the boundary before it (17.7 and 17.4 % of the period), cold acquisition started in the clock of the fourth, no lock, nothing output; 2K recovered after the map commit, INT_EST exact, 23.68 dB against 23.59 dB over 6 symbols (CI). 8K 4 times in 23.3 periods, 3 boundaries apart (accept) | nothing output, retries as the interface document says, recovered after the right map | CI |
+| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF`, 8K 2.53 after sleep and 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
+| `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 10,822 clocks after the request, the three held symbols drained (the last window, sent 41, captured whole and output), none dropped, warm start 2.60, 23.53 dB against 23.45 dB (CI); with `PWR_OFF` the same figures (earlier) | asleep within 13,500 clocks, every window captured whole before the gap output | CI, earlier |
+| Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.36 dB against 23.61 dB | recovered without firmware | earlier |
+| Sink that stops during a sleep with `PWR_OFF`: at the header of the last drained symbol (`top_sleep_stop_2k`), inside the symbol before it (`top_sleep_stop_mid_2k`), and with the wake while the group is held (`top_sleep_stop_wake_2k`) | header stop: none dropped, asleep 200,982 clocks after the request with `OUT_HELD` set and group 4 on, the held symbol (sent 40) out whole with 1,706 beats once the sink took again, then group 4 off, warm start 2.60, 23.51 dB against 23.43 dB; inside stop: stopped after 700 carriers of sent 37, the next drained symbol dropped and counted at its drain timeout, asleep after 329,422 clocks with `OUT_HELD`, sent 38 out whole with its 1,005 remaining beats, warm start 3.00, 28.43 dB against 28.55 dB; wake while held: the held symbol out whole, warm start 2.60 | every presented symbol whole, only unpresented symbols dropped, counted and flagged | CI |
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
-| `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, 2 at or before the boundary, 9 inside the interval to the window start, 1 after it, each asleep and tracking again (accept) | every sleep completes, no window opened asleep | CI, accept |
-| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.18 dB (2K build) and 0.22 dB (the four 2K pairs on the full build) of the reference (accept); the 4K and 8K pairs within 0.23 dB (earlier) | detected | accept, earlier |
-| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 19 symbols in the new guard at 23.62 dB against 23.72 dB (CI); `top_auto_guard_2k` `MODE_CHANGE` 1, `LOCK_LOST` 1, 19 symbols at 23.63 dB against 23.77 dB (accept); 8K cases 15 and 9 symbols at 29.50 and 23.47 dB against 29.65 and 23.57 dB, `MODE_CHANGE` not checked (earlier) | recovered without firmware, counted | CI, accept, earlier |
-| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.39, 23.98 and 24.68 dB at 8, 7 and 6 MHz against the model's 23.19, 23.76 and 24.84 dB | every symbol correct under its epoch | accept |
-| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB | every symbol correct under its epoch | accept |
-| Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, MER 28.51 dB against 28.70 dB | as the commit rules say | CI |
-| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); 8 of 8 commits taken and relocked with no corrupt symbol (accept). The design before put out 3 symbols at −7.2 dB | every symbol correct under its epoch | CI, accept |
-| Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); 8 parks at 8 distinct offsets, 2 at or before the boundary, 5 inside the interval to the window start, 1 after it, each restored (accept) | one retune request per park | CI, accept |
-| Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), 8 placements (`acc_restore_race_2k`, accept) | no window leaves without timing, 8 restores at 8 offsets, each back in service | every restore completes | CI, accept |
-| Park written as the input stops (`top_scan_park_stop_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) and of a restore (`top_scan_sleep_restore_2k`, accept) | retune request 1,089 clocks after the park, no `DROPOUT`, restored with `WARM_FAIL` 0 and the gap counted; asleep 51 clocks after the retune request, `RETUNE_TIMEOUT` 1, cold wake and 4 live symbols | park and sleep complete without input or tuner | CI, accept |
-| Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | accept |
+| `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, 2 at or before the boundary, 9 inside the interval to the window start, 1 after it, each asleep and tracking again (accept) | every sleep completes, no window opened asleep | CI, earlier |
+| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.18 dB (2K build) and 0.22 dB (the four 2K pairs on the full build) of the reference (accept); the 4K and 8K pairs within 0.23 dB (earlier) | detected | earlier |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 16 symbols in the new guard at 23.50 dB against 23.62 dB (CI); the accept cases have not run on this design | recovered without firmware, counted | CI |
+| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.39, 23.98 and 24.68 dB at 8, 7 and 6 MHz against the model's 23.19, 23.76 and 24.84 dB | every symbol correct under its epoch | earlier |
+| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB | every symbol correct under its epoch | earlier |
+| Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, 28.59 dB against 28.69 dB | as the commit rules say | CI |
+| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); the accept case has not run on this design | every symbol correct under its epoch | CI |
+| Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); the accept case has not run on this design | one retune request per park | CI |
+| Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI |
+| Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`, `top_scan_park_stop_late_2k`; 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI |
+| Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
-| Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −12.35 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live MER 23.46 dB against 23.56 dB, every refusal and the timeout as specified (CI); with the acknowledge 147,462 clocks after the write the first restored symbol 3.90 periods after input resumed (accept) | restored service only, correct estimates | CI, accept |
+| Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −11.87 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live 23.45 dB against 23.44 dB, every refusal and the timeout as specified (CI); the accept cases have not run on this design | restored service only, correct estimates | CI |
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.26 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | earlier |
-| The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier, with the low-passed fine metric |
+| The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better | CI |
 | FFT SQNR, bin-centred tone and impulse (`fft_sqnr_tone_*`) | 72.4, 71.4, 74.2 dB | 60 dB or better | CI |
 | FFT SQNR, tone between bins, worst of 6 windows (`fft_sqnr_offtone_*`) | 61.1, 60.1 dB; 8K fails at its first window with 56.3 dB (55.8 dB worst of 6, earlier), where no 16-bit output can exceed 64.7, 61.8 and 58.5 dB (`dv/fft/offtone_bound.py`) | 60 dB or better (8K missed) | CI |
@@ -199,16 +199,16 @@ requirements.
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine | CI |
 | Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 | CI |
 | Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, known failure, `cpc_8k_g32_m200`) | 8 and 5 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | CI |
-| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier) | within 1 dB | accept, earlier |
-| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | accept |
+| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier) | within 1 dB | earlier |
+| Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
-| CSI per carrier against the model, quasi-static multipath (`top_sco_2k_static_m200`, accept) | lowest symbol 0.9986 over 96 symbols, with the model taking the carriers as the receiver does (window Ng/8 early, cubic interpolation); at most 0.9796 against the model shifted by 1 to 3 carriers (earlier) | correlation 0.95, best at no carrier shift | accept, earlier |
-| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.8 % and 97.5 %, every cover bin hit or excluded with a reason | 90 % | CI |
-| Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with sleep at the 4,096-clock timeout, the output group held until the output buffer is empty and the purge in the clock after it leaves on (k-induction, depth 12), output stream (k-induction, depth 6), context restore (pdr), sleep at any clock in a small build of the sequencer (pdr, three legs of 8, 30 and 40 clocks) and whole-symbol output order with a free flush in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
-| Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` against this design's `erd_out` with the purge, and m29) | every survivor explained | CI |
-| Synthesis, full build, slow corner before placement (`make synth`) | 631,172 cells, 244 macros, worst setup slack +755 ps at 3.125 ns, no failing endpoint, reset paths +1,500 ps (see `syn/README.rst`) | no negative slack | design |
-| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`) | 8 of 45 layouts routed: no DRC violation, no unrouted net, worst setup slack +1,016.6 ps at WC, worst hold slack +22.3 ps at BC (`erd_rsmp_nco`), 67,384 cells and 14 macros; the other 37 not finished (see the known issues) | every piece routed, no DRC violation, no negative slack | design |
-| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 39 minutes on a machine loaded by other runs, 113.3 CPU-minutes (tests 60.5, simulator builds 27.5, mutants 9.2, formal 8.8, other 3.6, case generation 2.9, lint and elaboration 0.8): 128 tests passed, 2 known failures, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
+| CSI per carrier against the model, quasi-static multipath (`acc_sco_2k_static_m200`, accept) | lowest symbol 0.9980 over 924 symbols, at most 0.9787 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | accept (testbench before its last changes) |
+| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.5 % of lines and 97.1 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
+| Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
+| Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
+| Synthesis, full build, slow corner before placement (`make synth`) | 678,549 cells, 262 macros, worst setup slack +804 ps at 3.125 ns, no failing endpoint, reset paths +1,513 ps, on this RTL before the SCO estimator was split into three modules (see `syn/README.rst`) | no negative slack | design |
+| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 4 of 45 layouts routed on this release: `erd_eqz` (37,278 cells, +1,175.6 ps setup at WC, +25.1 ps hold at BC), `erd_che_fir` (35,610 cells, +858.4 ps, +38.0 ps), `erd_che_delay` (28,349 cells, +1,153.1 ps, +33.5 ps) and `erd_plt_cordic` (27,342 cells, +1,082.8 ps, +47.0 ps), no DRC violation, no unrouted net; the other 41 not laid out on this release (see the known issues) | every piece routed, no DRC violation, no negative slack | design |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 18.5 minutes on 8 cores shared with an acceptance part, 108.0 CPU-minutes (tests 62.7, simulator builds 23.2, mutants 8.0, formal 5.9, case generation 4.0, other 3.6, lint and elaboration 0.6): 137 tests passed, 3 known failures, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -381,7 +381,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 23. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
     coverage, because the CI tests move the window earlier only by one
     sample or by four.
-24. {CI}
+24. `.ci/run` spends 108.0 CPU-minutes of its 150 and took 18.5 minutes on
+    8 cores shared with an acceptance part. No run was pinned to two cores,
+    so the 90-minute aim on two cores is not shown.
 25. `make accept` ran 14 of its 149 tests on the RTL of this design, with the
     testbench before its last changes: the SCO cases named in item 1, the
     two kept-word cases, the Jakes cold starts at −200 ppm with the seed and
