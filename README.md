@@ -203,6 +203,9 @@ requirements.
 | Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
 | CSI per carrier against the model, quasi-static multipath (`acc_sco_2k_static_m200`, accept) | lowest symbol 0.9980 over 924 symbols, at most 0.9787 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | accept (testbench before its last changes) |
+| SCO loop model, 8 channel draws per case, 25 dB, ±10, ±50 and ±200 ppm, 2K and 8K Jakes and 2K quasi-static at 63/2, 2K AWGN at 1/30 (`python3 dv/gen/sco_loop_model.py`) | window RMS at most 1.56 ppm on every draw, pull-in at most 6.50 ppm from tracking symbol 60; per batch in 2K Jakes 1.0 to 1.3 ppm RMS, against 34 to 59 for the SCO paper's section IV estimator and 18 to 23 for the mean of the fits | 2 ppm RMS, 10 ppm pull-in | design |
+| SCO loop of `erd_trk` on the model's pilots in a closed loop, two draws (`trk_sco_closed`), and the release, gears, clamp and kept word on clean pilots (`trk_track`) | every batch estimate and word step within the bench's tolerance, pull-in at most 2.05 ppm from symbol 60; estimates within 0.0101 ppm, release at tracking symbol 9, 27 or 36 as the rule gives, once per start | as the specification | CI |
+| Lock correlation of repeated pilots against their energy, full scale in 2K, 4K and 8K, energies within 1/256 of 2^32, pilots of 1 to 300 LSB, exponent differences of 1 to 20 (`plt_cpe_bound`) | 33 pairs, energy exact, correlation at most 0.253 of the derived margin above Cauchy–Schwarz | within the datapath's derived rounding | CI |
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.5 % of lines and 97.1 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
