@@ -66,22 +66,12 @@ module erd_trk
   assign clear = i_clear || i_ctx_load;
 
   // e = angle * 2**16 / (N + Ng) = angle * m(guard) / 2**(11 + mode)
-  localparam int unsigned SCALE_W = 16;
+  localparam int unsigned SCALE_W = GUARD_SCALE_W;
   localparam int unsigned SCALE_FRAC = 11;
   localparam int unsigned PROD_W = ANGLE_W + SCALE_W + 1;
   localparam int unsigned ERR_W = 24;
   // 300 ppm in Q2.30
   localparam logic [31:0] RATIO_LIMIT = 32'd322123;
-
-  // round(2**(10 - g) / (2**(5 - g) + 1) * 2**11) for guard g
-  function automatic logic [SCALE_W-1:0] guard_scale(guard_e guard);
-    case (guard)
-      GUARD_1_32: return 16'd63550;
-      GUARD_1_16: return 16'd61681;
-      GUARD_1_8: return 16'd58254;
-      default: return 16'd52429;
-    endcase
-  endfunction
 
   // Pilot phases and the reference store
   logic pilot_busy;

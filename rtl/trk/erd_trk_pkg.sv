@@ -29,6 +29,15 @@ package erd_trk_pkg;
   // N / (N + Ng) in Q0.16
   localparam int unsigned GUARD_SCALE_W = 16;
 
+  function automatic logic [GUARD_SCALE_W-1:0] guard_scale(guard_e guard);
+    case (guard)
+      GUARD_1_32: return 16'd63550;
+      GUARD_1_16: return 16'd61681;
+      GUARD_1_8: return 16'd58254;
+      default: return 16'd52429;
+    endcase
+  endfunction
+
   // One pair of the symbol: its role and its phase sums
   typedef struct packed {
     logic                    active;

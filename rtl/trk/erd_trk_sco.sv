@@ -85,15 +85,6 @@ module erd_trk_sco
     endcase
   endfunction
 
-  function automatic logic [GUARD_SCALE_W-1:0] guard_scale(guard_e guard);
-    case (guard)
-      GUARD_1_32: return 16'd63550;
-      GUARD_1_16: return 16'd61681;
-      GUARD_1_8: return 16'd58254;
-      default: return 16'd52429;
-    endcase
-  endfunction
-
   typedef enum logic [4:0] {
     ST_IDLE,
     ST_MEDIAN,
