@@ -195,26 +195,42 @@ exception (see `Reset`_).
      - 
      - Zero
 
+Carrier k lies at FFT bin b = (k − (K − 1)/2) mod N, as in DVB-T, so the
+centre carrier (852 in 2K) is at bin 0. An FFT output is the sum
+Σ x[n]·e^(−j2πnb/N) over the N 1x samples of the window, whose scale is 8
+times the input sample value.
+
 An equalized carrier of value 1.0 is output as 512 (2^9) on I and Q, and
 values saturate at ±2047. Data carriers are taken to have unit average
 power, and pilots are output at ±boost (±683 for the default boost of 4/3).
-The CSI is ``min(255, floor(CSI_GAIN · |Ĥ/boost|² / 2^36))``, where Ĥ is the
-receiver's channel estimate in FFT output units (the carrier sum
-Σ x[n]·e^(−j2πnk/N) over the 1x samples, whose scale is 8 times the input
-sample value) and ``CSI_GAIN`` is the register field. The receiver's Ĥ is
-not visible at the ports, so a testbench can only check the CSI against its
-own channel estimate, to within the estimation error.
+The CSI is ``min(255, round(CSI_GAIN · |Ĥ/boost|² / 2^36))``, where
+``CSI_GAIN`` is the register field and round(v) = ⌊v + 1/2⌋, so halves round
+up. The datapath truncates its 16-bit mantissas, so a value that lies
+closer to a half than 2^−12 of itself may round either way. Ĥ is the
+receiver's estimate of a pilot's FFT output with its reference sign removed,
+so Ĥ/boost is the FFT output of a unit carrier. The receiver's Ĥ is not
+visible at the ports, so a testbench can only check the CSI against its own
+channel estimate, to within the estimation error.
 
 Symbol index and flags
 ^^^^^^^^^^^^^^^^^^^^^^
 
-The symbol index counts transmitter symbols. It goes up by one for every
-symbol period, including periods whose symbol is not output. Its value
-modulo 4 is the scattered-pilot phase of the symbol, so in symbol l the
-scattered pilots sit on the carriers k with
+The symbol index counts transmitter symbols. While the branch has symbol
+timing, it goes up by one at every boundary, including those whose symbol is
+not output, and a warm start or a restore counts every transmitter symbol of
+its gap by the symbol timer. Its value modulo 4 is the scattered-pilot phase
+of the symbol, so in symbol l the scattered pilots sit on the carriers k with
 ``k mod SP_SPACING = SP_SHIFT · (l mod 4)``. Two consecutive headers
 therefore show indices that increase by exactly one, unless the later header
 has ``GAP`` or ``DROP`` set, in which case they increase by at least one.
+
+A cold start does not count the symbols of the break. Its index goes on only
+at the boundaries that the new acquisition places, and the pilot-phase test
+then adds 0 to 3 to set the phase. The first index after a cold start is
+therefore higher than any index output before it (modulo 2^20) and carries
+the scattered-pilot phase, but it is not an exact count of transmitter
+symbols.
+
 ``GAP`` is set on the first symbol output after a cold start, a restart
 commit, a loss of lock or any other break of the symbol sequence.
 ``DROP`` is set on the first symbol output after one or more symbols were
@@ -223,17 +239,25 @@ dropped whole by the output buffer.
 Output buffer
 ^^^^^^^^^^^^^
 
-The output buffer holds one symbol of the largest mode of the build, header
-included. A symbol is admitted when its first carrier reaches the buffer and
-only if the whole symbol fits in the free space at that moment. It is read
-out only once its last carrier is in the buffer, so a flush can still take
-back the symbol being written. A flush also skips every symbol whose pass 2
-started before it. Neither counts as ``OUT_DROP``. Otherwise the
-symbol is dropped whole, the ``OUT_DROP`` event is counted and raised, and
-the next admitted symbol carries ``DROP``. Because the buffer holds only
-one symbol, a sink sees no drop only if it takes every symbol in full before
-the first carrier of the next symbol arrives, which is about one symbol
-period later.
+The output buffer holds NMAX words of one beat each (8,192 in the full
+build, 2,048 in the 2K-maximum build). A symbol takes K + 1 words, so the
+full build holds four 2K symbols, two 4K symbols or one 8K symbol, and the
+2K-maximum build one 2K symbol. A symbol is admitted when its first carrier
+reaches the buffer and only if the whole symbol fits in the free space at
+that moment. Otherwise the symbol is dropped whole, the ``OUT_DROP`` event
+is counted and raised, and the next admitted symbol carries ``DROP``. Words
+are freed as they are read towards the stream, so up to four beats already
+read ahead no longer count. A symbol arrives about once per symbol period,
+so a sink sees no drop as long as it keeps up on average and, whenever the
+first carrier of a symbol arrives, at most NMAX − (K + 1) words of earlier
+symbols are still in the buffer. That is 6,486 words in 2K (about 3.8
+symbols), 4,782 in 4K (1.4 symbols) and 1,374 in 8K (a fifth of a symbol)
+in the full build, and 342 in the 2K-maximum build.
+
+A symbol is read out only once its last carrier is in the buffer, so a flush
+can still take back the symbol being written. A flush also skips every
+symbol whose pass 2 started before it. Neither counts as ``OUT_DROP``.
+Symbols already complete in the buffer are kept by a flush and leave whole.
 
 In sleep the output group (group 4) is asked to power down only once the
 buffer is empty (see `Sleep and wake`_). If its sink takes nothing for 2^17
@@ -371,7 +395,9 @@ Register map
      - immediate
      - 0
      - [0] ``ENABLE``. 1 runs the receiver. 0 stops it, flushes every
-       symbol in flight and returns the synchronizer to idle.
+       symbol in flight and returns the synchronizer to idle. Symbols
+       already complete in the output buffer are not flushed and still
+       leave whole (see `Output buffer`_).
        [1] ``SLEEP``. 1 puts the block to sleep, 0 wakes it
        (see `Sleep and wake`_). [2] ``PWR_OFF``. The SRAM groups go off
        in sleep instead of to retention
@@ -412,7 +438,9 @@ Register map
      - [1:0] ``MODE`` (3 refused), [3:2] ``GUARD``, [5:4] ``BW``
        (0 = 8 MHz, 1 = 7 MHz, 2 = 6 MHz, 3 refused), [6] ``AUTO``. With
        ``AUTO`` set, mode and guard are detected blind and ``MODE`` and
-       ``GUARD`` are not used (see `Blind detection`_)
+       ``GUARD`` are not used (see `Blind detection`_). The 2K-maximum
+       build runs ``MODE`` 1 and 2 as 2K, and ``DETECT`` and the headers
+       then show 2K
    * - 0x01C
      - ``PILOT``
      - shadow, restart
@@ -979,9 +1007,11 @@ raised, the symbols in flight are flushed and cold acquisition runs again.
 The next header carries ``GAP`` and the new mode. With ``AUTO`` clear the
 monitor is off and mode and guard come from ``MODE``.
 
-A transmitter change often fails the lock test before the monitor has seen
-enough rounds. The branch then raises ``LOCK_LOST`` and detects again. To
-count the change all the same, the branch keeps the pair it tracked last.
+No bound is given for the time the monitor takes. A round in which no pair
+qualifies names none, and a round that names the pair in use starts the
+count again, so a transmitter change often fails ``N_LOSS`` lock tests before
+the monitor has seen enough rounds. The branch then raises ``LOCK_LOST`` and
+detects again. To count the change all the same, the branch keeps the pair it tracked last.
 When a cold acquisition with ``AUTO`` starts tracking in another pair,
 ``MODE_CHANGE`` is raised as tracking starts. So every change of mode or guard
 raises ``MODE_CHANGE`` exactly once, from the monitor or from the
@@ -1001,10 +1031,12 @@ Sleep and wake
 --------------
 
 Time slicing is driven by ``CTRL.SLEEP``. Setting it while the block tracks
-stops window capture at the next boundary. A request that arrives after a
-boundary but before the window planned at that boundary has opened waits
-until the window has opened, so that symbol is still captured and drained.
-A request in the clock of the boundary stops capture at that boundary.
+stops window capture at the next boundary. We count from the boundary clock,
+the clock in which a ``COMMIT`` write is still taken at that boundary. A
+``SLEEP`` write whose access phase is at least two clocks before the
+boundary clock stops capture there. A later one, up to the opening of the
+window planned at that boundary, waits until the window has opened, so the
+symbol that starts at the boundary is still captured and drained.
 The three held symbols are then drained through pass 2 with the pilots
 already held, and each drained symbol starts only when the output buffer has
 room for all of it, so a slow sink loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
@@ -1027,8 +1059,10 @@ peak lies within ±Ng/2 of the prediction, estimates the fractional CFO again
 in the same symbol and checks the pilot phase. The first data window of the
 new burst starts at most 4 symbol periods after input resumes, and its
 header carries ``GAP``. Its index counts every transmitter symbol of the
-gap, by the symbol timer. Two failed verifications raise ``WARM_FAIL`` and
-start cold acquisition. Setting ``SLEEP`` while the block is not tracking
+gap, by the symbol timer. If the input has not returned by the end of the
+wake, the verify waits for it. No ``DROPOUT`` is raised and no verification
+fails before the input returns. Two failed verifications raise ``WARM_FAIL``
+and start cold acquisition. Setting ``SLEEP`` while the block is not tracking
 puts it to sleep at once, and the wake is then a cold start.
 
 A warm sleep needs two symbol boundaries after the write before the drain
@@ -1091,8 +1125,8 @@ There is one purge per sleep. The other cases are these.
      - The walk starts again from group 0 with the new state, and group 4
        is held as before, with no second purge
    * - ``CTRL.ENABLE`` cleared while held
-     - The flush takes back only a symbol being written, so the held symbol
-       keeps leaving and the sleep and the hold go on unchanged
+     - The flush keeps the symbols complete in the output buffer, so the
+       held symbol keeps leaving and the sleep and the hold go on unchanged
    * - Reset while held
      - As every reset (see `Reset`_). The held symbol is lost,
        ``o_m_axis_tvalid`` falls and every request goes off
@@ -1101,9 +1135,9 @@ Background scan
 ---------------
 
 Firmware can park the live channel, let the branch acquire another one and
-come back. Writing ``SCAN.PARK`` with a slot number drains the held symbols
-as for sleep, then saves the acquisition frequency word, both loop words,
-the CFO gear, the SCO gear with ``DETECT.SCO_BATCH``, the mode and guard, the integer offset, the timing, the measured
+come back. Writing ``SCAN.PARK`` with a slot number stops window capture at
+the next boundary and drains the held symbols as for sleep, then saves the
+acquisition frequency word, both loop words, the CFO gear, the SCO gear with ``DETECT.SCO_BATCH``, the mode and guard, the integer offset, the timing, the measured
 clocks per symbol, the predicted position and the symbol index into the
 slot. After a restore ``INT_EST`` reads the restored channel's integer
 offset again. The slot's own
@@ -1122,6 +1156,11 @@ them, because only a sleep does. Those symbols of the
 parked channel, headers included, then leave after the retune request,
 whenever the sink takes again. Firmware that must cut the stream exactly at
 the retune request has to keep its sink taking during a park.
+
+A park stops capture at a boundary only if its access phase is at least
+three clocks before the boundary clock (see `Sleep and wake`_). After a
+later one the symbol that starts at the boundary is still captured and
+drained.
 
 Like a warm sleep, a park needs two symbol boundaries after the write before
 its drain can start, and the boundaries come from input samples. When the
@@ -1215,8 +1254,12 @@ flushed, no window is captured), so nothing of the scanned channel is ever
 output as the restored service. The branch asks the tuner back, and only
 after the acknowledge rises does it load the slot, 2 clocks after the
 synchronized acknowledge and 4 clocks after the pin, and start a warm verify
-at the slot timer's predicted boundary. Verify failures count only from
-then. The first header after the restore carries ``GAP``, and its index
+at the slot timer's next predicted boundary. Verify failures count only from
+then. A verify that passes ends at the third boundary after its start,
+where the first data window is planned. That window therefore starts at most
+4 symbol periods after the tuner's acknowledge rises, plus up to 1.5 guard
+intervals for the window's place in the guard and the timing correction of
+the verify. The first header after the restore carries ``GAP``, and its index
 counts every transmitter symbol of the gap. Two failed verifications start
 cold acquisition in the parked mode and guard.
 
@@ -1313,6 +1356,12 @@ clock in which the idle bank is free. This keeps a block that cannot find
 symbols, for instance because it is set for the wrong bandwidth, open to
 reconfiguration.
 
+A commit requested while the block sleeps does not wait for the wake. After
+a warm sleep the symbol timer keeps placing boundaries and ``TIMING_VALID``
+stays set, so the commit is taken at the next boundary. After a cold sleep
+it is taken at once. A restart commit taken in sleep makes the wake a cold
+start.
+
 Taking a commit does the following in one clock:
 
 1. every shadow register is copied into the idle bank, which becomes active;
@@ -1328,7 +1377,8 @@ epoch. The held symbols of the old epoch are drained as for sleep, from the
 second boundary after the commit, under the old bank that their header's
 epoch names. Then the histories are cleared and acquisition restarts cold
 under the new bank. ``RESTART`` is counted and raised, and the first symbol
-output under the new epoch carries ``GAP`` with its index counting on.
+output under the new epoch carries ``GAP`` with a higher index (see
+`Symbol index and flags`_).
 ``STATUS.ACQ_STATE`` reads 1 during the drain. While the drained symbols
 hold the old map bank, ``MAP_BUSY`` is set, a ``MAP`` write gets
 ``PSLVERR`` and a new commit stays pending. Other commits apply from the symbol that
@@ -1355,6 +1405,18 @@ Requests that meet
      - Outcome
    * - ``COMMIT`` write whose access phase is in the boundary clock
      - Taken at that boundary
+   * - ``CTRL.SLEEP`` write whose access phase is two or more clocks before
+       the boundary clock
+     - Capture stops at that boundary
+   * - ``CTRL.SLEEP`` write later, before the window planned at that
+       boundary opens
+     - The symbol that starts at the boundary is captured and drained
+   * - ``SCAN.PARK`` write whose access phase is three or more clocks
+       before the boundary clock
+     - Capture stops at that boundary
+   * - ``SCAN.PARK`` write later, before the window planned at that boundary
+       opens
+     - The symbol that starts at the boundary is captured and drained
    * - Commit taken in the clock of a ``STATUS`` read
      - The read returns the state before the commit
    * - Event in the clock of a write of 1 to its ``IRQ_STATUS`` bit

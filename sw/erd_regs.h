@@ -197,9 +197,9 @@
 #define ERD_TRK_F_MAX               64u
 #define ERD_TRK_M_MIN               2u
 #define ERD_TRK_M_MAX               32u
-#define ERD_TRK_F_MAX_ANY_M         8u
+#define ERD_TRK_F_MAX_ANY_M         4u
 
-/* F above 8 keeps only the last 8 symbols, so it needs M = 2 */
+/* F above 4 is refused unless M = 2 */
 static inline int erd_trk_fm_ok(uint32_t f, uint32_t m)
 {
     return f >= ERD_TRK_F_MIN && f <= ERD_TRK_F_MAX && m >= ERD_TRK_M_MIN &&
