@@ -1255,11 +1255,11 @@ output as the restored service. The branch asks the tuner back, and only
 after the acknowledge rises does it load the slot, 2 clocks after the
 synchronized acknowledge and 4 clocks after the pin, and start a warm verify
 at the slot timer's next predicted boundary. Verify failures count only from
-then. A verify that passes ends at the third boundary after its start,
-where the first data window is planned. That window therefore starts at most
-4 symbol periods after the tuner's acknowledge rises, plus up to 1.5 guard
-intervals for the window's place in the guard and the timing correction of
-the verify. The first header after the restore carries ``GAP``, and its index
+then. A verify that passes ends at the third boundary after its start, and
+the first data window is planned at that boundary. That boundary comes at
+most 4 symbol periods after the slot is loaded, moved by the timing
+correction of the verify (within ±Ng/2), and the window opens in its usual
+place after it. The first header after the restore carries ``GAP``, and its index
 counts every transmitter symbol of the gap. Two failed verifications start
 cold acquisition in the parked mode and guard.
 
