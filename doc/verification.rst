@@ -657,10 +657,9 @@ Checks
        most 1 dB below the genie MER with pilot-based estimation over the same symbols.
    * - CSI
      - Per symbol, the mean CSI of the design is within 2 + 10 % of the mean the model computes
-       from its estimate of the receiver's view with the rounded formula of the interface
-       specification,
-       and the sum over carriers where the model gives 4 to 250 is within a factor of 2 of
-       CSI_GAIN times |8 N H|^2 / 2**36 of the true channel.
+       from its estimate of the receiver's view with the formula of the interface specification,
+       unrounded and clipped at 255. The cold-start and commit sequences also require the ratio
+       of the two symbol means to stay within 0.5 to 2 over the run.
    * - CSI per carrier
      - In every symbol whose model CSI has a standard deviation over the carriers of 8 or more,
        the correlation over the carriers between the design's CSI and the model's is at least
