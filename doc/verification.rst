@@ -594,7 +594,9 @@ next to the others, and every ``dv/top/*.svh`` is a dependency of the simulator 
    * - ``erd_power_model``
      - Follows each power request with an acknowledge after a random delay (60 ns by default,
        longer with a plusarg), off the clock edge, and checks the order of the groups in
-       power-up, sleep and wake.
+       power-up, sleep and wake. Each request bit reaches the model after its own delay, and the
+       model acts on every value it sees, so a request that changes two bits at once outside
+       reset shows a state that is neither the old nor the new one and fails the test.
    * - ``erd_input_driver``
      - One sample every 8 clocks, or 8 plus a random extra, with pauses for dropouts and burst
        gaps. The driver starts only after PWR_READY.
@@ -678,8 +680,9 @@ Checks
    * - APB
      - PREADY in every access phase, PSLVERR never X.
    * - Power
-     - A request changes only when its acknowledge equals it, state 3 is never requested, and
-       groups go up and down in the order 0 to 4.
+     - A request changes only when its acknowledge equals it, only states of ``pwr_state_e``
+       are requested, and groups go up and down in the order 0 to 4, a group moving only
+       towards the state the group before it has acknowledged.
    * - Automatic mode
      - With ``MODE.AUTO`` the header's mode and guard equal those of the transmitted symbol.
    * - Tuner
@@ -798,6 +801,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        sample in the first cycle after reset, reset values, and a second cold start to output
        (``traffic_2k_64qam`` run for 88 symbols, because that start is held for the SCO loop).
      - Reset under traffic
+     - Passes
+   * - ``top_reset_pulse``
+     - The same with a reset of exactly one clock (``+RESET_CLOCKS=1``), taken with every power
+       group requested and acknowledged on, so every assertion that looks one clock back sees
+       the reset.
+     - Reset of one clock
      - Passes
    * - ``top_commit_sweep`` (accept)
      - Gain-only commits at random times in tracking, alternating CSI_GAIN 0x20 and 0x80, at
@@ -1319,7 +1328,8 @@ cases.
      - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``top_scan_sleep_2k``,
        ``top_scan_park_disable_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
-     - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
+     - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``,
+       ``top_reset_pulse``
    * - Guard change in automatic mode, with ``MODE_CHANGE``
      - ``top_auto_guard_early_2k``
    * - Drift past the guard, channel delay steps above and below the hold limit, a failed

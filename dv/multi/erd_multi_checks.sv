@@ -26,7 +26,8 @@ module erd_multi_checks
   a_reset_idle :
   assert property (@(posedge clk) clocked && !rst_n && $past(
       !rst_n
-  ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == '0 && !tb_if.retune_req)
+  ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == {PWR_GROUPS{PWR_OFF}}
+      && !tb_if.retune_req)
   else tb_error($sformatf("branch %0d: an output is not idle in reset", BRANCH));
 
   a_known :
@@ -92,10 +93,12 @@ module erd_multi_checks
   assert property (@(posedge clk) disable iff (!rst_n) tb_if.psel && tb_if.penable |-> tb_if.pready)
   else tb_error($sformatf("branch %0d: APB wait state", BRANCH));
 
-  // Power requests change only once acknowledged, and never ask for state 3
+  // Power requests change only once acknowledged, and never ask for an undefined state
   for (genvar g = 0; g < PWR_GROUPS; g++) begin : g_power
     a_request_settled :
-    assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && tb_if.pwr_req[g] != $past(
         tb_if.pwr_req[g]
     ) |-> $past(
         tb_if.pwr_ack[g]
@@ -107,7 +110,8 @@ module erd_multi_checks
                "branch %0d: power group %0d request changed before its acknowledge", BRANCH, g));
 
     a_request_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != 2'd3)
-    else tb_error($sformatf("branch %0d: power group %0d requests state 3", BRANCH, g));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tb_if.pwr_req[g] inside {PWR_OFF, PWR_RET, PWR_ON})
+    else tb_error($sformatf("branch %0d: power group %0d requests an undefined state", BRANCH, g));
   end
 endmodule

@@ -79,7 +79,7 @@ module erd_multi_top
       tb_if.s_tvalid = 1'b0;
       tb_if.s_tdata = '0;
       tb_if.m_tready = 1'b0;
-      tb_if.pwr_ack = '0;
+      tb_if.pwr_ack = {PWR_GROUPS{PWR_OFF}};
       tb_if.retune_ack = 1'b0;
       branch_vif[b] = tb_if;
     end

@@ -31,11 +31,11 @@
   endgroup
 
   covergroup cg_power;
-    cp_cpc: coverpoint tb_if.pwr_req[PWR_GRP_CPC] {bins state[] = {0, 1, 2};}
-    cp_fft: coverpoint tb_if.pwr_req[PWR_GRP_FFT] {bins state[] = {0, 1, 2};}
-    cp_est: coverpoint tb_if.pwr_req[PWR_GRP_EST] {bins state[] = {0, 1, 2};}
-    cp_sbm: coverpoint tb_if.pwr_req[PWR_GRP_SBM] {bins state[] = {0, 1, 2};}
-    cp_out: coverpoint tb_if.pwr_req[PWR_GRP_OUT] {bins state[] = {0, 1, 2};}
+    cp_cpc: coverpoint tb_if.pwr_req[PWR_GRP_CPC] {bins state[] = {PWR_OFF, PWR_RET, PWR_ON};}
+    cp_fft: coverpoint tb_if.pwr_req[PWR_GRP_FFT] {bins state[] = {PWR_OFF, PWR_RET, PWR_ON};}
+    cp_est: coverpoint tb_if.pwr_req[PWR_GRP_EST] {bins state[] = {PWR_OFF, PWR_RET, PWR_ON};}
+    cp_sbm: coverpoint tb_if.pwr_req[PWR_GRP_SBM] {bins state[] = {PWR_OFF, PWR_RET, PWR_ON};}
+    cp_out: coverpoint tb_if.pwr_req[PWR_GRP_OUT] {bins state[] = {PWR_OFF, PWR_RET, PWR_ON};}
   endgroup
 
   int unsigned input_gap;

@@ -296,7 +296,10 @@
     endtask
   endclass
 
-  // SRAM power controller: follows each request after a random delay, off the clock edge
+  // SRAM power controller. Each request bit crosses into the controller on its own, after a
+  // random delay off the clock edge, and the controller moves the group to every value it sees
+  // and acknowledges that value. Outside reset a value that is neither the old nor the new request
+  // is an error, because such a controller would act on it.
   class erd_power_model;
     virtual erd_tb_if vif;
     int unsigned max_delay_ps = 60_000;
@@ -305,6 +308,8 @@
     int unsigned slow_count;
     int unsigned changes[PWR_GROUPS];
     int unsigned order_errors;
+    int unsigned passing_errors;
+    longint unsigned reset_cycle;
 
     function new(virtual erd_tb_if vif);
       this.vif = vif;
@@ -317,39 +322,79 @@
       slow_count = count;
     endfunction
 
-    // Answers a request seen on this clock edge after a random delay, off the edge
+    // Answers a request seen on this clock edge, each changed bit after its own delay
     task automatic follow_edge(int group);
+      logic [1:0] from = vif.pwr_ack[group];
       logic [1:0] request = vif.pwr_req[group];
-      if (request !== vif.pwr_ack[group] && !$isunknown(request)) begin
-        if (group == slow_group && slow_count > 0) begin
-          slow_count--;
-          #(slow_delay_ps);
-        end else begin
-          #(urange(100, max_delay_ps));
-        end
-        vif.pwr_ack[group] = request;
+      int unsigned delay_ps;
+      int unsigned first_ps;
+      int first_bit;
+      bit after_reset;
+      if (request === from || $isunknown(request)) return;
+
+      // Reset drops every request to off at once, so a passing value is allowed there
+      after_reset = cycle <= reset_cycle + 2;
+      if (group == slow_group && slow_count > 0) begin
+        slow_count--;
+        delay_ps = slow_delay_ps;
+      end else begin
+        delay_ps = urange(100, max_delay_ps);
       end
+      if ($countones(request ^ from) > 1) begin
+        first_bit = int'(urange(0, 1));
+        first_ps = urange(100, delay_ps);
+        #(first_ps);
+        vif.pwr_ack[group][first_bit] = request[first_bit];
+        if (!after_reset) begin
+          passing_errors++;
+          tb_error($sformatf(
+                   "power group %0d acts on %s on the way from %s to %s",
+                   group,
+                   state_name(vif.pwr_ack[group]),
+                   state_name(from),
+                   state_name(request)
+                   ));
+        end
+        #(delay_ps - first_ps);
+      end else begin
+        #(delay_ps);
+      end
+      vif.pwr_ack[group] = request;
     endtask
 
-    // Groups move one at a time in order 0 to 4: a request of group g changes to a state only
-    // once group g - 1 acknowledges that state
+    static function automatic string state_name(logic [1:0] value);
+      pwr_state_e state = pwr_state_e'(value);
+      if (value inside {PWR_OFF, PWR_RET, PWR_ON}) return state.name();
+      return $sformatf("the undefined value %b", value);
+    endfunction
+
+    // Groups move in order 0 to 4. A request of group g moves only towards the state that group
+    // g - 1 acknowledges, and stops at retention between on and off.
     logic [PWR_GROUPS-1:0][1:0] last_request = '0;
     bit was_reset = 1;
+
+    static function automatic bit on_the_way(logic [1:0] from, logic [1:0] to, logic [1:0] ahead);
+      if (to == ahead) return 1;
+      return to == PWR_RET && ((from == PWR_ON && ahead == PWR_OFF)
+          || (from == PWR_OFF && ahead == PWR_ON));
+    endfunction
 
     function automatic void check_edge();
       if (vif.rst_n !== 1'b1) begin
         was_reset = 1;
+        reset_cycle = cycle;
       end else begin
         for (int g = 0; g < PWR_GROUPS; g++) begin
           if (!was_reset && vif.pwr_req[g] != last_request[g]) begin
             changes[g]++;
-            if (g > 0 && vif.pwr_ack[g-1] != vif.pwr_req[g]) begin
+            if (g > 0 && !on_the_way(last_request[g], vif.pwr_req[g], vif.pwr_ack[g-1])) begin
               order_errors++;
               tb_error($sformatf(
-                       "power group %0d requests state %0d before group %0d acknowledges it",
+                       "power group %0d requests %s while group %0d acknowledges %s",
                        g,
-                       vif.pwr_req[g],
-                       g - 1
+                       state_name(vif.pwr_req[g]),
+                       g - 1,
+                       state_name(vif.pwr_ack[g-1])
                        ));
             end
           end

@@ -27,7 +27,8 @@
   a_reset_idle :
   assert property (@(posedge clk) !rst_n && clocked && $past(
       !rst_n
-  ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == '0 && !tb_if.retune_req)
+  ) |-> !tb_if.m_tvalid && !tb_if.irq && !tb_if.pready && tb_if.pwr_req == {PWR_GROUPS{PWR_OFF}}
+      && !tb_if.retune_req)
   else tb_error("an output is not idle in reset");
 
   a_known :
@@ -48,7 +49,9 @@
 
   for (genvar g = 0; g < PWR_GROUPS; g++) begin : g_power
     a_request_settled :
-    assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != $past(
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n
+    ) && tb_if.pwr_req[g] != $past(
         tb_if.pwr_req[g]
     ) |-> $past(
         tb_if.pwr_ack[g]
@@ -58,6 +61,7 @@
     else tb_error($sformatf("power group %0d request changed before its acknowledge", g));
 
     a_request_legal :
-    assert property (@(posedge clk) disable iff (!rst_n) tb_if.pwr_req[g] != 2'd3)
-    else tb_error($sformatf("power group %0d requests state 3", g));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tb_if.pwr_req[g] inside {PWR_OFF, PWR_RET, PWR_ON})
+    else tb_error($sformatf("power group %0d requests an undefined state", g));
   end

@@ -1,10 +1,13 @@
   // Reset, commit and mode change sequences, included in erd_tb_top
 
-  // Reset in the middle of traffic, then an access and a sample in the first cycle after it
+  // Reset in the middle of traffic, then an access and a sample in the first cycle after it.
+  // RESET_CLOCKS sets the reset length, otherwise it is at least 16 clocks.
   task automatic test_reset_traffic();
     logic [31:0] data;
     bit error;
     int symbols_before;
+    int reset_clocks = plusarg_int("RESET_CLOCKS", 0);
+    int lead;
     firmware.configure(stimulus);
     firmware.commit();
     firmware.enable();
@@ -16,10 +19,21 @@
     // Input keeps arriving through reset. The release is placed so that the first cycle out of
     // reset carries both an input sample and the setup phase of an APB read.
     cycles(urange(1, symbol_cycles()));
-    tb_if.rst_n <= 1'b0;
-    cycles(16);
-    do @(posedge clk); while (tb_if.s_tvalid !== 1'b1);
-    cycles(driver.spacing - 1);
+    if (reset_clocks > 0) begin
+      expect_that(tb_if.pwr_req == {PWR_GROUPS{PWR_ON}} && tb_if.pwr_ack == {PWR_GROUPS{PWR_ON}},
+                  "a power group is not on when the reset comes");
+      do @(posedge clk); while (tb_if.s_tvalid !== 1'b1);
+      lead = driver.spacing - 1;
+      while (lead < reset_clocks) lead += driver.spacing;
+      cycles(lead - reset_clocks);
+      tb_if.rst_n <= 1'b0;
+      cycles(reset_clocks);
+    end else begin
+      tb_if.rst_n <= 1'b0;
+      cycles(16);
+      do @(posedge clk); while (tb_if.s_tvalid !== 1'b1);
+      cycles(driver.spacing - 1);
+    end
     tb_if.rst_n <= 1'b1;
     apb.access(1'b0, REG_ID, '0, 4'h0, data, error);
     expect_that(data == ERD_ID && !error, $sformatf(

@@ -139,6 +139,8 @@ $(eval $(call top_test,top_stall_drop,2k,traffic_2k_ci,+STALL_AT_SYMBOL=3 +STALL
 # reset case runs 88 symbols
 $(eval $(call gen_variant,traffic_2k_reset,traffic_2k_64qam,--set symbols=88))
 $(eval $(call top_test,top_reset_traffic,2k,traffic_2k_reset,+TEST=reset_traffic +SEED=5 +MAX_KCYCLES=3900))
+# A reset of one clock with every power group on, released with an input sample
+$(eval $(call top_test,top_reset_pulse,2k,traffic_2k_reset,+TEST=reset_traffic +RESET_CLOCKS=1 +SEED=5 +MAX_KCYCLES=3900))
 $(eval $(call accept_test,top_commit_sweep,2k,traffic_2k_64qam,+TEST=commit_sweep +SEED=11 +MAX_KCYCLES=3500))
 $(eval $(call accept_test,top_mode_change,2k,mode_change_2k,+TEST=mode_change +SWITCH_MODE=0 +SWITCH_GUARD=2 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_commit_no_timing,2k,no_signal_2k,+TEST=commit_no_timing +SEED=13 +MAX_KCYCLES=2500))
