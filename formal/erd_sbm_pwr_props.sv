@@ -28,7 +28,7 @@ module erd_sbm_pwr_props
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ack_pipe_r <= '0;
+      ack_pipe_r <= {SYNC_STAGES{{PWR_GROUPS{PWR_OFF}}}};
     end else begin
       ack_pipe_r <= {ack_pipe_r[SYNC_STAGES-2:0], i_pwr_ack};
     end
@@ -81,9 +81,14 @@ module erd_sbm_pwr_props
     end
   end
 
-  // Per-group rules
+  // Per-group rules. A request moves to the asked state, or to retention when
+  // it goes between on and off, and every move is a change of one bit (odd
+  // parity of the change, for two bits).
   logic [PWR_GROUPS-1:0] moved_early;
   logic [PWR_GROUPS-1:0] moved_astray;
+  logic [PWR_GROUPS-1:0] moved_far;
+  logic [PWR_GROUPS-1:0] undefined;
+  logic [PWR_GROUPS-1:0] via_retention;
   logic [PWR_GROUPS-1:0] raised_early;
   logic [PWR_GROUPS-1:0] lowered_early;
   logic [PWR_GROUPS-1:0] not_on;
@@ -92,7 +97,12 @@ module erd_sbm_pwr_props
   always_comb begin
     for (int group = 0; group < PWR_GROUPS; group++) begin
       moved_early[group] = i_pwr_req[group] != req_r[group] && ack_r[group] != req_r[group];
-      moved_astray[group] = i_pwr_req[group] != req_r[group] && i_pwr_req[group] != target_pipe_r[1];
+      via_retention[group] = i_pwr_req[group] == 2'(PWR_RET) && req_r[group] != 2'(PWR_RET)
+          && target_pipe_r[1] != 2'(PWR_RET) && req_r[group] != target_pipe_r[1];
+      moved_astray[group] = i_pwr_req[group] != req_r[group] && i_pwr_req[group] != target_pipe_r[1]
+          && !via_retention[group];
+      moved_far[group] = i_pwr_req[group] != req_r[group] && !(^(i_pwr_req[group] ^ req_r[group]));
+      undefined[group] = !(i_pwr_req[group] inside {PWR_OFF, PWR_RET, PWR_ON});
       not_on[group] = i_pwr_req[group] != 2'(PWR_ON) || ack_seen[group] != 2'(PWR_ON);
       not_asleep[group] = i_pwr_req[group] == 2'(PWR_ON) || ack_seen[group] != i_pwr_req[group];
       raised_early[group] = 1'b0;
@@ -170,7 +180,8 @@ module erd_sbm_pwr_props
   end
 
   a_reset_off :
-  assert property (@(posedge i_clk) !after_reset || (i_pwr_req == '0 && !i_pwr_ready));
+  assert property (@(posedge i_clk)
+      !after_reset || (i_pwr_req == {PWR_GROUPS{PWR_OFF}} && !i_pwr_ready));
 
   a_req_moves_on_ack :
   assert property (@(posedge i_clk) !after_run || moved_early == '0);
@@ -180,6 +191,12 @@ module erd_sbm_pwr_props
 
   a_req_follows_target :
   assert property (@(posedge i_clk) !after_run || moved_astray == '0);
+
+  a_req_one_bit :
+  assert property (@(posedge i_clk) !after_run || moved_far == '0);
+
+  a_req_defined :
+  assert property (@(posedge i_clk) !started_r || undefined == '0);
 
   a_down_all_asleep :
   assert property (@(posedge i_clk)
@@ -206,7 +223,8 @@ module erd_sbm_pwr_props
       !(after_run && i_rst_n && i_ev_pwr_timeout && !wait_moved_r) || !timed_out_r);
 `else
   a_reset_off :
-  assert property (@(posedge i_clk) after_reset |-> i_pwr_req == '0 && !i_pwr_ready)
+  assert property (@(posedge i_clk)
+      after_reset |-> i_pwr_req == {PWR_GROUPS{PWR_OFF}} && !i_pwr_ready)
   else $error("erd_sbm_pwr_props: requests not off after reset");
 
   a_req_moves_on_ack :
@@ -220,6 +238,14 @@ module erd_sbm_pwr_props
   a_req_follows_target :
   assert property (@(posedge i_clk) after_run |-> moved_astray == '0)
   else $error("erd_sbm_pwr_props: request moved away from the asked state (%b)", moved_astray);
+
+  a_req_one_bit :
+  assert property (@(posedge i_clk) after_run |-> moved_far == '0)
+  else $error("erd_sbm_pwr_props: request changed more than one bit (%b)", moved_far);
+
+  a_req_defined :
+  assert property (@(posedge i_clk) started_r |-> undefined == '0)
+  else $error("erd_sbm_pwr_props: undefined request (%b)", undefined);
 
   a_down_all_asleep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

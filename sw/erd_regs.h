@@ -311,4 +311,18 @@ static inline int32_t erd_delay_est(uint32_t word)
 #define ERD_MAP_BASE_4K             64u
 #define ERD_MAP_BASE_8K             192u
 
+/* SRAM power states of o_pwr_req and i_pwr_ack, two bits per group from group 0
+   at bit 0. Outside reset every change of a request is one bit, and 2 is never
+   driven. Reset drops every request to off at once. */
+#define ERD_PWR_OFF                 0x0u
+#define ERD_PWR_RET                 0x1u
+#define ERD_PWR_ON                  0x3u
+#define ERD_PWR_STATE_BITS          2u
+#define ERD_PWR_GROUPS              5u
+#define ERD_PWR_GRP_CPC             0u
+#define ERD_PWR_GRP_FFT             1u
+#define ERD_PWR_GRP_EST             2u
+#define ERD_PWR_GRP_SBM             3u
+#define ERD_PWR_GRP_OUT             4u
+
 #endif

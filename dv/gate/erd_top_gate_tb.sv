@@ -13,7 +13,6 @@ module erd_top_gate_tb
   localparam logic [APB_AW-1:0] CTRL_ADDR = 12'h004;
   localparam logic [APB_AW-1:0] STATUS_ADDR = 12'h00C;
   localparam int unsigned PWR_READY_BIT = 6;
-  localparam logic [1:0] PWR_ON = 2'd2;
 
   logic                       clk;
   logic                       rst_n;
@@ -94,7 +93,7 @@ module erd_top_gate_tb
   // Power controller, acknowledges follow the requests
   logic [ACK_DELAY-1:0][PWR_GROUPS-1:0][1:0] ack_pipe;
   always @(posedge clk) begin
-    if (!rst_n) ack_pipe <= '0;
+    if (!rst_n) ack_pipe <= {ACK_DELAY{{PWR_GROUPS{PWR_OFF}}}};
     else ack_pipe <= {ack_pipe[ACK_DELAY-2:0], pwr_req};
   end
   assign pwr_ack = ack_pipe[ACK_DELAY-1];

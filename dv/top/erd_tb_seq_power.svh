@@ -495,10 +495,11 @@
     end
     read_count(9, value);
     expect_that(value == 2, $sformatf("PWR_TIMEOUT count %0d with fast acknowledges", value));
-    // Retention, on, then three rounds of off and on
+    // Retention and on take one step each, then three rounds of off and on take two steps each
+    // way, through retention
     foreach (power.changes[g])
-      expect_that(power.changes[g] == 8, $sformatf(
-                  "power group %0d changed its request %0d times, 8 expected", g, power.changes[g]
+      expect_that(power.changes[g] == 14, $sformatf(
+                  "power group %0d changed its request %0d times, 14 expected", g, power.changes[g]
                   ));
     figures.push_back($sformatf(
                       "%0d request changes per group, %0d order errors, PWR_TIMEOUT %0d",

@@ -89,11 +89,13 @@ package erd_pkg;
     KIND_PHASE_B = 3'd4
   } sym_kind_e;
 
-  // Power states of an SRAM group
+  // Power states of an SRAM group. On and off are each one bit away from retention and
+  // 2'b10 is never driven, so a controller that samples the two bits apart sees only the
+  // state a request leaves or the one it enters.
   typedef enum logic [1:0] {
-    PWR_OFF = 2'd0,
-    PWR_RET = 2'd1,
-    PWR_ON  = 2'd2
+    PWR_OFF = 2'b00,
+    PWR_RET = 2'b01,
+    PWR_ON  = 2'b11
   } pwr_state_e;
 
   typedef enum int unsigned {

@@ -1,8 +1,10 @@
 // SRAM power sequencer. Every group is walked to the target state (on when
 // awake, retention or off in sleep) one at a time in pipeline order (cpc,
 // fft, est, sbm, out), each step waiting for the acknowledge of the group
-// before. A new target restarts the walk at group 0, and a request only moves
-// while the synchronized acknowledge equals it. A wait in which nothing moves
+// before. A move between on and off stops at retention until that is
+// acknowledged, so outside reset every change of a request is one bit. A new
+// target restarts the walk at group 0, and a request only moves while the
+// synchronized acknowledge equals it. A wait in which nothing moves
 // for PWR_TIMEOUT_CLKS is reported once and then continues. The output group
 // leaves on only once the last symbol has left the output buffer. A sink that
 // takes nothing for OUT_WAIT_CLKS gets one purge, which drops the symbols it
@@ -69,6 +71,7 @@ module erd_sbm_pwr
   logic waiting;
   logic [PWR_GROUPS-1:0] group_on;
   logic [PWR_GROUPS-1:0] group_asleep;
+  logic [PWR_GROUPS-1:0] group_rested;
   logic [OUT_WAIT_W-1:0] out_wait_r;
   logic out_due;
   logic out_expire;
@@ -80,13 +83,22 @@ module erd_sbm_pwr
   // Acknowledge synchronizer
   erd_sync #(
       .WIDTH      (2 * PWR_GROUPS),
-      .RESET_VALUE('0)
+      .RESET_VALUE({PWR_GROUPS{PWR_OFF}})
   ) u_ack_sync (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_async(i_pwr_ack),
       .o_sync (ack_sync)
   );
+
+  // Next request on the way to a target. On and off are two bits apart, so a
+  // move between them takes retention as its first step.
+  function automatic pwr_state_e step_toward(pwr_state_e from, pwr_state_e to);
+    if ((from == PWR_ON && to == PWR_OFF) || (from == PWR_OFF && to == PWR_ON)) begin
+      return PWR_RET;
+    end
+    return to;
+  endfunction
 
   assign ack_group = pwr_state_e'(ack_sync[group_r]);
   assign req_group = req_r[group_r];
@@ -120,7 +132,7 @@ module erd_sbm_pwr
     end
   end
 
-  assign out_settled = group_asleep[PWR_GRP_OUT] || out_expired_r;
+  assign out_settled = group_rested[PWR_GRP_OUT] || out_expired_r;
 
   // Target, registered from the sleep controls
   always_ff @(posedge i_clk) begin
@@ -155,7 +167,7 @@ module erd_sbm_pwr
             // The group ahead is checked again, because its acknowledge may
             // have moved since the walk left it.
             if (ahead_settled && !(out_due && !i_out_empty)) begin
-              req_nxt[group_r] = walk_target_r;
+              req_nxt[group_r] = step_toward(req_group, walk_target_r);
               state_nxt = SEQ_WAIT_ACK;
             end
           end else if (last_group) begin
@@ -168,7 +180,9 @@ module erd_sbm_pwr
 
       SEQ_WAIT_ACK: begin
         if (group_settled) begin
-          if (last_group) begin
+          if (req_group != walk_target_r) begin
+            state_nxt = SEQ_REQUEST;
+          end else if (last_group) begin
             state_nxt = SEQ_DONE;
           end else begin
             group_nxt = group_r + 1'b1;
@@ -214,7 +228,7 @@ module erd_sbm_pwr
       req_r            <= {PWR_GROUPS{PWR_OFF}};
       settle_r         <= '0;
       timer_r          <= '0;
-      ack_last_r       <= '0;
+      ack_last_r       <= {PWR_GROUPS{PWR_OFF}};
       o_ev_pwr_timeout <= 1'b0;
       ready_r          <= 1'b0;
       down_r           <= 1'b0;
@@ -236,13 +250,16 @@ module erd_sbm_pwr
     end
   end
 
-  // Both sides must read the same state before a group counts as on or asleep
+  // Both sides must read the same state before a group counts as on or asleep.
+  // A group that rests in retention on its way to off does not count as down.
   always_comb begin
     for (int group = 0; group < PWR_GROUPS; group++) begin
       o_pwr_req[group] = req_r[group];
       group_on[group] = req_r[group] == PWR_ON && pwr_state_e'(ack_sync[group]) == PWR_ON;
       group_asleep[group] = req_r[group] != PWR_ON && ack_sync[group] == req_r[group];
-      group_down[group] = group_asleep[group];
+      group_rested[group] = group_asleep[group]
+          && !(req_r[group] == PWR_RET && walk_target_r == PWR_OFF);
+      group_down[group] = group_rested[group];
     end
     group_down[PWR_GRP_OUT] = out_settled;
   end
@@ -254,9 +271,13 @@ module erd_sbm_pwr
   assign o_out_held  = out_expired_r && req_r[PWR_GRP_OUT] == PWR_ON;
 
 `ifndef SYNTHESIS
+  // Checks that look one clock back start in the second clock after reset, so
+  // that a reset of one clock is not compared with the state before it
   for (genvar group = 0; group < PWR_GROUPS; group++) begin : g_handshake
     a_req_moves_on_ack :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[group] != $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && req_r[group] != $past(
         req_r[group]
     ) |-> $past(
         ack_sync[group]
@@ -265,13 +286,24 @@ module erd_sbm_pwr
     ))
     else $error("erd_sbm_pwr: request of group %0d moved before its acknowledge", group);
 
+    a_req_one_bit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && req_r[group] != $past(
+        req_r[group]
+    ) |-> $onehot(
+        req_r[group] ^ $past(req_r[group])
+    ))
+    else $error("erd_sbm_pwr: request of group %0d changed more than one bit", group);
+
     a_req_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[group] != 2'd3)
-    else $error("erd_sbm_pwr: illegal request encoding on group %0d", group);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     req_r[group] inside {PWR_OFF, PWR_RET, PWR_ON})
+    else $error("erd_sbm_pwr: undefined request on group %0d", group);
   end
 
   a_reset_off :
-  assert property (@(posedge i_clk) !i_rst_n |=> o_pwr_req == '0 && !o_pwr_ready)
+  assert property (@(posedge i_clk) !i_rst_n |=> o_pwr_req == {PWR_GROUPS{PWR_OFF}} && !o_pwr_ready)
   else $error("erd_sbm_pwr: requests not off after reset");
 
   a_ready_all_on :
@@ -283,6 +315,11 @@ module erd_sbm_pwr
                    o_pwr_down |-> &group_asleep[PWR_GRP_OUT-1:0] && out_settled)
   else $error("erd_sbm_pwr: down while a group is on or unacknowledged");
 
+  a_down_at_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pwr_down && walk_target_r == PWR_OFF
+                   |-> req_r[PWR_GRP_OUT-1:0] == {PWR_GRP_OUT{PWR_OFF}})
+  else $error("erd_sbm_pwr: down on the way to off while a group is not off");
+
   a_ready_or_down :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pwr_ready && o_pwr_down))
   else $error("erd_sbm_pwr: ready and down together");
@@ -290,7 +327,9 @@ module erd_sbm_pwr
   // Pipeline order, on the way up and on the way down
   for (genvar group = 1; group < PWR_GROUPS; group++) begin : g_order
     a_wake_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[group] == PWR_ON && $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && req_r[group] == PWR_ON && $past(
         req_r[group] != PWR_ON
     ) |-> $past(
         group_on[group-1]
@@ -298,7 +337,9 @@ module erd_sbm_pwr
     else $error("erd_sbm_pwr: group %0d raised before the group ahead of it was on", group);
 
     a_sleep_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[group] != PWR_ON && $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && req_r[group] != PWR_ON && $past(
         req_r[group] == PWR_ON
     ) |-> $past(
         group_asleep[group-1]
@@ -307,7 +348,9 @@ module erd_sbm_pwr
   end
 
   a_out_down_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_r[PWR_GRP_OUT] != PWR_ON && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && req_r[PWR_GRP_OUT] != PWR_ON && $past(
       req_r[PWR_GRP_OUT] == PWR_ON
   ) |-> $past(
       i_out_empty
@@ -315,7 +358,9 @@ module erd_sbm_pwr
   else $error("erd_sbm_pwr: output group left on with words in the output buffer");
 
   a_out_purge_after_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_purge |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_out_purge |-> $past(
       out_due && 32'(out_wait_r) == OUT_WAIT_CLKS
   ) && out_expired_r)
   else $error("erd_sbm_pwr: output purge without a stopped sink");

@@ -160,12 +160,13 @@ module tb_erd_sbm;
   int unsigned timeout_group;
   logic [PWR_GROUPS-1:0][1:0] prev_req;
   logic prev_rst_n;
+  pwr_state_e sleep_state;
 
   always @(posedge clk) begin
     prev_req   <= pwr_req;
     prev_rst_n <= rst_n;
     if (!rst_n) begin
-      if (!prev_rst_n && (pwr_req != '0 || pwr_ready)) begin
+      if (!prev_rst_n && (pwr_req != {PWR_GROUPS{PWR_OFF}} || pwr_ready)) begin
         fail("power requests not off in reset");
       end
     end else begin
@@ -175,6 +176,13 @@ module tb_erd_sbm;
           if (pwr_ack[group] != prev_req[group]) begin
             fail($sformatf("group %0d request moved before its acknowledge", group));
           end
+          if (!$onehot(pwr_req[group] ^ prev_req[group])) begin
+            fail($sformatf("group %0d request moved from %0d to %0d in one step", group,
+                           prev_req[group], pwr_req[group]));
+          end
+          if (!(pwr_req[group] inside {PWR_OFF, PWR_RET, PWR_ON})) begin
+            fail($sformatf("group %0d requested the undefined state %0d", group, pwr_req[group]));
+          end
           if (pwr_req[group] == PWR_ON) begin
             for (int ahead = 0; ahead < group; ahead++) begin
               if (pwr_ack[ahead] != PWR_ON || pwr_req[ahead] != PWR_ON) begin
@@ -182,7 +190,10 @@ module tb_erd_sbm;
               end
             end
           end else begin
-            if (pwr_req[group] != (!pwr_sleep ? PWR_ON : pwr_off ? PWR_OFF : PWR_RET)) begin
+            // Between on and off a request rests in retention
+            sleep_state = !pwr_sleep ? PWR_ON : pwr_off ? PWR_OFF : PWR_RET;
+            if (pwr_req[group] != sleep_state && !(pwr_req[group] == PWR_RET
+                && prev_req[group] != PWR_RET && prev_req[group] != sleep_state)) begin
               fail($sformatf(
                    "group %0d requested %0d against the sleep controls", group, pwr_req[group]));
             end
@@ -733,6 +744,7 @@ module tb_erd_sbm;
     data_symbol sym;
     int unsigned outs_before;
     int unsigned start_timeouts;
+    int unsigned slow_steps;
     int unsigned slow_group;
     int unsigned start_drops;
     int unsigned start_drain_timeouts;
@@ -776,23 +788,24 @@ module tb_erd_sbm;
     for (int group = 0; group < PWR_GROUPS; group++) begin
       ack_delay[group] = 1;
     end
-    pwr_ack = '0;
+    pwr_ack = {PWR_GROUPS{PWR_OFF}};
     ack_via_retention = '0;
     prev_rst_n = 1'b1;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n <= 1'b1;
 
-    // Power-up with one acknowledge slower than the timeout
+    // Power-up with one group slower than the timeout. It goes from off to on
+    // through retention, so both of its acknowledges are late.
     $display("phase: power-up with a slow acknowledge");
     slow_group = $urandom_range(PWR_GROUPS - 1);
     timeout_group = slow_group;
     start_timeouts = timeouts_seen;
     power_up(slow_group, PWR_TIMEOUT_CLKS + 600);
-    timeouts_expected++;
+    timeouts_expected += 2;
     timeout_group = PWR_GROUPS;
-    if (timeouts_seen - start_timeouts != 1) begin
-      fail($sformatf("%0d timeout events for one slow acknowledge", timeouts_seen - start_timeouts
+    if (timeouts_seen - start_timeouts != 2) begin
+      fail($sformatf("%0d timeout events for two slow acknowledges", timeouts_seen - start_timeouts
            ));
     end
 
@@ -877,6 +890,25 @@ module tb_erd_sbm;
     run_symbols(4, largest_mode(), 1'b1);
     if (symbols_out != outs_before + 1) begin
       fail("delay not empty after a reset");
+    end
+
+    // Reset of one clock in the middle of a pass with every group on
+    $display("phase: reset of one clock");
+    run_symbols(3, largest_mode(), 1'b0);
+    ready_percent = 70;
+    sym = make_symbol(largest_mode());
+    offer_symbol(sym, 1'b0);
+    repeat ($urandom_range(50, 1000)) @(negedge clk);
+    if (pwr_req != {PWR_GROUPS{PWR_ON}} || pwr_ack != {PWR_GROUPS{PWR_ON}}) begin
+      fail("a power group is not on before the reset");
+    end
+    reset_dut(1);
+    ready_percent = 100;
+    power_up(PWR_GROUPS, 0);
+    outs_before = symbols_out;
+    run_symbols(4, largest_mode(), 1'b1);
+    if (symbols_out != outs_before + 1) begin
+      fail("delay not empty after a reset of one clock");
     end
 
     // Drain of 0 to 3 held symbols into a fast sink
@@ -987,24 +1019,26 @@ module tb_erd_sbm;
       fail("symbols held across a power-off");
     end
 
-    // Slow acknowledges on the way down and up, one timeout each
+    // Slow acknowledges on the way down and up, one timeout each. Retention
+    // takes one step each way and off two, through retention.
     $display("phase: acknowledge timeouts in sleep and wake");
     run_symbols(3, largest_mode(), 1'b0);
     drain_now(DELAY_SYMBOLS);
     for (int round = 0; round < 2; round++) begin
+      slow_steps = round + 1;
       slow_group = $urandom_range(PWR_GROUPS - 1);
       timeout_group = slow_group;
       start_timeouts = timeouts_seen;
       sleep_now(1'(round), slow_group, PWR_TIMEOUT_CLKS + 600);
-      timeouts_expected++;
+      timeouts_expected += slow_steps;
       slow_group = $urandom_range(PWR_GROUPS - 1);
       timeout_group = slow_group;
       wake_now(slow_group, PWR_TIMEOUT_CLKS + 300);
-      timeouts_expected++;
+      timeouts_expected += slow_steps;
       timeout_group = PWR_GROUPS;
-      if (timeouts_seen - start_timeouts != 2) begin
-        fail($sformatf(
-             "%0d timeout events for two slow acknowledges", timeouts_seen - start_timeouts));
+      if (timeouts_seen - start_timeouts != 2 * slow_steps) begin
+        fail($sformatf("%0d timeout events for %0d slow acknowledges",
+                       timeouts_seen - start_timeouts, 2 * slow_steps));
       end
     end
 
