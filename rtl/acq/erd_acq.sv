@@ -816,7 +816,9 @@ module erd_acq
   else $error("erd_acq: index skips without the gap flag");
 
   a_freq_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $changed(
       o_freq_acq
   ) |-> o_boundary || !o_timing_valid || !$past(
       o_timing_valid

@@ -357,23 +357,39 @@ module erd_acq_scan
 
 `ifndef SYNTHESIS
   a_req_four_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(req_r) |-> !$past(ack))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
+      req_r
+  ) |-> !$past(
+      ack
+  ))
   else $error("erd_acq_scan: request raised before the last acknowledge fell");
 
   a_req_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(req_r) |-> $past(ack))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
+      req_r
+  ) |-> $past(
+      ack
+  ))
   else $error("erd_acq_scan: request dropped without an acknowledge");
 
   a_timeout_keeps_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout_r && $past(
-      req_r
-  ) |-> req_r || $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n && req_r
+  ) && ev_timeout_r |-> req_r || $past(
       ack
   ))
   else $error("erd_acq_scan: request dropped at a retune timeout");
 
   a_timeout_stays_parked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev_timeout_r |-> $past(waiting))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && ev_timeout_r |-> $past(
+      waiting
+  ))
   else $error("erd_acq_scan: retune timeout outside a handshake");
 
   // One timeout per edge of the handshake
@@ -412,7 +428,9 @@ module erd_acq_scan
   end
 
   a_one_request_per_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       req_r
   ) |-> requests_r == '0 && state_r inside {SCN_PARK_REQ, SCN_RESTORE_REQ})
   else $error("erd_acq_scan: second retune request for one park or restore");

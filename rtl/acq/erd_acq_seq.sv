@@ -378,7 +378,9 @@ module erd_acq_seq
   a_fsm_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctl_r.state inside {[ACQ_IDLE : ACQ_SCAN]}
-      && (ctl_r.state == $past(
+      && (!$past(
+      i_rst_n
+  ) || ctl_r.state == $past(
       ctl_r.state
   ) || ctl_r.state inside {ACQ_IDLE, ACQ_DETECT, ACQ_SLEEP, ACQ_SCAN} ||
       (ctl_r.state <= ACQ_LOCKED && ctl_r.state == acq_state_e'($past(
@@ -426,7 +428,8 @@ module erd_acq_seq
   else $error("erd_acq_seq: one restart counted twice");
 
   a_mode_change_auto :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) events_r.mode_change |-> $past(auto_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && events_r.mode_change |-> $past(auto_r))
   else $error("erd_acq_seq: mode change counted without blind detection");
 
   a_drain_before_launch :

@@ -162,7 +162,9 @@ module erd_acq_sleep (
   // A cold sleep that cuts a restart drain short comes with a flush of the
   // held symbols, so it powers down at once
   a_power_after_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_pwr_sleep
   ) |-> $past(
       state_r

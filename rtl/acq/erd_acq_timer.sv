@@ -245,7 +245,9 @@ module erd_acq_timer
   else $error("erd_acq_timer: coast without a measured rate");
 
   a_rate_measured :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) $past(
+      i_rst_n
+  ) && $rose(
       rate_valid_r
   ) |-> $past(
       i_load

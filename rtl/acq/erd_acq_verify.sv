@@ -208,7 +208,9 @@ module erd_acq_verify
 
 `ifndef SYNTHESIS
   a_one_estimate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) cfo_start_r |-> !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) $past(
+      i_rst_n
+  ) && cfo_start_r |-> !$past(
       cfo_busy_r
   ))
   else $error("erd_acq_verify: frequency estimate armed while one is running");

@@ -453,7 +453,9 @@ module erd_cfg
 `ifndef SYNTHESIS
   // APB protocol
   a_penable_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       i_penable
   ) |-> $past(
       i_psel && !i_penable

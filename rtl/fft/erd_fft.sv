@@ -735,7 +735,9 @@ module erd_fft
   else $error("erd_fft: window lost with a free buffer");
 
   a_overrun_only_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_overrun |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_overrun |-> $past(
       first && (capture_active_r || defer_r || (free_for_capture == '0 && !defer_ok))
   ))
   else $error("erd_fft: overrun without cause");

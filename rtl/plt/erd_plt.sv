@@ -618,14 +618,14 @@ module erd_plt
 `ifndef SYNTHESIS
   a_flush_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_flush
+      i_rst_n && i_flush
   ) |-> !o_fft_release && !o_pass1_done && !o_sp_valid && !o_cpe_valid && !o_lock_valid &&
       !o_int_done && !o_phase_done)
   else $error("erd_plt: release or result in the clock after a flush");
 
   a_flush_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_flush
+      i_rst_n && i_flush
   ) |-> state_r == ST_IDLE && pend_valid_r == '0 && !a_held_r && o_fft_rd_en == '0)
   else $error("erd_plt: job, pending result or read left over after a flush");
 

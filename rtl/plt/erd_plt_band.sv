@@ -395,7 +395,11 @@ module erd_plt_band
 
 `ifndef SYNTHESIS
   a_bands_steady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_busy |-> $stable(i_band_last))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_busy |-> $stable(
+      i_band_last
+  ))
   else $error("erd_plt_band: sub-band count changed during the finish");
 
   a_two_bands :

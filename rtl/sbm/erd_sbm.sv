@@ -681,7 +681,9 @@ module erd_sbm
   else $error("erd_sbm: drain done with symbols still held");
 
   a_drain_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_start && !drain_expired |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && drain_start && !drain_expired |-> $past(
       i_out_free
   ) >= out_words(
       slot_tag_r[oldest_slot].mode

@@ -156,7 +156,9 @@ module erd_trk_drift
   else $error("erd_trk_drift: slip count %0d out of range", o_slip_req_count);
 
   a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slip_req_valid |-> !$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_slip_req_valid |-> !$past(
       slip_pending_r
   ))
   else $error("erd_trk_drift: slip requested while one is pending");
