@@ -1477,16 +1477,44 @@ The memories form five groups, each with its own request and acknowledge.
      - out
      - Output buffer
 
-``o_pwr_req[g]`` and ``i_pwr_ack[g]`` take the values 0 (off), 1
-(retention) and 2 (on). The power controller outside the block moves the
-group and then sets the acknowledge equal to the request. The acknowledge
+``o_pwr_req[g]`` and ``i_pwr_ack[g]`` carry the power state of group g in two
+bits, coded as below (``pwr_state_e`` in ``erd_pkg``, ``ERD_PWR_*`` in
+``erd_regs.h``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Code
+     - Group
+   * - Off
+     - 2'b00
+     - Unpowered, contents lost
+   * - Retention
+     - 2'b01
+     - Contents kept, no access
+   * - On
+     - 2'b11
+     - Powered and accessible
+   * - None
+     - 2'b10
+     - Never driven
+
+Outside reset every change of a request is a change of one bit. A move
+between on and off passes through retention: the block requests retention,
+waits until the acknowledge reads retention, and only then requests the end
+state. A controller that samples the two bits apart therefore sees only the
+state a request leaves or the one it enters, and it can act on every new
+value without a sampling rule. The power controller outside the block moves
+the group and then sets the acknowledge equal to the request, in the same
+codes. The acknowledge
 may come from another clock domain and is synchronized inside. The block
 changes a request only when the acknowledge equals it, and it accesses a
 group only while both read on. After reset every request is off. The block
 then requests on for the groups one at a time in the order 0 to 4, each
 after the previous one has acknowledged. Input is accepted once all five
 acknowledge on (``STATUS.PWR_READY``). In sleep the groups go to
-retention (1), or off (0) with ``CTRL.PWR_OFF``, in the same order 0 to 4,
+retention, or off with ``CTRL.PWR_OFF``, in the same order 0 to 4,
 each once the group before it reads the new state, and a wake brings them
 back on in that order. The contents of a group that was off are lost, and
 the block rebuilds them after the wake. The request of group 4 leaves on
@@ -1495,7 +1523,9 @@ only while the output buffer is empty, so a held output group (see
 and the walk moves no other request while it waits. A new sleep or wake
 request starts the walk again from group 0. An acknowledge that takes longer than 4096
 clocks, counted from the last change of any request or acknowledge, raises
-``PWR_TIMEOUT`` once, and the block keeps waiting.
+``PWR_TIMEOUT`` once, and the block keeps waiting. Each step through
+retention is a wait of its own, so a move between on and off can raise it
+twice.
 
 Tuner handshake
 ---------------
@@ -1519,7 +1549,10 @@ The block has one clock domain, so ``i_rst_n`` resets all of it. While
 ``i_rst_n`` is low:
 
 * ``o_m_axis_tvalid``, ``o_irq`` and ``o_retune_req`` are low and
-  ``o_pwr_req`` is off for every group, from the first clock edge in reset;
+  ``o_pwr_req`` is off for every group, from the first clock edge in reset
+  (this drop from on to off is the one request change of two bits, so a
+  controller that samples the bits apart can see 2'b10 or retention for a
+  moment, and the contents are lost either way);
 * ``o_pready`` is low, so no APB transfer completes;
 * input samples are ignored.
 
