@@ -31,6 +31,10 @@ The channel is applied in this order:
    2/T (1 + SCO), so a negative SCO is a slow receiver;
 #. fades, given in 1x samples of the receiver with a depth in dB, which scale the signal but
    not the noise (the true channel of each symbol carries the mean gain over its samples);
+#. silences, given in 1x samples of the receiver like fades, where the input carries noise
+   alone, as before a tuner has settled or while a transmitter is off the air. A symbol that
+   touches a silence is left out of the ground truth, so an output symbol taken from one
+   matches nothing;
 #. AWGN, where the SNR is Es/N0 of a unit-power data carrier;
 #. scaling to the front-end level (-12 dBFS RMS by default) and 12-bit rounding, with clipped
    rails counted;
@@ -607,6 +611,14 @@ next to the others, and every ``dv/top/*.svh`` is a dependency of the simulator 
    * - ``erd_scoreboard``
      - Checks headers exactly and carriers by error vector, and accumulates MER and CSI
        figures.
+
+With ``+PWR_SYNC`` a power controller in a clock domain of its own (4.7 ns period) answers the
+requests instead of ``erd_power_model``. Each request bit passes a two-flop synchronizer of its
+own and, when it changes, waits one more controller clock at random, as a metastable first flop
+can make it. The controller acts on every new value it samples and acknowledges it one to four
+of its clocks later. Every value it samples must be the state that the block drives or the one
+it drove before, which a request whose two bits change in one edge breaks about half the time.
+The order check of ``erd_power_model`` keeps running.
 
 The reference model cannot know the absolute symbol index, because the design only acquires it
 modulo 4. The first output symbol, and the first after a gap, is therefore searched among the

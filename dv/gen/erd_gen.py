@@ -40,6 +40,7 @@ DEFAULTS = {
     "channel": {"profile": "awgn"},
     "dropouts": [],
     "fades": [],
+    "silences": [],
     "segments": None,
     "boost_q14": 21845,
     "sp_spacing": 12,
@@ -374,6 +375,13 @@ def generate(case, out_dir, map_dir):
         fade_gain[2 * start:2 * (start + length)] = 10 ** (-depth_db / 20)
     rx = rx * fade_gain
 
+    # Stretches of noise alone, given like fades. The symbols that touch one are left out of
+    # the truth, so a symbol output from one matches nothing.
+    silent = np.zeros(count, dtype=bool)
+    for start, length in case["silences"]:
+        silent[2 * start:2 * (start + length)] = True
+    rx[silent] = 0
+
     # Noise, defined as Es/N0 of a unit-power data carrier
     sigma2 = 2 * size0 * amplitude ** 2 / 10 ** (case["snr_db"] / 10)
     rx = rx + np.sqrt(sigma2 / 2) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
@@ -408,7 +416,7 @@ def generate(case, out_dir, map_dir):
         if (useful + 2 * size * stretch + margin) * rate >= count:
             break
         span = np.arange(int(start * rate), int((useful + 2 * size * stretch) * rate) + 1)
-        if not np.all(keep[span]):
+        if not np.all(keep[span]) or np.any(silent[span]):
             continue
         offset = np.arange(ACTIVE[mode]) - (ACTIVE[mode] - 1) // 2
         if doppler is not None:
@@ -449,6 +457,8 @@ def generate(case, out_dir, map_dir):
         "switch_sample": switch_sample,
         "fade_sample": 2 * case["fades"][0][0] if case["fades"] else -1,
         "fade_end_sample": 2 * sum(case["fades"][0][:2]) if case["fades"] else -1,
+        "silence_sample": 2 * case["silences"][0][0] if case["silences"] else -1,
+        "silence_end_sample": 2 * sum(case["silences"][0][:2]) if case["silences"] else -1,
     }
     with open(out_dir / "params.txt", "w") as handle:
         for key, value in params.items():

@@ -74,12 +74,15 @@
   endtask
 
   task automatic start_power_model();
-    for (int g = 0; g < PWR_GROUPS; g++) begin
-      automatic int group = g;
-      fork
-        power_follow(group);
-      join_none
-    end
+    // With +PWR_SYNC a controller in its own clock domain acknowledges instead
+    if ($test$plusargs("PWR_SYNC")) start_power_sync();
+    else
+      for (int g = 0; g < PWR_GROUPS; g++) begin
+        automatic int group = g;
+        fork
+          power_follow(group);
+        join_none
+      end
     fork
       power_order();
     join_none

@@ -36,6 +36,9 @@
     table_values.push_back('{REG_INT_EST, 32'h0});
     table_values.push_back('{REG_SCO_EST, 32'h0});
     table_values.push_back('{REG_DELAY_EST, 32'h0});
+    table_values.push_back('{REG_DETECT, 32'h0});
+    table_values.push_back('{REG_SCO_BATCH, 32'h0});
+    table_values.push_back('{REG_SCAN, 32'h0});
     for (int mode = 0; mode < 3; mode++)
       for (int i = 0; i < 4; i++)
         table_values.push_back(
@@ -62,9 +65,6 @@
                   table_values[i].value
                   ));
     end
-    // The mode and guard in use before the first start are not specified, gear and detection are
-    read_register(REG_DETECT, data);
-    expect_that(data[31:4] == 0, $sformatf("DETECT after reset 0x%08h", data));
     read_register(REG_STATUS, data);
     expect_that(data[23:16] == 0 && data[7] == 0 && data[5:2] == 0 && data[1:0] == 0, $sformatf(
                 "STATUS after reset 0x%08h", data));

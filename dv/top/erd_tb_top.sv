@@ -95,6 +95,8 @@ module erd_tb_top
   `include "dv/top/erd_tb_sco_start.svh"
   `include "dv/top/erd_tb_sco_window.svh"
   `include "dv/top/erd_tb_seq_events.svh"
+  `include "dv/top/erd_tb_seq_start.svh"
+  `include "dv/top/erd_tb_pwr_sync.svh"
 
   // Main sequence
   initial begin
@@ -184,6 +186,11 @@ module erd_tb_top
       "delay_step": test_delay_step();
       "delay_step_sco": test_delay_step_sco();
       "int_fail": test_int_fail();
+      "reset_values": test_reset_values();
+      "silence": test_silence();
+      "sco_start_no_loss": test_sco_start_no_loss();
+      "blind_settings": test_blind_settings();
+      "sleep_sync": test_sleep_sync();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

@@ -432,3 +432,46 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,s
 # 12,857 clocks, with room for pipeline latency and the status polling. The wake is still warm.
 $(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k_ci,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
 $(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
+
+# Reset value of every register right after the first reset, under four draws of the
+# randomized initial state
+RESET_SEEDS := 1 2 3 4
+$(foreach seed,$(RESET_SEEDS),$(eval $(call top_test,top_reset_values_seed$(seed),2k,-,\
+  +TEST=reset_values +verilator+seed+$(seed) +MAX_KCYCLES=50)))
+$(foreach seed,1 2,$(eval $(call top_test,top_reset_values_full_seed$(seed),full,-,\
+  +TEST=reset_values +verilator+seed+$(seed) +MAX_KCYCLES=50)))
+
+# Equalized MER at GI 1/4 in 25 dB AWGN with the reset registers, no SCO
+$(eval $(call top_test,top_mer_2k_g4,2k,mer_2k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=2600))
+$(eval $(call gen_variant,mer_8k_g4,mer_2k_g4,--set mode=2 --set symbols=44))
+$(eval $(call accept_test,acc_mer_8k_g4,full,mer_8k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=7500))
+
+# Noise alone before the transmitter appears, or for six symbol periods after lock with
+# N_LOSS 2. An acquisition that began on noise may run to its fourth INT_FAIL, 23.3 periods
+# from its start, before it starts again. A clean cold start then reaches tracking about 17.3
+# periods after its start, and the SCO hold may keep the output to tracking symbol 36, which
+# leaves after three more symbols and its pass. So the first symbol must leave within 84
+# periods of the signal appearing, with about two to spare.
+SILENCE_RUN := +TEST=silence +OUTPUT_WITHIN=84 +SYMBOLS_AFTER=8
+$(eval $(call top_test,top_lock_lost_noise_2k,2k,lock_lost_noise_2k,$(SILENCE_RUN) +N_LOSS=2 +MAX_KCYCLES=6000))
+$(eval $(call top_test,top_signal_late_2k,2k,signal_late_2k,$(SILENCE_RUN) +MAX_KCYCLES=4200))
+$(eval $(call gen_variant,signal_late_5_2k,signal_late_2k,--set 'silences=[[0, 12800]]'))
+$(eval $(call accept_test,top_signal_late_5_2k,2k,signal_late_5_2k,$(SILENCE_RUN) +MAX_KCYCLES=4200))
+
+# Blind detection of 2K GI 1/8 with the shortest detection rounds
+$(eval $(call top_test,top_blind_ldet1_2k,2k,blind_m0_g2,+TEST=blind_settings +L_DET=1 +MIN_SYMBOLS=4 +MAX_KCYCLES=2400))
+$(eval $(call accept_test,top_blind_ldet2_2k,2k,blind_m0_g2,+TEST=blind_settings +L_DET=2 +MIN_SYMBOLS=4 +MAX_KCYCLES=2400))
+$(foreach ldet,1 2,$(eval $(call accept_test,acc_blind_ldet$(ldet),full,blind_m0_g2,\
+  +TEST=blind_settings +L_DET=$(ldet) +MIN_SYMBOLS=4 +MAX_KCYCLES=2400)))
+
+# Cold start in 8K GI 1/32 at large SCO with the reset TRK and L_FINE 1: every output symbol
+# matched and within 1 dB of the genie, the first eight each on its own, and no LOCK_LOST
+SCO_START_8K_PPM := m180 m125 p170
+$(foreach ppm,$(SCO_START_8K_PPM),$(eval $(call gen_variant,sco_start_8k_g0_$(ppm),mer_8k_200ppm,\
+  --set sco_ppm=$(call sco_ppm,$(ppm)) --set symbols=60)))
+$(foreach ppm,$(SCO_START_8K_PPM),$(eval $(call accept_test,acc_sco_start_8k_g0_$(ppm),full,sco_start_8k_g0_$(ppm),\
+  +TEST=sco_start_no_loss +L_FINE=1 +FIRST_SYMBOLS=8 +MAX_KCYCLES=9000)))
+
+# Retention sleep and wake behind a power controller that synchronizes each request bit on
+# its own
+$(eval $(call top_test,top_sleep_sync_2k,2k,sleep_2k_ci,+TEST=sleep_sync +PWR_SYNC +MAX_KCYCLES=3500))
