@@ -1260,6 +1260,67 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        (``top_acq_4k_guard0_ci`` to ``guard2_ci``) run the first 20 of those trials and need 18.
      - Timing acquisition target
      - Passes
+   * - ``top_reset_values_seed1`` ... ``seed4``, ``top_reset_values_full_seed1``, ``_seed2``
+     - Every register of the map against its reset value, as ``top_regs`` reads them, right
+       after the first reset and under four draws of the random initial state
+       (``+verilator+seed``). DETECT, SCO_BATCH and SCAN are read whole.
+     - Reset values of state that only a start sets
+     - Fail. DETECT reads 0x09, 0x02, 0x02 and 0x0C on the 2K build
+   * - ``top_mer_2k_g4``, ``acc_mer_8k_g4`` (accept)
+     - Cold start in 2K and 8K GI 1/4, 16-QAM, 25 dB AWGN, CFO 0.3 carriers, no SCO, with the
+       reset FIR set 0 and the reset loop settings. MER over every output symbol within 1 dB of
+       the genie, at least 8 symbols.
+     - MER target at the longest guard
+     - ``top_mer_2k_g4`` fails with 22.71 dB against the genie's 24.09 dB
+   * - ``top_lock_lost_noise_2k``, ``top_lock_lost_noise_short_2k``,
+       ``top_lock_lost_noise_long_2k`` (accept)
+     - 2K GI 1/8, 25 dB AWGN, CFO -3.153 carriers, -42.6 ppm, ``ACQ.N_LOSS`` 2. After 60
+       symbol periods the input carries noise alone for 4 periods (3.5 and 6 in the accept
+       draws), then the same transmitter again. At least four symbols must leave before the silence and
+       LOCK_LOST must count by its end. Output symbols that leave during the silence may match
+       nothing. From the signal's return the first symbol, with GAP, must leave within 84
+       symbol periods and eight must follow. Every output symbol must match a sent one and lie
+       within 1 dB of the genie on its own, except those sent in the four periods before the
+       silence, whose pilots reach into it.
+
+       The 84 periods come from the interface's acquisition times. An acquisition that began
+       on noise may run to its fourth INT_FAIL before it starts again, 23.3 periods from its
+       start in the interface's example. Its first integer answer came 14.3 periods after the
+       start (the failures are three boundaries apart), and the two pilot-phase windows with
+       their answer take three more, so a clean cold start reaches tracking after about 17.3
+       periods. The SCO hold may then keep the output to tracking symbol 36, which leaves after
+       three more data symbols and its pass, about 41 periods. That gives 81.6 periods, and the
+       test allows 84.
+     - Loss of lock and a cold start that begins on noise
+     - See results
+   * - ``top_signal_late_2k``, ``top_signal_late_5_2k`` (accept)
+     - 2K GI 1/4, 25 dB AWGN, CFO 0.3 carriers. The block is enabled on noise alone and the
+       transmitter appears 7 symbol periods later (5 in the accept case), as after a tuner
+       settles. No output symbol may leave before it, and then the checks of
+       ``top_lock_lost_noise_2k`` apply.
+     - Acquisition that begins on noise
+     - ``top_signal_late_2k`` fails with no output within 84 periods
+   * - ``top_blind_ldet1_2k``, ``top_blind_ldet2_2k`` (accept), ``acc_blind_ldet1``,
+       ``acc_blind_ldet2`` (accept)
+     - ``top_blind_2k_g2`` with ``CPC.L_DET`` 1 and 2, on both builds: DETECT, the mode and
+       guard of the first header and MER after a blind cold start on 2K GI 1/8.
+     - Blind detection with the shortest rounds
+     - ``top_blind_ldet1_2k`` fails. No symbol leaves and DETECT reads 0 at the end, with the
+       branch detecting again
+   * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170`` (accept)
+     - The checks of ``acc_sco_start_8k_p200`` on the full build in 8K GI 1/32 at -180, -125
+       and +170 ppm, 25 dB AWGN, 60 symbols, with the reset ``TRK`` (seed on) and
+       ``CPC.L_FINE`` 1. LOCK_LOST must not count.
+     - Cold start at large SCO in 8K
+     - See results
+   * - ``top_sleep_sync_2k``
+     - ``top_sleep_ret_2k`` behind the synchronizing power controller (``+PWR_SYNC``, see
+       `Testbench`_). Every value the controller samples must be the old or the new state of
+       the request, and every group must be sampled in retention and back on. The warm start
+       and the output after it are checked as in ``top_sleep_ret_2k``.
+     - SRAM power requests that cross into another clock domain
+     - Fails. Group 0 is sampled off and group 1 in state 3 on the way from on to retention,
+       and group 1 in state 3 on the way back
 
 CI and acceptance runs
 ----------------------
@@ -1353,6 +1414,16 @@ cases.
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``
+   * - Reset values under four draws of the random initial state
+     - ``top_reset_values_seed1`` to ``seed4``, ``top_reset_values_full_seed1``, ``_seed2``
+   * - MER at GI 1/4 in AWGN
+     - ``top_mer_2k_g4``
+   * - Acquisition that begins on noise, at enable and after a loss of lock
+     - ``top_signal_late_2k``, ``top_lock_lost_noise_2k``
+   * - Blind detection with ``CPC.L_DET`` 1
+     - ``top_blind_ldet1_2k``
+   * - Power requests sampled by a controller in another clock domain
+     - ``top_sleep_sync_2k``
 
 ``make accept`` runs everything else: every test that left CI, under its old name, the 100
 timing trials per guard on the assembly and on the full top, the SCO sweep, every 8K and
@@ -1387,6 +1458,12 @@ from that test, and CI checks the function with a shorter case:
      - ``top_auto_guard_early_2k``
    * - ``top_scan_late_ack_2k``, ``top_scan_auto_2k``, ``top_scan_park_early_2k``
      - ``top_scan_2k``, ``top_scan_refuse_2k``
+   * - ``acc_mer_8k_g4``
+     - ``top_mer_2k_g4``
+   * - ``top_signal_late_5_2k``, ``top_lock_lost_noise_short_2k``, ``_long_2k``
+     - ``top_signal_late_2k``, ``top_lock_lost_noise_2k``
+   * - ``top_blind_ldet2_2k``, ``acc_blind_ldet1``, ``acc_blind_ldet2``
+     - ``top_blind_ldet1_2k``
    * - ``multi_mrc_2k``
      - No CI case. The four-branch simulator took 20.5 CPU-minutes to build in a CI run, a
        seventh of the budget, for this one case.

@@ -446,16 +446,16 @@ $(eval $(call top_test,top_mer_2k_g4,2k,mer_2k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=26
 $(eval $(call gen_variant,mer_8k_g4,mer_2k_g4,--set mode=2 --set symbols=44))
 $(eval $(call accept_test,acc_mer_8k_g4,full,mer_8k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=7500))
 
-# Noise alone before the transmitter appears, or for six symbol periods after lock with
-# N_LOSS 2. An acquisition that began on noise may run to its fourth INT_FAIL, 23.3 periods
-# from its start, before it starts again. A clean cold start then reaches tracking about 17.3
-# periods after its start, and the SCO hold may keep the output to tracking symbol 36, which
-# leaves after three more symbols and its pass. So the first symbol must leave within 84
-# periods of the signal appearing, with about two to spare.
+# Noise alone before the transmitter appears, or for four symbol periods after lock with
+# N_LOSS 2 (three and a half and six in the accept draws). The 84-period limit on the first
+# output after the signal appears is derived in the verification document.
 SILENCE_RUN := +TEST=silence +OUTPUT_WITHIN=84 +SYMBOLS_AFTER=8
 $(eval $(call top_test,top_lock_lost_noise_2k,2k,lock_lost_noise_2k,$(SILENCE_RUN) +N_LOSS=2 +MAX_KCYCLES=6000))
+$(foreach length,short long,$(eval $(call accept_test,top_lock_lost_noise_$(length)_2k,2k,lock_lost_noise_$(length)_2k,\
+  $(SILENCE_RUN) +N_LOSS=2 +MAX_KCYCLES=6000)))
 $(eval $(call top_test,top_signal_late_2k,2k,signal_late_2k,$(SILENCE_RUN) +MAX_KCYCLES=4200))
-$(eval $(call gen_variant,signal_late_5_2k,signal_late_2k,--set 'silences=[[0, 12800]]'))
+SIGNAL_LATE_5 := [[0, 12800]]
+$(eval $(call gen_variant,signal_late_5_2k,signal_late_2k,--set 'silences=$(SIGNAL_LATE_5)'))
 $(eval $(call accept_test,top_signal_late_5_2k,2k,signal_late_5_2k,$(SILENCE_RUN) +MAX_KCYCLES=4200))
 
 # Blind detection of 2K GI 1/8 with the shortest detection rounds
