@@ -735,7 +735,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        FIR set in use, map window, counter clear, W1C and the interrupt, restart and
        gain-only commits, map bank kept on a gain-only commit.
      - Register map, DR-08, DR-12
-     - Passes
+     - ``top_regs`` fails on DETECT, which reads 0x09 after reset
    * - ``top_cold_2k``, ``top_cold_2k_full`` (accept)
      - Cold start, 2K GI 1/32, 16-QAM, 25 dB, 20-sample offset, CFO 2.45 carriers. MER, CSI,
        CFO_EST within 0.05 carriers and INT_EST. ``top_cold_2k`` also checks the first four
@@ -1276,9 +1276,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        ``top_lock_lost_noise_long_2k`` (accept)
      - 2K GI 1/8, 25 dB AWGN, CFO -3.153 carriers, -42.6 ppm, ``ACQ.N_LOSS`` 2. After 60
        symbol periods the input carries noise alone for 4 periods (3.5 and 6 in the accept
-       draws), then the same transmitter again. At least four symbols must leave before the silence and
-       LOCK_LOST must count by its end. Output symbols that leave during the silence may match
-       nothing. From the signal's return the first symbol, with GAP, must leave within 84
+       draws), then the same transmitter again. At least four symbols must leave before the
+       silence and LOCK_LOST must count by its end. Output symbols that leave during the
+       silence may match nothing. From the signal's return the first symbol, with GAP, must leave within 84
        symbol periods and eight must follow. Every output symbol must match a sent one and lie
        within 1 dB of the genie on its own, except those sent in the four periods before the
        silence, whose pilots reach into it.
@@ -1303,7 +1303,10 @@ review and SR-1 to SR-6 from the second review (see the design review document).
    * - ``top_blind_ldet1_2k``, ``top_blind_ldet2_2k`` (accept), ``acc_blind_ldet1``,
        ``acc_blind_ldet2`` (accept)
      - ``top_blind_2k_g2`` with ``CPC.L_DET`` 1 and 2, on both builds: DETECT, the mode and
-       guard of the first header and MER after a blind cold start on 2K GI 1/8.
+       guard of the first header and MER after a blind cold start on 2K GI 1/8. DETECT is
+       also read four times a period from the enable, and the first pair it shows as detected
+       must be the sent one, because on a clean signal the sent pair has the largest stable
+       peak.
      - Blind detection with the shortest rounds
      - ``top_blind_ldet1_2k`` fails. No symbol leaves and DETECT reads 0 at the end, with the
        branch detecting again

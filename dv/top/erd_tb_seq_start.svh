@@ -32,9 +32,34 @@
     expect_that(lost == 0, $sformatf("LOCK_LOST counted %0d times in a clean cold start", lost));
   endtask
 
+  // Blind cold start, DETECT read four times a period from the enable. On a clean signal the
+  // first pair detected must already be the sent one.
+  int first_pair = -1;
+
+  task automatic poll_first_pair();
+    logic [31:0] data;
+    forever begin
+      cycles(symbol_cycles() / 4);
+      if (pollers_stop) break;
+      read_register(REG_DETECT, data);
+      if (data[5] && first_pair < 0) first_pair = int'(data[3:0]);
+    end
+  endtask
+
   task automatic test_blind_settings();
+    int sent_pair = int'(stimulus.param["mode"]) | (int'(stimulus.param["guard"]) << 2);
     configure_acquisition();
+    fork
+      poll_first_pair();
+    join_none
     test_blind();
+    pollers_stop = 1;
+    expect_that(first_pair >= 0, "DETECTED never read set");
+    if (first_pair < 0) return;
+    figures.push_back($sformatf("first detected pair mode %0d guard %0d", first_pair & 3, first_pair >> 2));
+    expect_that(first_pair == sent_pair, $sformatf(
+                "first detected pair mode %0d guard %0d, sent mode %0d guard %0d",
+                first_pair & 3, first_pair >> 2, sent_pair & 3, sent_pair >> 2));
   endtask
 
   // Noise alone before the transmitter appears, or for a stretch after lock. Every output symbol
@@ -118,11 +143,11 @@
     while (driver.running && first_after >= 0 && scoreboard.results.size() - first_after < after)
       @(posedge clk);
     if (first_after >= 0) resumed_symbols = scoreboard.results.size() - first_after;
-    driver.stop();
-    cycles(symbol_cycles());
     read_register(REG_STATUS, status);
     read_register(REG_DELAY_EST, data);
     read_count(1, lost);
+    driver.stop();
+    cycles(symbol_cycles());
     figures.push_back($sformatf(
                       "%0d matched symbols after the signal appeared, STATUS 0x%08h, DELAY_EST %.1f samples, LOCK_LOST count %0d",
                       resumed_symbols, status, real'($signed(data[15:0])) / 256.0, lost));

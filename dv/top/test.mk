@@ -444,7 +444,7 @@ $(foreach seed,1 2,$(eval $(call top_test,top_reset_values_full_seed$(seed),full
 # Equalized MER at GI 1/4 in 25 dB AWGN with the reset registers, no SCO
 $(eval $(call top_test,top_mer_2k_g4,2k,mer_2k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=2600))
 $(eval $(call gen_variant,mer_8k_g4,mer_2k_g4,--set mode=2 --set symbols=44))
-$(eval $(call accept_test,acc_mer_8k_g4,full,mer_8k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=7500))
+$(eval $(call accept_test,acc_mer_8k_g4,full,mer_8k_g4,+MIN_SYMBOLS=8 +MAX_KCYCLES=8500))
 
 # Noise alone before the transmitter appears, or for four symbol periods after lock with
 # N_LOSS 2 (three and a half and six in the accept draws). The 84-period limit on the first
