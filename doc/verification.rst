@@ -1292,14 +1292,17 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        three more data symbols and its pass, about 41 periods. That gives 81.6 periods, and the
        test allows 84.
      - Loss of lock and a cold start that begins on noise
-     - See results
+     - ``top_lock_lost_noise_2k`` and ``_short_2k`` fail. LOCK_LOST counts once, and the new
+       lock outputs every symbol at about 8.6 dB against the genie's 23.2 to 23.5 dB.
+       ``_long_2k`` passes
    * - ``top_signal_late_2k``, ``top_signal_late_5_2k`` (accept)
      - 2K GI 1/4, 25 dB AWGN, CFO 0.3 carriers. The block is enabled on noise alone and the
        transmitter appears 7 symbol periods later (5 in the accept case), as after a tuner
        settles. No output symbol may leave before it, and then the checks of
        ``top_lock_lost_noise_2k`` apply.
      - Acquisition that begins on noise
-     - ``top_signal_late_2k`` fails with no output within 84 periods
+     - ``top_signal_late_2k`` fails with no output within 84 periods. ``top_signal_late_5_2k``
+       passes, with its first symbol 31.2 periods after the signal appears
    * - ``top_blind_ldet1_2k``, ``top_blind_ldet2_2k`` (accept), ``acc_blind_ldet1``,
        ``acc_blind_ldet2`` (accept)
      - ``top_blind_2k_g2`` with ``CPC.L_DET`` 1 and 2, on both builds: DETECT, the mode and
@@ -1313,9 +1316,12 @@ review and SR-1 to SR-6 from the second review (see the design review document).
    * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170`` (accept)
      - The checks of ``acc_sco_start_8k_p200`` on the full build in 8K GI 1/32 at -180, -125
        and +170 ppm, 25 dB AWGN, 60 symbols, with the reset ``TRK`` (seed on) and
-       ``CPC.L_FINE`` 1. LOCK_LOST must not count.
+       ``CPC.L_FINE`` 1. LOCK_LOST must not count. About 3 CPU-minutes each.
      - Cold start at large SCO in 8K
-     - See results
+     - ``_m180`` fails with LOCK_LOST once before the first output symbol, which then leaves
+       32.3 periods after tracking first started. ``_m125`` fails with output symbols 4, 5 and
+       7 at 22.30 to 22.70 dB against the genie's 23.7 to 23.8 dB (22.83 dB against 23.72 dB
+       over all of them). ``_p170`` passes
    * - ``top_sleep_sync_2k``
      - ``top_sleep_ret_2k`` behind the synchronizing power controller (``+PWR_SYNC``, see
        `Testbench`_). Every value the controller samples must be the old or the new state of
@@ -1467,6 +1473,10 @@ from that test, and CI checks the function with a shorter case:
      - ``top_signal_late_2k``, ``top_lock_lost_noise_2k``
    * - ``top_blind_ldet2_2k``, ``acc_blind_ldet1``, ``acc_blind_ldet2``
      - ``top_blind_ldet1_2k``
+   * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170``
+     - No CI case. The first output symbol left at sent symbol 23 to 42 in these runs, and a
+       32-symbol draw at -180 ppm output nothing before its end, so a case that shows the
+       function needs about 50 symbols, close to 3 CPU-minutes.
    * - ``multi_mrc_2k``
      - No CI case. The four-branch simulator took 20.5 CPU-minutes to build in a CI run, a
        seventh of the budget, for this one case.
