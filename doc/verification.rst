@@ -735,7 +735,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        FIR set in use, map window, counter clear, W1C and the interrupt, restart and
        gain-only commits, map bank kept on a gain-only commit.
      - Register map, DR-08, DR-12
-     - ``top_regs`` fails on DETECT, which reads 0x09 after reset
+     - Fail on DETECT, which reads 0x09 after reset on both builds
    * - ``top_cold_2k``, ``top_cold_2k_full`` (accept)
      - Cold start, 2K GI 1/32, 16-QAM, 25 dB, 20-sample offset, CFO 2.45 carriers. MER, CSI,
        CFO_EST within 0.05 carriers and INT_EST. ``top_cold_2k`` also checks the first four
@@ -1265,13 +1265,15 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        after the first reset and under four draws of the random initial state
        (``+verilator+seed``). DETECT, SCO_BATCH and SCAN are read whole.
      - Reset values of state that only a start sets
-     - Fail. DETECT reads 0x09, 0x02, 0x02 and 0x0C on the 2K build
+     - Fail. DETECT reads 0x09, 0x02, 0x02 and 0x0C on the 2K build and 0x09 and 0x02 on the
+       full build
    * - ``top_mer_2k_g4``, ``acc_mer_8k_g4`` (accept)
      - Cold start in 2K and 8K GI 1/4, 16-QAM, 25 dB AWGN, CFO 0.3 carriers, no SCO, with the
        reset FIR set 0 and the reset loop settings. MER over every output symbol within 1 dB of
        the genie, at least 8 symbols.
      - MER target at the longest guard
-     - ``top_mer_2k_g4`` fails with 22.71 dB against the genie's 24.09 dB
+     - Fail with 22.71 dB against the genie's 24.09 dB in 2K and 22.64 dB against 24.07 dB
+       over 9 symbols in 8K
    * - ``top_lock_lost_noise_2k``, ``top_lock_lost_noise_short_2k``,
        ``top_lock_lost_noise_long_2k`` (accept)
      - 2K GI 1/8, 25 dB AWGN, CFO -3.153 carriers, -42.6 ppm, ``ACQ.N_LOSS`` 2. After 60
@@ -1311,8 +1313,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        must be the sent one, because on a clean signal the sent pair has the largest stable
        peak.
      - Blind detection with the shortest rounds
-     - ``top_blind_ldet1_2k`` fails. No symbol leaves and DETECT reads 0 at the end, with the
-       branch detecting again
+     - ``top_blind_ldet1_2k`` fails. The first pair detected is 2K GI 1/32, no symbol leaves
+       in 60 periods, and DETECT reads 0 at the end with the branch detecting again.
+       ``acc_blind_ldet1`` fails the same way on the full build. The ``L_DET`` 2 tests pass
    * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170`` (accept)
      - The checks of ``acc_sco_start_8k_p200`` on the full build in 8K GI 1/32 at -180, -125
        and +170 ppm, 25 dB AWGN, 60 symbols, with the reset ``TRK`` (seed on) and
