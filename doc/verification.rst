@@ -561,6 +561,8 @@ plusargs.
      - Helpers shared by the sequences (plusargs, waits, counters, warm-start figure)
    * - ``erd_tb_seq_*.svh``, ``erd_tb_scan.svh``, ``erd_tb_reconfig.svh``, ``erd_tb_sco_*.svh``
      - Test sequences, one task per test
+   * - ``erd_tb_pwr_sync.svh``
+     - The power controller of ``+PWR_SYNC`` and the sleep test behind it
 
 The full-top builds also bind ``erd_tb_sco_trace.sv`` into ``erd_trk``. With ``+SCO_TRACE`` it
 prints the drift of every fit, the loop word and fit flags of every data symbol, every batch
