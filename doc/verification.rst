@@ -1241,6 +1241,68 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Retry spacing in 4K and 8K
      - Pass. Four failures in 23.3 periods, 3 boundaries apart, each 11,776 clocks (4K) and
        25,445 clocks (8K) after the boundary before it, against periods of 67,584 and 135,168
+   * - ``top_sleep_guard_stop_2k``
+     - As ``top_sleep_burst_end_2k`` on 2K GI 1/4 (``sleep_guard_2k``), with the input stopping
+       and ``CTRL.SLEEP`` written 696 input samples into the guard of sent symbol 50, 200
+       samples before its window opens. That window never opens, so the wait must end on the
+       dropout time and symbols 47 to 49 must drain and leave the block, with the same limits
+       and checks.
+     - Sleep before the planned window opens
+     - Fails
+   * - ``top_scan_park_guard_2k``
+     - As ``top_scan_park_stop_2k``, with the park written and the input stopped 200 input
+       samples before a window opens (``STOP_BEFORE_WINDOW``). The retune request must rise
+       within 15,000 clocks of the stop.
+     - Park before the planned window opens
+     - Fails
+   * - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)
+     - As ``top_sleep_ret_2k`` on 2K GI 1/32 with a sink that takes one beat in 16 clocks,
+       and on 8K GI 1/4 with one beat in 8 clocks. The sleep is written 2.3 symbol periods
+       before the burst gap (``SLEEP_LEAD``), so the input stops after the sleep's second
+       boundary while the drain runs. The wake must be warm (no WARM_FAIL, first window within
+       4 symbol periods of the input) with the index counting through the gap.
+     - Symbol timer coasting through a long drain
+     - Fails
+   * - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``
+     - As ``top_scan_2k``, with the restore written two symbol periods after the scanned
+       channel reads ``LOCK`` with ``ACQ_STATE`` 8, while its output is still held for the SCO
+       loop (no scanned symbol may be out yet). The first restored window must come within 4
+       symbol periods of the tuner's acknowledge (``RESTORE_LIMIT``), followed by six live
+       symbols. The second test runs the live channel at F/M 1/2 and parks only once
+       ``DETECT.SCO_BATCH`` is set.
+     - Restore while the scanned output is held
+     - Fails
+   * - ``top_scan_restore_mer_2k``
+     - As ``top_scan_2k`` on 2K GI 1/32, with the live channel 3.2777 carriers off and the
+       scanned one at -3.3 carriers and 12 ppm (``scan_live_g32_2k``, ``scan_other_g32_2k``).
+       Each of the first eight restored symbols must be within 1 dB of the genie
+       (``FIRST_SYMBOLS``).
+     - MER right after a restore
+     - Passes
+   * - ``top_sleep_verify_2k``
+     - A 1.5-period dropout on 2K GI 1/8, then ``CTRL.SLEEP`` a quarter period after
+       ``ACQ_STATE`` first reads 9 on the resumed input, and a burst gap about one period
+       later (``sleep_verify_2k``). After the wake the start must be warm, within 4 symbol
+       periods with GAP and the index counting through the gap. DROPOUT must count once,
+       every output symbol must match a sent one, and the first four and the whole run must be
+       within 1 dB of the genie.
+     - Sleep during a warm verify
+     - Fails
+   * - ``top_restart_sweep_2k``
+     - Restart commits (``TRK.GEAR`` toggled) on ``race_2k`` while tracking, each once the
+       epoch outputs, written at four placements spread over the symbol period (``RESTART_WRITES``,
+       ``RESTART_PHASE``). Each restart must drain under the old epoch and the next epoch must
+       lock and output with GAP. RESTART must count once per commit and every output symbol must
+       match a sent one. With ``RESTART_HELD`` each restart comes two periods after the epoch
+       tracks, while its output is still held.
+     - Restart commit while tracking
+     - Passes
+   * - ``top_reset_pulse_2k``
+     - As ``top_reset_traffic`` with a reset of exactly one clock (``RESET_CLOCKS``), every SRAM
+       group on and output flowing, placed so that the first clock after it carries an input
+       sample and the setup phase of an APB read.
+     - Reset of one clock
+     - Fails
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -1338,6 +1400,12 @@ cases.
        ``top_restore_race_start_2k``
    * - Cold restart and cold sleep in the clock of a window sample
      - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
+   * - Sleep and park before a planned window opens, a sleep into a slow drain and into a
+       warm verify, restores while the scanned output is held and their MER, restart commits
+       over the symbol period, a reset of one clock
+     - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``, ``top_sleep_slow_drain_2k``,
+       ``top_sleep_verify_2k``, ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``,
+       ``top_scan_restore_mer_2k``, ``top_restart_sweep_2k``, ``top_reset_pulse_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``

@@ -313,6 +313,10 @@
   // input stays silent until the tuner has moved, so the park must end its wait on the dropout
   // time, drain the held symbols, and the slot timer must carry the live channel through the
   // silence. SCAN_SYMBOLS=0 restores as soon as the park's handshake has ended.
+  // STOP_BEFORE_WINDOW moves the stop into a guard, that many input samples before the window
+  // opens. RESTORE_AFTER_LOCK restores that many symbol periods after the scanned channel
+  // locks, while its output is still held, and RESTORE_LIMIT bounds the warm start after the
+  // restore. PARK_AFTER_BATCH parks only once the live loop word is batch-driven.
   task automatic test_scan();
     int scan_symbols = plusarg_int("SCAN_SYMBOLS", 10);
     int after_symbols = plusarg_int("AFTER_SYMBOLS", 6);
@@ -320,6 +324,10 @@
     bit stop_late = plusarg_int("STOP_LATE", 0);
     bit stop = plusarg_int("STOP_AT_PARK", 0) || stop_late;
     int request_limit = plusarg_int("REQUEST_LIMIT", 0);
+    int stop_before = plusarg_int("STOP_BEFORE_WINDOW", 0);
+    int restore_after_lock = plusarg_int("RESTORE_AFTER_LOCK", -1);
+    real restore_limit = plusarg_real("RESTORE_LIMIT", 0.0);
+    int first_symbols = plusarg_int("FIRST_SYMBOLS", 4);
     int position;
     int last_whole = -1;
     int boundaries_in_wait = 0;
@@ -351,7 +359,9 @@
     read_count(8, slips_before_scan);
     read_count(3, dropouts_before);
     offset_before = model.index_offset;
-    if (stop) wait_window_middle(-1, position);
+    if (plusarg_int("PARK_AFTER_BATCH", 0)) wait_sco_batch(80 * symbol_cycles());
+    if (stop && stop_before > 0) wait_before_window(stop_before, position);
+    else if (stop) wait_window_middle(-1, position);
     headers_at_park = monitor.headers;
     park_cycle = cycle;
     stop_cycle = cycle;
@@ -440,6 +450,10 @@
     apb.read_ok(REG_SCAN, data);
     expect_that(data[1] && !data[2] && data[4] == 0, $sformatf(
                 "SCAN reads 0x%02h after parking into slot 0", data[4:0]));
+    if (restore_after_lock >= 0) begin
+      wait_scan_lock(restore_after_lock);
+      scan_symbols = 0;
+    end
     while (scan_board.checked < scan_symbols && feed_running &&
            cycle - ack_cycle < 96 * symbol_cycles())
       @(posedge clk);
@@ -538,7 +552,13 @@
                           )
                           ));
       end
-      check_first_after(first, 4, margin, "after the restore");
+      if (restore_limit > 0.0)
+        expect_that(warm_start_figure(resume_line, result) <= restore_limit, $sformatf(
+                    "first window after the restore %.2f symbol periods after the tuner came back, limit %.1f",
+                    warm_start_figure(resume_line, result),
+                    restore_limit
+                    ));
+      check_first_after(first, first_symbols, margin, "after the restore");
     end
     expect_that(live_board.mer_db() >= live_board.genie_mer_db() - margin, $sformatf(
                 "live MER %.2f dB, genie %.2f dB", live_board.mer_db(), live_board.genie_mer_db()));

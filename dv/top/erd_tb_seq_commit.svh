@@ -2,6 +2,7 @@
 
   // Reset in the middle of traffic, then an access and a sample in the first cycle after it
   task automatic test_reset_traffic();
+    int reset_clocks = plusarg_int("RESET_CLOCKS", 16);
     logic [31:0] data;
     bit error;
     int symbols_before;
@@ -14,12 +15,20 @@
     figures.push_back($sformatf("%0d symbols before reset", symbols_before));
 
     // Input keeps arriving through reset. The release is placed so that the first cycle out of
-    // reset carries both an input sample and the setup phase of an APB read.
+    // reset carries both an input sample and the setup phase of an APB read. A pulse shorter
+    // than the input spacing (RESET_CLOCKS) starts inside the last input interval instead.
     cycles(urange(1, symbol_cycles()));
-    tb_if.rst_n <= 1'b0;
-    cycles(16);
-    do @(posedge clk); while (tb_if.s_tvalid !== 1'b1);
-    cycles(driver.spacing - 1);
+    if (reset_clocks < int'(driver.spacing)) begin
+      do @(posedge clk); while (tb_if.s_tvalid !== 1'b1);
+      cycles(driver.spacing - 1 - reset_clocks);
+      tb_if.rst_n <= 1'b0;
+      cycles(reset_clocks);
+    end else begin
+      tb_if.rst_n <= 1'b0;
+      cycles(reset_clocks);
+      do @(posedge clk); while (tb_if.s_tvalid !== 1'b1);
+      cycles(driver.spacing - 1);
+    end
     tb_if.rst_n <= 1'b1;
     apb.access(1'b0, REG_ID, '0, 4'h0, data, error);
     expect_that(data == ERD_ID && !error, $sformatf(

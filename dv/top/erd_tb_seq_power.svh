@@ -48,7 +48,7 @@
     firmware.enable();
     start_stream();
 
-    // Sleep two and a half symbols before the burst ends, or when it ends, or after some output
+    // Sleep SLEEP_LEAD symbols (2.5) before the burst ends, or when it ends, or after some output
     if (sleep_at_gap) begin
       expect_that(gap_line >= 0, "SLEEP_AT_GAP needs a case with a burst gap");
       last_whole = last_whole_window(gap_line);
@@ -56,7 +56,8 @@
       while (!driver.in_gap && driver.running) @(posedge clk);
       cycles(plusarg_int("SLEEP_DELAY", 0));
     end else if (gap_line >= 0) begin
-      while (driver.sent + 5 * symbol_samples() / 2 < gap_line) @(posedge clk);
+      while (driver.sent + int'(plusarg_real("SLEEP_LEAD", 2.5) * symbol_samples()) < gap_line)
+        @(posedge clk);
     end else begin
       wait_symbols(plusarg_int("SLEEP_AT_SYMBOLS", 4), max_cycles);
     end

@@ -95,6 +95,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_sco_start.svh"
   `include "dv/top/erd_tb_sco_window.svh"
   `include "dv/top/erd_tb_seq_events.svh"
+  `include "dv/top/erd_tb_seq_overlap.svh"
 
   // Main sequence
   initial begin
@@ -184,6 +185,8 @@ module erd_tb_top
       "delay_step": test_delay_step();
       "delay_step_sco": test_delay_step_sco();
       "int_fail": test_int_fail();
+      "sleep_verify": test_sleep_verify();
+      "restart_sweep": test_restart_sweep();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

@@ -432,3 +432,41 @@ $(foreach ppm,p200 m200,$(eval $(call accept_test,acc_sco_start_8k_$(ppm),full,s
 # 12,857 clocks, with room for pipeline latency and the status polling. The wake is still warm.
 $(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k_ci,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
 $(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
+
+# Requests that meet a stopping input, a slow drain, a held scanned output or a warm verify.
+# A sleep written in the guard of sent symbol 32, 200 input samples before its window opens,
+# as the input stops. The window never opens, so symbols 29 to 31 must drain.
+SLEEP_GUARD_GAP := [[128368, 30720]]
+$(eval $(call gen_variant,sleep_guard_2k,sleep_2k,--set guard=3 --set 'dropouts=$(SLEEP_GUARD_GAP)' --set symbols=74))
+$(eval $(call top_test,top_sleep_guard_stop_2k,2k,sleep_guard_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
+# The same placement for a park
+$(BUILD)/results/top_scan_park_guard_2k.result: $(BUILD)/gen/scan_other_2k/stamp
+$(eval $(call top_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +STOP_BEFORE_WINDOW=200 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
+# A sleep whose input stops 2.3 symbol periods after the write, in the drain behind a sink
+# that takes one beat in 16 clocks, then a wake on the continuing time line
+$(eval $(call gen_variant,sleep_slow_2k,sleep_2k,--set guard=0 --set symbols=72))
+$(eval $(call top_test,top_sleep_slow_drain_2k,2k,sleep_slow_2k,+TEST=sleep +READY_EVERY=16 +SLEEP_LEAD=2.3 +MAX_KCYCLES=3500))
+SLEEP_SLOW_8K_GAP := [[373780, 51200]]
+$(eval $(call gen_variant,sleep_slow_8k,sleep_8k,--set guard=3 --set 'dropouts=$(SLEEP_SLOW_8K_GAP)' --set symbols=54))
+$(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_LEAD=2.3 +MAX_KCYCLES=11000))
+# A restore two symbol periods after the scanned channel locks, while its output is held, and
+# the same from a live word that is already batch-driven (F/M 1/2)
+SCAN_RESTORE_HELD := +TEST=scan +RESTORE_AFTER_LOCK=2 +RESTORE_LIMIT=4 +SCAN_CASE=$(BUILD)/gen/scan_other_2k +SCO_KP=49152 +SCO_KI=4096
+$(foreach test,top_scan_restore_held_2k top_scan_restore_batch_2k,$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
+$(eval $(call top_test,top_scan_restore_held_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=8 +TRK_M=2 +MAX_KCYCLES=5000))
+$(eval $(call top_test,top_scan_restore_batch_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=1 +TRK_M=2 +PARK_AFTER_BATCH=1 +MAX_KCYCLES=6000))
+# Restore of a channel 3.2777 carriers off after a scanned channel at -3.3 carriers and -12 ppm,
+# 2K GI 1/32, each of the first eight restored symbols against the genie
+$(eval $(call gen_variant,scan_live_g32_2k,scan_live_2k,--set guard=0 --set cfo_carriers=3.2777))
+$(eval $(call gen_variant,scan_other_g32_2k,scan_other_2k,--set guard=0))
+$(BUILD)/results/top_scan_restore_mer_2k.result: $(BUILD)/gen/scan_other_g32_2k/stamp
+$(eval $(call top_test,top_scan_restore_mer_2k,2k,scan_live_g32_2k,+TEST=scan +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +FIRST_SYMBOLS=8 +AFTER_SYMBOLS=8 +MAX_KCYCLES=9000))
+# A sleep a quarter period into the warm verify after a 1.5-period dropout, and a burst gap
+# from about 2.5 periods after the input resumed
+SLEEP_VERIFY_GAPS := [[97788, 3456], [107004, 27648]]
+$(eval $(call gen_variant,sleep_verify_2k,dropout_2k,--set 'dropouts=$(SLEEP_VERIFY_GAPS)'))
+$(eval $(call top_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify +SLEEP_AFTER_VERIFY=0.25 +MAX_KCYCLES=3500))
+# Restart commits while tracking, spread over the symbol period
+$(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +MAX_KCYCLES=9000))
+# A reset of one clock in mid-traffic
+$(eval $(call top_test,top_reset_pulse_2k,2k,traffic_2k_reset,+TEST=reset_traffic +RESET_CLOCKS=1 +SEED=5 +MAX_KCYCLES=3900))
