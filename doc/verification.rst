@@ -1289,14 +1289,16 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Sleep during a warm verify
      - Fails
    * - ``top_restart_sweep_2k``
-     - Restart commits (``TRK.GEAR`` toggled) on ``race_2k`` while tracking, each once the
-       epoch outputs, written at four placements spread over the symbol period (``RESTART_WRITES``,
-       ``RESTART_PHASE``). Each restart must drain under the old epoch and the next epoch must
-       lock and output with GAP. RESTART must count once per commit and every output symbol must
-       match a sent one. With ``RESTART_HELD`` each restart comes two periods after the epoch
+     - Restart commits (``TRK.GEAR`` toggled) on ``race_2k`` while tracking, each written once
+       three symbols of its epoch are out (``RESTART_OUTPUTS``), at four placements spread over
+       the symbol period (``RESTART_WRITES``, ``RESTART_PHASE``). The SCO loop is then still in
+       its pull-in batches. Each restart must drain under the old epoch, and the next epoch
+       must lock and output with GAP. RESTART must count once per commit and every output
+       symbol must match a sent one. ``RESTART_STEP`` moves each further restart one output
+       symbol later, and with ``RESTART_HELD`` each restart comes two periods after the epoch
        tracks, while its output is still held.
      - Restart commit while tracking
-     - Passes
+     - Fails
    * - ``top_reset_pulse_2k``
      - As ``top_reset_traffic`` with a reset of exactly one clock (``RESET_CLOCKS``), every SRAM
        group on and output flowing, placed so that the first clock after it carries an input

@@ -94,6 +94,8 @@
     model.history_last = last_captured(driver.sent);
     firmware.control(1, 1, 0);
     firmware.read_status(status);
+    tb_note($sformatf("sleep written in ACQ_STATE %0d, %0d cycles after the input resumed",
+                      status[11:8], sleep_cycle - driver.resume_cycle));
     figures.push_back($sformatf(
                       "sleep written %0d cycles after the input resumed, ACQ_STATE %0d, input stops %.2f symbol periods later",
                       sleep_cycle - driver.resume_cycle,
@@ -112,6 +114,7 @@
            driver.sent <= gap_lines[1] && driver.running)
       @(posedge clk);
     wake_cycle = cycle;
+    tb_note("wake requested");
     firmware.control(1, 0, 0);
     do begin
       cycles(64);
@@ -167,12 +170,16 @@
   // Restart commits (the TRK gear threshold toggled) while tracking with output flowing, the
   // k-th of RESTART_WRITES written (k + RESTART_PHASE) / RESTART_WRITES of a symbol period
   // after a guard starts. Each restart drains under the old epoch and the next epoch must
-  // lock and output, its first symbol with GAP. With RESTART_HELD each restart comes two
-  // periods after the epoch tracks, while its output is still held for the SCO loop.
+  // lock and output, its first symbol with GAP. Restart k waits for RESTART_OUTPUTS + k *
+  // RESTART_STEP output symbols of its epoch, which moves it through the SCO pull-in batches.
+  // With RESTART_HELD each restart comes two periods after the epoch tracks instead, while
+  // its output is still held for the SCO loop.
   task automatic test_restart_sweep();
     int writes = plusarg_int("RESTART_WRITES", 4);
     real shift = plusarg_real("RESTART_PHASE", 0.5);
     bit held = plusarg_int("RESTART_HELD", 0);
+    int outputs = plusarg_int("RESTART_OUTPUTS", 2);
+    int step = plusarg_int("RESTART_STEP", 0);
     int restarts_before;
     int restarts;
 
@@ -197,10 +204,13 @@
         if (!reached) break;
         cycles(2 * symbol_cycles());
       end else begin
-        while (results_in_epoch(old_epoch) < 2 && cycle - from < 60 * symbol_cycles()) @(posedge clk);
-        expect_that(results_in_epoch(old_epoch) >= 2, $sformatf(
-                    "no output in epoch %0d before restart %0d", old_epoch, write));
-        if (results_in_epoch(old_epoch) < 2) break;
+        int wanted = outputs + write * step;
+        while (results_in_epoch(old_epoch) < wanted && cycle - from < (60 + wanted) * symbol_cycles())
+          @(posedge clk);
+        expect_that(results_in_epoch(old_epoch) >= wanted, $sformatf(
+                    "%0d symbols out in epoch %0d before restart %0d, %0d wanted",
+                    results_in_epoch(old_epoch), old_epoch, write, wanted));
+        if (results_in_epoch(old_epoch) < wanted) break;
       end
       phase = phase - $floor(phase);
       wait_symbol_phase(phase);
@@ -209,8 +219,9 @@
       commit_marked();
       boundary_symbol = symbol_near(taken_sent);
       model.history_last = boundary_symbol - 1;
-      tb_note($sformatf("restart %0d written %.3f of a period into a guard, taken at sent symbol %0d",
-                        write, phase, boundary_symbol));
+      tb_note($sformatf(
+              "restart %0d written %.3f of a period into a guard after %0d symbols of epoch %0d, taken at sent symbol %0d",
+              write, phase, results_in_epoch(old_epoch), old_epoch, boundary_symbol));
 
       if (held) continue;
       from = cycle;

@@ -446,9 +446,9 @@ $(eval $(call top_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_A
 # that takes one beat in 16 clocks, then a wake on the continuing time line
 $(eval $(call gen_variant,sleep_slow_2k,sleep_2k,--set guard=0 --set symbols=72))
 $(eval $(call top_test,top_sleep_slow_drain_2k,2k,sleep_slow_2k,+TEST=sleep +READY_EVERY=16 +SLEEP_LEAD=2.3 +MAX_KCYCLES=3500))
-SLEEP_SLOW_8K_GAP := [[373780, 51200]]
-$(eval $(call gen_variant,sleep_slow_8k,sleep_8k,--set guard=3 --set 'dropouts=$(SLEEP_SLOW_8K_GAP)' --set symbols=54))
-$(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_LEAD=2.3 +MAX_KCYCLES=11000))
+SLEEP_SLOW_8K_GAP := [[496660, 51200]]
+$(eval $(call gen_variant,sleep_slow_8k,sleep_8k,--set guard=3 --set 'dropouts=$(SLEEP_SLOW_8K_GAP)' --set symbols=66))
+$(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_LEAD=2.3 +MAX_KCYCLES=13000))
 # A restore two symbol periods after the scanned channel locks, while its output is held, and
 # the same from a live word that is already batch-driven (F/M 1/2)
 SCAN_RESTORE_HELD := +TEST=scan +RESTORE_AFTER_LOCK=2 +RESTORE_LIMIT=4 +SCAN_CASE=$(BUILD)/gen/scan_other_2k +SCO_KP=49152 +SCO_KI=4096
@@ -467,6 +467,6 @@ SLEEP_VERIFY_GAPS := [[97788, 3456], [107004, 27648]]
 $(eval $(call gen_variant,sleep_verify_2k,dropout_2k,--set 'dropouts=$(SLEEP_VERIFY_GAPS)'))
 $(eval $(call top_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify +SLEEP_AFTER_VERIFY=0.25 +MAX_KCYCLES=3500))
 # Restart commits while tracking, spread over the symbol period
-$(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +MAX_KCYCLES=9000))
+$(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +RESTART_OUTPUTS=3 +MAX_KCYCLES=9000))
 # A reset of one clock in mid-traffic
 $(eval $(call top_test,top_reset_pulse_2k,2k,traffic_2k_reset,+TEST=reset_traffic +RESET_CLOCKS=1 +SEED=5 +MAX_KCYCLES=3900))
