@@ -1262,7 +1262,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        boundary while the drain runs. The wake must be warm (no WARM_FAIL, first window within
        4 symbol periods of the input) with the index counting through the gap.
      - Symbol timer coasting through a long drain
-     - Fails
+     - The 2K case fails, the 8K case passes
    * - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``
      - As ``top_scan_2k``, with the restore written two symbol periods after the scanned
        channel reads ``LOCK`` with ``ACQ_STATE`` 8, while its output is still held for the SCO
@@ -1285,7 +1285,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        later (``sleep_verify_2k``). After the wake the start must be warm, within 4 symbol
        periods with GAP and the index counting through the gap. DROPOUT must count once,
        every output symbol must match a sent one, and the first four and the whole run must be
-       within 1 dB of the genie.
+       within 1 dB of the genie. At the end ``CFO_EST`` must be within 0.05 carriers of the
+       true offset and ``INT_EST`` exact.
      - Sleep during a warm verify
      - Fails
    * - ``top_restart_sweep_2k``

@@ -151,6 +151,7 @@
     expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
                 "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
     figures.push_back(scoreboard.mer_summary());
+    check_offsets(stimulus, "after the wake", 0);
   endtask
 
   // Input `phase` of a symbol period past the start of a transmitted guard

@@ -434,8 +434,9 @@ $(eval $(call top_test,top_sleep_burst_end_2k,2k,sleep_2k_ci,+TEST=sleep +SLEEP_
 $(eval $(call accept_test,top_sleep_burst_end_off_2k,2k,sleep_2k,+TEST=sleep +SLEEP_AT_GAP=1 +SLEEP_DELAY=3 +PWR_OFF=1 +SEED=3 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
 
 # Requests that meet a stopping input, a slow drain, a held scanned output or a warm verify.
-# A sleep written in the guard of sent symbol 32, 200 input samples before its window opens,
-# as the input stops. The window never opens, so symbols 29 to 31 must drain.
+# A sleep written in the guard of sent symbol 50 of 2K GI 1/4, 200 input samples before its
+# window opens, as the input stops. The window never opens, so symbols 47 to 49 must drain.
+# The gap comes late because the cold start at GI 1/4 outputs only after about 45 symbols.
 SLEEP_GUARD_GAP := [[128368, 30720]]
 $(eval $(call gen_variant,sleep_guard_2k,sleep_2k,--set guard=3 --set 'dropouts=$(SLEEP_GUARD_GAP)' --set symbols=74))
 $(eval $(call top_test,top_sleep_guard_stop_2k,2k,sleep_guard_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
@@ -443,7 +444,8 @@ $(eval $(call top_test,top_sleep_guard_stop_2k,2k,sleep_guard_2k,+TEST=sleep +SL
 $(BUILD)/results/top_scan_park_guard_2k.result: $(BUILD)/gen/scan_other_2k/stamp
 $(eval $(call top_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +STOP_BEFORE_WINDOW=200 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
 # A sleep whose input stops 2.3 symbol periods after the write, in the drain behind a sink
-# that takes one beat in 16 clocks, then a wake on the continuing time line
+# that takes one beat in 16 clocks (2K GI 1/32) or 8 clocks (8K GI 1/4), then a wake on the
+# continuing time line
 $(eval $(call gen_variant,sleep_slow_2k,sleep_2k,--set guard=0 --set symbols=72))
 $(eval $(call top_test,top_sleep_slow_drain_2k,2k,sleep_slow_2k,+TEST=sleep +READY_EVERY=16 +SLEEP_LEAD=2.3 +MAX_KCYCLES=3500))
 SLEEP_SLOW_8K_GAP := [[496660, 51200]]
@@ -455,8 +457,8 @@ SCAN_RESTORE_HELD := +TEST=scan +RESTORE_AFTER_LOCK=2 +RESTORE_LIMIT=4 +SCAN_CAS
 $(foreach test,top_scan_restore_held_2k top_scan_restore_batch_2k,$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
 $(eval $(call top_test,top_scan_restore_held_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=8 +TRK_M=2 +MAX_KCYCLES=5000))
 $(eval $(call top_test,top_scan_restore_batch_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=1 +TRK_M=2 +PARK_AFTER_BATCH=1 +MAX_KCYCLES=6000))
-# Restore of a channel 3.2777 carriers off after a scanned channel at -3.3 carriers and -12 ppm,
-# 2K GI 1/32, each of the first eight restored symbols against the genie
+# Restore of a channel 3.2777 carriers off after a scanned channel at -3.3 carriers and
+# 12 ppm (SCO_EST -12 ppm), 2K GI 1/32, each of the first eight restored symbols against the genie
 $(eval $(call gen_variant,scan_live_g32_2k,scan_live_2k,--set guard=0 --set cfo_carriers=3.2777))
 $(eval $(call gen_variant,scan_other_g32_2k,scan_other_2k,--set guard=0))
 $(BUILD)/results/top_scan_restore_mer_2k.result: $(BUILD)/gen/scan_other_g32_2k/stamp
@@ -466,7 +468,8 @@ $(eval $(call top_test,top_scan_restore_mer_2k,2k,scan_live_g32_2k,+TEST=scan +S
 SLEEP_VERIFY_GAPS := [[97788, 3456], [107004, 27648]]
 $(eval $(call gen_variant,sleep_verify_2k,dropout_2k,--set 'dropouts=$(SLEEP_VERIFY_GAPS)'))
 $(eval $(call top_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify +SLEEP_AFTER_VERIFY=0.25 +MAX_KCYCLES=3500))
-# Restart commits while tracking, spread over the symbol period
+# Restart commits while tracking, spread over the symbol period, each three output symbols
+# into its epoch, inside the SCO pull-in batches
 $(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +RESTART_OUTPUTS=3 +MAX_KCYCLES=9000))
 # A reset of one clock in mid-traffic
 $(eval $(call top_test,top_reset_pulse_2k,2k,traffic_2k_reset,+TEST=reset_traffic +RESET_CLOCKS=1 +SEED=5 +MAX_KCYCLES=3900))
