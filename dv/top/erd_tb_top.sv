@@ -97,6 +97,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_seq_events.svh"
   `include "dv/top/erd_tb_seq_start.svh"
   `include "dv/top/erd_tb_pwr_sync.svh"
+  `include "dv/top/erd_tb_seq_overlap.svh"
 
   // Main sequence
   initial begin
@@ -191,6 +192,8 @@ module erd_tb_top
       "sco_start_no_loss": test_sco_start_no_loss();
       "blind_settings": test_blind_settings();
       "sleep_sync": test_sleep_sync();
+      "sleep_verify": test_sleep_verify();
+      "restart_sweep": test_restart_sweep();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();
