@@ -178,7 +178,12 @@ module erd_acq
 
   // A cold start after a failed restore stays in the parked mode
   always_ff @(posedge i_clk) begin
-    if (launch) begin
+    if (!i_rst_n) begin
+      mode_r   <= MODE_2K;
+      guard_r  <= GUARD_1_32;
+      rho_r    <= '0;
+      l_fine_r <= '0;
+    end else if (launch) begin
       mode_r   <= scan_restored ? load_mode : fit_mode(current.mode, NMAX);
       guard_r  <= scan_restored ? load_guard : current.guard;
       rho_r    <= current.rho;

@@ -65,7 +65,12 @@ module erd_acq_mon
       lock_corr_r   <= {i_lock_corr, 8'd0};
       lock_energy_r <= LOCK_W'(i_lock_frac) * LOCK_W'(i_lock_energy);
     end
-    if (lock_valid_r) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_pass_r <= 1'b0;
+    end else if (lock_valid_r) begin
       lock_pass_r <= lock_corr_r >= lock_energy_r;
     end
   end
@@ -121,7 +126,10 @@ module erd_acq_mon
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_tracking_start) begin
+    if (!i_rst_n) begin
+      kept_mode_r  <= MODE_2K;
+      kept_guard_r <= GUARD_1_32;
+    end else if (i_tracking_start) begin
       kept_mode_r  <= i_mode;
       kept_guard_r <= i_guard;
     end

@@ -248,7 +248,12 @@ module erd_acq_seq
     if (i_park_drained) begin
       parked_int_offset_r[i_park_slot] <= ctl_r.int_offset;
     end
-    if (i_restore_start) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restore_slot_r <= 1'b0;
+    end else if (i_restore_start) begin
       restore_slot_r <= i_restore_slot;
     end
   end
@@ -307,7 +312,9 @@ module erd_acq_seq
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_win_start && ctl_r.kind == KIND_PHASE_A) begin
+    if (!i_rst_n) begin
+      phase_a_index_r <= '0;
+    end else if (i_win_start && ctl_r.kind == KIND_PHASE_A) begin
       phase_a_index_r <= ctl_r.index[1:0];
     end
   end

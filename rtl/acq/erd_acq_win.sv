@@ -56,7 +56,9 @@ module erd_acq_win
   assign start = i_valid && i_plan && !i_abort && i_pos == start_pos_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_setup) begin
+    if (!i_rst_n) begin
+      start_pos_r <= '0;
+    end else if (i_setup) begin
       start_pos_r <= (start_sum >= (POS_W + 1)'(i_period)) ? POS_W'(start_sum - (POS_W + 1)'(i_period))
                                                            : POS_W'(start_sum);
     end
@@ -94,11 +96,16 @@ module erd_acq_win
   end
 
   always_ff @(posedge i_clk) begin
-    if (start) begin
+    if (!i_rst_n) begin
+      left_r <= '0;
+    end else if (start) begin
       left_r <= i_fft_size - 1'b1;
     end else if (i_valid && active_r) begin
       left_r <= left_r - 1'b1;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (i_valid) begin
       data_r <= i_data;
     end

@@ -329,6 +329,10 @@ module tb_erd_acq;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
+
+    // DETECT reads mode and guard 0 until the first start
+    if (status.mode != MODE_2K || status.guard != GUARD_1_32)
+      fail($sformatf("mode %0d and guard %0d after reset", status.mode, status.guard));
     started = 1'b1;
     repeat (6) @(posedge clk);
 
