@@ -106,6 +106,8 @@ module erd_acq_sleep_formal
   logic gap;
   logic [SYM_IDX_W-1:0] index;
   logic signed [3:0] shift;
+  event_t events;
+  logic restart_drain;
 
   // Symbol timer
   logic coasting_r;
@@ -173,6 +175,7 @@ module erd_acq_sleep_formal
       .i_verify_pass    (i_verify_pass),
       .o_verify_start   (verify_start),
       .o_verify_abort   (),
+      .i_drain          (o_drain),
       .i_drained        (drained),
       .i_sleep_dropout  (sleep_dropout),
       .i_woken          (woken),
@@ -181,7 +184,7 @@ module erd_acq_sleep_formal
       .i_restart_drained(restart_drained),
       .o_drain_start    (drain_start),
       .o_drain_abort    (drain_abort),
-      .o_restart_drain  (),
+      .o_restart_drain  (restart_drain),
       .i_park_start     (1'b0),
       .i_park_drained   (1'b0),
       .i_scan_dropout   (1'b0),
@@ -217,7 +220,7 @@ module erd_acq_sleep_formal
       .o_shift          (shift),
       .o_freq           (),
       .o_int_offset     (),
-      .o_events         ()
+      .o_events         (events)
   );
 
   // Symbol timer of a small period. It follows erd_acq_timer for the tick,
@@ -347,6 +350,12 @@ module erd_acq_sleep_formal
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_sleep       (i_sleep),
+      .i_enable      (i_enable),
+      .i_rate_valid  (rate_valid_r),
+      .i_ev_dropout  (events.dropout),
+      .i_restart     (i_restart),
+      .i_fft_overrun (i_fft_overrun),
+      .i_epoch_drain (restart_drain),
       .i_run         (run),
       .i_tick        (tick),
       .i_dropout     (i_dropout),

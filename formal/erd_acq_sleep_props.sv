@@ -14,6 +14,12 @@ module erd_acq_sleep_props
     input logic                       i_clk,
     input logic                       i_rst_n,
     input logic                       i_sleep,
+    input logic                       i_enable,
+    input logic                       i_rate_valid,
+    input logic                       i_ev_dropout,
+    input logic                       i_restart,
+    input logic                       i_fft_overrun,
+    input logic                       i_epoch_drain,
     input logic                       i_run,
     input logic                       i_tick,
     input logic                       i_dropout,
@@ -175,6 +181,24 @@ module erd_acq_sleep_props
   assign leg_back = i_rst_n && i_sleep && ((taking_last_r && waking)
       || (settling_last_r && (waking || taking)) || (asleep_last_r && !i_asleep));
 
+  // A warm sleep request, which takes over a dropout verdict as the end of
+  // the burst. The event comes one clock after the verdict.
+  logic warm_request_r;
+
+  always_ff @(posedge i_clk) begin
+    warm_request_r <= i_rst_n && i_sleep && i_enable && i_rate_valid
+        && i_state inside {ACQ_TRACK, ACQ_LOCKED, ACQ_VERIFY};
+  end
+
+  // A restart drain that nothing cold has broken into, which keeps its held
+  // symbols even when the input stops
+  logic restart_kept_r;
+
+  always_ff @(posedge i_clk) begin
+    restart_kept_r <= i_rst_n && i_epoch_drain && i_enable && !i_restart && !i_fft_overrun
+        && !i_sleep;
+  end
+
   // Index of the last window, for the gap flag. The low four bits are
   // enough to see a skipped window and keep the proof quick.
   localparam int unsigned INDEX_BITS = 4;
@@ -221,8 +245,8 @@ module erd_acq_sleep_props
 
   // A warm sleep keeps its held symbols for the drain, also when the input
   // stops in the wait, and powers down only after that drain. The first
-  // clock is left out, because a drift, a tracking dropout or a failed AUTO
-  // lock test decided with the sleep start flushes there.
+  // clock is left out, because a drift or a failed AUTO lock test decided
+  // with the sleep start flushes there.
   assign warm_flush = i_rst_n && sleep_state_r && i_state == ACQ_SLEEP && i_sleep_warm && i_flush;
   assign warm_undrained = i_rst_n && i_state == ACQ_SLEEP && i_sleep_warm && i_pwr_sleep
       && !pwr_sleep_r && !drain_seen_r;
@@ -246,6 +270,12 @@ module erd_acq_sleep_props
 
   a_warm_sleep_drained :
   assert property (@(posedge i_clk) !warm_undrained);
+
+  a_sleep_takes_dropout :
+  assert property (@(posedge i_clk) !(i_rst_n && warm_request_r && i_ev_dropout));
+
+  a_restart_drain_kept :
+  assert property (@(posedge i_clk) !(i_rst_n && restart_kept_r && i_flush));
 
   a_sleep_woken :
   assert property (@(posedge i_clk) !i_rst_n || 32'(waking_r) < WAKE_MAX);
@@ -298,6 +328,14 @@ module erd_acq_sleep_props
   a_warm_sleep_drained :
   assert property (@(posedge i_clk) !warm_undrained)
   else $error("erd_acq_sleep_props: warm sleep powered down without a drain");
+
+  a_sleep_takes_dropout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) warm_request_r |-> !i_ev_dropout)
+  else $error("erd_acq_sleep_props: tracking dropout under a warm sleep request");
+
+  a_restart_drain_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_kept_r |-> !i_flush)
+  else $error("erd_acq_sleep_props: held symbols of a restart drain flushed");
 
   a_sleep_woken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(waking_r) < WAKE_MAX)

@@ -428,9 +428,9 @@ module erd_acq
   logic [OUT_WAIT_W-1:0] out_wait_r;
   logic park_drain_done;
 
-  // After a dropout in the park wait the timer coasts. The slot is saved only
-  // once the coast has paid the ticks owed since the last sample, because the
-  // slot timer starts from the position saved with it.
+  // The timer coasts from a dropout in the park wait or from the drain start.
+  // The slot is saved only once the coast has paid the ticks owed since the
+  // last sample, because the slot timer starts from the position saved with it.
   assign park_drain_done = (park_passes_done_r || (park_draining_r && i_drain_done))
       && (i_out_empty || out_wait_r == OUT_WAIT_W'(OUT_WAIT_CLKS))
       && (!park_coast_r || coasting && !behind);
@@ -448,7 +448,7 @@ module erd_acq
       if (park_draining_r && i_drain_done) begin
         park_passes_done_r <= 1'b1;
       end
-      if (scan_dropout) begin
+      if (scan_dropout || scan_drain) begin
         park_coast_r <= 1'b1;
       end
       if (park_passes_done_r) begin
@@ -641,6 +641,7 @@ module erd_acq
       .i_verify_pass    (verify_pass),
       .o_verify_start   (verify_start),
       .o_verify_abort   (verify_abort),
+      .i_drain          (o_drain),
       .i_drained        (drained),
       .i_sleep_dropout  (sleep_dropout),
       .i_woken          (woken),

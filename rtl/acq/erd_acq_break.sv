@@ -16,6 +16,8 @@ module erd_acq_break
     input  logic                        i_coasting,
     input  logic                        i_coarse_valid,
     // Sleep
+    input  logic                        i_burst_end,
+    input  logic                        i_drain,
     input  logic                        i_drained,
     input  logic                        i_sleep_dropout,
     input  logic                        i_woken,
@@ -126,8 +128,10 @@ module erd_acq_break
 
     // A warm sleep waits until the window planned at the last boundary has
     // opened, because that window would otherwise open in the sleep state. A
-    // sleep in the clock of a boundary drops the plan made there instead.
-    sleep_wait = warm_ok && !cold && i_enable && i_ctl.win_plan;
+    // sleep in the clock of a boundary drops the plan made there instead, and
+    // so does one whose input stops before the window opens, which would
+    // otherwise wait for ever.
+    sleep_wait = warm_ok && !cold && i_enable && i_ctl.win_plan && !i_burst_end;
 
     // Scan, sleep, drain and wake
     if (scanning) begin
@@ -139,8 +143,9 @@ module erd_acq_break
       end
 
       // Input lost before the last window left pass 1. As in the sleep wait,
-      // the held symbols stay for the drain and only the timer coasts.
-      if (i_scan_dropout) begin
+      // the held symbols stay for the drain and only the timer coasts. The
+      // drain needs no input, so the timer coasts from its start in any case.
+      if (i_scan_dropout || i_drain) begin
         pulse.coast_start = !i_coasting;
       end
       go_cold = !i_enable || i_scan_cold;
@@ -167,8 +172,11 @@ module erd_acq_break
       end
 
       // Input lost before the second boundary. The held symbols and their
-      // pilots stay for the drain, only the timer must coast from here.
-      if (i_drained || i_sleep_dropout) begin
+      // pilots stay for the drain, only the timer must coast from here. The
+      // coast otherwise starts with the drain, because the input may stop at
+      // any time during it and the timer holds only a short count of the
+      // samples owed since the last one.
+      if (i_drain || i_sleep_dropout) begin
         pulse.coast_start = !i_coasting;
       end
       if (i_woken) begin

@@ -62,6 +62,7 @@ module erd_acq_seq
     output logic                        o_verify_start,
     output logic                        o_verify_abort,
     // Sleep
+    input  logic                        i_drain,
     input  logic                        i_drained,
     input  logic                        i_sleep_dropout,
     input  logic                        i_woken,
@@ -136,11 +137,21 @@ module erd_acq_seq
   logic go_cold;
   logic warm_gap;
   logic sleep_enter;
+  logic warm_sleep;
+  logic burst_end;
+  logic flow_dropout;
 
   assign tracking = ctl_r.state == ACQ_TRACK || ctl_r.state == ACQ_LOCKED;
   assign scanning = ctl_r.state == ACQ_SCAN;
   assign verify_wait = ctl_r.state == ACQ_VERIFY && ctl_r.step == STEP_A;
   assign sleep_enter = i_sleep && (!scanning || i_sleep_over_tuner) && ctl_r.state != ACQ_SLEEP;
+
+  // A dropout verdict met by a warm sleep or a park ends the burst. The sleep
+  // or park wait takes it over, so the held symbols drain instead of being
+  // flushed as after an ordinary dropout, and no DROPOUT is raised.
+  assign warm_sleep = i_sleep && i_enable && i_rate_valid && (tracking || ctl_r.state == ACQ_VERIFY);
+  assign burst_end = i_dropout && warm_sleep;
+  assign flow_dropout = i_dropout && !warm_sleep && !i_park_start;
 
   // Slip handshake
   logic slip_issue;
@@ -209,7 +220,7 @@ module erd_acq_seq
       .i_in_valid      (i_in_valid),
       .i_rate_valid    (i_rate_valid),
       .i_coast_end     (i_coast_end),
-      .i_dropout       (i_dropout),
+      .i_dropout       (flow_dropout),
       .i_drift         (i_drift),
       .i_fine_valid    (i_fine_valid),
       .i_cfo_valid     (i_cfo_valid),
@@ -271,6 +282,8 @@ module erd_acq_seq
       .i_rate_valid     (i_rate_valid),
       .i_coasting       (i_coasting),
       .i_coarse_valid   (i_coarse_valid),
+      .i_burst_end      (burst_end),
+      .i_drain          (i_drain),
       .i_drained        (i_drained),
       .i_sleep_dropout  (i_sleep_dropout),
       .i_woken          (i_woken),
@@ -344,7 +357,7 @@ module erd_acq_seq
   assign o_jump = ctl_r.state == ACQ_VERIFY && ctl_r.step == STEP_B && i_verify_done
       && i_verify_pass;
   assign o_watch = ctl_r.timing_valid && !i_coasting && !pulse_r.coast_start
-      && ctl_r.state != ACQ_SLEEP && !scanning && !verify_wait;
+      && ctl_r.state != ACQ_SLEEP && !scanning && !verify_wait && !ctl_r.restart_drain;
   assign o_detect_take = detect_take;
   assign o_cfo_start = pulse_r.cfo_start;
   assign o_auto = auto_r;

@@ -4,8 +4,8 @@
 // boundaries, the dropout verdict abandons the window being captured, and we
 // drain once the FFT has no window left, since a drain needs no input. Wake
 // lowers the request and ends once every group is on again. A restart commit
-// runs the same wait and drain and then returns to idle without touching the
-// SRAM power.
+// runs the same wait, dropout watch and drain and then returns to idle
+// without touching the SRAM power.
 module erd_acq_sleep (
     input  logic i_clk,
     input  logic i_rst_n,
@@ -136,7 +136,7 @@ module erd_acq_sleep (
 
   // The boundaries come from input samples, so without this watch a burst
   // that ends with the sleep write would leave us waiting for ever
-  assign o_watch = state_r == SLP_WAIT && !restart_r;
+  assign o_watch = state_r == SLP_WAIT;
   assign o_dropped = o_watch && i_dropout;
 
   assign o_drain = drain_r;

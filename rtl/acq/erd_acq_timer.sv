@@ -49,7 +49,10 @@ module erd_acq_timer
 );
 
   localparam int unsigned CLK_W = 24;
-  localparam int unsigned OWED_W = 10;
+  // Every coast starts with the input running or at a dropout verdict, so no
+  // more than the dropout time passes between the last sample and the coast,
+  // and at most one tick is owed per clock of it
+  localparam int unsigned OWED_W = $clog2(2 * DROPOUT_CLKS);
   localparam int unsigned IDLE_W = $clog2(DROPOUT_CLKS + 1);
   localparam int unsigned SPAN = 8;
 
@@ -253,6 +256,11 @@ module erd_acq_timer
       i_measure
   ))
   else $error("erd_acq_timer: rate valid without a measurement or a restore");
+
+  // The count only matters once a coast pays it, so it is checked there
+  a_owed_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_coast_start && !coasting_r |-> owed_r != '1)
+  else $error("erd_acq_timer: coast started with more samples owed than the count holds");
 
   a_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) pos_r < i_period)
