@@ -17,6 +17,7 @@ module erd_plt
     input  cfg_bank_t   [             1:0]                i_bank,
     input  logic                                          i_clear,
     input  logic                                          i_loop_reset,
+    input  logic                                          i_ctx_load,
     // Output release of the SCO loop, and whether its word is batch-driven
     input  logic                                          i_release,
     input  logic        [   SYM_IDX_W-1:0]                i_release_index,
@@ -509,7 +510,9 @@ module erd_plt
   // across the four symbols of the time interpolation, which spoils every
   // estimate. No data symbol goes to pass 2 before the symbol that erd_trk
   // names with the release, and a held buffer is handed straight back. Its
-  // pilots still reach the estimator and the loops.
+  // pilots still reach the estimator and the loops. A context load ends the
+  // hold and forgets the release, because a restored channel is output from
+  // its first data window and its word may never make a pull-in update.
   logic data_hold_r;
   logic release_r;
   logic [SYM_IDX_W-1:0] release_index_r;
@@ -519,7 +522,7 @@ module erd_plt
   logic held_release;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (int_done && int_ok)) begin
+    if (!i_rst_n || i_ctx_load || (int_done && int_ok)) begin
       release_r <= 1'b0;
     end else if (i_release) begin
       release_r <= 1'b1;
@@ -537,14 +540,14 @@ module erd_plt
     if (!i_rst_n) begin
       released_r <= 1'b0;
     end else begin
-      released_r <= release_r && !release_distance[SYM_IDX_W-1] && !(int_done && int_ok);
+      released_r <= release_r && !release_distance[SYM_IDX_W-1] && !i_ctx_load && !(int_done && int_ok);
     end
   end
 
   assign symbol_held = data_hold_r && !released_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_ctx_load) begin
       data_hold_r <= 1'b0;
     end else if (int_done && int_ok) begin
       data_hold_r <= !i_sco_batch;

@@ -99,6 +99,7 @@ module erd_est
       .i_bank           (i_bank),
       .i_clear          (i_clear),
       .i_loop_reset     (i_loop_reset),
+      .i_ctx_load       (i_ctx_load),
       .i_release        (release_valid),
       .i_release_index  (release_index),
       .i_sco_batch      (o_trk_status.sco_batch),

@@ -215,6 +215,13 @@ class Writer:
         self.script.append(f"release {index}")
         self.release = index
 
+    def ctx_load(self, sco_batch):
+        """A restore: the slot's word and batch flag are loaded, and nothing is held."""
+        self.script.append(f"ctx_load {int(sco_batch)}")
+        self.sco_batch = sco_batch
+        self.hold = False
+        self.release = None
+
     def set_sco_batch(self, on):
         """Whether the SCO word is batch-driven, so that a cold start holds nothing."""
         self.script.append(f"sco_batch {int(on)}")
@@ -679,6 +686,20 @@ def stale_cases(gen):
     gen.clear()
     gen.data_block(0, 730, [0, 0], [4, 4], [0.2, 0.3])
     gen.set_sco_batch(False)
+
+    # A restore while the scanned channel is still held, with a batch-driven word and with
+    # one still in the pull-in gear: the restored channel is output from its first data
+    # symbol, and the scanned channel's release, which comes later, changes nothing
+    for first, restored_batch in ((750, True), (780, False)):
+        gen.int_pair(0, [3], [1.0], must=True)
+        gen.clear()
+        gen.data_block(0, first, [0, 0], [4, 4], [0.1, 0.2])
+        gen.ctx_load(restored_batch)
+        gen.clear()
+        gen.data_block(0, first + 10, [0, 0, 0], [4, 4, 4], [0.2, 0.3, 0.4])
+        gen.release_from(first + 12)
+        gen.data_block(0, first + 20, [0, 0], [4, 4], [0.3, 0.4])
+        gen.set_sco_batch(False)
 
 
 def main():

@@ -20,6 +20,7 @@ module tb_erd_plt;
   logic clear = 1'b0;
   logic flush = 1'b0;
   logic loop_reset = 1'b0;
+  logic ctx_load = 1'b0;
   logic sco_release = 1'b0;
   logic [SYM_IDX_W-1:0] sco_release_index = '0;
   logic sco_batch = 1'b0;
@@ -70,6 +71,7 @@ module tb_erd_plt;
       .i_bank           (bank),
       .i_clear          (clear),
       .i_loop_reset     (loop_reset),
+      .i_ctx_load       (ctx_load),
       .i_release        (sco_release),
       .i_release_index  (sco_release_index),
       .i_sco_batch      (sco_batch),
@@ -690,6 +692,16 @@ module tb_erd_plt;
         loop_reset <= 1'b1;
         @(posedge clk);
         loop_reset <= 1'b0;
+      end else if (script[i].substr(0, 7) == "ctx_load") begin
+        int on;
+        void'($sscanf(script[i], "ctx_load %d", on));
+        wait_idle();
+        @(posedge clk);
+        ctx_load  <= 1'b1;
+        sco_batch <= on[0];
+        @(posedge clk);
+        ctx_load <= 1'b0;
+        repeat (4) @(posedge clk);
       end else if (script[i].substr(0, 7) == "trk_seed") begin
         int which, on;
         void'($sscanf(script[i], "trk_seed %d %d", which, on));
