@@ -434,6 +434,30 @@ module erd_trk_tb;
     env.gen.closed_sco = 1'b1;
   endtask
 
+  // -------------------------------------------------------------- trk_forget
+  task automatic test_forget();
+    // A start whose first pull-in batch releases the output, then a forget
+    // in the second batch, as a restart commit gives while tracking. The
+    // batch in flight must not move the word, and a_release_once must not
+    // fire, before the cold start that follows.
+    banks(base_bank(8, 2, 0), base_bank(8, 2, 0));
+    quiet_scene(MODE_2K, GUARD_1_32);
+    env.gen.scene.snr_db = 30;
+    env.gen.scene.sco_e2 = 300;
+    env.gen.shift_policy = SHIFTS_NONE;
+    episode(13, "pull-in start");
+    env.gen.op(STEP_FORGET, "forget in the second pull-in batch");
+    repeat (6) env.gen.symbol("drain after the forget");
+    env.gen.op(STEP_COLD, "cold start after the forget");
+    repeat (12) env.gen.symbol("after the cold start");
+    env.drain();
+    extra(env.model.sco_forgotten_batches == 1, $sformatf(
+          "%0d batches ended between the forget and the cold start, one expected",
+          env.model.sco_forgotten_batches
+          ));
+    notes = {notes, $sformatf("; %0d batch dropped after the forget", env.model.sco_forgotten_batches)};
+  endtask
+
   // -------------------------------------------------------------- trk_bounds
   task automatic test_bounds();
     cfg_bank_t b;
@@ -731,6 +755,7 @@ module erd_trk_tb;
       "trk_sco_switch": test_sco_switch();
       "trk_loops": test_loops();
       "trk_clear_freeze": test_clear_freeze();
+      "trk_forget": test_forget();
       "trk_bounds": test_bounds();
       "trk_drift": test_drift();
       "trk_sco_closed": test_sco_closed();

@@ -95,6 +95,7 @@ package erd_trk_tb_pkg;
     STEP_CLEAR,
     STEP_LOOP_RESET,
     STEP_COLD,
+    STEP_FORGET,
     STEP_IDLE
   } step_e;
 
@@ -190,6 +191,8 @@ package erd_trk_tb_pkg;
     int sco_gear;
     int sco_gear_count;
     int sco_last_gear;
+    bit sco_forgotten;
+    int sco_forgotten_batches;
     bit sco_fresh;
     bit sco_have_last;
     int sco_last;
@@ -246,6 +249,7 @@ package erd_trk_tb_pkg;
       sco_gear = 0;
       sco_gear_count = 0;
       sco_last_gear = 0;
+      sco_forgotten = 1'b0;
     endfunction
 
     function void clear_histories();
@@ -510,6 +514,14 @@ package erd_trk_tb_pkg;
           clear_histories();
           reset_loops();
         end
+        // A forget alone drops the SCO gear and every batch up to the next
+        // start, and leaves the words and sums alone
+        STEP_FORGET: begin
+          sco_gear = 0;
+          sco_gear_count = 0;
+          sco_fresh = 1'b1;
+          sco_forgotten = 1'b1;
+        end
         STEP_SYMBOL: if (t.track_en && t.tag.kind == KIND_DATA) process(t, x);
         default: ;
       endcase
@@ -695,13 +707,18 @@ package erd_trk_tb_pkg;
                 sco_start = s + 1;
                 sco_batches_dropped++;
               end else begin
+                x.sco_valid = 1'b1;
+                x.sco_est = clip(e_ppm * 1.0e-6 * TWO_30, SCO_EST_MAX);
+                x.sco_tol = SCO_TOL + SCO_REL * abs_r(x.sco_est);
+              end
+              if (accept && sco_forgotten) begin
+                sco_forgotten_batches++;
+                sco_start = s + 2;
+              end else if (accept) begin
                 real kps;
                 real kis;
                 real du;
                 real du_tol;
-                x.sco_valid = 1'b1;
-                x.sco_est = clip(e_ppm * 1.0e-6 * TWO_30, SCO_EST_MAX);
-                x.sco_tol = SCO_TOL + SCO_REL * abs_r(x.sco_est);
                 if (sco_gear == 2) begin
                   kps = gain_q16(cfg.sco_steady_kp[t.tag.mode]);
                   kis = gain_q16(cfg.sco_steady_ki[t.tag.mode]);
@@ -1259,6 +1276,13 @@ package erd_trk_tb_pkg;
           end
           clocks += 300;
           idle_clocks(t.period > clocks ? t.period - clocks : 64);
+        end
+        STEP_FORGET: begin
+          @(posedge vif.clk);
+          vif.sco_forget <= 1'b1;
+          @(posedge vif.clk);
+          vif.sco_forget <= 1'b0;
+          idle_clocks(64);
         end
         STEP_CLEAR, STEP_LOOP_RESET, STEP_COLD: begin
           @(posedge vif.clk);

@@ -10,7 +10,7 @@ TRKV_RTL := $(filter-out $(TRKV_UNIT),$(TRKV_COMMON)) $(TRKV_UNIT)
 TRKV_TB := $(TRKV_DIR)/erd_trk_tb_if.sv $(TRKV_DIR)/erd_trk_tb_pkg.sv $(TRKV_DIR)/erd_trk_tb.sv
 TRKV_SCO_DIR := $(TRKV_OUT)/sco_closed
 TRKV_SCO_CASES := jakes_p50 jakes_m50 jakes_p200 jakes_m200 awgn_m200
-TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_sco_switch trk_loops trk_clear_freeze trk_bounds trk_drift
+TRKV_TESTS := trk_fit trk_wrap trk_sco_corners trk_sco_switch trk_loops trk_clear_freeze trk_forget trk_bounds trk_drift
 TESTS += $(TRKV_TESTS)
 
 # Fixed seeds, so a failure reproduces
@@ -20,6 +20,7 @@ TRKV_SEED_trk_sco_corners := 13
 TRKV_SEED_trk_sco_switch := 18
 TRKV_SEED_trk_loops := 14
 TRKV_SEED_trk_clear_freeze := 15
+TRKV_SEED_trk_forget := 19
 TRKV_SEED_trk_bounds := 16
 TRKV_SEED_trk_drift := 17
 

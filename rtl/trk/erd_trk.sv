@@ -512,11 +512,25 @@ module erd_trk
       .o_busy      (sco_busy)
   );
 
+  // A forget drops the batch in flight, and every batch that ends before
+  // the next loop reset or context load, because the word it would move is
+  // already given up. A pull-in batch would otherwise release the output a
+  // second time during the drain of a restart commit.
+  logic sco_forgotten_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_loop_reset || i_ctx_load) begin
+      sco_forgotten_r <= 1'b0;
+    end else if (i_sco_forget) begin
+      sco_forgotten_r <= 1'b1;
+    end
+  end
+
   assign sco_pull_gear = sco_gear_r == SCO_PULL;
   assign sco_keep = sco_batch_r && !i_sco_forget;
   assign sco_bank = i_bank[last_tag_r.bank];
-  assign sco_take = o_sco_valid && i_track_en && !clear;
-  assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear;
+  assign sco_take = o_sco_valid && i_track_en && !clear && !sco_forgotten_r && !i_sco_forget;
+  assign sco_update = sco_req_r && !sco_loop_busy && i_track_en && !clear && !i_sco_forget;
 
   // |e| <= limit without a negation. For e < 0 the complement ~e is |e| - 1.
   assign sco_limit = release_limit(last_tag_r.mode, last_tag_r.guard);
@@ -525,7 +539,7 @@ module erd_trk
   assign sco_small = sco_magnitude < RATIO_W'(sco_limit) || !sco_negative && sco_magnitude == RATIO_W'(sco_limit);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
+    if (!i_rst_n || clear || i_sco_forget) begin
       sco_req_r <= 1'b0;
     end else if (sco_take) begin
       sco_req_r <= 1'b1;
@@ -623,7 +637,7 @@ module erd_trk
   // A discarded or rejected full batch
   logic sco_discard;
 
-  assign sco_discard = sco_reject && i_track_en && !clear;
+  assign sco_discard = sco_reject && i_track_en && !clear && !sco_forgotten_r && !i_sco_forget;
 
   // e(n-1) starts from zero after every gear change, discarded batch and
   // restart
@@ -743,7 +757,8 @@ module erd_trk
   else $error("erd_trk: kept SCO word left the steady gear at a cold start");
 
   // A restored context without a batch-driven word pulls in and releases
-  // again, so it ends the count as a loop reset does
+  // again, so it ends the count as a loop reset does. A forget does not,
+  // because no batch updates the loop between a forget and the next start.
   logic a_release_seen_r;
 
   always_ff @(posedge i_clk) begin
@@ -757,6 +772,10 @@ module erd_trk
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !a_release_seen_r)
   else $error("erd_trk: second output release since the last loop reset");
+
+  a_forgotten_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_forgotten_r |-> !sco_update && !o_status.sco_reject)
+  else $error("erd_trk: SCO batch taken between a forget and the next start");
 `endif
 
 endmodule
