@@ -3,7 +3,9 @@
 // carrier order, interpolates each position in time at d, and interpolates
 // in frequency with the polyphase FIR at one carrier per clock. Every value
 // is moved into the window and common phase of d on the way, so the
-// estimate matches the data symbol that erd_eqz divides by it.
+// estimate matches the data symbol that erd_eqz divides by it. The phase
+// ramp of the early window start is taken out before the FIR and put back
+// after it, because the interpolator would smooth it away.
 module erd_che
   import erd_pkg::*;
 #(
@@ -22,7 +24,7 @@ module erd_che
     input  logic signed [ANGLE_W-1:0] i_cpe,
     // Estimate for the symbol that pass 2 is sending
     input  logic                      i_est_start,
-    // Only the index, bank and mode of the tag are needed
+    // Only the index, bank, mode and guard of the tag are needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  sym_tag_t                  i_est_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -95,6 +97,7 @@ module erd_che
   // Request
   req_state_e                      state_r;
   mode_e                           mode_r;
+  guard_e                          guard_r;
   logic        [              1:0] coef_set_r;
   logic        [              2:0] shift_r;
   logic        [      GRID_AW-1:0] last_position_r;
@@ -184,6 +187,7 @@ module erd_che
   always_ff @(posedge i_clk) begin
     if (state_r == REQ_IDLE && i_est_start) begin
       mode_r          <= i_est_tag.mode;
+      guard_r         <= i_est_tag.guard;
       coef_set_r      <= i_bank[i_est_tag.bank].fir_set;
       index_r         <= i_est_tag.index[SLOT_IDX_W-1:0];
       window_r        <= slot_window[est_slot];
@@ -266,6 +270,7 @@ module erd_che
       .i_rst_n        (i_rst_n),
       .i_start        (time_start_r),
       .i_mode         (mode_r),
+      .i_guard        (guard_r),
       .i_shift        (shift_r),
       .i_last_position(last_position_r),
       .i_centre       (centre_r),
@@ -302,6 +307,8 @@ module erd_che
       .i_shift        (shift_r),
       .i_last_position(last_position_r),
       .i_exponent     (estimate_exponent),
+      .i_centre       (centre_r),
+      .i_guard        (guard_r),
       .i_coef         (coef_r),
       .i_pos_valid    (pos_valid),
       .i_pos          (pos),

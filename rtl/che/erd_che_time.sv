@@ -1,7 +1,8 @@
 // Time interpolation of the pilot grid for one symbol d. Each position is
 // read from both banks in turn, and each value is weighted, turned into the
 // window and common phase of d by one CORDIC, and brought to the exponent of
-// the estimate. The two values of a position are then summed and queued for
+// the estimate. The same rotation takes out the phase ramp of the window's
+// early start, which erd_che_fir puts back after the frequency interpolation. The two values of a position are then summed and queued for
 // the frequency interpolator, with credits so that the queue never overflows.
 module erd_che_time
   import erd_pkg::*;
@@ -18,6 +19,7 @@ module erd_che_time
     // Request
     input  logic                                         i_start,
     input  mode_e                                        i_mode,
+    input  guard_e                                       i_guard,
     input  logic        [           2:0]                 i_shift,
     input  logic        [   GRID_AW-1:0]                 i_last_position,
     input  logic        [     BIN_W-1:0]                 i_centre,
@@ -225,6 +227,7 @@ module erd_che_time
   logic signed [   2*MANT_W:0] product_im3_r;
   logic        [          4:0] align3_r;
   logic        [  ANGLE_W-1:0] ramp3_r;
+  logic        [  ANGLE_W-1:0] backoff3_r;
   logic        [  ANGLE_W-1:0] phase3_r;
   logic signed [         16:0] gain_signed;
   // The ramp is only needed modulo a full turn
@@ -249,11 +252,14 @@ module erd_che_time
     product_im3_r <= value2_r.im * gain_signed;
     align3_r      <= align2_r;
     ramp3_r       <= ramp_full[ANGLE_W-1:0];
+    backoff3_r    <= ANGLE_W'(bin2_r) << (8 + int'(i_guard));
     phase3_r      <= phase2_r;
   end
 
   // Stage 4: CORDIC input and angle. The ramp is 2 pi b delta / N, which is
-  // b delta 2**(5 - mode) in binary angle.
+  // b delta 2**(5 - mode) in binary angle. The window starts Ng/8 early,
+  // which turns carrier b by -b 2**(8 + guard) in every mode, so we add that
+  // back.
   logic                      valid4_r;
   logic                      bank4_r;
   logic signed [     CW-1:0] x_re4_r;
@@ -274,7 +280,7 @@ module erd_che_time
     x_re4_r  <= CW'(product_re3_r >>> (16 - FRAC));
     x_im4_r  <= CW'(product_im3_r >>> (16 - FRAC));
     align4_r <= align3_r;
-    angle4_r <= (ramp3_r << (3'd5 - 3'(i_mode))) + phase3_r;
+    angle4_r <= (ramp3_r << (3'd5 - 3'(i_mode))) + backoff3_r + phase3_r;
   end
 
   // Stages 5 to 13: rotation

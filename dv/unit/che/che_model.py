@@ -14,9 +14,10 @@ FIR_PHASES = 4
 
 
 def coefficient_sets(shift):
-    """Four windowed-sinc polyphase sets, eight taps, one phase per carrier of a grid step (Q2.14)."""
+    """Three windowed-sinc polyphase sets and the linear one, eight taps, one phase per carrier
+    of a grid step (Q2.14)."""
     sets = []
-    for width in (2.0, 3.0, 4.0, 6.0):
+    for width in (2.0, 3.0, 4.0):
         phases = []
         for ph in range(FIR_PHASES):
             if ph >= shift:
@@ -27,7 +28,23 @@ def coefficient_sets(shift):
             taps = taps / taps.sum()
             phases.append([int(v) for v in np.round(taps * COEF_ONE)])
         sets.append(phases)
+    linear = []
+    for ph in range(FIR_PHASES):
+        taps = [0] * 8
+        if ph < shift:
+            taps[4] = int(round(ph / shift * COEF_ONE))
+            taps[3] = COEF_ONE - taps[4]
+        linear.append(taps)
+    sets.append(linear)
     return sets
+
+
+LINEAR_SET = 3
+
+
+def backoff_turns(guard):
+    """Turns per carrier of the phase ramp that a window Ng/8 early puts on the carriers."""
+    return 2.0 ** (guard - 8)
 
 
 def channel(rng, k, n_fft, taps):
@@ -124,6 +141,16 @@ def generate(path, coef_path, seed, mode, scenario, sp_shift):
     lines.append("C")
     truth = slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift)
     origin = origin_section(rng, lines, mode, sp_shift)
+    # The same at GI 1/4 with the linear interpolator, through a window Ng/8 early whose
+    # ramp turns the pilots by 0.59 rad per grid step of three carriers
+    lines.append("W 200")
+    lines.append("C")
+    lines.append("G 3")
+    lines.append(f"F {LINEAR_SET}")
+    truth += slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift, first=BACKOFF_FIRST, guard=3,
+                          bank=0)
+    lines.append("F 1")
+    lines.append("G 0")
     with open(path, "w") as f:
         f.write("\n".join(lines) + "\nX\n")
     with open(origin_path(path), "w") as f:
@@ -139,11 +166,14 @@ def generate(path, coef_path, seed, mode, scenario, sp_shift):
 
 
 SLIP_FIRST = 500
+BACKOFF_FIRST = 900
 SLIP_SHIFTS = [0, 0, 0, 2, -1, 1, 0, -1, 3, -2, 0, 0, 0]
-SLIP_REQUESTS = [503, 504, 505, 506, 507, 508]
+SLIP_REQUESTS = range(3, 9)
 SLIP_EXPONENT = 1
 SLIP_EDGE = 12
 SLIP_NMSE_DB = -30.0
+# An estimate error 15 dB under the 25 dB AWGN of the MER target costs under 0.15 dB of MER
+BACKOFF_NMSE_DB = -40.0
 
 
 ORIGIN_FIRST = 800
@@ -195,9 +225,10 @@ def origin_section(rng, lines, build_mode, sp_shift):
     return origin
 
 
-def slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift):
+def slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift, first=SLIP_FIRST, guard=0, bank=None):
     """Pilots of a static channel through shifted windows and common phase
-    steps, and the true channel of every requested symbol in its own window."""
+    steps, and the true channel of every requested symbol in its own window,
+    which starts Ng/8 early for the given guard."""
     taps = [(rng.normal() + 1j * rng.normal(), rng.uniform(0, 8)) for _ in range(3)]
     k_all = np.arange(n_car)
     scale = 2.0**13.5 / np.max(np.abs(channel(rng, k_all, n_fft, taps)))
@@ -206,11 +237,11 @@ def slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift):
     truth = []
     held = {}
     for n, shift in enumerate(SLIP_SHIFTS):
-        index = SLIP_FIRST + n
+        index = first + n
         window += shift
         value = int(rng.integers(-3000, 3000)) if n > 0 else 0
         phase += value / 2**16 * 2 * np.pi
-        turn = np.exp(2j * np.pi * (k_all - kc) * window / n_fft + 1j * phase)
+        turn = np.exp(2j * np.pi * (k_all - kc) * (window / n_fft - backoff_turns(guard)) + 1j * phase)
         h = channel(rng, k_all, n_fft, taps) * scale * turn
         held[index] = h
         k = np.arange(sp_shift * (index % 4), n_car, 4 * sp_shift)
@@ -219,8 +250,9 @@ def slip_section(rng, lines, mode, n_fft, n_car, kc, sp_shift):
             lines.append(f"{int(np.round(v.real))} {int(np.round(v.imag))}")
         if n > 0:
             lines.append(f"E {value}")
-        if index - 3 in SLIP_REQUESTS:
-            lines.append(f"R {index - 3} {int(rng.integers(0, 2))} {mode}")
+        if n - 3 in SLIP_REQUESTS:
+            request_bank = int(rng.integers(0, 2)) if bank is None else bank
+            lines.append(f"R {index - 3} {request_bank} {mode}")
             truth.append((index - 3, held[index - 3]))
     return truth
 
@@ -266,7 +298,7 @@ class Model:
         self.phase += value
         self.slots[self.last]["phase"] = self.phase
 
-    def estimate(self, index, mode, coefs):
+    def estimate(self, index, mode, coefs, guard):
         n_fft = 2048 << mode
         n_car = CARRIERS[mode]
         kc = (n_car - 1) // 2
@@ -289,7 +321,8 @@ class Model:
                 weights = [1.0] * len(held)
             for w, s in zip(weights, held):
                 delta = d["window"] - s["window"]
-                angle = 2 * np.pi * ((shift * p - kc) * delta / n_fft + (d["phase"] - s["phase"]) / 2**16)
+                angle = 2 * np.pi * ((shift * p - kc) * (delta / n_fft + backoff_turns(guard))
+                                     + (d["phase"] - s["phase"]) / 2**16)
                 positions[p] += w * s["value"] * 2.0**s["exponent"] * np.exp(1j * angle)
         estimate = np.zeros(n_car, complex)
         for k in range(n_car):
@@ -297,6 +330,7 @@ class Model:
             for t in range(8):
                 q = min(max(j - 3 + t, 0), last_pos)
                 estimate[k] += coefs[ph][t] / COEF_ONE * positions[q]
+            estimate[k] *= np.exp(-2j * np.pi * (k - kc) * backoff_turns(guard))
         return estimate, exp_out + 1
 
 
@@ -336,6 +370,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
     origin_checked = 0
     origin_worst = 0.0
     guard = 0
+    set_of_bank = dict(FIR_SET_OF_BANK)
     n = 0
     while n < len(lines):
         cmd = lines[n]
@@ -344,6 +379,8 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
             model.clear()
         elif cmd[0] == "G":
             guard = int(cmd[1])
+        elif cmd[0] == "F":
+            set_of_bank[0] = int(cmd[1])
         elif cmd[0] == "P":
             index, window_shift, exponent, _, count = (int(v) for v in cmd[1:])
             values = [complex(int(lines[n + i][0]), int(lines[n + i][1])) for i in range(count)]
@@ -381,13 +418,15 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
             model.cpe(int(cmd[1]))
         elif cmd[0] in ("R", "Q"):
             index, bank, mode = (int(v) for v in cmd[1:4])
-            coefs = sets[FIR_SET_OF_BANK[bank]]
+            coefs = sets[set_of_bank[bank]]
             # A position carries at most half an LSB of rounding per rail and
             # a few hundredths of truncation, so below one LSB in complex
-            # magnitude. The FIR scales that by its tap sum and adds its own
-            # rounding of 0.71 LSB.
-            tolerance = [0.71 + sum(abs(c) for c in ph) / COEF_ONE for ph in coefs[:shift]]
-            reference, exponent = model.estimate(index, mode, coefs)
+            # magnitude. The FIR scales that by its tap sum. Its output is
+            # rounded to a quarter LSB (0.18 in magnitude), turned by a phasor
+            # whose rails are within 2^-17 (0.71 * 2^-16 of the value), and
+            # rounded again (0.71).
+            tolerance = [0.89 + sum(abs(c) for c in ph) / COEF_ONE for ph in coefs[:shift]]
+            reference, exponent = model.estimate(index, mode, coefs, guard)
             requests += 1
             beats = out_lines[cursor:cursor + len(reference)]
             cursor += len(reference)
@@ -406,7 +445,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
                 worst = max(worst, error)
                 sq_err += error**2
                 sq_ref += abs(reference[k] / 2.0**exp) ** 2
-                if error > tolerance[k % shift]:
+                if error > tolerance[k % shift] + abs(reference[k]) / 2.0**exp * 0.71 / 2**16:
                     errors.append(f"request {index} carrier {k}: ({re},{im})*2^{exp}, "
                                   f"reference {reference[k] / 2.0**exp:.2f}*2^{exp}, error {error:.2f} LSB")
             # Against the true channel in the symbol's own window, which no
@@ -418,7 +457,7 @@ def check(stim_path, coef_path, out_path, result_path, delay_path, shift):
                 nmse = 10 * np.log10(np.sum(np.abs(got[inner] - want) ** 2) / np.sum(np.abs(want) ** 2))
                 truth_checked += 1
                 truth_worst = max(truth_worst, nmse)
-                if nmse > SLIP_NMSE_DB:
+                if nmse > (BACKOFF_NMSE_DB if index >= BACKOFF_FIRST else SLIP_NMSE_DB):
                     errors.append(f"request {index}: {nmse:.1f} dB from the true channel")
             # The clear during the request takes effect after it
             if cmd[0] == "Q":

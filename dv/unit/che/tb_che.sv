@@ -70,9 +70,12 @@ module tb_che #(
   assert property (@(posedge clk) disable iff (!rst_n) h_valid |-> coef_shift == 3'(sp_shift))
   else $error("tb_che: coefficient shift %0d", coef_shift);
 
+  // Bank 0 takes another interpolator set on an F line
+  logic [1:0] bank0_set = 2'd1;
+
   always_comb begin
     bank = '0;
-    bank[0].fir_set = 2'd1;
+    bank[0].fir_set = bank0_set;
     bank[1].fir_set = 2'd2;
     for (int b = 0; b < 2; b++) begin
       bank[b].sp_shift   = 5'(sp_shift);
@@ -214,6 +217,10 @@ module tb_che #(
         "G": begin
           count = $fscanf(file, "%d", guard);
         end
+        "F": begin
+          count = $fscanf(file, "%d", value);
+          bank0_set = 2'(value);
+        end
         "W": begin
           count = $fscanf(file, "%d", value);
           idle(value);
@@ -233,6 +240,7 @@ module tb_che #(
           est_tag.index = 20'(index);
           est_tag.bank = request_bank != 0;
           est_tag.mode = mode_e'(mode);
+          est_tag.guard = guard_e'(guard);
           idle(1);
           est_start = 1'b0;
           est_tag   = '0;
@@ -248,6 +256,7 @@ module tb_che #(
           est_tag.index = 20'(index);
           est_tag.bank = request_bank != 0;
           est_tag.mode = mode_e'(mode);
+          est_tag.guard = guard_e'(guard);
           idle(1);
           est_start = 1'b0;
           est_tag   = '0;
