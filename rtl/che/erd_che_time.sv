@@ -1,9 +1,10 @@
 // Time interpolation of the pilot grid for one symbol d. Each position is
 // read from both banks in turn, and each value is weighted, turned into the
 // window and common phase of d by one CORDIC, and brought to the exponent of
-// the estimate. The same rotation takes out the phase ramp of the window's
-// early start, which erd_che_fir puts back after the frequency interpolation. The two values of a position are then summed and queued for
+// the estimate. The two values of a position are then summed and queued for
 // the frequency interpolator, with credits so that the queue never overflows.
+// The same rotation takes out the phase ramp of the window's early start,
+// which erd_che_fir puts back after the frequency interpolation.
 module erd_che_time
   import erd_pkg::*;
 #(
