@@ -457,6 +457,7 @@ module erd_cpc
   logic [HYPS-1:0] hyp_done;
   logic [HYPS-1:0] hyp_ok;
   logic [HYPS-1:0][SCORE_W:0] hyp_score_metric;
+  logic [HYPS-1:0][SCORE_W:0] hyp_score_mag;
   logic [HYPS-1:0][SCORE_W-1:0] hyp_score_phi;
 
   assign blind_run = i_run && i_auto;
@@ -483,6 +484,7 @@ module erd_cpc
         .o_done        (hyp_done[4*k+:4]),
         .o_ok          (hyp_ok[4*k+:4]),
         .o_score_metric(hyp_score_metric[4*k+:4]),
+        .o_score_mag   (hyp_score_mag[4*k+:4]),
         .o_score_phi   (hyp_score_phi[4*k+:4])
     );
   end
@@ -497,6 +499,7 @@ module erd_cpc
       .i_done        (hyp_done),
       .i_ok          (hyp_ok),
       .i_score_metric(hyp_score_metric),
+      .i_score_mag   (hyp_score_mag),
       .i_score_phi   (hyp_score_phi),
       .o_round_start (round_start),
       .o_detect_valid(o_detect_valid),

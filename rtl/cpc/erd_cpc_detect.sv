@@ -1,10 +1,11 @@
 // Round control and decision of the blind mode and guard detection. A round
 // ends when every hypothesis has finished its L_DET periods, and the next
-// one starts at once. The decision then walks the hypotheses in order and
-// keeps the one with the largest peak metric over Phi among those whose
-// score counts (erd_cpc_track), comparing by cross-multiplication.
-// The first decision after enabling is the detection, later ones feed the
-// tracking monitor.
+// one starts at once. The decision then walks the hypotheses from the
+// shortest guard of each size and keeps the one with the largest peak metric
+// over Phi among those whose score counts (erd_cpc_track), comparing by
+// cross-multiplication. A longer guard of the same size also takes over while
+// its |gamma| over Phi reaches 3/4 of the kept one's. The first decision
+// after enabling is the detection, later ones feed the tracking monitor.
 module erd_cpc_detect
   import erd_pkg::*;
 #(
@@ -20,6 +21,7 @@ module erd_cpc_detect
     input  logic   [HYPS-1:0]              i_done,
     input  logic   [HYPS-1:0]              i_ok,
     input  logic   [HYPS-1:0][  SCORE_W:0] i_score_metric,
+    input  logic   [HYPS-1:0][  SCORE_W:0] i_score_mag,
     input  logic   [HYPS-1:0][SCORE_W-1:0] i_score_phi,
     output logic                           o_round_start,
     // Results
@@ -32,6 +34,7 @@ module erd_cpc_detect
 );
 
   localparam int unsigned PROD_W = 2 * SCORE_W + 2;
+  localparam int unsigned SCALED_W = PROD_W + 3;
 
   typedef enum logic [1:0] {
     DECIDE_IDLE,
@@ -48,28 +51,50 @@ module erd_cpc_detect
   logic candidate_ok_r;
   logic signed [PROD_W-1:0] candidate_prod_r;
   logic signed [PROD_W-1:0] best_prod_r;
+  logic signed [PROD_W-1:0] candidate_mag_prod_r;
+  logic signed [PROD_W-1:0] best_mag_prod_r;
+  logic same_size_r;
   logic round_start;
+  logic longer;
   logic better;
 
   assign round_start = i_enable && (&i_done);
-  assign better = candidate_ok_r && (!have_best_r || candidate_prod_r > best_prod_r);
+
+  // A window shorter than the true guard and inside it correlates as well as
+  // the guard itself, while a longer one takes in uncorrelated samples and
+  // halves |gamma| over Phi. So of two guards of one size that score alike
+  // we keep the longer, which the shortest-first walk meets later.
+  assign longer = same_size_r && (SCALED_W'(candidate_mag_prod_r) <<< 2)
+      >= (SCALED_W'(best_mag_prod_r) <<< 1) + SCALED_W'(best_mag_prod_r);
+  assign better = candidate_ok_r && (!have_best_r || candidate_prod_r > best_prod_r || longer);
 
   // Cross products of the signed metric scores and the Phi scores
   logic signed [  SCORE_W:0] candidate_metric;
   logic signed [  SCORE_W:0] best_metric;
+  logic signed [  SCORE_W:0] candidate_mag;
+  logic signed [  SCORE_W:0] best_mag;
   logic signed [SCORE_W+1:0] candidate_phi;
   logic signed [SCORE_W+1:0] best_phi;
+  logic [3:0] candidate_code;
+  logic [3:0] best_code;
 
   assign candidate_metric = i_score_metric[index_r];
   assign best_metric = i_score_metric[best_r];
+  assign candidate_mag = i_score_mag[index_r];
+  assign best_mag = i_score_mag[best_r];
   assign candidate_phi = {2'b00, i_score_phi[index_r]};
   assign best_phi = {2'b00, i_score_phi[best_r]};
+  assign candidate_code = 4'(index_r);
+  assign best_code = 4'(best_r);
 
   always_ff @(posedge i_clk) begin
     if (state_r == DECIDE_PRODUCT) begin
-      candidate_ok_r   <= i_ok[index_r];
-      candidate_prod_r <= PROD_W'(candidate_metric) * PROD_W'(best_phi);
-      best_prod_r      <= PROD_W'(best_metric) * PROD_W'(candidate_phi);
+      candidate_ok_r       <= i_ok[index_r];
+      candidate_prod_r     <= PROD_W'(candidate_metric) * PROD_W'(best_phi);
+      best_prod_r          <= PROD_W'(best_metric) * PROD_W'(candidate_phi);
+      candidate_mag_prod_r <= PROD_W'(candidate_mag) * PROD_W'(best_phi);
+      best_mag_prod_r      <= PROD_W'(best_mag) * PROD_W'(candidate_phi);
+      same_size_r          <= have_best_r && candidate_code[3:2] == best_code[3:2];
     end
   end
 
@@ -119,10 +144,8 @@ module erd_cpc_detect
 
   // Results
   logic report;
-  logic [3:0] best_code;
 
   assign report = state_r == DECIDE_REPORT && have_best_r;
-  assign best_code = 4'(best_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin

@@ -5,6 +5,8 @@
 // are normalized to 16 bits of Phi and the position is checked to stay
 // within Ng/8 of its mean, and the guard reports its score and is done. A
 // score counts only with a stable position and |gamma| above rho/2 of Phi.
+// The score also carries the peak |gamma| sum on the same scale, which the
+// decision needs to tell a true guard from a shorter window inside it.
 module erd_cpc_track
   import erd_pkg::*;
 #(
@@ -32,6 +34,7 @@ module erd_cpc_track
     output logic        [ GUARDS-1:0]              o_done,
     output logic        [ GUARDS-1:0]              o_ok,
     output logic signed [ GUARDS-1:0][  SCORE_W:0] o_score_metric,
+    output logic signed [ GUARDS-1:0][  SCORE_W:0] o_score_mag,
     output logic        [ GUARDS-1:0][SCORE_W-1:0] o_score_phi
 );
 
@@ -319,6 +322,11 @@ module erd_cpc_track
     end
   end
 
+  // |gamma| sum back from the metric, adding rho * Phi / 512 on the same scale
+  logic signed [FLOOR_W-1:0] t8_mag;
+
+  assign t8_mag = FLOOR_W'(t8_score_metric_r) + (t8_floor_r >>> RHO_FRAC);
+
   // Scores of the finished round; they stay until the guard finishes the next
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
@@ -331,6 +339,7 @@ module erd_cpc_track
   always_ff @(posedge i_clk) begin
     if (t8_last_r) begin
       o_score_metric[t8_guard_r] <= t8_score_metric_r;
+      o_score_mag[t8_guard_r]    <= (SCORE_W + 1)'(t8_mag);
       o_score_phi[t8_guard_r]    <= t8_score_phi_r;
     end
   end
@@ -355,6 +364,11 @@ module erd_cpc_track
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
       t6_last_r |-> t6_metric <= t6_phi_signed && t6_metric >= -t6_phi_signed)
   else $error("erd_cpc_track: peak metric sum beyond its Phi sum");
+
+  a_mag_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_enable)
+      t8_last_r |-> t8_mag <= $signed(FLOOR_W'(t8_score_phi_r)) && t8_mag >= -4)
+  else $error("erd_cpc_track: peak |gamma| sum %0d beyond its Phi sum", t8_mag);
 `endif
 
 endmodule

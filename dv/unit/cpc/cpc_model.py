@@ -303,10 +303,14 @@ class Blind:
             "stable": stable,
             "metric": metric_score,
             "phi": phi_score,
+            "mag": metric_score + ((self.rho * phi_score) >> 9),
             "ratio": metric_score / max(phi_score, 1),
         }
 
     def decide(self):
+        """Largest normalized metric, except that a longer guard of the same size
+        takes over while its |gamma| over Phi reaches 3/4 of the best one's: a
+        shorter window inside the true guard correlates as well as the guard."""
         scores = {}
         best = None
         for mode in self.modes:
@@ -315,7 +319,13 @@ class Blind:
                 scores[(mode, guard)] = sc
                 if not sc["ok"]:
                     continue
-                if best is None or sc["metric"] * scores[best]["phi"] > scores[best]["metric"] * sc["phi"]:
+                if best is None:
+                    best = (mode, guard)
+                    continue
+                held = scores[best]
+                better = sc["metric"] * held["phi"] > held["metric"] * sc["phi"]
+                longer = best[0] == mode and 4 * sc["mag"] * held["phi"] >= 3 * held["mag"] * sc["phi"]
+                if better or longer:
                     best = (mode, guard)
         return best, scores
 

@@ -1,6 +1,6 @@
 # erd_cpc against the NumPy model of the cyclic-prefix estimator: 2K at every
-# guard in fixed mode, blind detection on the 2K and the full build, and the
-# tracking monitor across a change of guard
+# guard in fixed mode, blind detection on the 2K and the full build at several
+# L_DET, and the tracking monitor across a change of guard
 
 CPC_DIR := dv/unit/cpc
 CPC_OUT := $(BUILD)/cpc
@@ -10,7 +10,9 @@ CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
 CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
-CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_BLIND)
+CPC_SHORT := cpc_blind_2k_g8_l1 cpc_blind_2k_g4_l1 cpc_blind_2k_g8_l2 cpc_blind_full_2k_g8_l2 \
+	cpc_blind_4k_g4_l1 cpc_blind_8k_g8_l1
+CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_BLIND) $(CPC_SHORT)
 TESTS += $(CPC_TESTS)
 
 # One binary per build; a failed build leaves no binary, and its tests then report FAIL
@@ -66,6 +68,39 @@ $(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_bl
 	--nmax 8192 --ldet 3 --lfine 2 --switch 1
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_blind_8k_%,$(CPC_BLIND)))): CPC_PLUS := \
 	+auto=1 +ldet=3 +lfine=2 +switch=1 +mode=0 +guard=0 +watchdog=4000000
+
+# Blind detection over one and two periods, where a shorter guard window inside
+# the true guard scores as well as the true one and its position can still look
+# stable
+$(BUILD)/results/cpc_blind_2k_g8_l1.result: CPC_CASE := --guard 2 --seed 61 --offset 500 --cfo 0.18 --snr 25 \
+	--symbols 20
+$(BUILD)/results/cpc_blind_2k_g4_l1.result: CPC_CASE := --guard 3 --seed 62 --offset 1700 --cfo -0.26 --snr 25 \
+	--symbols 20
+$(BUILD)/results/cpc_blind_2k_g8_l2.result: CPC_CASE := --guard 2 --seed 83 --offset 889 --cfo 0.2 --snr 25 \
+	--symbols 26
+$(BUILD)/results/cpc_blind_2k_g8_l1.result: CPC_LDET := 1
+$(BUILD)/results/cpc_blind_2k_g4_l1.result: CPC_LDET := 1
+$(BUILD)/results/cpc_blind_2k_g8_l2.result: CPC_LDET := 2
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_SHORT)))): CPC_BUILD := 2k
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_SHORT)))): CPC_MODE = \
+	--nmax 2048 --ldet $(CPC_LDET) --switch 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_SHORT)))): CPC_PLUS = \
+	+auto=1 +ldet=$(CPC_LDET) +switch=1 +guard=0
+
+$(BUILD)/results/cpc_blind_full_2k_g8_l2.result: CPC_CASE := --guard 2 --seed 82 --offset 156 --cfo 0.2 --snr 25 \
+	--symbols 26
+$(BUILD)/results/cpc_blind_4k_g4_l1.result: CPC_CASE := --mode 1 --guard 3 --seed 65 --offset 2600 --cfo 0.12 \
+	--snr 25 --symbols 14
+$(BUILD)/results/cpc_blind_8k_g8_l1.result: CPC_CASE := --mode 2 --guard 2 --seed 66 --offset 5000 --cfo -0.37 \
+	--snr 25 --symbols 10
+$(BUILD)/results/cpc_blind_full_2k_g8_l2.result: CPC_LDET := 2
+$(BUILD)/results/cpc_blind_4k_g4_l1.result: CPC_LDET := 1
+$(BUILD)/results/cpc_blind_8k_g8_l1.result: CPC_LDET := 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter-out cpc_blind_2k_%,$(CPC_SHORT)))): CPC_BUILD := full
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter-out cpc_blind_2k_%,$(CPC_SHORT)))): CPC_MODE = \
+	--nmax 8192 --ldet $(CPC_LDET) --lfine 2 --switch 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter-out cpc_blind_2k_%,$(CPC_SHORT)))): CPC_PLUS = \
+	+auto=1 +ldet=$(CPC_LDET) +lfine=2 +switch=1 +mode=0 +guard=0 +watchdog=4000000
 
 # Monitor: guard 1/8 then 1/32 on the 2K build, three periods per round
 $(BUILD)/results/cpc_mon_2k.result: CPC_CASE := --guard 2 --seed 51 --offset 1000 --cfo 0.1 --symbols 12 \
