@@ -268,6 +268,10 @@ module erd_acq
 
   assign verifying = state == ACQ_VERIFY;
 
+  // Every break that aborts a verify also drops the correlator's frequency
+  // estimate, which would otherwise stay open across a sleep, park or dropout
+  // and close over relabelled samples after it.
+
   erd_acq_corr #(
       .NMAX(NMAX)
   ) u_corr (
@@ -291,6 +295,7 @@ module erd_acq
       .i_pos          (pos),
       .i_theta        (theta_r),
       .i_cfo_start    (cfo_start_seq || cfo_start_verify),
+      .i_cfo_abort    (verify_abort),
       .o_coarse_valid (cpc_coarse_valid),
       .o_fine_valid   (cpc_fine_valid),
       .o_fine_pos     (cpc_fine_pos),

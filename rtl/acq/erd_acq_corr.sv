@@ -33,6 +33,7 @@ module erd_acq_corr
     input  logic        [   POS_W-1:0] i_pos,
     input  logic        [   POS_W-1:0] i_theta,
     input  logic                       i_cfo_start,
+    input  logic                       i_cfo_abort,
     // Results
     output logic                       o_coarse_valid,
     output logic                       o_fine_valid,
@@ -125,6 +126,7 @@ module erd_acq_corr
       .o_fine_valid  (o_fine_valid),
       .o_fine_pos    (o_fine_pos),
       .i_cfo_start   (i_cfo_start),
+      .i_cfo_abort   (i_cfo_abort),
       .i_theta_load  (theta_load),
       .i_theta       (i_theta),
       .o_cfo_valid   (o_cfo_valid),

@@ -185,9 +185,11 @@ module erd_acq_verify
         state_r <= VER_DONE;
         pass_r  <= 1'b0;
       end
+      // The correlator drops its estimate on the same abort
       if (i_abort) begin
         state_r      <= VER_IDLE;
         cfo_expect_r <= 1'b0;
+        cfo_busy_r   <= 1'b0;
       end
       if (i_start) begin
         state_r      <= VER_FILL;

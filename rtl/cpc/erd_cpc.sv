@@ -35,8 +35,9 @@ module erd_cpc
     output logic        [   POS_W-1:0] o_coarse_pos,
     output logic                       o_fine_valid,
     output logic        [   POS_W-1:0] o_fine_pos,
-    // Fractional frequency offset
+    // Fractional frequency offset, dropped unanswered by i_cfo_abort
     input  logic                       i_cfo_start,
+    input  logic                       i_cfo_abort,
     // Fine position kept by the synchronizer across a restart of the sums
     input  logic                       i_theta_load,
     input  logic        [   POS_W-1:0] i_theta,
@@ -191,6 +192,7 @@ module erd_cpc
   // theta holds the copies at theta - G to theta - 1, and the pass starts at
   // the first theta seen at the input after the request.
   cfo_state_e cfo_state_r;
+  logic [3:0] passes_r;
   logic [3:0] take_count_r;
   logic [POS_W-1:0] theta_r;
   logic theta_valid_r;
@@ -211,9 +213,12 @@ module erd_cpc
   assign lp_take = lp_valid && (cfo_state_r == CFO_ACC || (cfo_state_r == CFO_RUN && lp_pos == open_pos));
   assign lp_close = lp_take && lp_pos == take_pos;
 
+  // The pass count is taken with the request, because the verify's single
+  // pass is selected by the acquisition state, which may change under it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !fixed_run) begin
+    if (!i_rst_n || !fixed_run || i_cfo_abort) begin
       cfo_state_r  <= CFO_IDLE;
+      passes_r     <= 4'd1;
       take_count_r <= '0;
       take_first_r <= 1'b0;
     end else begin
@@ -221,6 +226,7 @@ module erd_cpc
         CFO_IDLE: begin
           if (i_cfo_start && theta_valid_r) begin
             cfo_state_r <= CFO_ARMED;
+            passes_r    <= passes;
           end
         end
         CFO_ARMED: begin
@@ -238,7 +244,7 @@ module erd_cpc
         CFO_ACC: begin
           if (lp_close) begin
             take_count_r <= take_count_r + 1'b1;
-            cfo_state_r  <= (take_count_r == passes - 1'b1) ? CFO_ANGLE : CFO_RUN;
+            cfo_state_r  <= (take_count_r == passes_r - 1'b1) ? CFO_ANGLE : CFO_RUN;
           end
         end
         CFO_ANGLE: begin
@@ -301,13 +307,14 @@ module erd_cpc
   );
 
   // Results are claimed through these tags, which a restart clears, so that
-  // whatever is still inside the CORDIC from before is dropped
+  // whatever is still inside the CORDIC from before is dropped. An abort
+  // drops an angle in flight the same way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !fixed_run) begin
       angle_tag_r  <= '0;
       metric_tag_r <= '0;
     end else begin
-      angle_tag_r  <= {angle_tag_r[CORDIC_STAGES-1:0], angle_issue};
+      angle_tag_r  <= i_cfo_abort ? '0 : {angle_tag_r[CORDIC_STAGES-1:0], angle_issue};
       metric_tag_r <= {metric_tag_r[CORDIC_STAGES-1:0], sum_valid};
     end
   end
@@ -390,7 +397,7 @@ module erd_cpc
       cfo_valid_r    <= 1'b0;
     end else begin
       metric_valid_r <= fifo_pop;
-      cfo_valid_r    <= angle_tag_r[CORDIC_STAGES] && cfo_state_r == CFO_WAIT;
+      cfo_valid_r    <= angle_tag_r[CORDIC_STAGES] && cfo_state_r == CFO_WAIT && !i_cfo_abort;
     end
   end
 
@@ -529,14 +536,15 @@ module erd_cpc
   else $error("erd_cpc: angle and magnitude issued together");
 
   a_cfo_start_with_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run)
+      i_cfo_start && !i_cfo_abort |-> theta_valid_r && cfo_state_r == CFO_IDLE)
   else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
 
   // Every pass of the frequency estimate takes exactly one guard window
   logic [POS_W-1:0] window_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !fixed_run) begin
+    if (!i_rst_n || !fixed_run || i_cfo_abort) begin
       window_count_r <= '0;
     end else if (lp_take) begin
       window_count_r <= lp_close ? '0 : window_count_r + 1'b1;

@@ -152,6 +152,7 @@ def check(args):
     model = Model(re, im, args.mode, args.guard, args.rho)
     passes = max(args.lfine, 1)
     metrics, coarse, fine, angle, armed = [], [], [], [], None
+    requests, aborts = [], []
     done = False
     for line in open(args.result):
         f = line.split()
@@ -165,11 +166,19 @@ def check(args):
             fine.append(int(f[1]))
         elif f[0] == "S":
             armed = int(f[1])
+            requests.append(armed)
+        elif f[0] == "X":
+            aborts.append(int(f[1]))
         elif f[0] == "A":
             angle.append(int(f[1]))
         elif f[0] == "DONE":
             done = True
     errors = []
+    # An aborted estimate answers nothing, and the request after it is the one checked
+    if len(aborts) != args.aborts:
+        errors.append(f"{len(aborts)} aborts, {args.aborts} requested")
+    elif aborts and not (len(requests) == 2 and requests[0] < aborts[0] < requests[1]):
+        errors.append(f"abort at {aborts[0]} not between the requests {requests}")
     if args.log:
         for line in open(args.log):
             if "%Error" in line or "Assertion failed" in line or "%Fatal" in line:
@@ -233,6 +242,8 @@ def check(args):
         "angle": f"{angle[0]}/{expected_angle}",
         "cfo": f"{cfo:.4f}/{truth['cfo']}",
         "metric_err": f"{worst:.2f} of tolerance",
+        "requests": ",".join(str(r) for r in requests),
+        "aborts": ",".join(str(a) for a in aborts) or "none",
         "metrics": len(metrics),
     }
     return errors, figures
@@ -463,6 +474,7 @@ def main():
     parser.add_argument("--ldet", type=int, default=0)
     parser.add_argument("--switch", type=int, default=0)
     parser.add_argument("--monitor", type=int, default=0)
+    parser.add_argument("--aborts", type=int, default=0)
     args = parser.parse_args()
     if args.command == "gen":
         generate(args)

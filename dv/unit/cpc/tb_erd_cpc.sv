@@ -30,6 +30,7 @@ module tb_erd_cpc;
   logic fine_valid;
   logic [POS_W-1:0] fine_pos;
   logic cfo_start;
+  logic cfo_abort;
   logic cfo_valid;
   logic signed [ANGLE_W-1:0] cfo_angle;
   logic metric_valid;
@@ -56,6 +57,7 @@ module tb_erd_cpc;
       .o_fine_valid  (fine_valid),
       .o_fine_pos    (fine_pos),
       .i_cfo_start   (cfo_start),
+      .i_cfo_abort   (cfo_abort),
       .i_theta_load  (1'b0),
       .i_theta       ('0),
       .o_cfo_valid   (cfo_valid),
@@ -87,6 +89,11 @@ module tb_erd_cpc;
   logic [15:0] lfsr;
   int unsigned watchdog_clocks;
   int switch_arg;
+  int abort_once;
+  int lfine_later;
+  int since_start;
+  int theta_seen;
+  logic theta_passed;
 
   initial begin
     string stim_path;
@@ -116,6 +123,10 @@ module tb_erd_cpc;
     if (!$value$plusargs("switch=%d", switch_arg)) switch_arg = 0;
     if (!$value$plusargs("run_all=%d", run_all)) run_all = 0;
     if (!$value$plusargs("watchdog=%d", watchdog_clocks)) watchdog_clocks = 2_000_000;
+    // Abort the first estimate halfway through its guard window and ask again
+    if (!$value$plusargs("abort=%d", abort_once)) abort_once = 0;
+    // L_FINE written 200 samples after the last request, which must not change its passes
+    if (!$value$plusargs("lfine_later=%d", lfine_later)) lfine_later = -1;
 
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "tb_erd_cpc: cannot open %s", stim_path);
@@ -146,6 +157,8 @@ module tb_erd_cpc;
     data = '0;
     pos = '0;
     cfo_start = 1'b0;
+    cfo_abort = 1'b0;
+    since_start = -1;
     fed = 0;
     lfsr = 16'hACE1;
     repeat (5) @(posedge clk);
@@ -183,8 +196,25 @@ module tb_erd_cpc;
           $fdisplay(out_fd, "S %0d", fed);
           @(posedge clk);
           cfo_start <= 1'b0;
+          since_start = 0;
+          theta_passed = 1'b0;
         end
         arm_delay--;
+      end else if (since_start >= 0) begin
+        since_start++;
+        if (int'(pos) == theta_seen) theta_passed = 1'b1;
+        if (abort_once != 0 && theta_passed &&
+            int'(pos) == (theta_seen + int'(period) - int'(guard_len(mode, guard)) / 2) % int'(period)) begin
+          cfo_abort <= 1'b1;
+          $fdisplay(out_fd, "X %0d", fed);
+          @(posedge clk);
+          cfo_abort <= 1'b0;
+          abort_once = 0;
+          since_start = -1;
+          arm_delay = 300;
+        end else if (since_start == 200 && lfine_later >= 0 && abort_once == 0) begin
+          l_fine <= 4'(lfine_later);
+        end
       end
     end
     repeat (40) @(posedge clk);
@@ -207,6 +237,7 @@ module tb_erd_cpc;
       if (coarse_valid) $fdisplay(out_fd, "C %0d", coarse_pos);
       if (fine_valid) begin
         $fdisplay(out_fd, "F %0d", fine_pos);
+        theta_seen = int'(fine_pos);
         fine_seen = 1'b1;
       end
       if (cfo_valid) begin

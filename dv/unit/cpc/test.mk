@@ -1,18 +1,20 @@
 # erd_cpc against the NumPy model of the cyclic-prefix estimator: 2K at every
-# guard in fixed mode, blind detection on the 2K and the full build at several
-# L_DET, and the tracking monitor across a change of guard
+# guard in fixed mode, an aborted frequency estimate, blind detection on the 2K
+# and the full build at several L_DET, and the tracking monitor across a change
+# of guard
 
 CPC_DIR := dv/unit/cpc
 CPC_OUT := $(BUILD)/cpc
 CPC_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv \
 	$(shell cat rtl/cpc/files.f) $(CPC_DIR)/tb_erd_cpc.sv
 CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
+CPC_ABORT := cpc_abort_2k_g8 cpc_abort_2k_g16
 CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
 CPC_SHORT := cpc_blind_2k_g8_l1 cpc_blind_2k_g4_l1 cpc_blind_2k_g8_l2 cpc_blind_full_2k_g8_l2 \
 	cpc_blind_4k_g4_l1 cpc_blind_8k_g8_l1
-CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_BLIND) $(CPC_SHORT)
+CPC_TESTS := $(CPC_FIXED) $(CPC_ABORT) $(CPC_SCO) $(CPC_BLIND) $(CPC_SHORT)
 TESTS += $(CPC_TESTS)
 
 # One binary per build; a failed build leaves no binary, and its tests then report FAIL
@@ -33,6 +35,16 @@ $(BUILD)/results/cpc_2k_g8.result: CPC_CASE := --guard 2 --seed 13 --offset 2100
 $(BUILD)/results/cpc_2k_g4.result: CPC_CASE := --guard 3 --seed 14 --offset 37 --cfo -0.18
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_BUILD := full
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_RUN = +guard=$(word 2,$(CPC_CASE))
+
+# A frequency estimate aborted halfway through its guard window, then asked for
+# again, with L_FINE written during the second estimate
+$(BUILD)/results/cpc_abort_2k_g8.result: CPC_CASE := --guard 2 --seed 15 --offset 900 --cfo 0.23 --symbols 20
+$(BUILD)/results/cpc_abort_2k_g8.result: CPC_MODE := --lfine 1 --aborts 1
+$(BUILD)/results/cpc_abort_2k_g8.result: CPC_RUN := +guard=2 +lfine=1 +abort=1 +lfine_later=4
+$(BUILD)/results/cpc_abort_2k_g16.result: CPC_CASE := --guard 1 --seed 16 --offset 1800 --cfo -0.29 --symbols 24
+$(BUILD)/results/cpc_abort_2k_g16.result: CPC_MODE := --lfine 3 --aborts 1
+$(BUILD)/results/cpc_abort_2k_g16.result: CPC_RUN := +guard=1 +lfine=3 +abort=1 +lfine_later=1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_ABORT))): CPC_BUILD := full
 
 # Fixed mode 8K at a sampling clock offset of 200 ppm, where the copy of the prefix
 # sits 1.6 samples off the lag and the full-band correlation changes sign
