@@ -75,7 +75,7 @@ module erd_cpc_detect
   logic signed [  SCORE_W:0] best_mag;
   logic signed [SCORE_W+1:0] candidate_phi;
   logic signed [SCORE_W+1:0] best_phi;
-  logic [3:0] candidate_code;
+  logic [1:0] candidate_size;
   logic [3:0] best_code;
 
   assign candidate_metric = i_score_metric[index_r];
@@ -84,7 +84,7 @@ module erd_cpc_detect
   assign best_mag = i_score_mag[best_r];
   assign candidate_phi = {2'b00, i_score_phi[index_r]};
   assign best_phi = {2'b00, i_score_phi[best_r]};
-  assign candidate_code = 4'(index_r);
+  assign candidate_size = 2'(32'(index_r) >> 2);
   assign best_code = 4'(best_r);
 
   always_ff @(posedge i_clk) begin
@@ -94,7 +94,7 @@ module erd_cpc_detect
       best_prod_r          <= PROD_W'(best_metric) * PROD_W'(candidate_phi);
       candidate_mag_prod_r <= PROD_W'(candidate_mag) * PROD_W'(best_phi);
       best_mag_prod_r      <= PROD_W'(best_mag) * PROD_W'(candidate_phi);
-      same_size_r          <= have_best_r && candidate_code[3:2] == best_code[3:2];
+      same_size_r          <= have_best_r && candidate_size == best_code[3:2];
     end
   end
 
