@@ -71,6 +71,8 @@ module erd_cpc
   localparam int unsigned MODES = $clog2(NMAX) - 10;
   localparam int unsigned HYPS = 4 * MODES;
   localparam int unsigned SCORE_W = 16;
+  // Half the span of the low-pass filter of the frequency path
+  localparam int unsigned EDGE = 8;
 
   // CORDIC gain 1.64676 in Q2.14. The rho term is scaled by it instead of
   // dividing the magnitude, which keeps the metric at the CORDIC scale.
@@ -188,16 +190,20 @@ module erd_cpc
       .o_prod_im(lp_prod_im)
   );
 
-  // Window of the guard at the fine position, by centre label. The window of
-  // theta holds the copies at theta - G to theta - 1, and the pass starts at
-  // the first theta seen at the input after the request.
+  // Window of the guard at the fine position, by centre label. The copies of
+  // theta lie at theta - G to theta - 1, and the pass starts at the first
+  // theta seen at the input after the request. The window leaves out EDGE
+  // products at each end. Their filter taps reach past the guard, where the
+  // pair is no copy, and a fine position a sample or two off (as a restored
+  // one can be) adds more of them. In a GI 1/32 window of 64 products a single
+  // such product can turn the angle by 0.03 rad.
   cfo_state_e cfo_state_r;
   logic [3:0] passes_r;
   logic [3:0] take_count_r;
   logic [POS_W-1:0] theta_r;
   logic theta_valid_r;
   logic [POS_W-1:0] guard_size;
-  logic [POS_W-1:0] fft_size;
+  logic [POS_W-1:0] open_back;
   logic [POS_W-1:0] open_pos;
   logic [POS_W-1:0] take_pos;
   logic lp_take;
@@ -207,9 +213,10 @@ module erd_cpc
   logic take_first_r;
 
   assign guard_size = POS_W'(guard_len(i_mode, i_guard));
-  assign fft_size = POS_W'(fft_n(i_mode));
-  assign open_pos = (theta_r >= guard_size) ? theta_r - guard_size : theta_r + fft_size;
-  assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
+  assign open_back = guard_size - POS_W'(EDGE);
+  assign open_pos = (theta_r >= open_back) ? theta_r - open_back : theta_r + period_last + 1'b1 - open_back;
+  assign take_pos = (theta_r > POS_W'(EDGE)) ? theta_r - POS_W'(EDGE + 1) :
+      theta_r + period_last - POS_W'(EDGE);
   assign lp_take = lp_valid && (cfo_state_r == CFO_ACC || (cfo_state_r == CFO_RUN && lp_pos == open_pos));
   assign lp_close = lp_take && lp_pos == take_pos;
 
@@ -540,7 +547,7 @@ module erd_cpc
       i_cfo_start && !i_cfo_abort |-> theta_valid_r && cfo_state_r == CFO_IDLE)
   else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
 
-  // Every pass of the frequency estimate takes exactly one guard window
+  // Every pass of the frequency estimate takes exactly one trimmed guard window
   logic [POS_W-1:0] window_count_r;
 
   always_ff @(posedge i_clk) begin
@@ -552,7 +559,8 @@ module erd_cpc
   end
 
   a_window_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) lp_close |-> window_count_r == guard_size - 1'b1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run)
+      lp_close |-> window_count_r == guard_size - POS_W'(2 * EDGE + 1))
   else $error("erd_cpc: frequency window of %0d products", window_count_r + 1'b1);
 
   a_detect_in_build :

@@ -11,6 +11,8 @@ CARRIERS = {0: 1705, 1: 3409, 2: 6817}
 # Third-band low-pass of the frequency path in Q10, centre tap first
 LOWPASS = [342, 273, 123, 0, -39, -22, 0, 5, 1]
 LOWPASS_FRAC = 10
+# Products left out at each end of the frequency window, whose filter taps reach past the guard
+EDGE = len(LOWPASS) - 1
 
 
 def sizes(mode, guard):
@@ -137,7 +139,7 @@ class Model:
 
     def angle(self, theta, armed_at, passes):
         first = armed_at + (theta - armed_at) % self.period
-        total = sum(np.sum(self.t_lowpass[first + k * self.period:first + k * self.period + self.ng])
+        total = sum(np.sum(self.t_lowpass[first + k * self.period + EDGE:first + k * self.period + self.ng - EDGE])
                     for k in range(passes))
         return np.angle(total), first
 
@@ -152,7 +154,7 @@ def check(args):
     model = Model(re, im, args.mode, args.guard, args.rho)
     passes = max(args.lfine, 1)
     metrics, coarse, fine, angle, armed = [], [], [], [], None
-    requests, aborts = [], []
+    requests, aborts, loaded = [], [], []
     done = False
     for line in open(args.result):
         f = line.split()
@@ -169,6 +171,8 @@ def check(args):
             requests.append(armed)
         elif f[0] == "X":
             aborts.append(int(f[1]))
+        elif f[0] == "T":
+            loaded.append(int(f[1]))
         elif f[0] == "A":
             angle.append(int(f[1]))
         elif f[0] == "DONE":
@@ -226,14 +230,17 @@ def check(args):
     if abs(wrap(expected_fine - theta_true, model.period)) > 2 + abs(ratio) * model.period * passes / 2:
         errors.append(f"model fine timing {expected_fine} far from the true boundary {theta_true}")
 
-    # Fractional offset at the reported position
-    turns, first = model.angle(fine[0], armed, passes)
+    # Fractional offset at the reported position, or at the one loaded before the request
+    theta = loaded[-1] if loaded else fine[0]
+    if loaded and loaded[-1] != (fine[0] + args.theta_shift) % model.period:
+        errors.append(f"loaded position {loaded[-1]} is not fine {fine[0]} moved by {args.theta_shift}")
+    turns, first = model.angle(theta, armed, passes)
     expected_angle = int(np.round(turns / (2 * np.pi) * 65536))
     angle_error = wrap(angle[0] - expected_angle, 65536)
     if abs(angle_error) > 4:
         errors.append(f"angle {angle[0]} against {expected_angle}")
     cfo = -angle[0] / 65536
-    if abs(cfo - float(truth["cfo"])) > 0.02:
+    if abs(cfo - float(truth["cfo"])) > args.cfo_tol:
         errors.append(f"offset {cfo:.4f} carriers against the true {truth['cfo']}")
 
     figures = {
@@ -242,6 +249,7 @@ def check(args):
         "angle": f"{angle[0]}/{expected_angle}",
         "cfo": f"{cfo:.4f}/{truth['cfo']}",
         "metric_err": f"{worst:.2f} of tolerance",
+        "theta": theta,
         "requests": ",".join(str(r) for r in requests),
         "aborts": ",".join(str(a) for a in aborts) or "none",
         "metrics": len(metrics),
@@ -475,6 +483,8 @@ def main():
     parser.add_argument("--switch", type=int, default=0)
     parser.add_argument("--monitor", type=int, default=0)
     parser.add_argument("--aborts", type=int, default=0)
+    parser.add_argument("--theta_shift", type=int, default=0)
+    parser.add_argument("--cfo_tol", type=float, default=0.02)
     args = parser.parse_args()
     if args.command == "gen":
         generate(args)

@@ -31,6 +31,8 @@ module tb_erd_cpc;
   logic [POS_W-1:0] fine_pos;
   logic cfo_start;
   logic cfo_abort;
+  logic theta_load;
+  logic [POS_W-1:0] theta_new;
   logic cfo_valid;
   logic signed [ANGLE_W-1:0] cfo_angle;
   logic metric_valid;
@@ -58,8 +60,8 @@ module tb_erd_cpc;
       .o_fine_pos    (fine_pos),
       .i_cfo_start   (cfo_start),
       .i_cfo_abort   (cfo_abort),
-      .i_theta_load  (1'b0),
-      .i_theta       ('0),
+      .i_theta_load  (theta_load),
+      .i_theta       (theta_new),
       .o_cfo_valid   (cfo_valid),
       .o_cfo_angle   (cfo_angle),
       .o_detect_valid(detect_valid),
@@ -93,6 +95,7 @@ module tb_erd_cpc;
   int lfine_later;
   int since_start;
   int theta_seen;
+  int theta_shift;
   logic theta_passed;
 
   initial begin
@@ -127,6 +130,8 @@ module tb_erd_cpc;
     if (!$value$plusargs("abort=%d", abort_once)) abort_once = 0;
     // L_FINE written 200 samples after the last request, which must not change its passes
     if (!$value$plusargs("lfine_later=%d", lfine_later)) lfine_later = -1;
+    // Fine position moved by this many samples before the request, as a restored one may be
+    if (!$value$plusargs("theta_shift=%d", theta_shift)) theta_shift = 0;
 
     fd = $fopen(stim_path, "r");
     if (fd == 0) $fatal(1, "tb_erd_cpc: cannot open %s", stim_path);
@@ -158,6 +163,8 @@ module tb_erd_cpc;
     pos = '0;
     cfo_start = 1'b0;
     cfo_abort = 1'b0;
+    theta_load = 1'b0;
+    theta_new = '0;
     since_start = -1;
     fed = 0;
     lfsr = 16'hACE1;
@@ -191,6 +198,14 @@ module tb_erd_cpc;
       lfsr = {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
       repeat (7 + int'(lfsr[2:0])) @(posedge clk);
       if (fine_seen && arm_delay >= 0 && (!auto_mode || (detected && switch_arg != 0 && !switch_pending))) begin
+        if (arm_delay == 0 && theta_shift != 0) begin
+          theta_seen = (theta_seen + theta_shift + int'(period)) % int'(period);
+          theta_load <= 1'b1;
+          theta_new  <= POS_W'(theta_seen);
+          $fdisplay(out_fd, "T %0d", theta_seen);
+          @(posedge clk);
+          theta_load <= 1'b0;
+        end
         if (arm_delay == 0) begin
           cfo_start <= 1'b1;
           $fdisplay(out_fd, "S %0d", fed);

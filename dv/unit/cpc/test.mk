@@ -9,12 +9,13 @@ CPC_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_
 	$(shell cat rtl/cpc/files.f) $(CPC_DIR)/tb_erd_cpc.sv
 CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
 CPC_ABORT := cpc_abort_2k_g8 cpc_abort_2k_g16
+CPC_SHIFT := cpc_shift_2k_g32_p1 cpc_shift_2k_g32_m2 cpc_shift_2k_g32_0
 CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
 CPC_SHORT := cpc_blind_2k_g8_l1 cpc_blind_2k_g4_l1 cpc_blind_2k_g8_l2 cpc_blind_full_2k_g8_l2 \
 	cpc_blind_4k_g4_l1 cpc_blind_8k_g8_l1
-CPC_TESTS := $(CPC_FIXED) $(CPC_ABORT) $(CPC_SCO) $(CPC_BLIND) $(CPC_SHORT)
+CPC_TESTS := $(CPC_FIXED) $(CPC_ABORT) $(CPC_SHIFT) $(CPC_SCO) $(CPC_BLIND) $(CPC_SHORT)
 TESTS += $(CPC_TESTS)
 
 # One binary per build; a failed build leaves no binary, and its tests then report FAIL
@@ -45,6 +46,20 @@ $(BUILD)/results/cpc_abort_2k_g16.result: CPC_CASE := --guard 1 --seed 16 --offs
 $(BUILD)/results/cpc_abort_2k_g16.result: CPC_MODE := --lfine 3 --aborts 1
 $(BUILD)/results/cpc_abort_2k_g16.result: CPC_RUN := +guard=1 +lfine=3 +abort=1 +lfine_later=1
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_ABORT))): CPC_BUILD := full
+
+# A single-pass estimate in GI 1/32 at 25 dB from a fine position one or two
+# samples off, as after a restore, and from the exact one. A window that took
+# the edge products in put the first two 0.007 and 0.009 carriers off.
+$(BUILD)/results/cpc_shift_2k_g32_p1.result: CPC_CASE := --guard 0 --seed 49 --offset 1091 --cfo -0.09 --snr 25 --symbols 12
+$(BUILD)/results/cpc_shift_2k_g32_p1.result: CPC_SHIFT_BY := 1
+$(BUILD)/results/cpc_shift_2k_g32_m2.result: CPC_CASE := --guard 0 --seed 38 --offset 812 --cfo 0.01 --snr 25 --symbols 12
+$(BUILD)/results/cpc_shift_2k_g32_m2.result: CPC_SHIFT_BY := -2
+$(BUILD)/results/cpc_shift_2k_g32_0.result: CPC_CASE := --guard 0 --seed 19 --offset 1900 --cfo 0.05 --snr 25 --symbols 12
+$(BUILD)/results/cpc_shift_2k_g32_0.result: CPC_SHIFT_BY := 0
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SHIFT))): CPC_BUILD := 2k
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SHIFT))): CPC_MODE = --lfine 1 --theta_shift $(CPC_SHIFT_BY) \
+	--cfo_tol 0.004
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SHIFT))): CPC_RUN = +guard=0 +lfine=1 +theta_shift=$(CPC_SHIFT_BY)
 
 # Fixed mode 8K at a sampling clock offset of 200 ppm, where the copy of the prefix
 # sits 1.6 samples off the lag and the full-band correlation changes sign
