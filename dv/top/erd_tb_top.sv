@@ -96,6 +96,8 @@ module erd_tb_top
   `include "dv/top/erd_tb_sco_window.svh"
   `include "dv/top/erd_tb_seq_events.svh"
   `include "dv/top/erd_tb_seq_overlap.svh"
+  `include "dv/top/erd_tb_seq_start.svh"
+  `include "dv/top/erd_tb_pwr_sync.svh"
 
   // Main sequence
   initial begin
@@ -187,6 +189,11 @@ module erd_tb_top
       "int_fail": test_int_fail();
       "sleep_verify": test_sleep_verify();
       "restart_sweep": test_restart_sweep();
+      "reset_values": test_reset_values();
+      "silence": test_silence();
+      "sco_start_no_loss": test_sco_start_no_loss();
+      "blind_settings": test_blind_settings();
+      "sleep_sync": test_sleep_sync();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();
