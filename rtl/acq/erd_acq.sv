@@ -270,8 +270,7 @@ module erd_acq
 
   // Every break that aborts a verify also drops the correlator's frequency
   // estimate, which would otherwise stay open across a sleep, park or dropout
-  // and close over relabelled samples after it.
-
+  // and close over relabelled samples after it
   erd_acq_corr #(
       .NMAX(NMAX)
   ) u_corr (
