@@ -35,8 +35,9 @@ module erd_cpc
     output logic        [   POS_W-1:0] o_coarse_pos,
     output logic                       o_fine_valid,
     output logic        [   POS_W-1:0] o_fine_pos,
-    // Fractional frequency offset
+    // Fractional frequency offset, dropped unanswered by i_cfo_abort
     input  logic                       i_cfo_start,
+    input  logic                       i_cfo_abort,
     // Fine position kept by the synchronizer across a restart of the sums
     input  logic                       i_theta_load,
     input  logic        [   POS_W-1:0] i_theta,
@@ -70,6 +71,8 @@ module erd_cpc
   localparam int unsigned MODES = $clog2(NMAX) - 10;
   localparam int unsigned HYPS = 4 * MODES;
   localparam int unsigned SCORE_W = 16;
+  // Half the span of the low-pass filter of the frequency path
+  localparam int unsigned EDGE = 8;
 
   // CORDIC gain 1.64676 in Q2.14. The rho term is scaled by it instead of
   // dividing the magnitude, which keeps the metric at the CORDIC scale.
@@ -187,15 +190,20 @@ module erd_cpc
       .o_prod_im(lp_prod_im)
   );
 
-  // Window of the guard at the fine position, by centre label. The window of
-  // theta holds the copies at theta - G to theta - 1, and the pass starts at
-  // the first theta seen at the input after the request.
+  // Window of the guard at the fine position, by centre label. The copies of
+  // theta lie at theta - G to theta - 1, and the pass starts at the first
+  // theta seen at the input after the request. The window leaves out EDGE
+  // products at each end. Their filter taps reach past the guard, where the
+  // pair is no copy, and a fine position a sample or two off (as a restored
+  // one can be) adds more of them. In a GI 1/32 window of 64 products a single
+  // such product can turn the angle by 0.03 rad.
   cfo_state_e cfo_state_r;
+  logic [3:0] passes_r;
   logic [3:0] take_count_r;
   logic [POS_W-1:0] theta_r;
   logic theta_valid_r;
   logic [POS_W-1:0] guard_size;
-  logic [POS_W-1:0] fft_size;
+  logic [POS_W-1:0] open_back;
   logic [POS_W-1:0] open_pos;
   logic [POS_W-1:0] take_pos;
   logic lp_take;
@@ -205,15 +213,19 @@ module erd_cpc
   logic take_first_r;
 
   assign guard_size = POS_W'(guard_len(i_mode, i_guard));
-  assign fft_size = POS_W'(fft_n(i_mode));
-  assign open_pos = (theta_r >= guard_size) ? theta_r - guard_size : theta_r + fft_size;
-  assign take_pos = (theta_r == '0) ? period_last : theta_r - 1'b1;
+  assign open_back = guard_size - POS_W'(EDGE);
+  assign open_pos = (theta_r >= open_back) ? theta_r - open_back : theta_r + period_last + 1'b1 - open_back;
+  assign take_pos = (theta_r > POS_W'(EDGE)) ? theta_r - POS_W'(EDGE + 1) :
+      theta_r + period_last - POS_W'(EDGE);
   assign lp_take = lp_valid && (cfo_state_r == CFO_ACC || (cfo_state_r == CFO_RUN && lp_pos == open_pos));
   assign lp_close = lp_take && lp_pos == take_pos;
 
+  // The pass count is taken with the request, because the verify's single
+  // pass is selected by the acquisition state, which may change under it.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !fixed_run) begin
+    if (!i_rst_n || !fixed_run || i_cfo_abort) begin
       cfo_state_r  <= CFO_IDLE;
+      passes_r     <= 4'd1;
       take_count_r <= '0;
       take_first_r <= 1'b0;
     end else begin
@@ -221,6 +233,7 @@ module erd_cpc
         CFO_IDLE: begin
           if (i_cfo_start && theta_valid_r) begin
             cfo_state_r <= CFO_ARMED;
+            passes_r    <= passes;
           end
         end
         CFO_ARMED: begin
@@ -238,7 +251,7 @@ module erd_cpc
         CFO_ACC: begin
           if (lp_close) begin
             take_count_r <= take_count_r + 1'b1;
-            cfo_state_r  <= (take_count_r == passes - 1'b1) ? CFO_ANGLE : CFO_RUN;
+            cfo_state_r  <= (take_count_r == passes_r - 1'b1) ? CFO_ANGLE : CFO_RUN;
           end
         end
         CFO_ANGLE: begin
@@ -301,13 +314,14 @@ module erd_cpc
   );
 
   // Results are claimed through these tags, which a restart clears, so that
-  // whatever is still inside the CORDIC from before is dropped
+  // whatever is still inside the CORDIC from before is dropped. An abort
+  // drops an angle in flight the same way.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !fixed_run) begin
       angle_tag_r  <= '0;
       metric_tag_r <= '0;
     end else begin
-      angle_tag_r  <= {angle_tag_r[CORDIC_STAGES-1:0], angle_issue};
+      angle_tag_r  <= i_cfo_abort ? '0 : {angle_tag_r[CORDIC_STAGES-1:0], angle_issue};
       metric_tag_r <= {metric_tag_r[CORDIC_STAGES-1:0], sum_valid};
     end
   end
@@ -390,7 +404,7 @@ module erd_cpc
       cfo_valid_r    <= 1'b0;
     end else begin
       metric_valid_r <= fifo_pop;
-      cfo_valid_r    <= angle_tag_r[CORDIC_STAGES] && cfo_state_r == CFO_WAIT;
+      cfo_valid_r    <= angle_tag_r[CORDIC_STAGES] && cfo_state_r == CFO_WAIT && !i_cfo_abort;
     end
   end
 
@@ -457,6 +471,7 @@ module erd_cpc
   logic [HYPS-1:0] hyp_done;
   logic [HYPS-1:0] hyp_ok;
   logic [HYPS-1:0][SCORE_W:0] hyp_score_metric;
+  logic [HYPS-1:0][SCORE_W:0] hyp_score_mag;
   logic [HYPS-1:0][SCORE_W-1:0] hyp_score_phi;
 
   assign blind_run = i_run && i_auto;
@@ -483,6 +498,7 @@ module erd_cpc
         .o_done        (hyp_done[4*k+:4]),
         .o_ok          (hyp_ok[4*k+:4]),
         .o_score_metric(hyp_score_metric[4*k+:4]),
+        .o_score_mag   (hyp_score_mag[4*k+:4]),
         .o_score_phi   (hyp_score_phi[4*k+:4])
     );
   end
@@ -497,6 +513,7 @@ module erd_cpc
       .i_done        (hyp_done),
       .i_ok          (hyp_ok),
       .i_score_metric(hyp_score_metric),
+      .i_score_mag   (hyp_score_mag),
       .i_score_phi   (hyp_score_phi),
       .o_round_start (round_start),
       .o_detect_valid(o_detect_valid),
@@ -526,14 +543,15 @@ module erd_cpc
   else $error("erd_cpc: angle and magnitude issued together");
 
   a_cfo_start_with_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) i_cfo_start |-> theta_valid_r && cfo_state_r == CFO_IDLE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run)
+      i_cfo_start && !i_cfo_abort |-> theta_valid_r && cfo_state_r == CFO_IDLE)
   else $error("erd_cpc: frequency estimate requested without fine timing or while busy");
 
-  // Every pass of the frequency estimate takes exactly one guard window
+  // Every pass of the frequency estimate takes exactly one trimmed guard window
   logic [POS_W-1:0] window_count_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !fixed_run) begin
+    if (!i_rst_n || !fixed_run || i_cfo_abort) begin
       window_count_r <= '0;
     end else if (lp_take) begin
       window_count_r <= lp_close ? '0 : window_count_r + 1'b1;
@@ -541,7 +559,8 @@ module erd_cpc
   end
 
   a_window_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run) lp_close |-> window_count_r == guard_size - 1'b1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !fixed_run)
+      lp_close |-> window_count_r == guard_size - POS_W'(2 * EDGE + 1))
   else $error("erd_cpc: frequency window of %0d products", window_count_r + 1'b1);
 
   a_detect_in_build :

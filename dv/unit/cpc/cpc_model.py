@@ -11,6 +11,8 @@ CARRIERS = {0: 1705, 1: 3409, 2: 6817}
 # Third-band low-pass of the frequency path in Q10, centre tap first
 LOWPASS = [342, 273, 123, 0, -39, -22, 0, 5, 1]
 LOWPASS_FRAC = 10
+# Products left out at each end of the frequency window, whose filter taps reach past the guard
+EDGE = len(LOWPASS) - 1
 
 
 def sizes(mode, guard):
@@ -137,7 +139,7 @@ class Model:
 
     def angle(self, theta, armed_at, passes):
         first = armed_at + (theta - armed_at) % self.period
-        total = sum(np.sum(self.t_lowpass[first + k * self.period:first + k * self.period + self.ng])
+        total = sum(np.sum(self.t_lowpass[first + k * self.period + EDGE:first + k * self.period + self.ng - EDGE])
                     for k in range(passes))
         return np.angle(total), first
 
@@ -152,6 +154,7 @@ def check(args):
     model = Model(re, im, args.mode, args.guard, args.rho)
     passes = max(args.lfine, 1)
     metrics, coarse, fine, angle, armed = [], [], [], [], None
+    requests, aborts, loaded = [], [], []
     done = False
     for line in open(args.result):
         f = line.split()
@@ -165,11 +168,21 @@ def check(args):
             fine.append(int(f[1]))
         elif f[0] == "S":
             armed = int(f[1])
+            requests.append(armed)
+        elif f[0] == "X":
+            aborts.append(int(f[1]))
+        elif f[0] == "T":
+            loaded.append(int(f[1]))
         elif f[0] == "A":
             angle.append(int(f[1]))
         elif f[0] == "DONE":
             done = True
     errors = []
+    # An aborted estimate answers nothing, and the request after it is the one checked
+    if len(aborts) != args.aborts:
+        errors.append(f"{len(aborts)} aborts, {args.aborts} requested")
+    elif aborts and not (len(requests) == 2 and requests[0] < aborts[0] < requests[1]):
+        errors.append(f"abort at {aborts[0]} not between the requests {requests}")
     if args.log:
         for line in open(args.log):
             if "%Error" in line or "Assertion failed" in line or "%Fatal" in line:
@@ -217,14 +230,17 @@ def check(args):
     if abs(wrap(expected_fine - theta_true, model.period)) > 2 + abs(ratio) * model.period * passes / 2:
         errors.append(f"model fine timing {expected_fine} far from the true boundary {theta_true}")
 
-    # Fractional offset at the reported position
-    turns, first = model.angle(fine[0], armed, passes)
+    # Fractional offset at the reported position, or at the one loaded before the request
+    theta = loaded[-1] if loaded else fine[0]
+    if loaded and loaded[-1] != (fine[0] + args.theta_shift) % model.period:
+        errors.append(f"loaded position {loaded[-1]} is not fine {fine[0]} moved by {args.theta_shift}")
+    turns, first = model.angle(theta, armed, passes)
     expected_angle = int(np.round(turns / (2 * np.pi) * 65536))
     angle_error = wrap(angle[0] - expected_angle, 65536)
     if abs(angle_error) > 4:
         errors.append(f"angle {angle[0]} against {expected_angle}")
     cfo = -angle[0] / 65536
-    if abs(cfo - float(truth["cfo"])) > 0.02:
+    if abs(cfo - float(truth["cfo"])) > args.cfo_tol:
         errors.append(f"offset {cfo:.4f} carriers against the true {truth['cfo']}")
 
     figures = {
@@ -233,6 +249,9 @@ def check(args):
         "angle": f"{angle[0]}/{expected_angle}",
         "cfo": f"{cfo:.4f}/{truth['cfo']}",
         "metric_err": f"{worst:.2f} of tolerance",
+        "theta": theta,
+        "requests": ",".join(str(r) for r in requests),
+        "aborts": ",".join(str(a) for a in aborts) or "none",
         "metrics": len(metrics),
     }
     return errors, figures
@@ -303,10 +322,14 @@ class Blind:
             "stable": stable,
             "metric": metric_score,
             "phi": phi_score,
+            "mag": metric_score + ((self.rho * phi_score) >> 9),
             "ratio": metric_score / max(phi_score, 1),
         }
 
     def decide(self):
+        """Largest normalized metric, except that a longer guard of the same size
+        takes over while its |gamma| over Phi reaches 3/4 of the best one's: a
+        shorter window inside the true guard correlates as well as the guard."""
         scores = {}
         best = None
         for mode in self.modes:
@@ -315,7 +338,13 @@ class Blind:
                 scores[(mode, guard)] = sc
                 if not sc["ok"]:
                     continue
-                if best is None or sc["metric"] * scores[best]["phi"] > scores[best]["metric"] * sc["phi"]:
+                if best is None:
+                    best = (mode, guard)
+                    continue
+                held = scores[best]
+                better = sc["metric"] * held["phi"] > held["metric"] * sc["phi"]
+                longer = best[0] == mode and 4 * sc["mag"] * held["phi"] >= 3 * held["mag"] * sc["phi"]
+                if better or longer:
                     best = (mode, guard)
         return best, scores
 
@@ -453,6 +482,9 @@ def main():
     parser.add_argument("--ldet", type=int, default=0)
     parser.add_argument("--switch", type=int, default=0)
     parser.add_argument("--monitor", type=int, default=0)
+    parser.add_argument("--aborts", type=int, default=0)
+    parser.add_argument("--theta_shift", type=int, default=0)
+    parser.add_argument("--cfo_tol", type=float, default=0.02)
     args = parser.parse_args()
     if args.command == "gen":
         generate(args)

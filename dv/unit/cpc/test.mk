@@ -1,16 +1,21 @@
 # erd_cpc against the NumPy model of the cyclic-prefix estimator: 2K at every
-# guard in fixed mode, blind detection on the 2K and the full build, and the
-# tracking monitor across a change of guard
+# guard in fixed mode, an aborted frequency estimate, blind detection on the 2K
+# and the full build at several L_DET, and the tracking monitor across a change
+# of guard
 
 CPC_DIR := dv/unit/cpc
 CPC_OUT := $(BUILD)/cpc
 CPC_SRC := rtl/common/erd_pkg.sv rtl/common/erd_ram_sp.sv rtl/common/erd_cordic_vec.sv \
 	$(shell cat rtl/cpc/files.f) $(CPC_DIR)/tb_erd_cpc.sv
 CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
+CPC_ABORT := cpc_abort_2k_g8 cpc_abort_2k_g16
+CPC_SHIFT := cpc_shift_2k_g32_p1 cpc_shift_2k_g32_m2 cpc_shift_2k_g32_0
 CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
-CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_BLIND)
+CPC_SHORT := cpc_blind_2k_g8_l1 cpc_blind_2k_g4_l1 cpc_blind_2k_g8_l2 cpc_blind_full_2k_g8_l2 \
+	cpc_blind_4k_g4_l1 cpc_blind_8k_g8_l1
+CPC_TESTS := $(CPC_FIXED) $(CPC_ABORT) $(CPC_SHIFT) $(CPC_SCO) $(CPC_BLIND) $(CPC_SHORT)
 TESTS += $(CPC_TESTS)
 
 # One binary per build; a failed build leaves no binary, and its tests then report FAIL
@@ -31,6 +36,30 @@ $(BUILD)/results/cpc_2k_g8.result: CPC_CASE := --guard 2 --seed 13 --offset 2100
 $(BUILD)/results/cpc_2k_g4.result: CPC_CASE := --guard 3 --seed 14 --offset 37 --cfo -0.18
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_BUILD := full
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_FIXED))): CPC_RUN = +guard=$(word 2,$(CPC_CASE))
+
+# A frequency estimate aborted halfway through its guard window, then asked for
+# again, with L_FINE written during the second estimate
+$(BUILD)/results/cpc_abort_2k_g8.result: CPC_CASE := --guard 2 --seed 15 --offset 900 --cfo 0.23 --symbols 20
+$(BUILD)/results/cpc_abort_2k_g8.result: CPC_MODE := --lfine 1 --aborts 1
+$(BUILD)/results/cpc_abort_2k_g8.result: CPC_RUN := +guard=2 +lfine=1 +abort=1 +lfine_later=4
+$(BUILD)/results/cpc_abort_2k_g16.result: CPC_CASE := --guard 1 --seed 16 --offset 1800 --cfo -0.29 --symbols 24
+$(BUILD)/results/cpc_abort_2k_g16.result: CPC_MODE := --lfine 3 --aborts 1
+$(BUILD)/results/cpc_abort_2k_g16.result: CPC_RUN := +guard=1 +lfine=3 +abort=1 +lfine_later=1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_ABORT))): CPC_BUILD := full
+
+# A single-pass estimate in GI 1/32 at 25 dB from a fine position one or two
+# samples off, as after a restore, and from the exact one. A window that took
+# the edge products in put the first two 0.007 and 0.009 carriers off.
+$(BUILD)/results/cpc_shift_2k_g32_p1.result: CPC_CASE := --guard 0 --seed 49 --offset 1091 --cfo -0.09 --snr 25 --symbols 12
+$(BUILD)/results/cpc_shift_2k_g32_p1.result: CPC_SHIFT_BY := 1
+$(BUILD)/results/cpc_shift_2k_g32_m2.result: CPC_CASE := --guard 0 --seed 38 --offset 812 --cfo 0.01 --snr 25 --symbols 12
+$(BUILD)/results/cpc_shift_2k_g32_m2.result: CPC_SHIFT_BY := -2
+$(BUILD)/results/cpc_shift_2k_g32_0.result: CPC_CASE := --guard 0 --seed 19 --offset 1900 --cfo 0.05 --snr 25 --symbols 12
+$(BUILD)/results/cpc_shift_2k_g32_0.result: CPC_SHIFT_BY := 0
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SHIFT))): CPC_BUILD := 2k
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SHIFT))): CPC_MODE = --lfine 1 --theta_shift $(CPC_SHIFT_BY) \
+	--cfo_tol 0.004
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SHIFT))): CPC_RUN = +guard=0 +lfine=1 +theta_shift=$(CPC_SHIFT_BY)
 
 # Fixed mode 8K at a sampling clock offset of 200 ppm, where the copy of the prefix
 # sits 1.6 samples off the lag and the full-band correlation changes sign
@@ -66,6 +95,39 @@ $(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_bl
 	--nmax 8192 --ldet 3 --lfine 2 --switch 1
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_4k_% cpc_blind_8k_%,$(CPC_BLIND)))): CPC_PLUS := \
 	+auto=1 +ldet=3 +lfine=2 +switch=1 +mode=0 +guard=0 +watchdog=4000000
+
+# Blind detection over one and two periods, where a shorter guard window inside
+# the true guard scores as well as the true one and its position can still look
+# stable
+$(BUILD)/results/cpc_blind_2k_g8_l1.result: CPC_CASE := --guard 2 --seed 61 --offset 500 --cfo 0.18 --snr 25 \
+	--symbols 20
+$(BUILD)/results/cpc_blind_2k_g4_l1.result: CPC_CASE := --guard 3 --seed 62 --offset 1700 --cfo -0.26 --snr 25 \
+	--symbols 20
+$(BUILD)/results/cpc_blind_2k_g8_l2.result: CPC_CASE := --guard 2 --seed 83 --offset 889 --cfo 0.2 --snr 25 \
+	--symbols 26
+$(BUILD)/results/cpc_blind_2k_g8_l1.result: CPC_LDET := 1
+$(BUILD)/results/cpc_blind_2k_g4_l1.result: CPC_LDET := 1
+$(BUILD)/results/cpc_blind_2k_g8_l2.result: CPC_LDET := 2
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_SHORT)))): CPC_BUILD := 2k
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_SHORT)))): CPC_MODE = \
+	--nmax 2048 --ldet $(CPC_LDET) --switch 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter cpc_blind_2k_%,$(CPC_SHORT)))): CPC_PLUS = \
+	+auto=1 +ldet=$(CPC_LDET) +switch=1 +guard=0
+
+$(BUILD)/results/cpc_blind_full_2k_g8_l2.result: CPC_CASE := --guard 2 --seed 82 --offset 156 --cfo 0.2 --snr 25 \
+	--symbols 26
+$(BUILD)/results/cpc_blind_4k_g4_l1.result: CPC_CASE := --mode 1 --guard 3 --seed 65 --offset 2600 --cfo 0.12 \
+	--snr 25 --symbols 14
+$(BUILD)/results/cpc_blind_8k_g8_l1.result: CPC_CASE := --mode 2 --guard 2 --seed 66 --offset 5000 --cfo -0.37 \
+	--snr 25 --symbols 10
+$(BUILD)/results/cpc_blind_full_2k_g8_l2.result: CPC_LDET := 2
+$(BUILD)/results/cpc_blind_4k_g4_l1.result: CPC_LDET := 1
+$(BUILD)/results/cpc_blind_8k_g8_l1.result: CPC_LDET := 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter-out cpc_blind_2k_%,$(CPC_SHORT)))): CPC_BUILD := full
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter-out cpc_blind_2k_%,$(CPC_SHORT)))): CPC_MODE = \
+	--nmax 8192 --ldet $(CPC_LDET) --lfine 2 --switch 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(filter-out cpc_blind_2k_%,$(CPC_SHORT)))): CPC_PLUS = \
+	+auto=1 +ldet=$(CPC_LDET) +lfine=2 +switch=1 +mode=0 +guard=0 +watchdog=4000000
 
 # Monitor: guard 1/8 then 1/32 on the 2K build, three periods per round
 $(BUILD)/results/cpc_mon_2k.result: CPC_CASE := --guard 2 --seed 51 --offset 1000 --cfo 0.1 --symbols 12 \
