@@ -122,13 +122,15 @@
     end while (!status[6] && cycle - wake_cycle < 100_000);
     expect_that(status[6] && power.all_acknowledge(PWR_ON), "not every group on after the wake");
     while (driver.running) @(posedge clk);
-    cycles(4 * symbol_cycles());
 
-    // Warm start, index through the gap, output against the sent symbols
+    // Counts before the end of the stream raises a dropout of its own
     read_count(EVENT_WARM_FAIL, value);
     expect_that(value == 0, $sformatf("WARM_FAIL count %0d after the wake", value));
     read_count(EVENT_DROPOUT, value);
     expect_that(value == 1, $sformatf("DROPOUT count %0d, the one dropout expected", value));
+    cycles(4 * symbol_cycles());
+
+    // Warm start, index through the gap, output against the sent symbols
     first = first_result_after(wake_cycle);
     expect_that(first >= 0, "no symbol after the wake");
     if (first >= 0) begin
