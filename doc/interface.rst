@@ -1179,6 +1179,9 @@ stopped therefore leaves the block before the request. After the last
 sample the request waits for the dropout time, the FFT of a window still in
 transform and three drain passes with their read-out, at most about 14,400
 clocks in 2K and 56,400 in 8K with a sink that takes a beat in every clock.
+When the input stops in a guard, before the next window opens, the pass 2 of
+the symbol ahead of the three held ones can still be in flight, and its read-out
+adds about 3,400 clocks in 2K and 13,600 in 8K.
 For example, in ``top_scan_park_stop_2k`` the park is written halfway
 through the window of sent symbol 32 as the input stops. That window is abandoned, symbols 29 to
 31 are drained, and the request rises 10,802 clocks after the write.

@@ -1274,7 +1274,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
    * - ``top_scan_park_guard_2k``
      - As ``top_scan_park_stop_2k``, with the park written and the input stopped 200 input
        samples before a window opens (``STOP_BEFORE_WINDOW``). The retune request must rise
-       within 15,000 clocks of the stop.
+       within 17,800 clocks of the stop (the interface's bound for a stop in a guard).
      - Park before the planned window opens
      - Fails
    * - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)

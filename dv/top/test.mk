@@ -487,7 +487,7 @@ $(eval $(call gen_variant,sleep_guard_2k,sleep_2k,--set guard=3 --set 'dropouts=
 $(eval $(call top_test,top_sleep_guard_stop_2k,2k,sleep_guard_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
 # The same placement for a park
 $(BUILD)/results/top_scan_park_guard_2k.result: $(BUILD)/gen/scan_other_2k/stamp
-$(eval $(call top_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +STOP_BEFORE_WINDOW=200 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
+$(eval $(call top_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +STOP_BEFORE_WINDOW=200 +REQUEST_LIMIT=17800 $(SCAN_RUN) +MAX_KCYCLES=4500))
 # A sleep whose input stops 2.3 symbol periods after the write, in the drain behind a sink
 # that takes one beat in 16 clocks (2K GI 1/32) or 8 clocks (8K GI 1/4), then a wake on the
 # continuing time line
