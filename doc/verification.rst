@@ -1279,7 +1279,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Fails
    * - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)
      - As ``top_sleep_ret_2k`` on 2K GI 1/32 with a sink that takes one beat in 16 clocks,
-       and on 8K GI 1/4 with one beat in 8 clocks. The sleep is written 2.3 symbol periods
+       and on 8K GI 1/4 with one beat in 24 clocks. The sleep is written 2.3 symbol periods
        before the burst gap (``SLEEP_LEAD``), so the input stops after the sleep's second
        boundary while the drain runs. The wake must be warm (no WARM_FAIL, first window within
        4 symbol periods of the input) with the index counting through the gap.

@@ -495,7 +495,7 @@ $(eval $(call gen_variant,sleep_slow_2k,sleep_2k,--set guard=0 --set symbols=72)
 $(eval $(call top_test,top_sleep_slow_drain_2k,2k,sleep_slow_2k,+TEST=sleep +READY_EVERY=16 +SLEEP_LEAD=2.3 +MAX_KCYCLES=3500))
 SLEEP_SLOW_8K_GAP := [[496660, 51200]]
 $(eval $(call gen_variant,sleep_slow_8k,sleep_8k,--set guard=3 --set 'dropouts=$(SLEEP_SLOW_8K_GAP)' --set symbols=66))
-$(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep +READY_EVERY=8 +SLEEP_LEAD=2.3 +MAX_KCYCLES=13000))
+$(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep +READY_EVERY=24 +SLEEP_LEAD=2.3 +MAX_KCYCLES=13000))
 # A restore two symbol periods after the scanned channel locks, while its output is held, and
 # the same from a live word that is already batch-driven (F/M 1/2)
 SCAN_RESTORE_HELD := +TEST=scan +RESTORE_AFTER_LOCK=2 +RESTORE_LIMIT=4 +SCAN_CASE=$(BUILD)/gen/scan_other_2k +SCO_KP=49152 +SCO_KI=4096
