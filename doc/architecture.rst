@@ -86,11 +86,26 @@ blind detection of the mode and guard (see `Blind detection`_).
 
 1. Coarse timing. ``erd_cpc`` computes the maximum-likelihood metric
    |γ(m)| − ρ·Φ(m) of the synchronization thesis (section 2.1, equations
-   2.10 to 2.14) with its recursive sums, and takes the running argmax over
-   one symbol period.
-2. Fine timing. The metric is accumulated over ``L_FINE`` symbols for the
-   N + 1 candidate positions centred on the coarse estimate, and the argmax
-   of the sum is the start of a symbol's guard interval.
+   2.10 to 2.14) with its recursive sums, once on the full band and once on
+   the low-passed pairs of step 3, and takes the running argmax of each over
+   one symbol period. The full-band peak is taken when |γ| ≥ ¾·ρ·Φ there,
+   otherwise the low-pass peak when |γ| > ½·ρ·Φ there, and otherwise the
+   period held no prefix (noise before the transmitter, for example) and the
+   search runs again over the next one. The estimator assumes that the
+   prefix and its copy are exactly N apart with correlation ρ. Under a
+   sampling clock offset the copy sits N·ε samples further on, and at 1.5
+   samples (8K at 180 ppm) the full-band correlation there is −0.17, so
+   |γ| − ρ·Φ is negative everywhere and its argmax lands anywhere. The
+   low-passed pairs still correlate at +0.7, and their peak lies within a few
+   samples of the boundary.
+2. Fine timing. The chosen metric is accumulated over ``L_FINE`` symbols for
+   the N + 1 candidate positions centred on the coarse estimate, and the
+   argmax of the sum is the start of a symbol's guard interval. It is
+   accepted only in the middle half of the window and with |γ| > ½·ρ·Φ
+   there (ΣΦ is taken as ``L_FINE`` times Φ of the last pass), and otherwise
+   coarse timing starts again. A peak near the window edge means the true
+   peak may lie outside, for example when the coarse period held the tail
+   of a fade.
 3. Fractional CFO. The angle of a lag-N correlation summed over the guard
    window at that position over ``L_FINE`` symbols gives −2π·ε, and the
    derotator takes it from the next symbol boundary. Unlike γ, both samples
@@ -103,8 +118,7 @@ blind detection of the mode and guard (see `Blind detection`_).
    −0.21. The angle then turns by half a carrier (−0.40 carriers on an 8K
    guard 1/4 case whose truth is +0.09) and the integer search fails.
    After the filter the correlation at that distance is +0.64 and the same
-   case gives +0.089 carriers. The timing metric and blind detection still
-   use the full band.
+   case gives +0.089 carriers. Blind detection uses the full band only.
 4. Integer CFO. Two consecutive windows are captured and the third is
    skipped, so the FFT holds both. ``erd_plt`` forms the continual-pilot
    correlation W(i) = |Σ Y(l, k+i)·Y*(l−1, k+i)| for i from −32 to 32 and
@@ -715,6 +729,9 @@ full build:
    * - cpc
      - fine-timing accumulator
      - 8192 × 32
+   * - cpc
+     - low-pass product lag line
+     - 2048 × 48
    * - fft
      - 3 buffers × 4 banks
      - 12 × 2048 × 32

@@ -160,31 +160,40 @@ module erd_cpc
 
   assign sum_valid = fixed_valid && fixed_run;
 
-  // Low-pass products for the frequency estimate. The sums above keep the
-  // full band because the timing metric and the blind detection need it.
+  // Low-pass products for the frequency estimate, and the low-pass metric
+  // that fine timing falls back on
   logic lp_valid;
   logic [POS_W-1:0] lp_pos;
   logic signed [15:0] lp_prod_re;
   logic signed [15:0] lp_prod_im;
+  logic lp_metric_valid;
+  logic [POS_W-1:0] lp_metric_pos;
+  logic signed [METRIC_W-1:0] lp_metric;
+  logic [METRIC_W-1:0] lp_term;
 
   erd_cpc_lowpass #(
       .NMAX(NMAX)
   ) u_lowpass (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_run    (fixed_run),
-      .i_mode   (i_mode),
-      .i_guard  (i_guard),
-      .i_valid  (pair_valid && fixed_run),
-      .i_old_re (pair_old_re),
-      .i_old_im (pair_old_im),
-      .i_new_re (pair_new_re),
-      .i_new_im (pair_new_im),
-      .i_pos    (pair_pos),
-      .o_valid  (lp_valid),
-      .o_pos    (lp_pos),
-      .o_prod_re(lp_prod_re),
-      .o_prod_im(lp_prod_im)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_run         (fixed_run),
+      .i_mode        (i_mode),
+      .i_guard       (i_guard),
+      .i_rho         (i_rho),
+      .i_valid       (pair_valid && fixed_run),
+      .i_old_re      (pair_old_re),
+      .i_old_im      (pair_old_im),
+      .i_new_re      (pair_new_re),
+      .i_new_im      (pair_new_im),
+      .i_pos         (pair_pos),
+      .o_valid       (lp_valid),
+      .o_pos         (lp_pos),
+      .o_prod_re     (lp_prod_re),
+      .o_prod_im     (lp_prod_im),
+      .o_metric_valid(lp_metric_valid),
+      .o_metric_pos  (lp_metric_pos),
+      .o_metric      (lp_metric),
+      .o_term        (lp_term)
   );
 
   // Window of the guard at the fine position, by centre label. The window of
@@ -381,6 +390,7 @@ module erd_cpc
   logic metric_valid_r;
   logic [POS_W-1:0] metric_pos_r;
   logic signed [METRIC_W-1:0] metric_r;
+  logic [METRIC_W-1:0] term_r;
   logic cfo_valid_r;
   logic signed [ANGLE_W-1:0] cfo_angle_r;
 
@@ -397,6 +407,7 @@ module erd_cpc
   always_ff @(posedge i_clk) begin
     if (fifo_pop) begin
       metric_r     <= METRIC_W'(cordic_mag) - fifo_term_r[fifo_rd_r];
+      term_r       <= fifo_term_r[fifo_rd_r];
       metric_pos_r <= fifo_pos_r[fifo_rd_r];
     end
     if (angle_tag_r[CORDIC_STAGES]) begin
@@ -421,6 +432,11 @@ module erd_cpc
       .i_valid       (metric_valid_r),
       .i_pos         (metric_pos_r),
       .i_metric      (metric_r),
+      .i_term        (term_r),
+      .i_lp_valid    (lp_metric_valid),
+      .i_lp_pos      (lp_metric_pos),
+      .i_lp_metric   (lp_metric),
+      .i_lp_term     (lp_term),
       .o_coarse_valid(o_coarse_valid),
       .o_coarse_pos  (o_coarse_pos),
       .o_fine_valid  (fine_valid),

@@ -1,34 +1,44 @@
-// Low-pass products for the fractional frequency estimate. Both samples of
-// every lag-N pair pass the same 17-tap third-band FIR before the product
-// r(n) r*(n+N) is formed, so the estimate stays positive when a sampling
-// clock offset moves the copy of the prefix by a sample or two. One
-// multiplier per real lane works through the seven coefficients of the
-// folded filter in the eight clocks between samples.
+// Low-pass products and timing metric. Both samples of every lag-N pair pass
+// the same 17-tap third-band FIR before the product r(n) r*(n+N) is formed,
+// so the correlation stays positive when a sampling clock offset moves the
+// copy of the prefix by a sample or two. The products feed the fractional
+// frequency estimate, and their recursive sums over the guard window give a
+// second timing metric |gamma| - rho*Phi, which fine timing falls back on when
+// the full-band correlation has faded. One multiplier per real lane works
+// through the seven coefficients of the folded filter in the eight clocks
+// between samples.
 module erd_cpc_lowpass
   import erd_pkg::*;
 #(
-    parameter  int unsigned NMAX   = 8192,
-    localparam int unsigned POS_W  = $clog2(NMAX + NMAX / 4),
-    localparam int unsigned SMP_W  = 8,
-    localparam int unsigned PROD_W = 16
+    parameter  int unsigned NMAX     = 8192,
+    localparam int unsigned POS_W    = $clog2(NMAX + NMAX / 4),
+    localparam int unsigned SMP_W    = 8,
+    localparam int unsigned PROD_W   = 16,
+    localparam int unsigned METRIC_W = 17 + $clog2(NMAX / 4)
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_run,
-    input  mode_e                    i_mode,
-    input  guard_e                   i_guard,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_run,
+    input  mode_e                      i_mode,
+    input  guard_e                     i_guard,
+    input  logic        [         7:0] i_rho,
     // Lag-N pair, old = r(n), new = r(n+N), labelled with the position of new
-    input  logic                     i_valid,
-    input  logic signed [ SMP_W-1:0] i_old_re,
-    input  logic signed [ SMP_W-1:0] i_old_im,
-    input  logic signed [ SMP_W-1:0] i_new_re,
-    input  logic signed [ SMP_W-1:0] i_new_im,
-    input  logic        [ POS_W-1:0] i_pos,
+    input  logic                       i_valid,
+    input  logic signed [   SMP_W-1:0] i_old_re,
+    input  logic signed [   SMP_W-1:0] i_old_im,
+    input  logic signed [   SMP_W-1:0] i_new_re,
+    input  logic signed [   SMP_W-1:0] i_new_im,
+    input  logic        [   POS_W-1:0] i_pos,
     // Filtered product, labelled with the position of its centre tap
-    output logic                     o_valid,
-    output logic        [ POS_W-1:0] o_pos,
-    output logic signed [PROD_W-1:0] o_prod_re,
-    output logic signed [PROD_W-1:0] o_prod_im
+    output logic                       o_valid,
+    output logic        [   POS_W-1:0] o_pos,
+    output logic signed [  PROD_W-1:0] o_prod_re,
+    output logic signed [  PROD_W-1:0] o_prod_im,
+    // Metric and its rho term for the window that starts at o_metric_pos
+    output logic                       o_metric_valid,
+    output logic        [   POS_W-1:0] o_metric_pos,
+    output logic signed [METRIC_W-1:0] o_metric,
+    output logic        [METRIC_W-1:0] o_term
 );
 
   localparam int unsigned TAPS = 17;
@@ -248,6 +258,165 @@ module erd_cpc_lowpass
 
   assign o_valid = prod_valid_r;
 
+  // Energy of the filtered pair
+  logic [PROD_W-1:0] energy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (filtered_valid_r) begin
+      energy_r <= $unsigned(mul(filtered_r[0], filtered_r[0])) + $unsigned(
+          mul(filtered_r[1], filtered_r[1])) + $unsigned(mul(filtered_r[2], filtered_r[2])) +
+          $unsigned(mul(filtered_r[3], filtered_r[3]));
+    end
+  end
+
+  // Product lag line of the guard window, read at o_valid and written a clock later
+  localparam int unsigned DEPTH = NMAX / 4;
+  localparam int unsigned AW = $clog2(DEPTH);
+  localparam int unsigned GAMMA_W = 17 + $clog2(NMAX / 4);
+  localparam int unsigned PHI_W = 16 + $clog2(NMAX / 4);
+  localparam int unsigned RHO_PROD_W = PHI_W + 8;
+  localparam int unsigned RHO_FRAC = 9;
+
+  typedef struct packed {
+    logic [PROD_W-1:0]        energy;
+    logic signed [PROD_W-1:0] im;
+    logic signed [PROD_W-1:0] re;
+  } lag_t;
+
+  logic [AW:0] guard_size;
+  logic update_r;
+  logic [AW-1:0] addr_r;
+  logic [AW:0] count_r;
+  lag_t new_prod;
+  logic [$bits(lag_t)-1:0] rdata;
+  lag_t old_prod;
+  logic [POS_W-1:0] start_pos;
+
+  assign guard_size = (AW + 1)'(guard_len(i_mode, i_guard));
+  assign new_prod.re = o_prod_re;
+  assign new_prod.im = o_prod_im;
+  assign new_prod.energy = energy_r;
+  assign old_prod = lag_t'(rdata);
+  assign start_pos = (o_pos == period_last) ? '0 : o_pos + 1'b1;
+
+  erd_ram_sp #(
+      .WIDTH($bits(lag_t)),
+      .DEPTH(DEPTH)
+  ) u_prod_lag (
+      .i_clk  (i_clk),
+      .i_en   (prod_valid_r || update_r),
+      .i_we   (update_r),
+      .i_addr (update_r ? addr_r : addr_r - AW'(guard_size)),
+      .i_wdata(new_prod),
+      .o_rdata(rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      update_r <= 1'b0;
+      addr_r   <= '0;
+      count_r  <= '0;
+    end else begin
+      update_r <= prod_valid_r;
+      if (update_r) begin
+        addr_r <= addr_r + 1'b1;
+        if (count_r != (AW + 1)'(DEPTH)) begin
+          count_r <= count_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Recursive sums. The lag line is not cleared on a restart, so the leaving
+  // product counts as zero until the window has filled.
+  logic full;
+  logic signed [PROD_W-1:0] old_re;
+  logic signed [PROD_W-1:0] old_im;
+  logic [PROD_W-1:0] old_energy;
+  logic signed [GAMMA_W-1:0] gamma_re_r;
+  logic signed [GAMMA_W-1:0] gamma_im_r;
+  logic [PHI_W-1:0] phi_r;
+  logic sum_valid_r;
+  logic [POS_W-1:0] sum_pos_r;
+
+  assign full = count_r >= guard_size;
+  assign old_re = full ? old_prod.re : '0;
+  assign old_im = full ? old_prod.im : '0;
+  assign old_energy = full ? old_prod.energy : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      gamma_re_r  <= '0;
+      gamma_im_r  <= '0;
+      phi_r       <= '0;
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= update_r && count_r + 1'b1 >= guard_size;
+      if (update_r) begin
+        gamma_re_r <= gamma_re_r + GAMMA_W'(new_prod.re) - GAMMA_W'(old_re);
+        gamma_im_r <= gamma_im_r + GAMMA_W'(new_prod.im) - GAMMA_W'(old_im);
+        phi_r      <= phi_r + PHI_W'(new_prod.energy) - PHI_W'(old_energy);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (update_r) begin
+      sum_pos_r <= start_pos;
+    end
+  end
+
+  // Magnitude by shift and add, max(L, 7/8 L + S/2), within -2.8 % and +0.8 %
+  logic [2:1] mag_stage_r;
+  logic [GAMMA_W-1:0] abs_re_r;
+  logic [GAMMA_W-1:0] abs_im_r;
+  logic [GAMMA_W-1:0] large_r;
+  logic [GAMMA_W-1:0] small_r;
+  logic [GAMMA_W:0] approx;
+  logic [RHO_PROD_W-1:0] rho_prod;
+  logic [METRIC_W-1:0] rho_term_r[3];
+  logic [POS_W-1:0] mag_pos_r[3];
+  logic signed [METRIC_W-1:0] metric_r;
+  logic [GAMMA_W:0] mag;
+
+  assign rho_prod = RHO_PROD_W'(i_rho) * RHO_PROD_W'(phi_r);
+  assign approx = (GAMMA_W + 1)'(large_r) - (GAMMA_W + 1)'(large_r >> 3) + (GAMMA_W + 1)'(small_r >> 1);
+  assign mag = (approx > (GAMMA_W + 1)'(large_r)) ? approx : (GAMMA_W + 1)'(large_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      mag_stage_r    <= '0;
+      o_metric_valid <= 1'b0;
+    end else begin
+      mag_stage_r    <= {mag_stage_r[1], sum_valid_r};
+      o_metric_valid <= mag_stage_r[2];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sum_valid_r) begin
+      abs_re_r      <= GAMMA_W'(gamma_re_r < 0 ? -gamma_re_r : gamma_re_r);
+      abs_im_r      <= GAMMA_W'(gamma_im_r < 0 ? -gamma_im_r : gamma_im_r);
+      rho_term_r[0] <= METRIC_W'(rho_prod >> RHO_FRAC);
+      mag_pos_r[0]  <= sum_pos_r;
+    end
+    if (mag_stage_r[1]) begin
+      large_r       <= (abs_re_r > abs_im_r) ? abs_re_r : abs_im_r;
+      small_r       <= (abs_re_r > abs_im_r) ? abs_im_r : abs_re_r;
+      rho_term_r[1] <= rho_term_r[0];
+      mag_pos_r[1]  <= mag_pos_r[0];
+    end
+    if (mag_stage_r[2]) begin
+      metric_r      <= METRIC_W'(mag) - rho_term_r[1];
+      rho_term_r[2] <= rho_term_r[1];
+      mag_pos_r[2]  <= mag_pos_r[1];
+    end
+  end
+
+  assign o_metric_pos = mag_pos_r[2];
+  assign o_metric = metric_r;
+  assign o_term = rho_term_r[2];
+
 `ifndef SYNTHESIS
   // The sequencer must finish before the next shift moves the taps
   a_terms_before_shift :
@@ -261,6 +430,14 @@ module erd_cpc_lowpass
   a_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) o_valid |-> o_pos <= period_last)
   else $error("erd_cpc_lowpass: centre label outside the period");
+
+  a_guard_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) guard_size <= (AW + 1)'(DEPTH))
+  else $error("erd_cpc_lowpass: guard window past the lag line");
+
+  a_magnitude_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) mag_stage_r[2] |-> mag < (GAMMA_W + 1)'(1 << (METRIC_W - 1)))
+  else $error("erd_cpc_lowpass: magnitude past the metric width");
 `endif
 
 endmodule

@@ -1,8 +1,13 @@
-// Coarse and fine timing from the metric stream. The coarse position is the
-// running argmax over the first symbol period of metrics. Fine timing then
-// adds the metric of the N+1 positions centred on it over L_FINE periods in
-// an accumulator RAM (the last position in a register) and takes a running
-// argmax during the last pass, as in the synchronization thesis, section 2.1.2.
+// Coarse and fine timing from the full-band and the low-pass metric streams.
+// Coarse timing takes the running argmax of each stream over one symbol
+// period, and uses the full-band peak when it keeps three quarters of the
+// correlation that rho assumes, else the low-pass peak when it keeps half, else
+// it searches the next period. Fine timing adds the chosen metric of the N+1
+// positions centred on the coarse peak over L_FINE periods in an accumulator
+// RAM (the last position in a register) and takes the argmax during the last
+// pass, as in the synchronization thesis, section 2.1.2. We report it only
+// when it lies in the middle half of the window and keeps half the
+// correlation, otherwise coarse timing starts again.
 module erd_cpc_peak
   import erd_pkg::*;
 #(
@@ -17,10 +22,16 @@ module erd_cpc_peak
     input  mode_e                      i_mode,
     input  guard_e                     i_guard,
     input  logic        [         3:0] i_l_fine,
-    // Metric stream
+    // Full-band metric stream and its rho term
     input  logic                       i_valid,
     input  logic        [   POS_W-1:0] i_pos,
     input  logic signed [METRIC_W-1:0] i_metric,
+    input  logic        [METRIC_W-1:0] i_term,
+    // Low-pass metric stream and its rho term
+    input  logic                       i_lp_valid,
+    input  logic        [   POS_W-1:0] i_lp_pos,
+    input  logic signed [METRIC_W-1:0] i_lp_metric,
+    input  logic        [METRIC_W-1:0] i_lp_term,
     // Estimates
     output logic                       o_coarse_valid,
     output logic        [   POS_W-1:0] o_coarse_pos,
@@ -29,88 +40,156 @@ module erd_cpc_peak
 );
 
   localparam int unsigned ACC_AW = $clog2(NMAX);
+  localparam int unsigned BANDS = 2;
+  localparam int unsigned FULL = 0;
+  localparam int unsigned LOW = 1;
+  localparam int unsigned TEST_W = METRIC_W + 3;
+  localparam int unsigned CHECK_W = ACC_W + 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PEAK_COARSE,
+    PEAK_LOWPASS,
     PEAK_WAIT,
     PEAK_FINE,
+    PEAK_CHECK,
     PEAK_DONE
   } peak_state_e;
 
   // Sizes of the current mode
   logic [POS_W-1:0] fft_size;
   logic [POS_W-1:0] period;
+  logic [POS_W-1:0] edge_low;
+  logic [POS_W-1:0] edge_high;
   logic [3:0] passes;
 
-  assign fft_size = POS_W'(fft_n(i_mode));
-  assign period   = fft_size + POS_W'(guard_len(i_mode, i_guard));
-  assign passes   = (i_l_fine == '0) ? 4'd1 : i_l_fine;
+  assign fft_size  = POS_W'(fft_n(i_mode));
+  assign period    = fft_size + POS_W'(guard_len(i_mode, i_guard));
+  assign edge_low  = fft_size >> 2;
+  assign edge_high = fft_size - (fft_size >> 2);
+  assign passes    = (i_l_fine == '0) ? 4'd1 : i_l_fine;
 
-  // Coarse argmax over one period
+  // Streams by band
+  logic [BANDS-1:0] valid;
+  logic [POS_W-1:0] pos[BANDS];
+  logic signed [METRIC_W-1:0] metric[BANDS];
+  logic [METRIC_W-1:0] term[BANDS];
+
+  assign valid  = {i_lp_valid, i_valid};
+  assign pos    = '{i_pos, i_lp_pos};
+  assign metric = '{i_metric, i_lp_metric};
+  assign term   = '{i_term, i_lp_term};
+
+  // Coarse argmax over one period of each stream
   peak_state_e state_r;
-  logic [POS_W-1:0] count_r;
-  logic signed [METRIC_W-1:0] coarse_max_r;
-  logic [POS_W-1:0] coarse_pos_r;
-  logic coarse_done_r;
-  logic coarse_take;
+  logic searching;
+  logic restart;
+  logic [POS_W-1:0] count_r[BANDS];
+  logic signed [METRIC_W-1:0] coarse_max_r[BANDS];
+  logic [METRIC_W-1:0] coarse_term_r[BANDS];
+  logic [POS_W-1:0] coarse_pos_r[BANDS];
+  logic [BANDS-1:0] coarse_end_r;
+  logic [BANDS-1:0] coarse_count;
+  logic [BANDS-1:0] coarse_take;
 
-  assign coarse_take = (count_r == '0) || (i_metric > coarse_max_r);
+  assign searching = state_r == PEAK_COARSE || state_r == PEAK_LOWPASS;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANDS; b++) begin
+      coarse_count[b] = valid[b] && searching && !coarse_end_r[b];
+      coarse_take[b]  = coarse_count[b] && (count_r[b] == '0 || metric[b] > coarse_max_r[b]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      count_r <= '0;
-      coarse_done_r <= 1'b0;
+    if (!i_rst_n || !i_run || restart) begin
+      count_r      <= '{default: '0};
+      coarse_end_r <= '0;
     end else begin
-      coarse_done_r <= 1'b0;
-      if (i_valid && state_r == PEAK_COARSE) begin
-        count_r <= count_r + 1'b1;
-        coarse_done_r <= count_r == period - 1'b1;
+      for (int unsigned b = 0; b < BANDS; b++) begin
+        if (coarse_count[b]) begin
+          count_r[b] <= count_r[b] + 1'b1;
+          coarse_end_r[b] <= count_r[b] == period - 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid && state_r == PEAK_COARSE && coarse_take) begin
-      coarse_max_r <= i_metric;
-      coarse_pos_r <= i_pos;
+    for (int unsigned b = 0; b < BANDS; b++) begin
+      if (coarse_take[b]) begin
+        coarse_max_r[b]  <= metric[b];
+        coarse_term_r[b] <= term[b];
+        coarse_pos_r[b]  <= pos[b];
+      end
     end
   end
 
-  // Window start, N/2 ahead of the coarse position
-  logic [  POS_W:0] start_sum;
+  // Coarse tests: 4M + T >= 0 keeps |gamma| >= 3/4 rho Phi, and 2M + T > 0
+  // keeps |gamma| > 1/2 rho Phi
+  logic signed [TEST_W-1:0] full_test;
+  logic signed [TEST_W-1:0] low_test;
+  logic take_full;
+  logic take_low;
+  logic drop_low;
+
+  assign full_test = (TEST_W'(coarse_max_r[FULL]) <<< 2) + $signed({3'b0, coarse_term_r[FULL]});
+  assign low_test  = (TEST_W'(coarse_max_r[LOW]) <<< 1) + $signed({3'b0, coarse_term_r[LOW]});
+  assign take_full = state_r == PEAK_COARSE && coarse_end_r[FULL] && full_test >= 0;
+  assign take_low  = state_r == PEAK_LOWPASS && coarse_end_r[LOW] && low_test > 0;
+  assign drop_low  = state_r == PEAK_LOWPASS && coarse_end_r[LOW] && low_test <= 0;
+
+  // Band of the fine search and window start, N/2 ahead of the coarse peak
+  logic band_r;
+  logic [POS_W-1:0] chosen_pos;
+  logic [POS_W:0] start_sum;
   logic [POS_W-1:0] start_r;
 
-  assign start_sum = (POS_W + 1)'(coarse_pos_r) + (POS_W + 1)'(period) - (POS_W + 1)'(fft_size >> 1);
+  assign chosen_pos = (state_r == PEAK_LOWPASS) ? coarse_pos_r[LOW] : coarse_pos_r[FULL];
+  assign start_sum  = (POS_W + 1)'(chosen_pos) + (POS_W + 1)'(period) - (POS_W + 1)'(fft_size >> 1);
 
   always_ff @(posedge i_clk) begin
-    if (coarse_done_r) begin
+    if (!i_rst_n || !i_run) begin
+      band_r <= 1'b0;
+    end else if (take_full || take_low) begin
+      band_r <= take_low;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_full || take_low) begin
       start_r <= (start_sum >= (POS_W + 1)'(period)) ? POS_W'(start_sum - (POS_W + 1)'(period))
                                                      : POS_W'(start_sum);
     end
   end
 
   // Stage 1: candidate index within the window
+  logic sel_valid;
+  logic [POS_W-1:0] sel_pos;
   logic signed [POS_W:0] offset;
   logic [POS_W-1:0] index;
   logic f1_valid_r;
   logic [POS_W-1:0] f1_index_r;
   logic signed [METRIC_W-1:0] f1_metric_r;
+  logic [METRIC_W-1:0] f1_term_r;
 
-  assign offset = $signed({1'b0, i_pos}) - $signed({1'b0, start_r});
-  assign index  = (offset < 0) ? POS_W'(offset + $signed({1'b0, period})) : POS_W'(offset);
+  assign sel_valid = valid[band_r];
+  assign sel_pos = pos[band_r];
+  assign offset = $signed({1'b0, sel_pos}) - $signed({1'b0, start_r});
+  assign index = (offset < 0) ? POS_W'(offset + $signed({1'b0, period})) : POS_W'(offset);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= i_valid && (state_r == PEAK_WAIT || state_r == PEAK_FINE) && index <= fft_size;
+      f1_valid_r <= sel_valid && (state_r == PEAK_WAIT || state_r == PEAK_FINE) && index <= fft_size;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
+    if (sel_valid) begin
       f1_index_r  <= index;
-      f1_metric_r <= i_metric;
+      f1_metric_r <= metric[band_r];
+      f1_term_r   <= term[band_r];
     end
   end
 
@@ -124,12 +203,20 @@ module erd_cpc_peak
   assign f1_take = f1_valid_r && (state_r == PEAK_FINE || f1_index_r == '0);
   assign f1_last_index = f1_index_r == fft_size;
 
+  logic fine_end_r;
+  logic fine_ok;
+
+  assign restart = drop_low || (fine_end_r && !fine_ok);
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
+    if (!i_rst_n || !i_run || restart) begin
       state_r <= PEAK_COARSE;
       pass_r  <= '0;
     end else begin
-      if (coarse_done_r) begin
+      if (state_r == PEAK_COARSE && coarse_end_r[FULL]) begin
+        state_r <= take_full ? PEAK_WAIT : PEAK_LOWPASS;
+      end
+      if (take_low) begin
         state_r <= PEAK_WAIT;
       end
       if (f1_take) begin
@@ -138,9 +225,12 @@ module erd_cpc_peak
         if (f1_last_index) begin
           pass_r <= pass + 1'b1;
           if (pass == passes) begin
-            state_r <= PEAK_DONE;
+            state_r <= PEAK_CHECK;
           end
         end
+      end
+      if (fine_end_r) begin
+        state_r <= PEAK_DONE;
       end
     end
   end
@@ -151,6 +241,7 @@ module erd_cpc_peak
   logic f2_last_r;
   logic [POS_W-1:0] f2_index_r;
   logic signed [METRIC_W-1:0] f2_metric_r;
+  logic [METRIC_W-1:0] f2_term_r;
   logic signed [ACC_W-1:0] acc_rdata;
   logic signed [ACC_W-1:0] acc_end_r;
   logic signed [ACC_W-1:0] acc_prev;
@@ -187,19 +278,22 @@ module erd_cpc_peak
       f2_last_r   <= pass == passes;
       f2_index_r  <= f1_index_r;
       f2_metric_r <= f1_metric_r;
+      f2_term_r   <= f1_term_r;
     end
     if (f2_valid_r && !f2_ram) begin
       acc_end_r <= acc_sum;
     end
   end
 
-  // Stage 3: running argmax during the last pass
+  // Stage 3: running argmax during the last pass. The rho term of the last
+  // pass times L_FINE stands in for the summed one in the final test.
   logic f3_valid_r;
   logic [POS_W-1:0] f3_index_r;
   logic signed [ACC_W-1:0] f3_sum_r;
+  logic [ACC_W-1:0] f3_term_r;
   logic signed [ACC_W-1:0] fine_max_r;
+  logic [ACC_W-1:0] fine_term_r;
   logic [POS_W-1:0] fine_index_r;
-  logic fine_end_r;
   logic fine_take;
 
   assign fine_take = (f3_index_r == '0) || (f3_sum_r > fine_max_r);
@@ -218,12 +312,20 @@ module erd_cpc_peak
     if (f2_valid_r) begin
       f3_index_r <= f2_index_r;
       f3_sum_r   <= acc_sum;
+      f3_term_r  <= ACC_W'(f2_term_r) * ACC_W'(passes);
     end
     if (f3_valid_r && fine_take) begin
       fine_max_r   <= f3_sum_r;
+      fine_term_r  <= f3_term_r;
       fine_index_r <= f3_index_r;
     end
   end
+
+  // Final test: middle half of the window, and 2 sum(M) + L T > 0
+  logic signed [CHECK_W-1:0] fine_test;
+
+  assign fine_test = (CHECK_W'(fine_max_r) <<< 1) + $signed({2'b0, fine_term_r});
+  assign fine_ok   = fine_index_r >= edge_low && fine_index_r <= edge_high && fine_test > 0;
 
   // Fine position back in period coordinates
   logic [POS_W:0] fine_sum;
@@ -236,7 +338,7 @@ module erd_cpc_peak
     if (!i_rst_n || !i_run) begin
       fine_valid_r <= 1'b0;
     end else begin
-      fine_valid_r <= fine_end_r;
+      fine_valid_r <= fine_end_r && fine_ok;
     end
   end
 
@@ -247,23 +349,28 @@ module erd_cpc_peak
     end
   end
 
-  assign o_coarse_valid = coarse_done_r;
-  assign o_coarse_pos = coarse_pos_r;
+  assign o_coarse_valid = take_full || take_low;
+  assign o_coarse_pos = chosen_pos;
   assign o_fine_valid = fine_valid_r;
   assign o_fine_pos = fine_pos_r;
 
 `ifndef SYNTHESIS
   a_one_metric_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_valid |-> !f1_valid_r && !f2_valid_r && !f3_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) sel_valid |-> !f1_valid_r && !f2_valid_r && !f3_valid_r)
   else $error("erd_cpc_peak: metrics closer than four clocks");
 
   a_metric_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_valid |-> i_pos < period)
   else $error("erd_cpc_peak: metric position %0d outside the period", i_pos);
 
+  a_lowpass_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_lp_valid |-> i_lp_pos < period)
+  else $error("erd_cpc_peak: low-pass metric position %0d outside the period", i_lp_pos);
+
   a_fine_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) fine_end_r |-> state_r == PEAK_DONE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) fine_end_r |-> state_r == PEAK_CHECK)
   else $error("erd_cpc_peak: fine timing ended outside the last pass");
+
 `endif
 
 endmodule

@@ -6,6 +6,11 @@ import sys
 import numpy as np
 
 CORDIC_GAIN = float(np.prod(np.sqrt(1.0 + 2.0 ** (-2.0 * np.arange(16)))))
+CORDIC_GAIN_Q14 = 26981
+GAIN_FRAC = 14
+RHO_FRAC = 9
+# The first low-pass product is centred on the ninth pair
+LOWPASS_FIRST = 8
 LAG_SHIFT = 6
 CARRIERS = {0: 1705, 1: 3409, 2: 6817}
 # Third-band low-pass of the frequency path in Q10, centre tap first
@@ -59,6 +64,8 @@ def generate(args):
     stream = np.concatenate(chunks)[args.offset:]
     if args.sco:
         stream = resample(stream, args.sco * 1e-6)
+    # Noise alone for whole periods ahead of the signal, as before a tuner has settled
+    stream = np.concatenate([np.zeros(args.lead_noise * period, complex), stream])
 
     # Fractional carrier offset and noise
     index = np.arange(len(stream))
@@ -75,7 +82,7 @@ def generate(args):
             f.write(f"{a & 0xFFFF:04x} {b & 0xFFFF:04x}\n")
     with open(args.truth, "w") as f:
         f.write(f"theta {(-args.offset) % period}\ncfo {args.cfo}\nmode {args.mode}\nguard {args.guard}\n")
-        f.write(f"sco {args.sco}\n")
+        f.write(f"sco {args.sco}\nlead {args.lead_noise * period}\n")
         if change is not None:
             f.write(f"change {change}\nmode2 {args.mode2}\nguard2 {args.guard2}\n")
 
@@ -101,6 +108,11 @@ def lowpass(values):
     return np.clip((acc + (1 << (LOWPASS_FRAC - 1))) >> LOWPASS_FRAC, -127, 127)
 
 
+def window_sums(values, ng):
+    total = np.concatenate([[0], np.cumsum(values)])
+    return total[ng:] - total[:-ng]
+
+
 class Model:
     """Thesis estimator on the same 8-bit samples, in exact integers and floats."""
 
@@ -118,8 +130,23 @@ class Model:
         self.gamma = csum_t[ng:ng + count] - csum_t[:count]
         self.phi = (csum_l[ng:ng + count] - csum_l[:count]) / 2
         self.metric = np.abs(self.gamma) - rho / 256 * self.phi
-        qf = lowpass(cut(re)) + 1j * lowpass(cut(im))
+        # Rho term of the full-band metric as the RTL forms it, at the CORDIC scale
+        phi_sum = np.rint(2 * self.phi).astype(np.int64)
+        self.term = (rho * phi_sum * CORDIC_GAIN_Q14) >> (RHO_FRAC + GAIN_FRAC)
+        qf_re, qf_im = lowpass(cut(re)), lowpass(cut(im))
+        qf = qf_re + 1j * qf_im
         self.t_lowpass = qf[:-n] * np.conj(qf[n:])
+        # Low-pass metric in exact integers: sums of the filtered products, the
+        # shift-and-add magnitude and the rho term
+        a_re, a_im, b_re, b_im = qf_re[:-n], qf_im[:-n], qf_re[n:], qf_im[n:]
+        g_re = window_sums(a_re * b_re + a_im * b_im, ng)
+        g_im = window_sums(a_im * b_re - a_re * b_im, ng)
+        phi_lp = window_sums(a_re**2 + a_im**2 + b_re**2 + b_im**2, ng)
+        large = np.maximum(np.abs(g_re), np.abs(g_im))
+        small = np.minimum(np.abs(g_re), np.abs(g_im))
+        mag = np.maximum(large, large - (large >> 3) + (small >> 1))
+        self.lp_term = (rho * phi_lp) >> RHO_FRAC
+        self.lp_metric = mag - self.lp_term
 
     def coarse(self):
         return int(np.argmax(self.metric[: self.period]))
@@ -142,6 +169,114 @@ class Model:
         return np.angle(total), first
 
 
+PEAK_COARSE, PEAK_LOWPASS, PEAK_WAIT, PEAK_FINE, PEAK_CHECK, PEAK_DONE = range(6)
+
+
+def replay(events, n, period, passes):
+    """Coarse and fine timing of erd_cpc_peak, clock by clock, on the two logged
+    metric streams. Events are (clock, band, position, metric, term), band 0 for
+    the full band and 1 for the low pass. Returns the accepted coarse positions and
+    the fine positions, each with its clock."""
+    by_clock = {}
+    for clock, band, pos, metric, term in events:
+        by_clock.setdefault(clock, {})[band] = (pos, metric, term)
+    clocks = sorted({c + d for c in by_clock for d in range(8)})
+    st = PEAK_COARSE
+    count, end = [0, 0], [False, False]
+    cmax, cterm, cpos = [0, 0], [0, 0], [0, 0]
+    band = start = 0
+    f1 = None
+    f2 = None
+    f3 = None
+    pass_r = 0
+    acc, acc_end = {}, 0
+    fmax = fterm = findex = 0
+    fine_end = False
+    fine_out = None
+    coarse, fine = [], []
+    for clock in clocks:
+        inputs = by_clock.get(clock, {})
+        if fine_out is not None:
+            fine.append((fine_out, clock))
+        searching = st in (PEAK_COARSE, PEAK_LOWPASS)
+        counting = [b in inputs and searching and not end[b] for b in range(2)]
+        takes = [counting[b] and (count[b] == 0 or inputs[b][1] > cmax[b]) for b in range(2)]
+        take_full = st == PEAK_COARSE and end[0] and 4 * cmax[0] + cterm[0] >= 0
+        take_low = st == PEAK_LOWPASS and end[1] and 2 * cmax[1] + cterm[1] > 0
+        drop_low = st == PEAK_LOWPASS and end[1] and 2 * cmax[1] + cterm[1] <= 0
+        chosen = cpos[1] if st == PEAK_LOWPASS else cpos[0]
+        if take_full or take_low:
+            coarse.append((chosen, clock))
+        cur_pass = 1 if st == PEAK_WAIT else pass_r
+        f1_take = f1 is not None and (st == PEAK_FINE or f1[0] == 0)
+        fine_ok = n // 4 <= findex <= n - n // 4 and 2 * fmax + fterm > 0
+        restart = drop_low or (fine_end and not fine_ok)
+
+        # Next state of every register
+        n_f1 = None
+        if band in inputs and st in (PEAK_WAIT, PEAK_FINE):
+            index = (inputs[band][0] - start) % period
+            if index <= n:
+                n_f1 = (index, inputs[band][1], inputs[band][2])
+        n_f2 = None
+        if f1_take:
+            n_f2 = (f1[0], f1[1], f1[2], cur_pass == 1, cur_pass == passes)
+        n_f3 = None
+        if f2 is not None:
+            index, metric, term, first, last = f2
+            prev = 0 if first else (acc.get(index, 0) if index < n else acc_end)
+            total = prev + metric
+            if index < n:
+                acc[index] = total
+            else:
+                acc_end = total
+            if last:
+                n_f3 = (index, total, term * passes)
+        n_fine_end = f3 is not None and f3[0] == n
+        if f3 is not None and (f3[0] == 0 or f3[1] > fmax):
+            n_fmax, n_fterm, n_findex = f3[1], f3[2], f3[0]
+        else:
+            n_fmax, n_fterm, n_findex = fmax, fterm, findex
+        fine_out = (start + findex) % period if fine_end and fine_ok else None
+
+        end_now = list(end)
+        if restart:
+            count, end = [0, 0], [False, False]
+        else:
+            for b in range(2):
+                if counting[b]:
+                    end[b] = count[b] == period - 1
+                    count[b] += 1
+        for b in range(2):
+            if takes[b]:
+                cpos[b], cmax[b], cterm[b] = inputs[b]
+        if take_full or take_low:
+            band = int(take_low)
+            start = (chosen - n // 2) % period
+        if restart:
+            st, pass_r = PEAK_COARSE, 0
+        else:
+            nxt = st
+            if st == PEAK_COARSE and end_now[0]:
+                nxt = PEAK_WAIT if take_full else PEAK_LOWPASS
+            if take_low:
+                nxt = PEAK_WAIT
+            if f1_take:
+                nxt = PEAK_FINE
+                pass_r = cur_pass
+                if f1[0] == n:
+                    pass_r = cur_pass + 1
+                    if cur_pass == passes:
+                        nxt = PEAK_CHECK
+            if fine_end:
+                nxt = PEAK_DONE
+            st = nxt
+        f1, f2, f3 = n_f1, n_f2, n_f3
+        fmax, fterm, findex = n_fmax, n_fterm, n_findex
+        fine_end = n_fine_end
+    return coarse, fine
+
+
 def wrap(value, modulus):
     return (value + modulus // 2) % modulus - modulus // 2
 
@@ -151,18 +286,23 @@ def check(args):
     truth = dict(line.split() for line in open(args.truth))
     model = Model(re, im, args.mode, args.guard, args.rho)
     passes = max(args.lfine, 1)
-    metrics, coarse, fine, angle, armed = [], [], [], [], None
+    metrics, lowpass_metrics, coarse, fine, angle, armed = [], [], [], [], [], None
+    events = []
     done = False
     for line in open(args.result):
         f = line.split()
         if not f:
             continue
         if f[0] == "M":
-            metrics.append((int(f[1]), int(f[2])))
+            metrics.append((int(f[1]), int(f[2]), int(f[3])))
+            events.append((int(f[4]), 0, int(f[1]), int(f[2]), int(f[3])))
+        elif f[0] == "P":
+            lowpass_metrics.append((int(f[1]), int(f[2]), int(f[3])))
+            events.append((int(f[4]), 1, int(f[1]), int(f[2]), int(f[3])))
         elif f[0] == "C":
-            coarse.append(int(f[1]))
+            coarse.append((int(f[1]), int(f[2])))
         elif f[0] == "F":
-            fine.append(int(f[1]))
+            fine.append((int(f[1]), int(f[2])))
         elif f[0] == "S":
             armed = int(f[1])
         elif f[0] == "A":
@@ -177,13 +317,15 @@ def check(args):
                 break
     if not done:
         errors.append("testbench did not finish")
-    if len(coarse) != 1 or len(fine) != 1 or len(angle) != 1 or armed is None:
-        errors.append(f"expected one estimate each, got coarse {len(coarse)} fine {len(fine)} angle {len(angle)}")
+    if not coarse or len(fine) != 1 or len(angle) != 1 or armed is None:
+        errors.append(f"expected coarse timing and one estimate each, got coarse {len(coarse)} fine {len(fine)} "
+                      f"angle {len(angle)}")
         return errors, {}
 
-    # Metric stream: positions in order, values against the model at CORDIC scale
+    # Full-band metric stream: positions in order, values against the model at
+    # CORDIC scale, rho terms exactly
     worst = 0.0
-    for i, (pos, value) in enumerate(metrics):
+    for i, (pos, value, term) in enumerate(metrics):
         if pos != i % model.period:
             errors.append(f"metric {i} at position {pos}")
             break
@@ -193,32 +335,40 @@ def check(args):
         if abs(value - expected) > tolerance:
             errors.append(f"metric {i}: {value} against {expected:.1f}")
             break
-    tie = 2 * (48 + 3e-5 * model.rho / 256 * np.max(model.phi)) / CORDIC_GAIN
+        if term != model.term[i]:
+            errors.append(f"rho term {i}: {term} against {model.term[i]}")
+            break
 
-    # Coarse timing
-    expected_coarse = model.coarse()
-    distance = wrap(coarse[0] - expected_coarse, model.period)
-    if abs(distance) > 1 or model.metric[coarse[0]] < model.metric[expected_coarse] - tie:
-        errors.append(f"coarse {coarse[0]} against {expected_coarse}")
+    # Low-pass metric stream, exactly
+    for k, (pos, value, term) in enumerate(lowpass_metrics):
+        i = LOWPASS_FIRST + k
+        if pos != i % model.period:
+            errors.append(f"low-pass metric {k} at position {pos}, expected {i % model.period}")
+            break
+        if value != model.lp_metric[i] or term != model.lp_term[i]:
+            errors.append(f"low-pass metric {k}: {value} {term} against {model.lp_metric[i]} {model.lp_term[i]}")
+            break
 
-    # Fine timing, tie tolerance scaled with the number of passes
-    start, acc = model.fine_sum(coarse[0], passes)
-    best = int(np.argmax(acc))
-    expected_fine = (start + best) % model.period
-    index = (fine[0] - start) % model.period
-    distance = wrap(fine[0] - expected_fine, model.period)
-    if index > model.n or abs(distance) > 1 or acc[index] < acc[best] - passes * tie:
-        errors.append(f"fine {fine[0]} against {expected_fine}")
+    # Coarse and fine timing replayed on the logged streams
+    expected_coarse, expected_fine = replay(sorted(events), model.n, model.period, passes)
+    if [c for c, _ in coarse] != [c for c, _ in expected_coarse]:
+        errors.append(f"coarse {coarse} against {expected_coarse}")
+    if not expected_fine or fine[0] != expected_fine[0]:
+        errors.append(f"fine {fine[0]} against {expected_fine[:1]}")
+    expected_fine_pos = expected_fine[0][0] if expected_fine else fine[0][0]
+
     # With a sampling clock offset the boundary moves during the fine passes, so
     # the truth is taken at their middle and the tolerance grows by half their drift
     ratio = float(truth.get("sco", 0.0)) * 1e-6
-    middle = model.period * (1 + passes / 2) + start
-    theta_true = int(truth["theta"]) + int(np.round(ratio * middle))
-    if abs(wrap(expected_fine - theta_true, model.period)) > 2 + abs(ratio) * model.period * passes / 2:
-        errors.append(f"model fine timing {expected_fine} far from the true boundary {theta_true}")
+    lead = int(truth.get("lead", 0))
+    last_pass_end = sum(1 for e in events if e[1] == 0 and e[0] <= fine[0][1])
+    middle = last_pass_end - model.period * passes / 2
+    theta_true = int(truth["theta"]) + int(np.round(ratio * max(middle - lead, 0)))
+    if abs(wrap(expected_fine_pos - theta_true, model.period)) > 2 + abs(ratio) * model.period * passes / 2:
+        errors.append(f"model fine timing {expected_fine_pos} far from the true boundary {theta_true}")
 
     # Fractional offset at the reported position
-    turns, first = model.angle(fine[0], armed, passes)
+    turns, first = model.angle(fine[0][0], armed, passes)
     expected_angle = int(np.round(turns / (2 * np.pi) * 65536))
     angle_error = wrap(angle[0] - expected_angle, 65536)
     if abs(angle_error) > 4:
@@ -228,12 +378,13 @@ def check(args):
         errors.append(f"offset {cfo:.4f} carriers against the true {truth['cfo']}")
 
     figures = {
-        "coarse": f"{coarse[0]}/{expected_coarse}",
-        "fine": f"{fine[0]}/{expected_fine}/true {theta_true}",
+        "coarse": ",".join(str(c) for c, _ in coarse),
+        "fine": f"{fine[0][0]}/{expected_fine_pos}/true {theta_true}",
         "angle": f"{angle[0]}/{expected_angle}",
         "cfo": f"{cfo:.4f}/{truth['cfo']}",
         "metric_err": f"{worst:.2f} of tolerance",
         "metrics": len(metrics),
+        "lowpass": len(lowpass_metrics),
     }
     return errors, figures
 
@@ -444,6 +595,7 @@ def main():
     parser.add_argument("--cfo", type=float, default=0.3)
     parser.add_argument("--snr", type=float, default=10.0)
     parser.add_argument("--sco", type=float, default=0.0)
+    parser.add_argument("--lead-noise", type=int, default=0)
     parser.add_argument("--rms", type=float, default=2048.0)
     parser.add_argument("--symbols", type=int, default=16)
     parser.add_argument("--mode2", type=int, default=0)

@@ -195,18 +195,24 @@ module tb_erd_cpc;
   end
 
   // Estimates
+  int unsigned stamp;
+
   initial begin
     fine_seen  = 1'b0;
     angle_seen = 1'b0;
     detected   = 1'b0;
+    stamp      = 0;
   end
 
   always @(posedge clk) begin
     if (rst_n && run) begin
-      if (metric_valid) $fdisplay(out_fd, "M %0d %0d", metric_pos, metric);
-      if (coarse_valid) $fdisplay(out_fd, "C %0d", coarse_pos);
+      // The rho terms and the low-pass stream are internal, so they are read by hierarchy
+      if (metric_valid) $fdisplay(out_fd, "M %0d %0d %0d %0d", metric_pos, metric, u_dut.term_r, stamp);
+      if (u_dut.lp_metric_valid)
+        $fdisplay(out_fd, "P %0d %0d %0d %0d", u_dut.lp_metric_pos, u_dut.lp_metric, u_dut.lp_term, stamp);
+      if (coarse_valid) $fdisplay(out_fd, "C %0d %0d", coarse_pos, stamp);
       if (fine_valid) begin
-        $fdisplay(out_fd, "F %0d", fine_pos);
+        $fdisplay(out_fd, "F %0d %0d", fine_pos, stamp);
         fine_seen = 1'b1;
       end
       if (cfo_valid) begin
@@ -221,6 +227,7 @@ module tb_erd_cpc;
       end
       if (mon_valid) $fdisplay(out_fd, "N %0d %0d %0d", fed, mon_mode, mon_guard);
     end
+    stamp++;
   end
 
   // Watchdog
@@ -231,7 +238,7 @@ module tb_erd_cpc;
     if (clocks > watchdog_clocks && watchdog_clocks != 0) begin
       $fdisplay(out_fd, "WATCHDOG");
       $fclose(out_fd);
-      $fatal(1, "tb_erd_cpc: watchdog after %0d clocks", clocks);
+      $fatal(1, "tb_erd_cpc: watchdog after %0d clocks", stamp);
     end
   end
 

@@ -1,6 +1,7 @@
 # erd_cpc against the NumPy model of the cyclic-prefix estimator: 2K at every
-# guard in fixed mode, blind detection on the 2K and the full build, and the
-# tracking monitor across a change of guard
+# guard in fixed mode, 8K under a sampling clock offset, noise ahead of the
+# signal, blind detection on the 2K and the full build, and the tracking monitor
+# across a change of guard
 
 CPC_DIR := dv/unit/cpc
 CPC_OUT := $(BUILD)/cpc
@@ -10,7 +11,9 @@ CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
 CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
-CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_BLIND)
+CPC_NOISE := cpc_2k_g4_noise7 cpc_2k_g8_noise3
+CPC_SCO_L1 := cpc_8k_g32_m180_l1 cpc_8k_g32_m125_l1 cpc_8k_g32_p170_l1
+CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_NOISE) $(CPC_SCO_L1) $(CPC_BLIND)
 TESTS += $(CPC_TESTS)
 
 # One binary per build; a failed build leaves no binary, and its tests then report FAIL
@@ -41,6 +44,27 @@ $(BUILD)/results/cpc_8k_g32_m200.result: CPC_CASE := --mode 2 --guard 0 --seed 2
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO))): CPC_BUILD := full
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO))): CPC_RUN = +mode=2 +guard=$(word 4,$(CPC_CASE))
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO))): CPC_PLUS := +watchdog=4000000
+
+# Noise alone for the first periods after the start, then the transmitter, so the
+# first coarse periods hold no prefix
+$(BUILD)/results/cpc_2k_g4_noise7.result: CPC_CASE := --guard 3 --seed 61 --offset 1200 --cfo 0.21 --snr 25 \
+	--lead-noise 7 --symbols 14
+$(BUILD)/results/cpc_2k_g4_noise7.result: CPC_RUN := +guard=3
+$(BUILD)/results/cpc_2k_g8_noise3.result: CPC_CASE := --guard 2 --seed 62 --offset 500 --cfo -0.33 --lead-noise 3
+$(BUILD)/results/cpc_2k_g8_noise3.result: CPC_RUN := +guard=2
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_NOISE))): CPC_BUILD := full
+
+# 8K GI 1/32 at 125 to 180 ppm with a single fine period, where the copy of the prefix
+# sits 1.0 to 1.5 samples off the lag
+$(BUILD)/results/cpc_8k_g32_m180_l1.result: CPC_CASE := --mode 2 --guard 0 --seed 63 --offset 2000 --cfo 0.12 \
+	--snr 25 --sco -180 --lfine 1
+$(BUILD)/results/cpc_8k_g32_m125_l1.result: CPC_CASE := --mode 2 --guard 0 --seed 64 --offset 5000 --cfo -0.08 \
+	--snr 25 --sco -125 --lfine 1
+$(BUILD)/results/cpc_8k_g32_p170_l1.result: CPC_CASE := --mode 2 --guard 0 --seed 65 --offset 400 --cfo 0.36 \
+	--snr 25 --sco 170 --lfine 1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO_L1))): CPC_BUILD := full
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO_L1))): CPC_RUN := +mode=2 +guard=0 +lfine=1
+$(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_SCO_L1))): CPC_PLUS := +watchdog=4000000
 
 # Blind detection, then the switch to the detected pair for timing and frequency
 $(BUILD)/results/cpc_blind_2k_g32.result: CPC_CASE := --guard 0 --seed 31 --offset 900 --cfo 0.22 --symbols 24
