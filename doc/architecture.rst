@@ -99,13 +99,14 @@ blind detection of the mode and guard (see `Blind detection`_).
    low-passed pairs still correlate at +0.7, and their peak lies within a few
    samples of the boundary.
 2. Fine timing. The chosen metric is accumulated over ``L_FINE`` symbols for
-   the N + 1 candidate positions centred on the coarse estimate, and the
-   argmax of the sum is the start of a symbol's guard interval. It is
-   accepted only in the middle half of the window and with |γ| > ½·ρ·Φ
-   there (ΣΦ is taken as ``L_FINE`` times Φ of the last pass), and otherwise
-   coarse timing starts again. A peak near the window edge means the true
-   peak may lie outside, for example when the coarse period held the tail
-   of a fade.
+   every position of the symbol period, in a window that starts N/2 before
+   the coarse estimate, and the argmax of the sum is the start of a symbol's
+   guard interval. It is accepted only with |γ| > ½·ρ·Φ there (ΣΦ is taken
+   as ``L_FINE`` times Φ of the last pass), and otherwise coarse timing
+   starts again. The window covers the whole period rather than the
+   thesis's N + 1 positions, because the peak can move during the passes.
+   For example, a dropout of 1.5 periods in 2K GI 1/8 moves it by N/2 + 128,
+   just outside an N + 1 window, whose edge then lay 128 samples early.
 3. Fractional CFO. The angle of a lag-N correlation summed over the guard
    window at that position over ``L_FINE`` symbols gives −2π·ε, and the
    derotator takes it from the next symbol boundary. Unlike γ, both samples
@@ -728,7 +729,7 @@ full build:
      - (512 + 1024 + 2048) × 48
    * - cpc
      - fine-timing accumulator
-     - 8192 × 32
+     - 10240 × 32
    * - cpc
      - low-pass product lag line
      - 2048 × 48
@@ -788,8 +789,8 @@ Where the design departs from the plan
 * The 8K continual-pilot list holds at most 256 entries (``CP_COUNT.N8K``),
   the size of the previous-pilot store in ``erd_plt``. The map region from
   entry 192 has room for 320.
-* The fine-timing accumulator of ``erd_cpc`` is NMAX × 32, not × 24,
-  because it sums up to 15 periods of 28-bit metrics.
+* The fine-timing accumulator of ``erd_cpc`` is (NMAX + NMAX/4) × 32, not
+  × 24, because it sums up to 15 periods of 28-bit metrics.
 * The pilot store of ``erd_trk`` uses one-read one-write RAMs, about 1.36
   times the area of single-port RAMs, so the pilot of the reference can be
   read while the new symbol's pilot is written.

@@ -1,12 +1,11 @@
-// Low-pass products and timing metric. Both samples of every lag-N pair pass
-// the same 17-tap third-band FIR before the product r(n) r*(n+N) is formed,
-// so the correlation stays positive when a sampling clock offset moves the
-// copy of the prefix by a sample or two. The products feed the fractional
-// frequency estimate, and their recursive sums over the guard window give a
-// second timing metric |gamma| - rho*Phi, which fine timing falls back on when
-// the full-band correlation has faded. One multiplier per real lane works
-// through the seven coefficients of the folded filter in the eight clocks
-// between samples.
+// Both samples of every lag-N pair pass the same 17-tap third-band FIR before
+// the product r(n) r*(n+N) is formed, so the correlation stays positive when a
+// sampling clock offset moves the copy of the prefix by a sample or two. The
+// products feed the fractional frequency estimate, and their recursive sums
+// over the guard window give a second timing metric |gamma| - rho*Phi, which
+// timing falls back on when the full-band correlation has faded. One
+// multiplier per real lane works through the seven coefficients of the folded
+// filter in the eight clocks between samples.
 module erd_cpc_lowpass
   import erd_pkg::*;
 #(

@@ -2,12 +2,12 @@
 // Coarse timing takes the running argmax of each stream over one symbol
 // period, and uses the full-band peak when it keeps three quarters of the
 // correlation that rho assumes, else the low-pass peak when it keeps half, else
-// it searches the next period. Fine timing adds the chosen metric of the N+1
-// positions centred on the coarse peak over L_FINE periods in an accumulator
-// RAM (the last position in a register) and takes the argmax during the last
-// pass, as in the synchronization thesis, section 2.1.2. We report it only
-// when it lies in the middle half of the window and keeps half the
-// correlation, otherwise coarse timing starts again.
+// it searches the next period. Fine timing adds the chosen metric of every
+// position of the period over L_FINE periods in an accumulator RAM (the last
+// position in a register), with the coarse peak N/2 into the window, and takes
+// the argmax during the last pass (synchronization thesis, section 2.1.2). We
+// report it only when it keeps half the correlation, otherwise coarse timing
+// starts again.
 module erd_cpc_peak
   import erd_pkg::*;
 #(
@@ -39,7 +39,8 @@ module erd_cpc_peak
     output logic        [   POS_W-1:0] o_fine_pos
 );
 
-  localparam int unsigned ACC_AW = $clog2(NMAX);
+  localparam int unsigned ACC_DEPTH = NMAX + NMAX / 4;
+  localparam int unsigned ACC_AW = $clog2(ACC_DEPTH);
   localparam int unsigned BANDS = 2;
   localparam int unsigned FULL = 0;
   localparam int unsigned LOW = 1;
@@ -58,14 +59,12 @@ module erd_cpc_peak
   // Sizes of the current mode
   logic [POS_W-1:0] fft_size;
   logic [POS_W-1:0] period;
-  logic [POS_W-1:0] edge_low;
-  logic [POS_W-1:0] edge_high;
+  logic [POS_W-1:0] window_last;
   logic [3:0] passes;
 
   assign fft_size  = POS_W'(fft_n(i_mode));
   assign period    = fft_size + POS_W'(guard_len(i_mode, i_guard));
-  assign edge_low  = fft_size >> 2;
-  assign edge_high = fft_size - (fft_size >> 2);
+  assign window_last = period - 1'b1;
   assign passes    = (i_l_fine == '0) ? 4'd1 : i_l_fine;
 
   // Streams by band
@@ -162,7 +161,8 @@ module erd_cpc_peak
     end
   end
 
-  // Stage 1: candidate index within the window
+  // Stage 1: index within the window, which covers the whole period so that a
+  // peak that moved during the passes (a dropout, for example) is still found
   logic sel_valid;
   logic [POS_W-1:0] sel_pos;
   logic signed [POS_W:0] offset;
@@ -181,7 +181,7 @@ module erd_cpc_peak
     if (!i_rst_n || !i_run) begin
       f1_valid_r <= 1'b0;
     end else begin
-      f1_valid_r <= sel_valid && (state_r == PEAK_WAIT || state_r == PEAK_FINE) && index <= fft_size;
+      f1_valid_r <= sel_valid && (state_r == PEAK_WAIT || state_r == PEAK_FINE);
     end
   end
 
@@ -201,7 +201,7 @@ module erd_cpc_peak
 
   assign pass = (state_r == PEAK_WAIT) ? 4'd1 : pass_r;
   assign f1_take = f1_valid_r && (state_r == PEAK_FINE || f1_index_r == '0);
-  assign f1_last_index = f1_index_r == fft_size;
+  assign f1_last_index = f1_index_r == window_last;
 
   logic fine_end_r;
   logic fine_ok;
@@ -248,13 +248,13 @@ module erd_cpc_peak
   logic signed [ACC_W-1:0] acc_sum;
   logic f2_ram;
 
-  assign f2_ram   = f2_index_r < fft_size;
+  assign f2_ram   = f2_index_r < window_last;
   assign acc_prev = f2_first_r ? '0 : (f2_ram ? acc_rdata : acc_end_r);
   assign acc_sum  = acc_prev + ACC_W'(f2_metric_r);
 
   erd_ram_sp #(
       .WIDTH(ACC_W),
-      .DEPTH(NMAX)
+      .DEPTH(ACC_DEPTH)
   ) u_acc (
       .i_clk  (i_clk),
       .i_en   ((f1_take && !f1_last_index) || (f2_valid_r && f2_ram)),
@@ -304,7 +304,7 @@ module erd_cpc_peak
       fine_end_r <= 1'b0;
     end else begin
       f3_valid_r <= f2_valid_r && f2_last_r;
-      fine_end_r <= f3_valid_r && f3_index_r == fft_size;
+      fine_end_r <= f3_valid_r && f3_index_r == window_last;
     end
   end
 
@@ -321,11 +321,11 @@ module erd_cpc_peak
     end
   end
 
-  // Final test: middle half of the window, and 2 sum(M) + L T > 0
+  // Final test 2 sum(M) + L T > 0
   logic signed [CHECK_W-1:0] fine_test;
 
   assign fine_test = (CHECK_W'(fine_max_r) <<< 1) + $signed({2'b0, fine_term_r});
-  assign fine_ok   = fine_index_r >= edge_low && fine_index_r <= edge_high && fine_test > 0;
+  assign fine_ok   = fine_test > 0;
 
   // Fine position back in period coordinates
   logic [POS_W:0] fine_sum;

@@ -73,6 +73,10 @@ def generate(args):
     noise = (rng.standard_normal(len(stream)) + 1j * rng.standard_normal(len(stream))) / np.sqrt(2)
     stream = stream + noise * 10 ** (-args.snr / 20)
 
+    # Samples lost in a dropout, after which every boundary comes that much earlier
+    drop_start, drop_length = args.drop
+    stream = np.delete(stream, np.arange(drop_start, drop_start + drop_length))
+
     # 1x stream LSBs, complex RMS about 2048 before noise
     scaled = stream * args.rms
     re = np.clip(np.round(scaled.real), -32768, 32767).astype(np.int64)
@@ -81,7 +85,7 @@ def generate(args):
         for a, b in zip(re, im):
             f.write(f"{a & 0xFFFF:04x} {b & 0xFFFF:04x}\n")
     with open(args.truth, "w") as f:
-        f.write(f"theta {(-args.offset) % period}\ncfo {args.cfo}\nmode {args.mode}\nguard {args.guard}\n")
+        f.write(f"theta {(-args.offset - drop_length) % period}\ncfo {args.cfo}\nmode {args.mode}\nguard {args.guard}\n")
         f.write(f"sco {args.sco}\nlead {args.lead_noise * period}\n")
         if change is not None:
             f.write(f"change {change}\nmode2 {args.mode2}\nguard2 {args.guard2}\n")
@@ -181,6 +185,7 @@ def replay(events, n, period, passes):
     for clock, band, pos, metric, term in events:
         by_clock.setdefault(clock, {})[band] = (pos, metric, term)
     clocks = sorted({c + d for c in by_clock for d in range(8)})
+    last_index = period - 1
     st = PEAK_COARSE
     count, end = [0, 0], [False, False]
     cmax, cterm, cpos = [0, 0], [0, 0], [0, 0]
@@ -209,30 +214,28 @@ def replay(events, n, period, passes):
             coarse.append((chosen, clock))
         cur_pass = 1 if st == PEAK_WAIT else pass_r
         f1_take = f1 is not None and (st == PEAK_FINE or f1[0] == 0)
-        fine_ok = n // 4 <= findex <= n - n // 4 and 2 * fmax + fterm > 0
+        fine_ok = 2 * fmax + fterm > 0
         restart = drop_low or (fine_end and not fine_ok)
 
         # Next state of every register
         n_f1 = None
         if band in inputs and st in (PEAK_WAIT, PEAK_FINE):
-            index = (inputs[band][0] - start) % period
-            if index <= n:
-                n_f1 = (index, inputs[band][1], inputs[band][2])
+            n_f1 = ((inputs[band][0] - start) % period, inputs[band][1], inputs[band][2])
         n_f2 = None
         if f1_take:
             n_f2 = (f1[0], f1[1], f1[2], cur_pass == 1, cur_pass == passes)
         n_f3 = None
         if f2 is not None:
             index, metric, term, first, last = f2
-            prev = 0 if first else (acc.get(index, 0) if index < n else acc_end)
+            prev = 0 if first else (acc.get(index, 0) if index < last_index else acc_end)
             total = prev + metric
-            if index < n:
+            if index < last_index:
                 acc[index] = total
             else:
                 acc_end = total
             if last:
                 n_f3 = (index, total, term * passes)
-        n_fine_end = f3 is not None and f3[0] == n
+        n_fine_end = f3 is not None and f3[0] == last_index
         if f3 is not None and (f3[0] == 0 or f3[1] > fmax):
             n_fmax, n_fterm, n_findex = f3[1], f3[2], f3[0]
         else:
@@ -264,7 +267,7 @@ def replay(events, n, period, passes):
             if f1_take:
                 nxt = PEAK_FINE
                 pass_r = cur_pass
-                if f1[0] == n:
+                if f1[0] == last_index:
                     pass_r = cur_pass + 1
                     if cur_pass == passes:
                         nxt = PEAK_CHECK
@@ -596,6 +599,7 @@ def main():
     parser.add_argument("--snr", type=float, default=10.0)
     parser.add_argument("--sco", type=float, default=0.0)
     parser.add_argument("--lead-noise", type=int, default=0)
+    parser.add_argument("--drop", type=int, nargs=2, default=[0, 0])
     parser.add_argument("--rms", type=float, default=2048.0)
     parser.add_argument("--symbols", type=int, default=16)
     parser.add_argument("--mode2", type=int, default=0)

@@ -1,6 +1,6 @@
 # erd_cpc against the NumPy model of the cyclic-prefix estimator: 2K at every
 # guard in fixed mode, 8K under a sampling clock offset, noise ahead of the
-# signal, blind detection on the 2K and the full build, and the tracking monitor
+# signal, a dropout, blind detection on the 2K and the full build, and the tracking monitor
 # across a change of guard
 
 CPC_DIR := dv/unit/cpc
@@ -11,7 +11,7 @@ CPC_FIXED := cpc_2k_g32 cpc_2k_g16 cpc_2k_g8 cpc_2k_g4
 CPC_SCO := cpc_8k_g4_p200 cpc_8k_g32_m200
 CPC_BLIND := cpc_blind_2k_g32 cpc_blind_2k_g16 cpc_blind_2k_g8 cpc_blind_2k_g4 \
 	cpc_blind_4k_g8 cpc_blind_4k_g32 cpc_blind_8k_g4 cpc_blind_8k_g16 cpc_mon_2k cpc_mon_4k_2k
-CPC_NOISE := cpc_2k_g4_noise7 cpc_2k_g8_noise3
+CPC_NOISE := cpc_2k_g4_noise7 cpc_2k_g8_noise3 cpc_2k_g8_drop
 CPC_SCO_L1 := cpc_8k_g32_m180_l1 cpc_8k_g32_m125_l1 cpc_8k_g32_p170_l1
 CPC_TESTS := $(CPC_FIXED) $(CPC_SCO) $(CPC_NOISE) $(CPC_SCO_L1) $(CPC_BLIND)
 TESTS += $(CPC_TESTS)
@@ -52,6 +52,10 @@ $(BUILD)/results/cpc_2k_g4_noise7.result: CPC_CASE := --guard 3 --seed 61 --offs
 $(BUILD)/results/cpc_2k_g4_noise7.result: CPC_RUN := +guard=3
 $(BUILD)/results/cpc_2k_g8_noise3.result: CPC_CASE := --guard 2 --seed 62 --offset 500 --cfo -0.33 --lead-noise 3
 $(BUILD)/results/cpc_2k_g8_noise3.result: CPC_RUN := +guard=2
+# A dropout of 1.5 periods during the fine passes moves the boundary by half a period
+$(BUILD)/results/cpc_2k_g8_drop.result: CPC_CASE := --guard 2 --seed 71 --offset 2284 --cfo 0.4 --snr 25 \
+	--symbols 20 --drop 8084 3456
+$(BUILD)/results/cpc_2k_g8_drop.result: CPC_RUN := +guard=2
 $(addprefix $(BUILD)/results/,$(addsuffix .result,$(CPC_NOISE))): CPC_BUILD := full
 
 # 8K GI 1/32 at 125 to 180 ppm with a single fine period, where the copy of the prefix
