@@ -198,7 +198,7 @@ requirements.
 | Resampler outputs over one 8K symbol at ±200 ppm (`rsmp_count_plus/minus`) | 10,240, ideal 10,240.05 and 10,239.95 | within one sample | CI |
 | Derotator (`rsmp_derot`) | spurious-free range 109.8 dB, worst error 1.01 LSB | 32-bit phase, 16-bit sine and cosine | CI |
 | Noise-only symbol pairs passing the default lock test, 20,000 per mode (`plt_margins`) | none in 2K, 4K or 8K | at most 1 in 1,000 | CI |
-| Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, `cpc_8k_g32_m200`) | 0 and 0 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | CI |
+| Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, `cpc_8k_g32_m200`) | 1 and 0 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | CI |
 | Fine timing in 8K GI 1/32 at −180, −125 and +170 ppm with one fine period (`cpc_8k_g32_m180_l1`, `cpc_8k_g32_m125_l1`, `cpc_8k_g32_p170_l1`) | 1, 2 and 1 samples from the true boundary | within 2.8, 2.5 and 2.7 samples | CI |
 | Fine timing after 7 and 3 periods of noise alone, 2K GI 1/4 and 1/8, and across a dropout of 1.5 periods during the fine passes, 2K GI 1/8 (`cpc_2k_g4_noise7`, `cpc_2k_g8_noise3`, `cpc_2k_g8_drop`) | 0, 0 and 1 samples from the true boundary | within 2 samples | CI |
 | Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier) | within 1 dB | earlier |
