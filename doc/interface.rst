@@ -325,7 +325,10 @@ dropped. A cold start with a batch-driven word, a warm start and a
 restore hold nothing for the SCO loop. A warm start, a dropout or a wake
 that comes while a cold start's output is still held keeps that hold,
 because the word has not pulled in yet, and the output then starts at the
-SCO release.
+SCO release. A restore ends any hold of the scanned channel. The restored
+channel is output from its first data window after the verify, even when
+its own output was still held at the park, and its SCO loop goes on pulling
+in from the restored word.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
@@ -619,6 +622,15 @@ sample 2j − 22, so a guard interval that starts at front-end sample 2B reads
 (B + 11) mod (N + Ng). For example, 4K at guard 1/8 with the first guard at
 front-end sample 40 reads 31.
 
+The correlator reports a timing only when the cyclic prefix is clearly
+present. The coarse peak of a symbol period must reach |γ| ≥ ¾·ρ·Φ on the
+full band, or |γ| > ½·ρ·Φ after the third-band low-pass (ρ = ``CPC.RHO``/256),
+otherwise the next period is searched. The fine peak, taken over every
+position of the period and ``L_FINE`` periods, must keep |γ| > ½·ρ·Φ,
+otherwise the coarse search starts again. While the search repeats,
+``STATUS.ACQ_STATE`` stays at 1 or 2, ``TIMING_VALID`` stays 0 and no event
+is raised.
+
 Carrier map and pilots
 ^^^^^^^^^^^^^^^^^^^^^^
 
@@ -897,7 +909,11 @@ slot, the sums of a partial batch are dropped). After any of these the SCO
 loop starts a new batch in the steady gear, with no pull-in. Reset, a retune
 and a restart commit clear the bit and the gear, so the next cold start
 pulls in again from the seed or from zero. Clearing ``CTRL.ENABLE`` clears
-them as well, because firmware may retune a disabled branch.
+them as well, because firmware may retune a disabled branch. From a restart
+commit, a retune or a clear of ``CTRL.ENABLE`` up to the next cold start or
+restore, no SCO batch updates the loop or is counted in ``SCO_BATCH``, and
+the output is not released again. A batch in flight at that moment is
+dropped.
 
 The SCO is judged over a window that starts 60 + 2·(F + 4·M + 2) data
 symbols after the start of tracking and lasts 10·(F + 4·M + 2) data
@@ -996,8 +1012,12 @@ Blind detection
 
 With ``MODE.AUTO`` set, every cold acquisition starts by detecting the
 mode and guard. The correlator runs every (N, guard) pair of the build at
-once for ``L_DET`` symbol periods of the longest mode, and the pair with the
-largest normalized metric peak and a stable peak position wins. The full
+once for ``L_DET`` symbol periods of the longest mode. Among the pairs whose
+peak position stays stable, the pair with the largest normalized metric
+peak wins. A window shorter than the transmitted guard and inside it
+correlates as well as the guard itself, so of two guards of the same mode
+the longer one also wins while its peak |γ| over Φ is at least 3/4 of the
+other's. This holds for every ``L_DET`` from 1 to 15. The full
 build detects all twelve pairs, the 2K-maximum build the four 2K pairs.
 ``DETECT`` shows the pair in use, and headers carry it.
 
@@ -1036,7 +1056,12 @@ the clock in which a ``COMMIT`` write is still taken at that boundary. A
 ``SLEEP`` write whose access phase is at least two clocks before the
 boundary clock stops capture there. A later one, up to the opening of the
 window planned at that boundary, waits until the window has opened, so the
-symbol that starts at the boundary is still captured and drained.
+symbol that starts at the boundary is still captured and drained. If the
+input stops before that window opens, the wait ends at the dropout verdict
+(no input sample for 1024 clocks), the planned window is not captured, the
+held symbols are drained and ``DROPOUT`` is not raised. A sleep, park,
+restore, restart commit or dropout that ends a warm verify also drops the
+fractional CFO estimate that the verify started.
 The three held symbols are then drained through pass 2 with the pilots
 already held, and each drained symbol starts only when the output buffer has
 room for all of it, so a slow sink loses nothing. A sink that takes nothing for 2^17 clocks lets the waiting
@@ -1300,7 +1325,8 @@ without firmware.
      - Smoothed delay beyond ±Ng/2
      - Flush, warm verify, ``GAP``
    * - ``DROPOUT``
-     - No input sample for 1024 clocks while symbol timing is valid
+     - No input sample for 1024 clocks while symbol timing is valid,
+       outside the wait of a sleep, a park or a restart drain
      - The symbol being captured is abandoned, flush, warm verify when
        input resumes, ``GAP``. In acquisition, cold acquisition again
    * - ``WARM_FAIL``
@@ -1378,7 +1404,10 @@ that was active before, or if the map bank flipped. Window capture then
 stops, because the symbol that starts at the boundary belongs to the new
 epoch. The held symbols of the old epoch are drained as for sleep, from the
 second boundary after the commit, under the old bank that their header's
-epoch names. Then the histories are cleared and acquisition restarts cold
+epoch names. If the input stops before the second boundary, the wait ends
+once no input sample has come for 1024 clocks, the window still being
+captured is abandoned, and the held symbols are drained once the FFT holds
+no window. ``DROPOUT`` is not raised. Then the histories are cleared and acquisition restarts cold
 under the new bank. ``RESTART`` is counted and raised, and the first symbol
 output under the new epoch carries ``GAP`` with a higher index (see
 `Symbol index and flags`_).
