@@ -109,7 +109,10 @@ blind detection of the mode and guard (see `Blind detection`_).
    just outside an N + 1 window, whose edge then lay 128 samples early.
 3. Fractional CFO. The angle of a lag-N correlation summed over the guard
    window at that position over ``L_FINE`` symbols gives −2π·ε, and the
-   derotator takes it from the next symbol boundary. Unlike γ, both samples
+   derotator takes it from the next symbol boundary. The 8 products at each
+   end of the window are left out, because their filter taps reach past the
+   guard, and a fine position one sample late then no longer pairs samples
+   that are not copies. Unlike γ, both samples
    of every pair first pass a 17-tap third-band low-pass
    (``erd_cpc_lowpass``, Q10 taps 342, 273, 123, 0, −39, −22, 0, 5, 1 from
    the centre out), and the products are labelled by their centre tap, so
@@ -555,9 +558,13 @@ round a hypothesis qualifies when its peak position stayed within Ng/8 of
 its mean and |γ| > (ρ/2)·Φ at the peak. We first asked for a positive
 metric, but with the default ρ of 230/256 the right hypothesis often has a
 slightly negative one at 10 dB. Among the qualifying hypotheses the largest
-peak metric normalized by Φ wins, compared by cross-multiplication, and a
-tie goes to the smaller FFT and the shorter guard. A round in which nothing
-qualifies gives no result.
+peak metric normalized by Φ wins, compared by cross-multiplication. The
+walk starts at the shortest guard of each size, and a longer guard of the
+same size takes over while its peak |γ| over Φ reaches 3/4 of the kept
+one's. A window inside the true guard scores as well as the guard, while one
+twice as long scores half, so this picks the transmitted guard even at
+``L_DET`` 1, where the position test over one period cannot reject the
+shorter window. A round in which nothing qualifies gives no result.
 
 The first result comes about L_DET + 1 periods of the longest mode after the
 start, because the longest lag line must fill first. The synchronizer then
