@@ -109,14 +109,13 @@ blind detection of the mode and guard (see `Blind detection`_).
    just outside an N + 1 window, whose edge then lay 128 samples early.
 3. Fractional CFO. The angle of a lag-N correlation summed over the guard
    window at that position over ``L_FINE`` symbols gives −2π·ε, and the
-   derotator takes it from the next symbol boundary. The 8 products at each
-   end of the window are left out, because their filter taps reach past the
-   guard, and a fine position one sample late then no longer pairs samples
-   that are not copies. Unlike γ, both samples
+   derotator takes it from the next symbol boundary. Unlike γ, both samples
    of every pair first pass a 17-tap third-band low-pass
    (``erd_cpc_lowpass``, Q10 taps 342, 273, 123, 0, −39, −22, 0, 5, 1 from
    the centre out), and the products are labelled by their centre tap, so
-   the window does not move. We filter because under a sampling clock
+   the window does not move. The 8 products at each end of the window are
+   left out, because their taps reach past the guard, so a fine position one
+   sample late no longer takes in samples that are not copies. We filter because under a sampling clock
    offset the receiver's copy of the prefix sits N·ε samples after the lag
    (1.64 samples at +200 ppm in 8K), where the full-band autocorrelation is
    −0.21. The angle then turns by half a carrier (−0.40 carriers on an 8K
