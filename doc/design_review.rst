@@ -825,3 +825,126 @@ RTL figure was taken, and built to that specification.
        start), ``top_cold_2k`` and ``top_sco_start_static_2k_ci`` (first
        output at tracking symbol 9). In the model the error after the
        release rises from 6.50 to at most 10.25 ppm
+
+Faults found against the specification
+--------------------------------------
+
+These faults were found by running the released block against the interface
+document and the requirements, each with a case that showed it. Every row
+has a test that fails on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 9 28 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DC-R29
+     - A warm sleep written in a guard, before the planned window opens, with
+       the input stopping at the write. The sleep waited for a window that
+       never opened, the ordinary dropout path flushed the three held
+       symbols and ``DROPOUT`` was raised. A restart drain with a stopped
+       input flushed the same way
+     - serious
+     - A dropout verdict ends the sleep's wait, the planned window is
+       dropped and the held symbols drain. The restart wait has its own
+       dropout watch. Two new properties in the sleep proof
+     - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``,
+       ``formal`` (``a_sleep_takes_dropout``, ``a_restart_drain_kept``)
+   * - DC-R30
+     - A cold acquisition whose first period holds noise (a tuner settling,
+       or the tail of the noise that caused a loss of lock) took a negative
+       coarse maximum at a random place, and the fine argmax over N + 1
+       positions ended at the window edge. Integer search, pilot test and
+       lock test passed there, and every output symbol was garbage
+     - serious
+     - A coarse period counts only with |γ| ≥ ¾·ρ·Φ (full band) or
+       |γ| > ½·ρ·Φ (low-passed), and a fine result only with
+       |γ| > ½·ρ·Φ, otherwise the search starts again. Fine timing covers
+       the whole period
+     - ``top_lock_lost_noise_2k``, ``top_signal_late_2k``, accept draws
+       ``top_lock_lost_noise_short_2k``, ``_long_2k``,
+       ``top_signal_late_5_2k``, ``cpc_2k_g4_noise7``, ``cpc_2k_g8_noise3``,
+       ``cpc_2k_g8_drop``
+   * - DC-R31
+     - 8K GI 1/32 cold start at 125 to 180 ppm. The prefix copy lies 1.0 to
+       1.6 samples from lag N, the full-band metric is negative everywhere,
+       and the output matched no sent symbol at −180 ppm
+     - serious
+     - A second metric on the third-band low-passed products, used when
+       the full-band peak fails its test
+     - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170`` (accept),
+       ``cpc_8k_g32_m180_l1``, ``cpc_8k_g32_m125_l1``, ``cpc_8k_g32_p170_l1``,
+       ``cpc_8k_g4_p200``
+   * - DC-R32
+     - The input stopping more than 1,023 samples before a sleep drain
+       ended. The owed count of the symbol timer saturated, the wake's
+       verify looked in the wrong place and both verifications failed
+     - serious
+     - The coast starts when the drain starts, and the owed count is sized
+       from the dropout time, with an assertion that it never saturates
+     - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)
+   * - DC-R33
+     - A restore while the scanned channel's output was still held by its
+       SCO pull-in kept that hold, and with a batch-driven word kept it for
+       good
+     - serious
+     - A context load ends the hold
+     - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``,
+       ``plt_seed_stale``
+   * - DC-R34
+     - Blind detection with ``L_DET`` 1. A shorter guard window inside the
+       true guard scores the same, and the walk kept the first of equal
+       candidates
+     - serious
+     - A longer guard of the same size wins while its |γ|/Φ is at least
+       3/4 of the kept one's
+     - ``top_blind_ldet1_2k``, ``top_blind_ldet2_2k``, ``acc_blind_ldet1``,
+       ``acc_blind_ldet2`` (accept), ``cpc_blind_*_l1``, ``_l2``
+   * - DC-R35
+     - A sleep written during a warm verify left the correlator's
+       frequency window open across the sleep, and ``a_window_length``
+       fired after the wake
+     - serious
+     - Every abort of a verify also drops the fractional estimate, and the
+       pass count is latched when the estimate starts
+     - ``top_sleep_verify_2k``, ``cpc_abort_2k_g8``, ``cpc_abort_2k_g16``
+   * - DC-R36
+     - The verify after a restore stepped the CFO word by 0.019 carriers
+       the wrong way. The slot's fine position was one sample late and the
+       last product of the frequency window paired samples that are not
+       copies
+     - minor
+     - The 8 products at each end of the window are left out
+     - ``cpc_shift_2k_g32_p1``, ``_m2``, ``_0``. ``top_scan_restore_mer_2k``
+       judges the first restored symbols, but its case does not show the
+       fault
+   * - DC-R37
+     - 2K GI 1/4 in AWGN read 22.7 dB against the genie's 24.1 dB, because
+       the window advance of Ng/8 puts a ramp of 0.59 rad per pilot-grid
+       step on the estimate, which linear interpolation cannot follow
+     - serious
+     - The ramp of the advance is taken out of the estimate before the
+       frequency FIR and given back after it
+     - ``top_mer_2k_g4``, ``acc_mer_8k_g4`` (accept), ``che_*``
+   * - DC-R38
+     - A controller that synchronizes each bit of ``o_pwr_req`` on its own
+       saw off on the way from on to retention
+     - serious
+     - Every request change is one bit (off 00, retention 01, on 11), and a
+       move between on and off passes through retention
+     - ``top_sleep_sync_2k``, ``sbm_unit``, ``formal`` (``a_req_one_bit``)
+   * - DC-R39
+     - ``DETECT`` read a random pair after reset. A restart commit while
+       tracking released the SCO hold twice (``a_release_once``). A reset
+       of one clock fired ``a_sleep_order``, whose ``$past`` reached into
+       the reset clock
+     - minor
+     - Control registers of the acquisition unit are reset. A forget drops
+       every SCO batch up to the next start. Every assertion that looks one
+       clock back is disabled in the first clock after reset
+     - ``top_reset_values_seed*``, ``top_regs``, ``trk_forget``,
+       ``top_reset_pulse``
