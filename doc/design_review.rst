@@ -929,7 +929,7 @@ has a test that fails on the design before the fix.
      - serious
      - The ramp of the advance is taken out of the estimate before the
        frequency FIR and given back after it
-     - ``top_mer_2k_g4``, ``acc_mer_8k_g4`` (accept), ``che_*``
+     - ``top_mer_2k_g4``, ``acc_mer_8k_g4`` (accept), ``che_unit_*``
    * - DC-R38
      - A controller that synchronizes each bit of ``o_pwr_req`` on its own
        saw off on the way from on to retention
