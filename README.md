@@ -186,6 +186,17 @@ requirements.
 | Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); the accept case has not run on this design | one retune request per park | CI |
 | Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI |
 | Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`, `top_scan_park_stop_late_2k`; 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI |
+| `CTRL.SLEEP` written in a guard 200 input samples before the planned window opens, as the input stops, 2K GI 1/4 (`top_sleep_guard_stop_2k`), and `SCAN.PARK` placed the same way (`top_scan_park_guard_2k`) | sleep: asleep 11,522 clocks after the request, 4 symbols drained (the last whole window, sent 49, output), no `DROPOUT`, warm start 3.04, 23.56 dB against 23.68 dB; park: the last whole window (sent 41) output, retune request 15,607 clocks after the stop | every window captured whole before the stop output, request within the interface's 17,800 clocks | CI |
+| Input stopping during a sleep drain behind a sink taking one beat in 16 clocks, 2K GI 1/32 (`top_sleep_slow_drain_2k`; 8K GI 1/4 with one beat in 24, `acc_sleep_slow_drain_8k`, accept) | 5 symbols drained, no `WARM_FAIL`, warm start 2.57 symbol periods, 23.60 dB against 23.65 dB | warm start within 4 symbol periods | CI |
+| `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | CI |
+| Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`) | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | CI |
+| Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | CI |
+| Noise alone for 4 symbol periods after lock, 2K GI 1/8, −3.153 carriers, −42.6 ppm, `N_LOSS` 2 (`top_lock_lost_noise_2k`; 3.5 and 6 periods, `_short_2k`, `_long_2k`, accept), and a transmitter appearing 7 periods after the enable, 2K GI 1/4 (`top_signal_late_2k`; 5 periods, `top_signal_late_5_2k`, accept) | loss of lock: `LOCK_LOST` 1, first symbol 35.2 periods after the signal returned, `DELAY_EST` −1.5 samples, 32 symbols judged one by one, none more than 1 dB below the genie, 22.89 dB against 23.67 dB; late signal: first symbol 35.2 periods after it appeared, 8 matched, `DELAY_EST` 0.1 samples | every symbol matched and within 1 dB, output within 84 periods | CI |
+| 8K GI 1/32 cold start at −180, −125 and +170 ppm with `L_FINE` 1 (`acc_sco_start_8k_g0_m180`, `_m125`, `_p170`, accept) | see the accept part | no unmatched symbol, within 1 dB, no `LOCK_LOST` | accept |
+| Equalized MER at GI 1/4, 25 dB AWGN, reset registers, 2K (`top_mer_2k_g4`) and 8K (`acc_mer_8k_g4`, accept) | 2K 24.01 dB against 24.09 dB over 15 symbols, worst symbol 0.23 dB below | within 1 dB | CI |
+| Blind detection with `CPC.L_DET` 1, 2K GI 1/8 (`top_blind_ldet1_2k`; `L_DET` 2 and the full build, `top_blind_ldet2_2k`, `acc_blind_ldet1`, `acc_blind_ldet2`, accept) | first detected pair GI 1/8, `DETECT` 0x28, 23.70 dB against 23.78 dB | the transmitted pair | CI |
+| Retention sleep and wake behind a power controller that takes each request bit on its own (`top_sleep_sync_2k`) | every group sampled 4 values, each the old or the new request, warm start 2.60, 23.49 dB against 23.50 dB | no value the block did not request | CI |
+| Reset of one clock in mid-traffic with every group on (`top_reset_pulse`), register values right after reset under six draws of the initial state (`top_reset_values_seed1` to `4`, `top_reset_values_full_seed1`, `2`) | no assertion, relock at 28.52 dB against 28.76 dB; every register at its reset value, `DETECT` 0 | as the reset rules say | CI |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −11.87 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live 23.45 dB against 23.44 dB, every refusal and the timeout as specified (CI); the accept cases have not run on this design | restored service only, correct estimates | CI |
@@ -263,11 +274,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    The first output symbols can carry a larger SCO error than later ones.
    In the model the word was at most 10.25 ppm off from the release on
    (2K Jakes, started 65 ppm off) and the 10 ppm bound holds only from
-   tracking symbol 60. `top_sco_jakes_ci` (CI, known failure) judges every
-   symbol of a Jakes cold start at −200 ppm against 3 dB of the genie and
-   finds 3 symbols below it, the first sent symbol 49 at 11.80 dB against
-   15.27 dB, while the pull-in bound and the first batch update hold. A
-   warm start, a dropout or a wake during that hold keeps it.
+   tracking symbol 60. `top_sco_jakes_ci` (CI) judges every symbol of a
+   Jakes cold start at −200 ppm against 3 dB of the genie and passes, with
+   the first batch update 125.3 periods after tracking started. A warm
+   start, a dropout or a wake during that hold keeps it, and a restore ends
+   it.
 4. With the seed off at 200 ppm the loop pulls in before the first output
    symbol, so every slip under that drift comes while the output is held.
    The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`, `_fast`,
@@ -330,10 +341,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     accept), each at one placement. A disable during the tuner wait, a
     restart commit during a park (ignored until the acknowledge, by
     reading) and a disable during the FFT wait are covered only by the
-    context proof of the scan unit or not at all. With a park of a start
-    whose output is still held by the SCO loop, and a restore of a context
-    with a batch-driven word, the restored channel stays held until its
-    next cold start (found by reading, not run).
+    context proof of the scan unit or not at all. A park of a start whose
+    output is still held by the SCO loop saves a pull-in word that has not
+    pulled in, and the restore then outputs at once under that word (by
+    reading, no top-level case). A warm start or a wake during a hold is
+    not run at the top level either.
 14. A cold restart and a cold sleep in the clock of a window sample are
     placed once each in CI. A restart commit cannot land there. The cold
     sleep that falls back from tracking before the rate is measured is not
