@@ -163,7 +163,8 @@ def receive_as_receiver(stream, params, symbol):
     its resampler is a cubic Lagrange interpolator. Both change the estimate that the CSI is
     formed from: the earlier window holds partly other noise samples, and at a large sampling
     clock offset the interpolator's droop towards the band edges reaches 7 % in power. The
-    phase ramp of the earlier window is left in, as the receiver leaves it in its estimate.
+    phase ramp of the earlier window is left in the carriers. The receiver takes it out of its
+    estimate before the frequency FIR, and the testbench model does the same.
     """
     size = FFT_SIZE[symbol["mode"]]
     advance = max((size >> (5 - symbol["guard"])) // 8, 8)

@@ -119,6 +119,13 @@
           real pilot_im;
           pilot_re = receiver_view ? pilot_symbol.receiver_re[shift*m] : pilot_symbol.rx_re[shift*m];
           pilot_im = receiver_view ? pilot_symbol.receiver_im[shift*m] : pilot_symbol.rx_im[shift*m];
+          // The receiver takes the ramp of its early window out before interpolating
+          if (receiver_view) begin
+            real turn = advance_turn(pilot_symbol, shift * m, count);
+            real rotated_re = pilot_re * $cos(turn) - pilot_im * $sin(turn);
+            pilot_im = pilot_re * $sin(turn) + pilot_im * $cos(turn);
+            pilot_re = rotated_re;
+          end
           value_re[i] = pilot_re * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
           value_im[i] = pilot_im * prbs_sign[tx.mode][shift*m] / pilot_symbol.boost;
         end
@@ -147,7 +154,21 @@
         end
         estimate_re[c] = sum_re;
         estimate_im[c] = sum_im;
+        if (receiver_view) begin
+          real turn = -advance_turn(tx, c, count);
+          estimate_re[c] = sum_re * $cos(turn) - sum_im * $sin(turn);
+          estimate_im[c] = sum_re * $sin(turn) + sum_im * $cos(turn);
+        end
       end
+    endfunction
+
+    // Phase that removes the ramp of a window started Ng/8 samples (at least 8) early from
+    // carrier k, whose bin is k - (K - 1)/2
+    static function automatic real advance_turn(erd_tx_symbol symbol, int k, int count);
+      int size = 2048 << symbol.mode;
+      int advance = (size >> (5 - symbol.guard)) / 8;
+      if (advance < 8) advance = 8;
+      return 2.0 * 3.14159265358979 * real'((k - (count - 1) / 2) * advance) / real'(size);
     endfunction
 
     // Genie-synchronized receiver with pilot-based estimation. Pilots are LS estimates at the
