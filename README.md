@@ -191,10 +191,10 @@ requirements.
 | `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | CI |
 | Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`) | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | CI |
 | Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | CI |
-| Noise alone for 4 symbol periods after lock, 2K GI 1/8, −3.153 carriers, −42.6 ppm, `N_LOSS` 2 (`top_lock_lost_noise_2k`; 3.5 and 6 periods, `_short_2k`, `_long_2k`, accept), and a transmitter appearing 7 periods after the enable, 2K GI 1/4 (`top_signal_late_2k`; 5 periods, `top_signal_late_5_2k`, accept) | loss of lock: `LOCK_LOST` 1, first symbol 35.2 periods after the signal returned, `DELAY_EST` −1.5 samples, 32 symbols judged one by one, none more than 1 dB below the genie, 22.89 dB against 23.67 dB; late signal: first symbol 35.2 periods after it appeared, 8 matched, `DELAY_EST` 0.1 samples | every symbol matched and within 1 dB, output within 84 periods | CI |
-| 8K GI 1/32 cold start at −180, −125 and +170 ppm with `L_FINE` 1 (`acc_sco_start_8k_g0_m180`, `_m125`, `_p170`, accept) | see the accept part | no unmatched symbol, within 1 dB, no `LOCK_LOST` | accept |
-| Equalized MER at GI 1/4, 25 dB AWGN, reset registers, 2K (`top_mer_2k_g4`) and 8K (`acc_mer_8k_g4`, accept) | 2K 24.01 dB against 24.09 dB over 15 symbols, worst symbol 0.23 dB below | within 1 dB | CI |
-| Blind detection with `CPC.L_DET` 1, 2K GI 1/8 (`top_blind_ldet1_2k`; `L_DET` 2 and the full build, `top_blind_ldet2_2k`, `acc_blind_ldet1`, `acc_blind_ldet2`, accept) | first detected pair GI 1/8, `DETECT` 0x28, 23.70 dB against 23.78 dB | the transmitted pair | CI |
+| Noise alone for 4 symbol periods after lock, 2K GI 1/8, −3.153 carriers, −42.6 ppm, `N_LOSS` 2 (`top_lock_lost_noise_2k`; 3.5 and 6 periods, `_short_2k`, `_long_2k`, accept), and a transmitter appearing 7 periods after the enable, 2K GI 1/4 (`top_signal_late_2k`; 5 periods, `top_signal_late_5_2k`, accept) | loss of lock: `LOCK_LOST` 1, first symbol 35.2 periods after the signal returned, `DELAY_EST` −1.5 samples, 32 symbols judged one by one, none more than 1 dB below the genie, 22.89 dB against 23.67 dB; late signal: first symbol 35.2 periods after it appeared, 8 matched, `DELAY_EST` 0.1 samples (CI); the accept draws the same, first symbol 35.2 to 35.7 periods after the signal, none more than 1 dB below | every symbol matched and within 1 dB, output within 84 periods | CI, accept |
+| 8K GI 1/32 cold start at −180, −125 and +170 ppm with `L_FINE` 1 (`acc_sco_start_8k_g0_m180`, `_m125`, `_p170`, accept) | no `LOCK_LOST`, none unmatched, 34 symbols out, the first 13.2 symbol periods after tracking started, MER 23.56, 23.51 and 23.49 dB against 23.72 dB, each of the first eight within 0.20, 0.46 and 0.82 dB | no unmatched symbol, within 1 dB, no `LOCK_LOST` | accept |
+| Equalized MER at GI 1/4, 25 dB AWGN, reset registers, 2K (`top_mer_2k_g4`) and 8K (`acc_mer_8k_g4`, accept) | 2K 24.01 dB against 24.09 dB over 15 symbols, worst symbol 0.23 dB below (CI); 8K 23.99 dB against 24.07 dB over 9 symbols (accept) | within 1 dB | CI, accept |
+| Blind detection with `CPC.L_DET` 1, 2K GI 1/8 (`top_blind_ldet1_2k`; `L_DET` 2 and the full build, `top_blind_ldet2_2k`, `acc_blind_ldet1`, `acc_blind_ldet2`, accept) | first detected pair GI 1/8, `DETECT` 0x28, 23.70 dB against 23.78 dB (CI); `L_DET` 2 and both on the full build the same pair first, within 0.09 dB (accept) | the transmitted pair | CI, accept |
 | Retention sleep and wake behind a power controller that takes each request bit on its own (`top_sleep_sync_2k`) | every group sampled 4 values, each the old or the new request, warm start 2.60, 23.49 dB against 23.50 dB | no value the block did not request | CI |
 | Reset of one clock in mid-traffic with every group on (`top_reset_pulse`), register values right after reset under six draws of the initial state (`top_reset_values_seed1` to `4`, `top_reset_values_full_seed1`, `2`) | no assertion, relock at 28.52 dB against 28.76 dB; every register at its reset value, `DETECT` 0 | as the reset rules say | CI |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
