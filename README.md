@@ -254,7 +254,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    from symbol to symbol in these channels, and whether the block loses on
    those symbols for a reason of its own (its window follows the channel's
    wandering delay with 150 to 170 slips over the window in Jakes) has not
-   been traced. These cases are known failures. The cases of
+   been traced. These cases are known failures. Those figures are from the
+   design before the early-window ramp was taken out of the channel
+   estimate (all these cases run at GI 1/4). On this design
+   `acc_sco_2k_jakes_p200` and `top_sco_2k_jakes_p200` have 2 symbols
+   below the genie by more than 3 dB (the first sent symbol 561 at 11.45 dB
+   against 14.83 dB) and `acc_sco_2k_jakes_m50` has 4, and the run stops at
+   that check, so their residuals were not measured again. The cases of
    the sweep not named there have not run on this design, and
    `top_sco_2k_jakes_*`, `acc_sco_2k_jakes_*` and the closed-loop
    `trk_sco_closed_*` runs outside CI stay in the known-failure list until
