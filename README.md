@@ -259,8 +259,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    estimate (all these cases run at GI 1/4). On this design
    `acc_sco_2k_jakes_p200` and `top_sco_2k_jakes_p200` have 2 symbols
    below the genie by more than 3 dB (the first sent symbol 561 at 11.45 dB
-   against 14.83 dB) and `acc_sco_2k_jakes_m50` has 4, and the run stops at
-   that check, so their residuals were not measured again. The cases of
+   against 14.83 dB, worst 3.53 dB) and `acc_sco_2k_jakes_m50` has 4 (worst
+   3.69 dB), with SCO residuals of 0.498 and 0.661 ppm RMS, pull-in at most
+   2.57 and 3.85 ppm, and MER over the run of 13.65 and 13.77 dB against the
+   genie's 11.55 and 12.07 dB (accept part, testbench before its CSI model
+   change). The cases of
    the sweep not named there have not run on this design, and
    `top_sco_2k_jakes_*`, `acc_sco_2k_jakes_*` and the closed-loop
    `trk_sco_closed_*` runs outside CI stay in the known-failure list until
