@@ -428,3 +428,41 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     300 timing trials, the other SCO cases, every 8K case but the two above,
     the four-branch cases and the blind detection, has not run on this
     design, and their figures above are earlier ones.
+26. `top_wake_drift_2k`, `top_scan_sleep_restore_2k`, `top_restart_map_2k`
+    and `top_mode_change` (accept, known failures) fail on this design and
+    in the same way on the release before (both run in the accept part).
+    Their cases were written before the SCO output hold, so the sleep of
+    `top_wake_drift_2k` comes before the first output symbol, and the other
+    three run out of cycles (`top_restart_map_2k` also finds `MAP_BUSY` clear
+    after its restart commit, because no symbol is held yet). The cases have
+    not been lengthened.
+27. The restore's frequency step of 0.019 carriers the wrong way was traced
+    to a slot whose predicted boundary came one sample late, which put one
+    product of non-copy samples into the frequency window. The window now
+    leaves 8 products out at each end, and the unit tests
+    `cpc_shift_2k_g32_p1`, `_m2` and `_0` hold the estimate within 0.004
+    carriers at positions moved by +1, −2 and 0. The late prediction itself
+    has not been traced, and `top_scan_restore_mer_2k` does not show the
+    fault on the design before (its restored symbols were within 0.1 dB of
+    the genie there too). A single-pass estimate in 2K GI 1/32 still reads
+    about 0.0013 carriers RMS at 25 dB.
+28. The channel estimator turns the early-window ramp out before its
+    frequency FIR and back after it, which adds a rounding. The unit bench
+    of the estimator (`che_unit_*`) now allows 0.89 LSB plus 0.71·2⁻¹⁶ of the
+    reference per beat, against 0.71 LSB before, and measured at worst 1.48
+    to 1.61 LSB. There is no figure of the design before under the new
+    bench to compare.
+29. The power request falls from on to off in one clock at reset, the one
+    change of two bits, so a controller that samples the bits apart can see
+    2'b10 or retention for a moment (the interface says so). The testbench
+    power controller cannot lose SRAM contents, so `top_sleep_sync_2k` shows
+    a wrong encoding only by the values it samples. The sby property
+    `a_down_all_asleep` takes retention as asleep on the way to off, which
+    the RTL assertion `a_down_at_target` covers in simulation only. The
+    retune checks of the testbench (`dv/top/erd_tb_scan.svh`,
+    `dv/multi/erd_multi_checks.sv`) still look back across a reset of one
+    clock.
+30. The correlator's fine-timing store grew from 8,192 to 10,240 words, and a
+    2,048 × 48 lag line of low-passed products was added. `make pnr-size`
+    has not been run again, so the piece sizes of `syn/README.rst` are those
+    of the design before (the piece table itself is unchanged).
