@@ -1270,13 +1270,13 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        dropout time and symbols 47 to 49 must drain and leave the block, with the same limits
        and checks.
      - Sleep before the planned window opens
-     - Fails
+     - Passes. Asleep 11,522 clocks after the request, 4 symbols drained, warm start 3.04
    * - ``top_scan_park_guard_2k``
      - As ``top_scan_park_stop_2k``, with the park written and the input stopped 200 input
        samples before a window opens (``STOP_BEFORE_WINDOW``). The retune request must rise
        within 17,800 clocks of the stop (the interface's bound for a stop in a guard).
      - Park before the planned window opens
-     - Fails
+     - Passes. Retune request 15,607 clocks after the stop
    * - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)
      - As ``top_sleep_ret_2k`` on 2K GI 1/32 with a sink that takes one beat in 16 clocks,
        and on 8K GI 1/4 with one beat in 24 clocks. The sleep is written 2.3 symbol periods
@@ -1284,7 +1284,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        boundary while the drain runs. The wake must be warm (no WARM_FAIL, first window within
        4 symbol periods of the input) with the index counting through the gap.
      - Symbol timer coasting through a long drain
-     - The 2K case fails, the 8K case passes
+     - The 2K case passes with a warm start of 2.57 symbol periods. The 8K case fails on the
+       CSI shape of two symbols in the accept part, which ran before the model took the
+       early-window ramp out of its estimate
    * - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``
      - As ``top_scan_2k``, with the restore written two symbol periods after the scanned
        channel reads ``LOCK`` with ``ACQ_STATE`` 8, while its output is still held for the SCO
@@ -1293,7 +1295,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        symbols. The second test runs the live channel at F/M 1/2 and parks only once
        ``DETECT.SCO_BATCH`` is set.
      - Restore while the scanned output is held
-     - Fails
+     - Pass. The first restored window 3.93 symbol periods after input resumed in both
    * - ``top_scan_restore_mer_2k``
      - As ``top_scan_2k`` on 2K GI 1/32, with the live channel 3.2777 carriers off and the
        scanned one at -3.3 carriers and 12 ppm (``scan_live_g32_2k``, ``scan_other_g32_2k``).
@@ -1310,7 +1312,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        within 1 dB of the genie. At the end ``CFO_EST`` must be within 0.05 carriers of the
        true offset and ``INT_EST`` exact.
      - Sleep during a warm verify
-     - Fails
+     - Passes. Warm start 2.66, CFO_EST 0.400 carriers (true 0.400)
    * - ``top_restart_sweep_2k``
      - Restart commits (``TRK.GEAR`` toggled) on ``race_2k`` while tracking, each written once
        three symbols of its epoch are out (``RESTART_OUTPUTS``), at four placements spread over
@@ -1321,7 +1323,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        symbol later, and with ``RESTART_HELD`` each restart comes two periods after the epoch
        tracks, while its output is still held.
      - Restart commit while tracking
-     - Fails
+     - Passes. 4 restart commits, 28.52 dB against 28.48 dB
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -1334,15 +1336,14 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        after the first reset and under four draws of the random initial state
        (``+verilator+seed``). DETECT, SCO_BATCH and SCAN are read whole.
      - Reset values of state that only a start sets
-     - Fail. DETECT reads 0x09, 0x02, 0x02 and 0x0C on the 2K build and 0x09 and 0x02 on the
-       full build
+     - Pass
    * - ``top_mer_2k_g4``, ``acc_mer_8k_g4`` (accept)
      - Cold start in 2K and 8K GI 1/4, 16-QAM, 25 dB AWGN, CFO 0.3 carriers, no SCO, with the
        reset FIR set 0 and the reset loop settings. MER over every output symbol within 1 dB of
        the genie, at least 8 symbols.
      - MER target at the longest guard
-     - Fail with 22.71 dB against the genie's 24.09 dB in 2K and 22.64 dB against 24.07 dB
-       over 9 symbols in 8K
+     - Pass. 24.01 dB against the genie's 24.09 dB in 2K and 23.99 dB against 24.07 dB over
+       9 symbols in 8K
    * - ``top_lock_lost_noise_2k``, ``top_lock_lost_noise_short_2k``,
        ``top_lock_lost_noise_long_2k`` (accept)
      - 2K GI 1/8, 25 dB AWGN, CFO -3.153 carriers, -42.6 ppm, ``ACQ.N_LOSS`` 2. After 60
@@ -1363,17 +1364,15 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        three more data symbols and its pass, about 41 periods. That gives 81.6 periods, and the
        test allows 84.
      - Loss of lock and a cold start that begins on noise
-     - ``top_lock_lost_noise_2k`` and ``_short_2k`` fail. LOCK_LOST counts once, and the new
-       lock outputs every symbol at about 8.6 dB against the genie's 23.2 to 23.5 dB.
-       ``_long_2k`` passes
+     - Pass. LOCK_LOST counts once, the first symbol leaves 35.2 to 35.7 periods after the
+       signal returns, and none is more than 1 dB below the genie
    * - ``top_signal_late_2k``, ``top_signal_late_5_2k`` (accept)
      - 2K GI 1/4, 25 dB AWGN, CFO 0.3 carriers. The block is enabled on noise alone and the
        transmitter appears 7 symbol periods later (5 in the accept case), as after a tuner
        settles. No output symbol may leave before it, and then the checks of
        ``top_lock_lost_noise_2k`` apply.
      - Acquisition that begins on noise
-     - ``top_signal_late_2k`` fails with no output within 84 periods. ``top_signal_late_5_2k``
-       passes, with its first symbol 31.2 periods after the signal appears
+     - Pass, with the first symbol 35.2 periods after the signal appears
    * - ``top_blind_ldet1_2k``, ``top_blind_ldet2_2k`` (accept), ``acc_blind_ldet1``,
        ``acc_blind_ldet2`` (accept)
      - ``top_blind_2k_g2`` with ``CPC.L_DET`` 1 and 2, on both builds: DETECT, the mode and
@@ -1382,26 +1381,21 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        must be the sent one, because on a clean signal the sent pair has the largest stable
        peak.
      - Blind detection with the shortest rounds
-     - ``top_blind_ldet1_2k`` fails. The first pair detected is 2K GI 1/32, no symbol leaves
-       in 60 periods, and DETECT reads 0 at the end with the branch detecting again.
-       ``acc_blind_ldet1`` fails the same way on the full build. The ``L_DET`` 2 tests pass
+     - Pass. The first pair detected is 2K GI 1/8 on both builds at ``L_DET`` 1 and 2
    * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170`` (accept)
      - The checks of ``acc_sco_start_8k_p200`` on the full build in 8K GI 1/32 at -180, -125
        and +170 ppm, 25 dB AWGN, 60 symbols, with the reset ``TRK`` (seed on) and
        ``CPC.L_FINE`` 1. LOCK_LOST must not count. About 3 CPU-minutes each.
      - Cold start at large SCO in 8K
-     - ``_m180`` fails with LOCK_LOST once before the first output symbol, which then leaves
-       32.3 periods after tracking first started. ``_m125`` fails with output symbols 4, 5 and
-       7 at 22.30 to 22.70 dB against the genie's 23.7 to 23.8 dB (22.83 dB against 23.72 dB
-       over all of them). ``_p170`` passes
+     - Pass. No LOCK_LOST, the first symbol 13.2 periods after tracking started, MER 23.56,
+       23.51 and 23.49 dB against 23.72 dB
    * - ``top_sleep_sync_2k``
      - ``top_sleep_ret_2k`` behind the synchronizing power controller (``+PWR_SYNC``, see
        `Testbench`_). Every value the controller samples must be the old or the new state of
        the request, and every group must be sampled in retention and back on. The warm start
        and the output after it are checked as in ``top_sleep_ret_2k``.
      - SRAM power requests that cross into another clock domain
-     - Fails. Group 0 is sampled off and group 1 in state 3 on the way from on to retention,
-       and group 1 in state 3 on the way back
+     - Passes. Every group sampled 4 values, each the old or the new request
 
 CI and acceptance runs
 ----------------------
