@@ -159,7 +159,7 @@ requirements.
 | Equalized MER, 4K GI 1/8 and 8K GI 1/16, 25 dB (`big_cold_4k`, `big_cold_8k_ci` with 48 symbols, `big_cold_8k` accept) | 4K 23.71 dB against 23.75 dB over 11 symbols, 8K (48 symbols) 23.70 dB against 23.79 dB over 13 symbols, CSI 0.99 of the model (CI); 8K full case 23.60 dB against 23.66 dB, CSI correlation 0.9858 (earlier, before the SCO hold) | within 1 dB | CI, earlier |
 | Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.51 dB, reference 28.70 dB | within 1 dB | earlier |
 | Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 and 0.33 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, 1.6 and 0.7 ppm off when tracking starts | no unmatched symbol, within 1 dB | earlier |
-| 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst | no unmatched symbol, within 1 dB | earlier |
+| 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept, known failures) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst (earlier, before the SCO hold). On this design the 36-symbol case gives one output symbol (known issue 26) | no unmatched symbol, within 1 dB | earlier, accept |
 | Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_ci`, −200 ppm, 52 symbols; `top_sco_start_static_2k_p200`, `_m200`, accept) | CI case: none unmatched, the first out is sent symbol 32, 13.1 symbol periods after tracking started (tracking symbol 9), MER 15.70 dB against the genie's 10.60 dB, first eight within 0.25 dB, CSI correlation 0.9992 at worst, seed 40.9 ppm off and 1.57 ppm at tracking. The accept cases have not run on this design | no unmatched symbol, within 1 dB | CI |
 | Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, F/M = 8/2 (`top_slip_200ppm_ci`, 76 symbols; `top_slip_200ppm_fast`, `_slow`, accept) | 6 slips under the drift, all while the output is held, none unmatched, the first out is sent symbol 59, 40.1 symbol periods after tracking started, 23.55 dB against 23.72 dB over 14 symbols, first eight within 0.31 dB (CI). The accept cases have not run on this design | within 1 dB, no unmatched symbol, at least 2 slips | CI |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference | acquired, MER within 1 dB | earlier |
@@ -429,13 +429,16 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     the four-branch cases and the blind detection, has not run on this
     design, and their figures above are earlier ones.
 26. `top_wake_drift_2k`, `top_scan_sleep_restore_2k`, `top_restart_map_2k`
-    and `top_mode_change` (accept, known failures) fail on this design and
-    in the same way on the release before (both run in the accept part).
-    Their cases were written before the SCO output hold, so the sleep of
-    `top_wake_drift_2k` comes before the first output symbol, and the other
-    three run out of cycles (`top_restart_map_2k` also finds `MAP_BUSY` clear
-    after its restart commit, because no symbol is held yet). The cases have
-    not been lengthened.
+    and `top_mode_change` (accept, known failures) fail on this design, and
+    they failed in the same way on the release before when it was run here
+    for comparison. Their cases were written before the SCO output hold, so
+    the sleep of `top_wake_drift_2k` comes before the first output symbol,
+    and the other three run out of cycles (`top_restart_map_2k` also finds
+    `MAP_BUSY` clear after its restart commit, because no symbol is held
+    yet). `acc_sco_start_8k_p200` and `_m200` (accept, known failures) send
+    36 symbols, and the first output is sent symbol 32 (tracking symbol 9),
+    so they see one symbol where they need eight. It matched at 23.57 dB
+    against 23.82 dB. These cases have not been lengthened.
 27. The restore's frequency step of 0.019 carriers the wrong way was traced
     to a slot whose predicted boundary came one sample late, which put one
     product of non-copy samples into the frequency window. The window now
