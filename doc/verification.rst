@@ -1284,9 +1284,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        boundary while the drain runs. The wake must be warm (no WARM_FAIL, first window within
        4 symbol periods of the input) with the index counting through the gap.
      - Symbol timer coasting through a long drain
-     - The 2K case passes with a warm start of 2.57 symbol periods. The 8K case fails on the
-       CSI shape of two symbols in the accept part, which ran before the model took the
-       early-window ramp out of its estimate
+     - Pass. Warm start 2.57 symbol periods in 2K and 3.67 in 8K
    * - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``
      - As ``top_scan_2k``, with the restore written two symbol periods after the scanned
        channel reads ``LOCK`` with ``ACQ_STATE`` 8, while its output is still held for the SCO

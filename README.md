@@ -187,7 +187,7 @@ requirements.
 | Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI |
 | Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`, `top_scan_park_stop_late_2k`; 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI |
 | `CTRL.SLEEP` written in a guard 200 input samples before the planned window opens, as the input stops, 2K GI 1/4 (`top_sleep_guard_stop_2k`), and `SCAN.PARK` placed the same way (`top_scan_park_guard_2k`) | sleep: asleep 11,522 clocks after the request, 4 symbols drained (the last whole window, sent 49, output), no `DROPOUT`, warm start 3.04, 23.56 dB against 23.68 dB; park: the last whole window (sent 41) output, retune request 15,607 clocks after the stop | every window captured whole before the stop output, request within the interface's 17,800 clocks | CI |
-| Input stopping during a sleep drain behind a sink taking one beat in 16 clocks, 2K GI 1/32 (`top_sleep_slow_drain_2k`; 8K GI 1/4 with one beat in 24, `acc_sleep_slow_drain_8k`, accept) | 5 symbols drained, no `WARM_FAIL`, warm start 2.57 symbol periods, 23.60 dB against 23.65 dB | warm start within 4 symbol periods | CI |
+| Input stopping during a sleep drain behind a sink taking one beat in 16 clocks, 2K GI 1/32 (`top_sleep_slow_drain_2k`; 8K GI 1/4 with one beat in 24, `acc_sleep_slow_drain_8k`, accept) | 5 symbols drained, no `WARM_FAIL`, warm start 2.57 symbol periods, 23.60 dB against 23.65 dB (CI); 8K 5 drained, warm start 3.67, 23.53 dB against 23.62 dB (accept) | warm start within 4 symbol periods | CI, accept |
 | `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | CI |
 | Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`) | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | CI |
 | Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | CI |
