@@ -140,10 +140,9 @@ reported as known failures and do not fail the run.
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
 this design on a clean clone before it landed. Accept is a part of
-`make accept` (14 of its 149 tests) that ran on the RTL of this design with
-the testbench before its last changes, which lengthened short cases for the
-SCO output hold and started the model's pilot history before the first
-output. Its rows are in `dv/results/accept.tsv`. Design is a run of the named
+`make accept` (38 of its 160 tests) that ran on the RTL of this design with
+the testbench before the model took the early-window ramp out of its CSI
+estimate (known issue 25). Its rows are in `dv/results/accept.tsv`. Design is a run of the named
 target on this design outside those two. Earlier is a run on a design before
 this one, either the release before or this release before its last changes
 were joined, and its figure has not been measured again. This release
@@ -166,7 +165,7 @@ requirements.
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
-| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | Jakes +200 ppm 0.500, −200 ppm 1.496, −50 ppm 0.654, +10 ppm 0.397, quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS; pull-in at most 4.66 ppm; 8 to 10 batch updates in each window; the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`). The fading cases but Jakes −200 ppm fail the per-symbol comparison with the genie (known issue 1), and the other 13 cases of the sweep have not run on this design | 2 ppm RMS or less, 10 ppm pull-in bound | accept (testbench before its last changes) |
+| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | Jakes +200 ppm 0.500, −200 ppm 1.496, −50 ppm 0.654, +10 ppm 0.397, quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS; pull-in at most 4.66 ppm; 8 to 10 batch updates in each window; the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`). The fading cases but Jakes −200 ppm fail the per-symbol comparison with the genie (known issue 1), and the other 13 cases of the sweep have not run on this design | 2 ppm RMS or less, 10 ppm pull-in bound | earlier |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 3.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.61 dB against the model's 23.76 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
 | Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case has not run on this design | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
@@ -215,7 +214,7 @@ requirements.
 | Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier) | within 1 dB | earlier |
 | Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
-| CSI per carrier against the model, quasi-static multipath (`acc_sco_2k_static_m200`, accept) | lowest symbol 0.9980 over 924 symbols, at most 0.9787 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | accept (testbench before its last changes) |
+| CSI per carrier against the model, quasi-static multipath (`acc_sco_2k_static_m200`, accept) | lowest symbol 0.9980 over 924 symbols, at most 0.9787 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | earlier |
 | SCO loop model, 8 channel draws per case, 25 dB, ±10, ±50 and ±200 ppm, 2K and 8K Jakes and 2K quasi-static at 63/2, 2K AWGN at 1/30 (`python3 dv/gen/sco_loop_model.py`) | window RMS at most 1.56 ppm on every draw, pull-in at most 6.50 ppm from tracking symbol 60; per batch in 2K Jakes 1.0 to 1.3 ppm RMS, against 34 to 59 for the SCO paper's section IV estimator and 18 to 23 for the mean of the fits | 2 ppm RMS, 10 ppm pull-in | design |
 | SCO loop of `erd_trk` on the model's pilots in a closed loop, two draws (`trk_sco_closed`), and the release, gears, clamp and kept word on clean pilots (`trk_track`) | every batch estimate and word step within the bench's tolerance, pull-in at most 2.05 ppm from symbol 60; estimates within 0.0101 ppm, release at tracking symbol 9, 27 or 36 as the rule gives, once per start | as the specification | CI |
 | Lock correlation of repeated pilots against their energy, full scale in 2K, 4K and 8K, energies within 1/256 of 2^32, pilots of 1 to 300 LSB, exponent differences of 1 to 20 (`plt_cpe_bound`) | 33 pairs, energy exact, correlation at most 0.253 of the derived margin above Cauchy–Schwarz | within the datapath's derived rounding | CI |
@@ -412,21 +411,19 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 24. `.ci/run` spends 108.0 CPU-minutes of its 150 and took 18.5 minutes on
     8 cores shared with an acceptance part. No run was pinned to two cores,
     so the 90-minute aim on two cores is not shown.
-25. `make accept` ran 14 of its 149 tests on the RTL of this design, with the
-    testbench before its last changes: the SCO cases named in item 1, the
-    two kept-word cases, the Jakes cold starts at −200 ppm with the seed and
-    at +200 ppm without it, `top_int_fail_8k`, `acc_scan_park_stop_8k`,
-    `top_mode_change`, `top_delay_step_alias_2k` and `acc_sco_2k_jakes_p10`.
-    `top_mode_change` and `acc_scan_park_stop_8k` failed there on a short
-    case and on the model's pilot history, which the last testbench changes
-    fix. `top_mode_change` then passed on its longer case (31 symbols, 2 gap
-    flags, 23.62 dB) in a run of the accept simulator outside make, and
-    `acc_scan_park_stop_8k` has not run again. The Jakes cold start at
-    −200 ppm passed (pull-in 1.47 ppm) and the unseeded one at +200 ppm
-    failed on 15 symbols below the genie by 3 dB (first output 40.1 symbol
-    periods after tracking started). Every other accept test, among them the
-    300 timing trials, the other SCO cases, every 8K case but the two above,
-    the four-branch cases and the blind detection, has not run on this
+25. `make accept` ran 38 of its 160 tests on the RTL of this design in one
+    part (rows in `dv/results/accept.tsv`, commit 750f437, the testbench
+    before the model took the early-window ramp out of its CSI estimate):
+    the new accept tests, the four 2K blind detections, the sleep, park,
+    restore and commit accept cases in 2K, `acc_scan_park_stop_8k`, the
+    200 ppm cold starts in 2K and 8K, `top_backpressure` and three Jakes SCO
+    cases. 28 passed, the three Jakes cases failed as known (item 1), the
+    six cases of item 26 failed, and `acc_sleep_slow_drain_8k` failed on the
+    CSI shape of two symbols. That model was then corrected and the test
+    passed on it (commit a127cd0). Because the model is a source of every
+    top-level test, the other rows of that part are no longer current. Every
+    other accept test, among them the 300 timing trials, the SCO sweep, the
+    8K cases not named here and the four-branch cases, has not run on this
     design, and their figures above are earlier ones.
 26. `top_wake_drift_2k`, `top_scan_sleep_restore_2k`, `top_restart_map_2k`
     and `top_mode_change` (accept, known failures) fail on this design, and
