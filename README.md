@@ -218,12 +218,12 @@ requirements.
 | SCO loop model, 8 channel draws per case, 25 dB, ±10, ±50 and ±200 ppm, 2K and 8K Jakes and 2K quasi-static at 63/2, 2K AWGN at 1/30 (`python3 dv/gen/sco_loop_model.py`) | window RMS at most 1.56 ppm on every draw, pull-in at most 6.50 ppm from tracking symbol 60; per batch in 2K Jakes 1.0 to 1.3 ppm RMS, against 34 to 59 for the SCO paper's section IV estimator and 18 to 23 for the mean of the fits | 2 ppm RMS, 10 ppm pull-in | design |
 | SCO loop of `erd_trk` on the model's pilots in a closed loop, two draws (`trk_sco_closed`), and the release, gears, clamp and kept word on clean pilots (`trk_track`) | every batch estimate and word step within the bench's tolerance, pull-in at most 2.05 ppm from symbol 60; estimates within 0.0101 ppm, release at tracking symbol 9, 27 or 36 as the rule gives, once per start | as the specification | CI |
 | Lock correlation of repeated pilots against their energy, full scale in 2K, 4K and 8K, energies within 1/256 of 2^32, pilots of 1 to 300 LSB, exponent differences of 1 to 20 (`plt_cpe_bound`) | 33 pairs, energy exact, correlation at most 0.253 of the derived margin above Cauchy–Schwarz | within the datapath's derived rounding | CI |
-| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 97.5 % of lines and 97.1 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
+| Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 96.9 % of lines and 97.2 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
 | Synthesis, full build, slow corner before placement (`make synth`) | 678,549 cells, 262 macros, worst setup slack +804 ps at 3.125 ns, no failing endpoint, reset paths +1,513 ps, on this RTL before the SCO estimator was split into three modules (see `syn/README.rst`) | no negative slack | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 4 of 45 layouts routed on this release: `erd_eqz` (37,278 cells, +1,175.6 ps setup at WC, +25.1 ps hold at BC), `erd_che_fir` (35,610 cells, +858.4 ps, +38.0 ps), `erd_che_delay` (28,349 cells, +1,153.1 ps, +33.5 ps) and `erd_plt_cordic` (27,342 cells, +1,082.8 ps, +47.0 ps), no DRC violation, no unrouted net; the other 41 not laid out on this release (see the known issues) | every piece routed, no DRC violation, no negative slack | design |
-| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 18.5 minutes on 8 cores shared with an acceptance part, 108.0 CPU-minutes (tests 62.7, simulator builds 23.2, mutants 8.0, formal 5.9, case generation 4.0, other 3.6, lint and elaboration 0.6): 137 tests passed, 3 known failures, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.4 minutes on 8 cores shared with synthesis, a layout and an acceptance part, 128.9 CPU-minutes (tests 85.2, simulator builds 24.4, mutants 7.5, formal 4.5, case generation 4.0, other 3.0, lint and elaboration 0.4): 177 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -408,8 +408,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 23. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
     coverage, because the CI tests move the window earlier only by one
     sample or by four.
-24. `.ci/run` spends 108.0 CPU-minutes of its 150 and took 18.5 minutes on
-    8 cores shared with an acceptance part. No run was pinned to two cores,
+24. `.ci/run` spends 128.9 CPU-minutes of its 150 and took 22.4 minutes on
+    8 cores shared with synthesis, a layout and an acceptance part. No run was pinned to two cores,
     so the 90-minute aim on two cores is not shown.
 25. `make accept` ran 38 of its 160 tests on the RTL of this design in one
     part (rows in `dv/results/accept.tsv`, commit 750f437, the testbench
