@@ -30,18 +30,18 @@ state information. The chip carries four instances, one per antenna.
 | Feature | State |
 | --- | --- |
 | DC removal, cubic Farrow resampler with NCO (two outputs per input slot), half-band 2:1, derotator with 32-bit phase and 16-bit sine and cosine, slip/stuff | built, unit-tested |
-| Cyclic-prefix ML timing metric with recursive sums, fine timing over L symbols, fractional CFO by CORDIC on a low-passed lag-N correlation | built |
-| Blind detection of all twelve mode and guard pairs (four in the 2K build), tracking monitor | built |
+| Cyclic-prefix ML timing metric with recursive sums on the full band and on low-passed products, every coarse and fine result tested against ρΦ, fine timing over L symbols and the whole period, fractional CFO by CORDIC on a low-passed lag-N correlation | built |
+| Blind detection of all twelve mode and guard pairs (four in the 2K build) at every `L_DET`, tracking monitor | built |
 | Cold acquisition: timing, fractional, integer (±32 carriers, continual-pilot correlation), pilot phase, fractional again, then tracking and lock, SCO loop seeded from the integer windows and refined on the pilot-phase pair, output released once the SCO pull-in reads within 1/8 sample of drift over four symbols | built |
 | Symbol timer, warm verify, input dropout recovery, drift past the guard, loss of lock and mode change recovery, `MODE_CHANGE` counted when cold acquisition tracks in another pair | built |
-| Sleep and wake with drain passes, SRAM retention or power-off in pipeline order | built |
+| Sleep and wake with drain passes, also when the input stops at the request, SRAM retention or power-off in pipeline order with one-bit request changes | built |
 | Two scan context slots, park and restore, tuner handshake with timeout, a park whose input stops drains its held symbols, a disable ends a park that has not asked the tuner | built, top-level and four-branch tests |
 | Memory-based 2K/4K/8K FFT, radix-4 with a final radix-2 stage, block floating point, three rotating buffers, 2K window deferral after a size change | built, own testbench |
 | Pilot extraction, PRBS reference, CPE with window-shift ramp, sub-band continual-pilot correlation | built |
 | Least-squares pilot-phase fits on phases unwrapped against a line from neighbour products, SCO batch estimator on per-position sums of the four-apart pilot products with batch length F + 4·M, rejection against the median of the batch's own fits, CFO loop with two gears, SCO loop with a clamped pull-in, a first and a steady gear, an SCO word that survives loss of lock, mode change, failed verify, sleep and park, loops that hold through a channel delay step, window drift management | built, own testbench |
-| LS channel estimate, time interpolation over four symbols, polyphase frequency FIR with run-time sets, channel delay estimate, every scattered-pilot pattern with shift 1 to 4 | built |
+| LS channel estimate, time interpolation over four symbols, early-window ramp taken out around the polyphase frequency FIR with run-time sets, channel delay estimate, every scattered-pilot pattern with shift 1 to 4 | built |
 | Zero forcing by Newton-Raphson reciprocal, rounded 8-bit CSI | built |
-| Three-symbol parity-banked delay, output framing, one-symbol store-and-forward buffer, whole-symbol drop with flag, in sleep behind a stopped sink a purge of the symbols not yet presented, with the output group held on for the symbol on the stream (`STATUS.OUT_HELD`) | built |
+| Three-symbol parity-banked delay, output framing, store-and-forward buffer of NMAX words, whole-symbol drop with flag, in sleep behind a stopped sink a purge of the symbols not yet presented, with the output group held on for the symbol on the stream (`STATUS.OUT_HELD`) | built |
 | APB4 registers, shadow and committed banks, double-banked carrier map, epochs, restart commits that drain under the old bank, W1C interrupts, twelve event counters, SCO batch counters | built |
 
 ## Running
