@@ -221,7 +221,7 @@ requirements.
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 96.9 % of lines and 97.2 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
-| Synthesis, full build, slow corner before placement (`make synth`) | 678,549 cells, 262 macros, worst setup slack +804 ps at 3.125 ns, no failing endpoint, reset paths +1,513 ps, on this RTL before the SCO estimator was split into three modules (see `syn/README.rst`) | no negative slack | design |
+| Synthesis, full build, slow corner before placement (`make synth`) | 701,465 cells, 265 macros, worst setup slack +792 ps at 3.125 ns, no failing endpoint, reset paths +1,579 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 4 of 45 layouts routed on this release: `erd_eqz` (37,278 cells, +1,175.6 ps setup at WC, +25.1 ps hold at BC), `erd_che_fir` (35,610 cells, +858.4 ps, +38.0 ps), `erd_che_delay` (28,349 cells, +1,153.1 ps, +33.5 ps) and `erd_plt_cordic` (27,342 cells, +1,082.8 ps, +47.0 ps), no DRC violation, no unrouted net; the other 41 not laid out on this release (see the known issues) | every piece routed, no DRC violation, no negative slack | design |
 | `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.4 minutes on 8 cores shared with synthesis, a layout and an acceptance part, 128.9 CPU-minutes (tests 85.2, simulator builds 24.4, mutants 7.5, formal 4.5, case generation 4.0, other 3.0, lint and elaboration 0.4): 177 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
@@ -390,12 +390,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     and every piece port takes the full 625 ps budget. The 2K-maximum
     netlist was synthesized before this release, so `gate_reset_2k` and the
     netlist cold start have not run on its RTL.
-20. Timing before placement is met at the slow corner (`make synth`, +804 ps,
-    678,549 cells and 262 macros), including the new SCO batch estimator
-    (+881 ps at its worst path). That synthesis ran on this release's RTL
-    before the SCO estimator was split into three modules, a move that
-    left every `trk_*` result byte-identical. After placement timing is
-    shown only for the routed pieces of item 19.
+20. Timing before placement is met at the slow corner (`make synth`, +792 ps,
+    701,465 cells and 265 macros) on the RTL of this design. After placement
+    timing is shown only for the routed pieces of item 19.
 21. The SCO estimator is split into `erd_trk_sco`, `erd_trk_sco_sum` and
     `erd_trk_sco_hist`. The split left every result file of the eleven
     `trk_*` tests byte-identical, and its Yosys equivalence proof did not
