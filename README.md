@@ -222,6 +222,7 @@ requirements.
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
 | Synthesis, full build, slow corner before placement (`make synth`) | 701,465 cells, 265 macros, worst setup slack +792 ps at 3.125 ns, no failing endpoint, reset paths +1,579 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
+| Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 4 of 45 layouts routed on this release: `erd_eqz` (37,278 cells, +1,175.6 ps setup at WC, +25.1 ps hold at BC), `erd_che_fir` (35,610 cells, +858.4 ps, +38.0 ps), `erd_che_delay` (28,349 cells, +1,153.1 ps, +33.5 ps) and `erd_plt_cordic` (27,342 cells, +1,082.8 ps, +47.0 ps), no DRC violation, no unrouted net; the other 41 not laid out on this release (see the known issues) | every piece routed, no DRC violation, no negative slack | design |
 | `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.4 minutes on 8 cores shared with synthesis, a layout and an acceptance part, 128.9 CPU-minutes (tests 85.2, simulator builds 24.4, mutants 7.5, formal 4.5, case generation 4.0, other 3.0, lint and elaboration 0.4): 177 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
