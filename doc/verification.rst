@@ -1887,6 +1887,11 @@ The surroundings must keep these rules, which the Verilator run checks as assert
        held symbols
    * - ``a_warm_sleep_drained``
      - A warm sleep asks for SRAM sleep only after a drain
+   * - ``a_sleep_takes_dropout``
+     - A dropout verdict that meets a warm sleep request raises no ``DROPOUT`` event, so the
+       sleep, not the ordinary dropout path, takes it
+   * - ``a_restart_drain_kept``
+     - No flush while a restart commit waits to drain the held symbols of the old epoch
 
 Together the first four give the bound. A sleep written at any clock, and held, is asleep
 within 8 + 30 + 40 = 78 clocks. We prove the legs one by one because ``abc pdr`` had not
@@ -1932,8 +1937,8 @@ The run also showed that a cold sleep during a restart drain asks for SRAM sleep
 the wait for the drain. This is intended, since the cold sleep flushes the held symbols, and
 ``a_power_after_drain`` of ``erd_acq_sleep`` now allows it.
 
-A warm sleep waits for two boundaries of real samples, because the coast starts only after
-the drain. The first harness gave a tick every 2 clocks, so it never let the input stop in
+A warm sleep waits for two boundaries of real samples, because the timer coasts only from the
+start of the drain or from a dropout verdict. The first harness gave a tick every 2 clocks, so it never let the input stop in
 that wait, and a sleep written as a burst ended (input stopped in the same clock) waited for
 ever. The sleep wait now keeps its own dropout watch (see the Sleep and wake section of the
 interface specification). The harness lets the input stop under the dropout verdict, and with
