@@ -384,8 +384,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     of `erd_eqz`, `erd_che_fir` and `erd_che_delay` are from the release
     before and are not current, because `erd_pkg` (the power encoding) and
     `erd_che_fir` (the ramp rotation) changed. A new layout of
-    `erd_che_fir` on this design reached the first iteration of detailed
-    routing (1,977 violations at 90 %, 13.8 GB) and was stopped unfinished. The eight
+    `erd_che_fir` on this design was stopped unfinished in detailed routing,
+    with 7,066 violations after its first iteration and 479 after its second
+    (14.0 GB peak). The eight
     pieces routed two releases ago have no rows, because their work folders
     were not kept. Detailed routing costs about 4 CPU-minutes per 1,000
     cells here, so the whole 2K-maximum build needs some 30 CPU-hours. The
