@@ -50,6 +50,7 @@ rtl/fft/erd_fft_engine.sv
 rtl/fft/erd_fft.sv
 rtl/che/erd_che_grid.sv
 rtl/che/erd_che_time.sv
+rtl/che/erd_che_ramp.sv
 rtl/che/erd_che_fir.sv
 rtl/che/erd_che_delay.sv
 rtl/che/erd_che.sv
