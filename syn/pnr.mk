@@ -13,9 +13,9 @@ PNR_UNITS ?= $(PNR_TABLE_UNITS)
 PNR_PIECES := erd_top \
 	u_acq u_acq.u_corr u_acq.u_corr.u_cpc u_acq.u_corr.u_cpc.g_track[0].u_track \
 	u_acq.u_corr.u_cpc.u_cordic u_acq.u_corr.u_cpc.u_detect u_acq.u_corr.u_cpc.u_lowpass \
-	u_acq.u_corr.u_cpc.u_sum u_acq.u_scan u_acq.u_seq \
+	u_acq.u_corr.u_cpc.u_peak u_acq.u_corr.u_cpc.u_sum u_acq.u_scan u_acq.u_seq \
 	u_cfg u_eqz \
-	u_est.u_che u_est.u_che.u_delay u_est.u_che.u_fir u_est.u_che.u_time \
+	u_est.u_che u_est.u_che.u_delay u_est.u_che.u_fir u_est.u_che.u_fir.u_ramp u_est.u_che.u_time \
 	u_est.u_plt u_est.u_plt.u_cordic u_est.u_plt.u_cpe u_est.u_plt.u_cpe.u_band \
 	u_est.u_plt.u_cpe.u_rot u_est.u_plt.u_int u_est.u_plt.u_phase u_est.u_plt.u_seed \
 	u_est.u_plt.u_walk \
@@ -24,7 +24,8 @@ PNR_PIECES := erd_top \
 	u_est.u_trk.u_pilot.g_pair[0].u_pair.u_cordic \
 	u_est.u_trk.u_pilot.g_pair[1].u_pair u_est.u_trk.u_pilot.g_pair[1].u_pair.u_conj \
 	u_est.u_trk.u_pilot.g_pair[1].u_pair.u_cordic \
-	u_est.u_trk.u_sco u_est.u_trk.u_sco_loop \
+	u_est.u_trk.u_sco u_est.u_trk.u_sco.u_hist u_est.u_trk.u_sco.u_mac u_est.u_trk.u_sco.u_recip \
+	u_est.u_trk.u_sco.u_rot u_est.u_trk.u_sco.u_sum u_est.u_trk.u_sco.u_vec u_est.u_trk.u_sco_loop \
 	u_fft u_fft.u_engine u_fft.u_engine.g_lane[1].u_lane u_fft.u_engine.g_lane[2].u_lane \
 	u_fft.u_engine.g_lane[3].u_lane u_fft.u_engine.u_butterfly \
 	u_out \

@@ -1,4 +1,4 @@
-# Die of erd_che_fir, spread for the router
+# Die of the erd_che_fir piece, spread for the router
 # At 40% utilization the tap multipliers left over 6,000 violations after the
 # first detailed-routing pass and the router grew past 10 GB, so we give the
 # piece a third more area and a lower placement density.
