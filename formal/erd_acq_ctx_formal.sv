@@ -19,6 +19,8 @@ module erd_acq_ctx_formal
     input  logic                        i_fft_idle,
     input  logic                        i_drain_done,
     input  logic                        i_retune_ack,
+    input  logic                        i_sco_batch,
+    input  logic                        i_data_held,
     input  logic signed [  PHASE_W-1:0] i_freq_acq,
     input  logic        [    POS_W-1:0] i_pos,
     input  logic        [         23:0] i_clocks8,
@@ -35,6 +37,8 @@ module erd_acq_ctx_formal
   logic tuner_wait;
   logic busy;
   logic [1:0] valid;
+  logic load_sco_batch;
+  logic load_data_held;
 
   erd_acq_scan #(
       .NMAX        (NMAX),
@@ -61,7 +65,8 @@ module erd_acq_ctx_formal
       .i_freq_trk         (i_freq_acq),
       .i_ratio_adj        (i_freq_acq),
       .i_gear             (i_slot),
-      .i_sco_batch        (i_slot),
+      .i_sco_batch        (i_sco_batch),
+      .i_data_held        (i_data_held),
       .i_mode             (MODE_2K),
       .i_guard            (GUARD_1_8),
       .i_theta            (i_pos),
@@ -81,7 +86,8 @@ module erd_acq_ctx_formal
       .o_load_freq_trk    (),
       .o_load_ratio_adj   (),
       .o_load_gear        (),
-      .o_load_sco_batch   (),
+      .o_load_sco_batch   (load_sco_batch),
+      .o_load_data_held   (load_data_held),
       .o_load_mode        (),
       .o_load_guard       (),
       .o_load_theta       (),
@@ -111,7 +117,12 @@ module erd_acq_ctx_formal
       .i_retune_ack   (i_retune_ack),
       .i_restore_load (o_restore_load),
       .i_timer_load   (o_timer_load),
-      .i_ev_timeout   (o_ev_retune_timeout)
+      .i_ev_timeout   (o_ev_retune_timeout),
+      .i_slot         (i_slot),
+      .i_sco_batch    (i_sco_batch),
+      .i_data_held    (i_data_held),
+      .i_load_sco_batch(load_sco_batch),
+      .i_load_data_held(load_data_held)
   );
 
 `ifdef FORMAL

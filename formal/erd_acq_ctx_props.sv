@@ -4,7 +4,8 @@
 // after the branch stopped being parked (a sleep taken in the tuner wait)
 // loads nothing. A stop ends a park whose drain has not ended within
 // STOP_CLKS, and busy falls only once the handshake of a raised request has
-// ended.
+// ended. A restore loads the output hold and the batch flag that the park of
+// its slot saved.
 module erd_acq_ctx_props #(
     parameter int unsigned RESTORE_CLKS = 2,
     parameter int unsigned STOP_CLKS    = 1
@@ -23,7 +24,12 @@ module erd_acq_ctx_props #(
     input logic i_retune_ack,
     input logic i_restore_load,
     input logic i_timer_load,
-    input logic i_ev_timeout
+    input logic i_ev_timeout,
+    input logic i_slot,
+    input logic i_sco_batch,
+    input logic i_data_held,
+    input logic i_load_sco_batch,
+    input logic i_load_data_held
 );
 
   // Synchronized acknowledge
@@ -159,6 +165,32 @@ module erd_acq_ctx_props #(
     end
   end
 
+  // Hold and batch flag saved per slot
+  logic park_slot_r;
+  logic restore_slot_r;
+  logic [1:0] saved_held_r;
+  logic [1:0] saved_batch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_slot_r    <= 1'b0;
+      restore_slot_r <= 1'b0;
+      saved_held_r   <= '0;
+      saved_batch_r  <= '0;
+    end else begin
+      if (i_park_start) begin
+        park_slot_r <= i_slot;
+      end
+      if (i_restore_start) begin
+        restore_slot_r <= i_slot;
+      end
+      if (i_park_drained) begin
+        saved_held_r[park_slot_r]  <= i_data_held;
+        saved_batch_r[park_slot_r] <= i_sco_batch;
+      end
+    end
+  end
+
   // Rules
   logic late_restore;
   logic early_load;
@@ -173,6 +205,11 @@ module erd_acq_ctx_props #(
   assign early_drop   = !i_retune_req && req_r && !ack_r;
   assign second_request = i_retune_req && !req_r && !(requests_r == '0 && i_tuner_wait);
   assign drop_without_request = handshake_over && requests_r != 2'd1;
+
+  logic wrong_load;
+
+  assign wrong_load = i_restore_load && (i_load_data_held != saved_held_r[restore_slot_r]
+      || i_load_sco_batch != saved_batch_r[restore_slot_r]);
 
   // A stopped park is idle within STOP_CLKS, writes no slot and asks nothing.
   // Otherwise busy falls only after the acknowledge rose with the request up
@@ -219,6 +256,9 @@ module erd_acq_ctx_props #(
 
   a_busy_until_handshake_end :
   assert property (@(posedge i_clk) !after_run || !early_idle);
+
+  a_restore_loads_saved :
+  assert property (@(posedge i_clk) !after_run || !wrong_load);
 `else
   a_bounded_restore :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -266,6 +306,12 @@ module erd_acq_ctx_props #(
   a_busy_until_handshake_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run) !early_idle)
   else $error("erd_acq_ctx_props: scan idle before the handshake of its request ended");
+
+  a_restore_loads_saved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !after_run) !wrong_load)
+  else $error("erd_acq_ctx_props: restore loaded hold %0d batch %0d, its park saved %0d and %0d",
+              i_load_data_held, i_load_sco_batch, saved_held_r[restore_slot_r],
+              saved_batch_r[restore_slot_r]);
 `endif
 
 endmodule

@@ -19,6 +19,8 @@ module tb_erd_acq_ctx_formal;
   logic fft_idle;
   logic drain_done;
   logic retune_ack;
+  logic sco_batch;
+  logic data_held;
   logic retune_req;
   logic restore_load;
   logic timer_load;
@@ -42,6 +44,8 @@ module tb_erd_acq_ctx_formal;
       .i_fft_idle         (fft_idle),
       .i_drain_done       (drain_done),
       .i_retune_ack       (retune_ack),
+      .i_sco_batch        (sco_batch),
+      .i_data_held        (data_held),
       .i_freq_acq         (32'sd1000),
       .i_pos              (12'd5),
       .i_clocks8          (24'd200_000),
@@ -66,6 +70,7 @@ module tb_erd_acq_ctx_formal;
   int unsigned settle_waits;
   int unsigned stopped;
   int unsigned stopped_requests;
+  int unsigned held_loads;
 
   always @(posedge clk) begin
     cycle      <= cycle + 1;
@@ -80,6 +85,9 @@ module tb_erd_acq_ctx_formal;
     fft_idle   <= $urandom_range(0, 7) == 0;
     stop       <= $urandom_range(0, 299) == 0;
     drain_done <= $urandom_range(0, 31) == 0;
+    sco_batch  <= 1'($urandom);
+    data_held  <= 1'($urandom);
+    if (restore_load && u_wrap.load_data_held) held_loads <= held_loads + 1;
     if (restore_load) loads <= loads + 1;
     if (ev_timeout) timeouts <= timeouts + 1;
     if (rst_n && u_wrap.u_dut.abandon) abandoned <= abandoned + 1;
@@ -108,18 +116,19 @@ module tb_erd_acq_ctx_formal;
     settle_waits = 0;
     stopped = 0;
     stopped_requests = 0;
+    held_loads = 0;
     rst_n = 1'b0;
     retune_ack = 1'b0;
     wait (cycle == CYCLES);
     $display(
-        "restores %0d timeouts %0d abandoned restores %0d parks without input %0d FFT waits %0d stopped parks %0d stops with the request up %0d",
-        loads, timeouts, abandoned, dropped, settle_waits, stopped, stopped_requests);
-    if (loads > 20 && timeouts > 20 && abandoned > 5 && dropped > 5 && settle_waits > 20 && stopped > 5
-        && stopped_requests > 5) begin
+        "restores %0d (%0d held) timeouts %0d abandoned restores %0d parks without input %0d FFT waits %0d stopped parks %0d stops with the request up %0d",
+        loads, held_loads, timeouts, abandoned, dropped, settle_waits, stopped, stopped_requests);
+    if (loads > 20 && held_loads > 5 && loads - held_loads > 5 && timeouts > 20 && abandoned > 5
+        && dropped > 5 && settle_waits > 20 && stopped > 5 && stopped_requests > 5) begin
       $display("RESULT PASS");
     end else begin
       $display(
-          "RESULT FAIL too few restores, timeouts, abandoned restores, parks without input, FFT waits or stops");
+          "RESULT FAIL too few restores, held or not, timeouts, abandoned restores, parks without input, FFT waits or stops");
     end
     $finish;
   end

@@ -219,6 +219,8 @@ module erd_acq_path
       .o_ctx_ratio     (ctx_ratio),
       .o_ctx_gear      (ctx_gear),
       .o_ctx_sco_batch (),
+      .i_data_held     (1'b0),
+      .o_ctx_data_held (),
       .o_sco_forget    (),
       .i_int_done      (1'b0),
       .i_int_ok        (1'b0),

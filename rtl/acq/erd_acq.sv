@@ -75,14 +75,17 @@ module erd_acq
     output logic                        o_scan_last_slot,
     output logic                        o_retune_req,
     input  logic                        i_retune_ack,
-    // Tracking loop words, saved on a park and loaded on a restore
+    // Tracking loop words and the output hold of the SCO pull-in, saved on a
+    // park and loaded on a restore
     input  logic signed [  PHASE_W-1:0] i_freq_trk,
     input  trk_status_t                 i_trk_status,
+    input  logic                        i_data_held,
     output logic                        o_ctx_load,
     output logic signed [  PHASE_W-1:0] o_ctx_freq,
     output logic signed [  RATIO_W-1:0] o_ctx_ratio,
     output logic                        o_ctx_gear,
     output logic                        o_ctx_sco_batch,
+    output logic                        o_ctx_data_held,
     // A retune, a restart commit or a disable ends a kept SCO word. The retune
     // is taken at the tuner acknowledge of a park, after the slot has been saved
     output logic                        o_sco_forget,
@@ -486,6 +489,7 @@ module erd_acq
       .i_ratio_adj        (i_trk_status.ratio_adj),
       .i_gear             (i_trk_status.gear),
       .i_sco_batch        (i_trk_status.sco_batch),
+      .i_data_held        (i_data_held),
       .i_mode             (mode_r),
       .i_guard            (guard_r),
       .i_theta            (theta_r),
@@ -506,6 +510,7 @@ module erd_acq
       .o_load_ratio_adj   (o_ctx_ratio),
       .o_load_gear        (o_ctx_gear),
       .o_load_sco_batch   (o_ctx_sco_batch),
+      .o_load_data_held   (o_ctx_data_held),
       .o_load_mode        (load_mode),
       .o_load_guard       (load_guard),
       .o_load_theta       (load_theta),

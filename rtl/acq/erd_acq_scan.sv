@@ -44,6 +44,7 @@ module erd_acq_scan
     input  logic signed [  RATIO_W-1:0] i_ratio_adj,
     input  logic                        i_gear,
     input  logic                        i_sco_batch,
+    input  logic                        i_data_held,
     input  mode_e                       i_mode,
     input  guard_e                      i_guard,
     input  logic        [    POS_W-1:0] i_theta,
@@ -66,6 +67,7 @@ module erd_acq_scan
     output logic signed [  RATIO_W-1:0] o_load_ratio_adj,
     output logic                        o_load_gear,
     output logic                        o_load_sco_batch,
+    output logic                        o_load_data_held,
     output mode_e                       o_load_mode,
     output guard_e                      o_load_guard,
     output logic        [    POS_W-1:0] o_load_theta,
@@ -100,6 +102,7 @@ module erd_acq_scan
     logic signed [RATIO_W-1:0] ratio_adj;
     logic                      gear;
     logic                      sco_batch;
+    logic                      data_held;
     mode_e                     mode;
     guard_e                    guard;
     logic [POS_W-1:0]          theta;
@@ -295,6 +298,7 @@ module erd_acq_scan
         slot_q[s].ratio_adj <= i_ratio_adj;
         slot_q[s].gear      <= i_gear;
         slot_q[s].sco_batch <= i_sco_batch;
+        slot_q[s].data_held <= i_data_held;
         slot_q[s].mode      <= i_mode;
         slot_q[s].guard     <= i_guard;
         slot_q[s].theta     <= i_theta;
@@ -343,6 +347,7 @@ module erd_acq_scan
   assign o_load_ratio_adj = slot_q[slot_r].ratio_adj;
   assign o_load_gear = slot_q[slot_r].gear;
   assign o_load_sco_batch = slot_q[slot_r].sco_batch;
+  assign o_load_data_held = slot_q[slot_r].data_held;
   assign o_load_mode = slot_q[slot_r].mode;
   assign o_load_guard = slot_q[slot_r].guard;
   assign o_load_theta = slot_q[slot_r].theta;

@@ -18,6 +18,7 @@ module erd_plt
     input  logic                                          i_clear,
     input  logic                                          i_loop_reset,
     input  logic                                          i_ctx_load,
+    input  logic                                          i_ctx_data_held,
     // Output release of the SCO loop, and whether its word is batch-driven
     input  logic                                          i_release,
     input  logic        [   SYM_IDX_W-1:0]                i_release_index,
@@ -62,6 +63,8 @@ module erd_plt
     // SCO seed of a reliable integer search
     output logic                                          o_seed_valid,
     output logic signed [     RATIO_W-1:0]                o_seed,
+    // Output still held by the SCO pull-in, saved with a park
+    output logic                                          o_data_held,
     output hold_t                                         o_hold
 );
 
@@ -510,9 +513,10 @@ module erd_plt
   // across the four symbols of the time interpolation, which spoils every
   // estimate. No data symbol goes to pass 2 before the symbol that erd_trk
   // names with the release, and a held buffer is handed straight back. Its
-  // pilots still reach the estimator and the loops. A context load ends the
-  // hold and forgets the release, because a restored channel is output from
-  // its first data window and its word may never make a pull-in update.
+  // pilots still reach the estimator and the loops. A context load takes the
+  // hold that the restored channel had at its park and forgets the release,
+  // which belongs to the scanned channel. erd_trk restarts the pull-in of a
+  // restored word that is not batch-driven, so its own release ends the hold.
   logic data_hold_r;
   logic release_r;
   logic [SYM_IDX_W-1:0] release_index_r;
@@ -547,14 +551,37 @@ module erd_plt
   assign symbol_held = data_hold_r && !released_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_ctx_load) begin
+    if (!i_rst_n) begin
       data_hold_r <= 1'b0;
+    end else if (i_ctx_load) begin
+      data_hold_r <= i_ctx_data_held;
     end else if (int_done && int_ok) begin
       data_hold_r <= !i_sco_batch;
     end else if (state_r == ST_DONE && kind_data && data_hold_r && !symbol_held) begin
       data_hold_r <= 1'b0;
     end
   end
+
+  // A release already taken counts for a park, because the word saved beside
+  // it carries the releasing update. That word moves seven clocks after the
+  // update starts, in the loop filter pipeline of erd_trk, so a release counts
+  // only RELEASE_SETTLE clocks after it came. A park saved in between keeps the
+  // channel held, which only delays its output after the restore.
+  localparam int unsigned RELEASE_SETTLE = 8;
+
+  logic [$clog2(RELEASE_SETTLE+1)-1:0] release_settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_settle_r <= '0;
+    end else if (i_release) begin
+      release_settle_r <= ($clog2(RELEASE_SETTLE+1))'(RELEASE_SETTLE);
+    end else if (release_settle_r != '0) begin
+      release_settle_r <= release_settle_r - 1'b1;
+    end
+  end
+
+  assign o_data_held = data_hold_r && !(release_r && release_settle_r == '0);
 
   // The first symbol after a held one opens a new sequence
   assign held_release = state_r == ST_DONE && kind_data && symbol_held;
@@ -649,6 +676,44 @@ module erd_plt
   a_cordic_one_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cpe_cordic_valid && int_cordic_valid))
   else $error("erd_plt: CORDIC requested by two units");
+
+  // Restored hold: nothing to pass 2 before a release, then nothing ahead of
+  // the released symbol
+  logic restored_held_r;
+  logic restored_release_r;
+  logic [SYM_IDX_W-1:0] restored_index_r;
+  logic [SYM_IDX_W-1:0] restored_distance;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      restored_held_r    <= 1'b0;
+      restored_release_r <= 1'b0;
+    end else if (i_ctx_load) begin
+      restored_held_r    <= i_ctx_data_held;
+      restored_release_r <= 1'b0;
+    end else if (int_done && int_ok) begin
+      restored_release_r <= 1'b0;
+    end else if (i_release && restored_held_r) begin
+      restored_held_r    <= 1'b0;
+      restored_release_r <= 1'b1;
+      restored_index_r   <= i_release_index;
+    end else if (o_pass1_done) begin
+      restored_release_r <= 1'b0;
+    end
+  end
+
+  assign restored_distance = o_pass1_tag.index - restored_index_r;
+
+  a_restored_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass1_done |-> !restored_held_r)
+  else $error("erd_plt: data symbol %0d to pass 2 before the release of a restored held channel",
+              o_pass1_tag.index);
+
+  a_restored_release_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass1_done && restored_release_r |-> !restored_distance[SYM_IDX_W-1])
+  else $error("erd_plt: restored channel released at symbol %0d, ahead of the release index %0d",
+              o_pass1_tag.index, restored_index_r);
 
   a_pass1_after_sp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass1_done |-> sp_end && !sp_have)

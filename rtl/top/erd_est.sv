@@ -16,6 +16,7 @@ module erd_est
     input  logic signed [     RATIO_W-1:0]                i_ctx_ratio,
     input  logic                                          i_ctx_gear,
     input  logic                                          i_ctx_sco_batch,
+    input  logic                                          i_ctx_data_held,
     input  logic                                          i_sco_forget,
     // Carrier-map RAM
     output logic                                          o_map_rd_en,
@@ -65,6 +66,7 @@ module erd_est
     output logic signed [      SLIP_W-1:0]                o_slip_req_count,
     output logic                                          o_drift,
     output trk_status_t                                   o_trk_status,
+    output logic                                          o_data_held,
     output hold_t                                         o_hold
 );
 
@@ -100,6 +102,7 @@ module erd_est
       .i_clear          (i_clear),
       .i_loop_reset     (i_loop_reset),
       .i_ctx_load       (i_ctx_load),
+      .i_ctx_data_held  (i_ctx_data_held),
       .i_release        (release_valid),
       .i_release_index  (release_index),
       .i_sco_batch      (o_trk_status.sco_batch),
@@ -136,6 +139,7 @@ module erd_est
       .o_lock_energy    (o_lock_energy),
       .o_seed_valid     (seed_valid),
       .o_seed           (seed),
+      .o_data_held      (o_data_held),
       .o_hold           (o_hold)
   );
 
@@ -217,6 +221,13 @@ module erd_est
   a_cpe_after_pilots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cpe_valid |-> !sp_valid)
   else $error("erd_est: CPE and a scattered pilot in one clock");
+
+  // The release comes at the fourth pull-in update at the latest, before the
+  // word can become batch-driven. A held slot with a batch-driven word would
+  // restore into the steady gear, which never releases.
+  a_held_in_pull_in :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_data_held |-> !o_trk_status.sco_batch)
+  else $error("erd_est: output held by the SCO pull-in with a batch-driven word");
 `endif
 
 endmodule

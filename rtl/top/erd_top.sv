@@ -101,6 +101,8 @@ module erd_top
   logic signed [RATIO_W-1:0] ctx_ratio;
   logic ctx_gear;
   logic ctx_sco_batch;
+  logic ctx_data_held;
+  logic data_held;
   logic sco_forget;
 
   // FFT
@@ -296,6 +298,8 @@ module erd_top
       .o_ctx_ratio     (ctx_ratio),
       .o_ctx_gear      (ctx_gear),
       .o_ctx_sco_batch (ctx_sco_batch),
+      .i_data_held     (data_held),
+      .o_ctx_data_held (ctx_data_held),
       .o_sco_forget    (sco_forget),
       .i_int_done      (int_done),
       .i_int_ok        (int_ok),
@@ -366,6 +370,7 @@ module erd_top
       .i_ctx_ratio      (ctx_ratio),
       .i_ctx_gear       (ctx_gear),
       .i_ctx_sco_batch  (ctx_sco_batch),
+      .i_ctx_data_held  (ctx_data_held),
       .i_sco_forget     (sco_forget),
       .o_map_rd_en      (map_rd_en),
       .o_map_rd_bank    (map_rd_bank),
@@ -408,6 +413,7 @@ module erd_top
       .o_slip_req_count (slip_req_count),
       .o_drift          (drift),
       .o_trk_status     (trk_status),
+      .o_data_held      (data_held),
       .o_hold           (est_hold)
   );
 

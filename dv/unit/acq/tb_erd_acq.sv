@@ -103,6 +103,9 @@ module tb_erd_acq;
   logic signed [PHASE_W-1:0] ctx_freq;
   logic signed [RATIO_W-1:0] ctx_ratio;
   logic ctx_gear;
+  logic ctx_sco_batch;
+  logic ctx_data_held;
+  logic data_held;
   logic ev_retune_timeout;
   event_t events;
 
@@ -181,7 +184,9 @@ module tb_erd_acq;
       .o_ctx_freq      (ctx_freq),
       .o_ctx_ratio     (ctx_ratio),
       .o_ctx_gear      (ctx_gear),
-      .o_ctx_sco_batch (),
+      .o_ctx_sco_batch (ctx_sco_batch),
+      .i_data_held     (data_held),
+      .o_ctx_data_held (ctx_data_held),
       .o_sco_forget    ()
   );
 
@@ -1071,12 +1076,21 @@ module tb_erd_acq;
     retunes = 0;
   end
 
-  // Loop words of each channel as erd_trk would hold them
+  // Loop words and output hold of each channel as erd_trk and erd_plt would
+  // hold them. Channel A is parked with its output still held in scenarios 5
+  // and 7, and released with a batch-driven word in 6. The scanned channel B
+  // is always the other way, so a save after the retune shows.
+  logic a_held;
+
+  assign a_held = scenario != 6;
+
   always_comb begin
     freq_trk = on_b ? -32'sd777 : 32'sd12345;
     trk_status = '0;
     trk_status.ratio_adj = on_b ? -32'sd5 : 32'sd4242;
     trk_status.gear = !on_b;
+    trk_status.sco_batch = on_b ? a_held : !a_held;
+    data_held = on_b ? !a_held : a_held;
   end
 
   task automatic switch_channel();
@@ -1163,6 +1177,9 @@ module tb_erd_acq;
                  int'(clocks) - ack_clock);
         if (ctx_freq != 32'sd12345 || ctx_ratio != 32'sd4242 || !ctx_gear)
           fail("restored loop words differ from the parked ones");
+        if (ctx_data_held != a_held || ctx_sco_batch != !a_held)
+          fail($sformatf("restored output hold %0d and SCO_BATCH %0d, the parked channel had %0d and %0d",
+                         ctx_data_held, ctx_sco_batch, a_held, !a_held));
         restoring = 1'b0;
       end
       // INT_EST follows the restored channel

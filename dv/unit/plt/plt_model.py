@@ -215,12 +215,21 @@ class Writer:
         self.script.append(f"release {index}")
         self.release = index
 
-    def ctx_load(self, sco_batch):
-        """A restore: the slot's word and batch flag are loaded, and nothing is held."""
-        self.script.append(f"ctx_load {int(sco_batch)}")
+    def ctx_load(self, sco_batch, held):
+        """A restore: the slot's word, batch flag and output hold are loaded.
+
+        A held channel waits for a release of its own, and the scanned channel's release is forgotten."""
+        assert not (held and sco_batch), "a held slot always has a word in the pull-in"
+        self.script.append(f"ctx_load {int(sco_batch)} {int(held)}")
         self.sco_batch = sco_batch
-        self.hold = False
+        self.hold = held
         self.release = None
+
+    def park_held(self):
+        """The hold a park saves: the output still held and no release taken."""
+        held = self.hold and self.release is None
+        self.script.append(f"park_held {int(held)}")
+        return held
 
     def set_sco_batch(self, on):
         """Whether the SCO word is batch-driven, so that a cold start holds nothing."""
@@ -652,7 +661,7 @@ def flush_cases(gen):
 
 
 def stale_cases(gen):
-    """The seed flag across launches, TRK.SEED per bank, and the hold of an unseeded start."""
+    """The seed flag across launches, TRK.SEED per bank, and the hold of an unseeded or restored start."""
     # A seeded start that reached tracking without a refinement, then the next launch
     gen.clear()
     gen.int_pair(0, [-19], [1.0], drift=0.512)
@@ -687,19 +696,70 @@ def stale_cases(gen):
     gen.data_block(0, 730, [0, 0], [4, 4], [0.2, 0.3])
     gen.set_sco_batch(False)
 
-    # A restore while the scanned channel is still held, with a batch-driven word and with
-    # one still in the pull-in gear: the restored channel is output from its first data
-    # symbol, and the scanned channel's release, which comes later, changes nothing
+    # A restore of a channel that was not held at its park, while the scanned channel is
+    # still held, with a batch-driven word and with one still in the pull-in gear: the
+    # restored channel is output from its first data symbol, and the scanned channel's
+    # release, which comes later, changes nothing
     for first, restored_batch in ((750, True), (780, False)):
         gen.int_pair(0, [3], [1.0], must=True)
         gen.clear()
         gen.data_block(0, first, [0, 0], [4, 4], [0.1, 0.2])
-        gen.ctx_load(restored_batch)
+        gen.ctx_load(restored_batch, False)
         gen.clear()
         gen.data_block(0, first + 10, [0, 0, 0], [4, 4, 4], [0.2, 0.3, 0.4])
         gen.release_from(first + 12)
         gen.data_block(0, first + 20, [0, 0], [4, 4], [0.3, 0.4])
         gen.set_sco_batch(False)
+
+    # Channel A parked while its output is still held. Channel B is acquired, held and
+    # released, and A comes back held until the release of its own pull-in. Parked again
+    # before that release it is still held. Blocks with consecutive indices are cleared
+    # between, because each has its own channel.
+    gen.int_pair(0, [4], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 800, [0, 0], [4, 4], [0.1, 0.2])
+    a_held = gen.park_held()
+    gen.int_pair(0, [-6], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 900, [0, 0], [4, 4], [0.1, 0.2])
+    gen.release_from(902)
+    gen.clear()
+    gen.data_block(0, 902, [0, 0], [4, 4], [0.3, 0.4])
+    gen.park_held()
+    gen.ctx_load(False, a_held)
+    gen.clear()
+    gen.data_block(0, 810, [0, 0, 0], [4, 4, 4], [0.2, 0.3, 0.4])
+    gen.park_held()
+    gen.release_from(813)
+    gen.clear()
+    gen.data_block(0, 813, [0, 0], [4, 4], [0.1, 0.2])
+
+    # A park after the release came but before the released symbol: the saved word carries
+    # the releasing update, so the restore holds nothing although the scanned channel is held
+    gen.int_pair(0, [7], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 1000, [0], [4], [0.1])
+    gen.release_from(1012)
+    gen.data_block(0, 1010, [0, 0], [4, 4], [0.2, 0.3])
+    a_held = gen.park_held()
+    gen.int_pair(0, [-2], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 1100, [0, 0], [4, 4], [0.1, 0.2])
+    gen.ctx_load(False, a_held)
+    gen.clear()
+    gen.data_block(0, 1020, [0, 0], [4, 4], [0.3, 0.4])
+
+    # A held restore whose verify fails: the cold start that follows holds again up to its
+    # own release
+    gen.ctx_load(False, True)
+    gen.clear()
+    gen.data_block(0, 1200, [0], [4], [0.1])
+    gen.int_pair(0, [5], [1.0], must=True)
+    gen.clear()
+    gen.data_block(0, 1210, [0], [4], [0.2])
+    gen.release_from(1211)
+    gen.clear()
+    gen.data_block(0, 1211, [0, 0], [4, 4], [0.3, 0.4])
 
 
 def main():

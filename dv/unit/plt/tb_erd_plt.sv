@@ -21,6 +21,7 @@ module tb_erd_plt;
   logic flush = 1'b0;
   logic loop_reset = 1'b0;
   logic ctx_load = 1'b0;
+  logic ctx_data_held = 1'b0;
   logic sco_release = 1'b0;
   logic [SYM_IDX_W-1:0] sco_release_index = '0;
   logic sco_batch = 1'b0;
@@ -60,6 +61,7 @@ module tb_erd_plt;
   logic [31:0] lock_energy;
   logic seed_valid;
   logic signed [RATIO_W-1:0] seed;
+  logic data_held;
   hold_t hold;
 
   erd_plt #(
@@ -72,6 +74,7 @@ module tb_erd_plt;
       .i_clear          (clear),
       .i_loop_reset     (loop_reset),
       .i_ctx_load       (ctx_load),
+      .i_ctx_data_held  (ctx_data_held),
       .i_release        (sco_release),
       .i_release_index  (sco_release_index),
       .i_sco_batch      (sco_batch),
@@ -108,6 +111,7 @@ module tb_erd_plt;
       .o_lock_energy    (lock_energy),
       .o_seed_valid     (seed_valid),
       .o_seed           (seed),
+      .o_data_held      (data_held),
       .o_hold           (hold)
   );
 
@@ -136,10 +140,11 @@ module tb_erd_plt;
       $fdisplay(fd, "PASS");
       $fdisplay(
           fd,
-          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d SCO seeds and %0d refinements (worst %0.3f ppm from the model, model at most %0.2f ppm from the true drift), %0d phase, %0d pass-1, %0d held",
+          "%0d checks: %0d pilots, %0d CPE (worst %0.2f LSB, %0.2f of its tolerance, %0.1f LSB from applied, correlation %0.5f, noise alone %0.3f of energy), %0d integer, %0d SCO seeds and %0d refinements (worst %0.3f ppm from the model, model at most %0.2f ppm from the true drift), %0d phase, %0d pass-1, %0d held, %0d park holds",
           checks, counts["sp"], counts["cpe"], worst_cpe, worst_cpe_share, worst_truth, worst_corr,
           worst_noise, counts["int"], counts["seed"] - counts["refine"], counts["refine"], worst_seed,
-          worst_seed_truth, counts["phase"], counts["pass1"], counts["held"]);
+          worst_seed_truth, counts["phase"], counts["pass1"], counts["held"],
+          counts["park_held"]);
       if (counts["flush"] > 0) begin
         $fdisplay(fd, "%0d flushes, unit state at each:%s", counts["flush"], flush_points);
       end
@@ -263,7 +268,7 @@ module tb_erd_plt;
           outstanding <= outstanding - 1;
         end
 
-        // A data buffer comes back here only while a cold start holds the output
+        // A data buffer comes back here only while a cold start or a restore holds the output
         if (buf_kind[release_buf] == KIND_DATA) begin
           string line;
           int held, gap, buf_id, index;
@@ -651,6 +656,7 @@ module tb_erd_plt;
     counts["pass1"] = 0;
     counts["flush"] = 0;
     counts["held"] = 0;
+    counts["park_held"] = 0;
     for (int b = 0; b < int'(FFT_BUFS); b++) begin
       owned[b] = 1'b0;
     end
@@ -693,15 +699,25 @@ module tb_erd_plt;
         @(posedge clk);
         loop_reset <= 1'b0;
       end else if (script[i].substr(0, 7) == "ctx_load") begin
-        int on;
-        void'($sscanf(script[i], "ctx_load %d", on));
+        int on, held;
+        void'($sscanf(script[i], "ctx_load %d %d", on, held));
         wait_idle();
         @(posedge clk);
-        ctx_load  <= 1'b1;
-        sco_batch <= on[0];
+        ctx_load      <= 1'b1;
+        ctx_data_held <= held[0];
+        sco_batch     <= on[0];
         @(posedge clk);
-        ctx_load <= 1'b0;
+        ctx_load      <= 1'b0;
+        ctx_data_held <= 1'b0;
         repeat (4) @(posedge clk);
+      end else if (script[i].substr(0, 8) == "park_held") begin
+        // The hold that a park would save into its slot, once a release has settled
+        int held;
+        void'($sscanf(script[i], "park_held %d", held));
+        wait_idle();
+        repeat (16) @(posedge clk);
+        counts["park_held"]++;
+        check(data_held == held[0], $sformatf("output hold for a park %0d, expected %0d", data_held, held));
       end else if (script[i].substr(0, 7) == "trk_seed") begin
         int which, on;
         void'($sscanf(script[i], "trk_seed %d %d", which, on));

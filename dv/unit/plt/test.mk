@@ -59,8 +59,8 @@ $(BUILD)/results/plt_seed_off.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_mode
 	  printf 'FAIL\nassertion or runtime error in the log\n' > $@; fi
 	@head -n 1 $@ | sed 's/^/plt_seed_off: /'
 
-# A seed left from an earlier launch, TRK.SEED of the pilot-phase windows' bank, and the output
-# hold of an unseeded start and its release
+# A seed left from an earlier launch, TRK.SEED of the pilot-phase windows' bank, the output
+# hold of an unseeded start and its release, and the hold that a park saves and a restore loads
 TESTS += plt_seed_stale
 
 $(BUILD)/results/plt_seed_stale.result: $(PLT_OUT)/build.stamp $(PLT_DIR)/plt_model.py
