@@ -365,6 +365,23 @@ ahead of its update. A flag set by the release and cleared by a loop reset,
 a forget and a restore keeps it to one per start, because ``erd_plt`` moves
 its release index to the last one it is sent.
 
+The scan slot also keeps the output hold of ``erd_plt``, because a channel
+parked before its pull-in released it would otherwise be output under a
+word that is still pulling in. At the save ``erd_plt`` reports its hold
+with no release taken yet, so a channel whose release has come is saved as
+released, since the saved word carries that update. The word moves seven
+clocks after the update starts, in the pipeline of ``erd_trk_loop``, so a
+release counts for the save only 8 clocks after ``erd_plt`` has it. A park
+saved in between stores the channel as held, which only delays its output
+after the restore. A restore loads the bit into the hold and drops the
+release, which belonged to the scanned channel. Because the restore also puts a word that
+is not batch-driven back into pull-in with its count and release flag
+cleared, a held channel is released by its own next pull-in, as a cold
+start is. A held slot always has a word in pull-in, because the release
+comes at the fourth pull-in update and the word becomes batch-driven only
+after the sixth (``a_held_in_pull_in`` in ``erd_est``). A restored held
+channel that is parked again saves its hold again.
+
 A channel delay step looks to the fit like a burst of sampling drift, and
 left alone it runs the SCO loop into its 300 ppm limit and makes the CFO
 word jump. ``erd_trk`` marks a step by either of two tests, and a mark holds

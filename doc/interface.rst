@@ -298,7 +298,8 @@ block. The first symbol that leaves is set by how tracking started.
      - The first data window after the verify has passed
    * - Restore of a parked channel
      - The first data window after the restored channel's verify has
-       passed
+       passed, or the first symbol that its SCO pull-in releases if its
+       output was still held at the park
 
 That symbol carries ``GAP``, and no earlier symbol of the same start is
 output. A cold start while no batch-driven SCO word exists (``DETECT.SCO_BATCH``
@@ -321,14 +322,25 @@ tracking symbol 9, a start 65 ppm off (a seed in a Jakes channel) at 27 in
 a fixed hold. In the SCO model the word was at most 10.25 ppm off from
 the release on (2K Jakes, started 65 ppm off), against 6.50 ppm with the
 release at the fourth update. The held symbols are not counted as
-dropped. A cold start with a batch-driven word, a warm start and a
-restore hold nothing for the SCO loop. A warm start, a dropout or a wake
-that comes while a cold start's output is still held keeps that hold,
-because the word has not pulled in yet, and the output then starts at the
-SCO release. A restore ends any hold of the scanned channel. The restored
-channel is output from its first data window after the verify, even when
-its own output was still held at the park, and its SCO loop goes on pulling
-in from the restored word.
+dropped. A cold start with a batch-driven word and a warm start hold
+nothing for the SCO loop. A warm start, a dropout or a wake that comes
+while a cold start's output is still held keeps that hold, because the
+word has not pulled in yet, and the output then starts at the SCO release.
+
+A restore follows the hold of the restored channel, never that of the
+scanned one. The slot keeps whether the channel's output was still held at
+the park, where a release that has come counts as released even if its
+first symbol has not been output, because the saved word already carries
+the releasing update. A release less than 8 clocks before the save, when
+the word may not carry it yet, counts as not taken. A channel that was still held pulls in again from the
+restored word, and its first output symbol is the first one released by
+that pull-in, as it would have been without the park. For example, a 2K
+start at 180 ppm with ``TRK.SEED`` = 0, parked while ``SCO_EST`` still
+reads the 100 ppm clamp, outputs nothing after its restore until a later
+pull-in update of its own. A channel that was released before the park, or
+whose restored word is batch-driven, holds nothing and is output from its
+first data window after the verify. A restore whose verify fails falls
+back to a cold start, which holds as any cold start does.
 
 The same holds for the drain of a sleep, a park or a restart commit. A
 drained symbol is estimated from the pilots already held, and before the
@@ -1162,7 +1174,7 @@ Background scan
 Firmware can park the live channel, let the branch acquire another one and
 come back. Writing ``SCAN.PARK`` with a slot number stops window capture at
 the next boundary and drains the held symbols as for sleep, then saves the
-acquisition frequency word, both loop words, the CFO gear, the SCO gear with ``DETECT.SCO_BATCH``, the mode and guard, the integer offset, the timing, the measured
+acquisition frequency word, both loop words, the CFO gear, the SCO gear with ``DETECT.SCO_BATCH``, whether the output is still held for the SCO loop, the mode and guard, the integer offset, the timing, the measured
 clocks per symbol, the predicted position and the symbol index into the
 slot. After a restore ``INT_EST`` reads the restored channel's integer
 offset again. The slot's own
@@ -1288,8 +1300,10 @@ the first data window is planned at that boundary. That boundary comes at
 most 4 symbol periods after the slot is loaded, moved by the timing
 correction of the verify (within ±Ng/2), and the window opens in its usual
 place after it. The first header after the restore carries ``GAP``, and its index
-counts every transmitter symbol of the gap. Two failed verifications start
-cold acquisition in the parked mode and guard.
+counts every transmitter symbol of the gap. A channel that was held at its park is
+output only from its own SCO release (see `Symbol latency and the first output
+symbol`_). Two failed verifications start cold acquisition in the parked mode and
+guard.
 
 A write of ``SCAN`` gets ``PSLVERR`` if it sets both ``PARK`` and
 ``RESTORE``, if it parks while the branch is not tracking with a measured

@@ -2036,9 +2036,18 @@ between two settled ones restarts the count. The first symbol released must carr
 and then by a pilot-phase pair, which must refine nothing. A second seed is followed by a
 pair in bank 1 with ``TRK.SEED`` = 0, which must refine nothing either. The case then holds
 the data of an unseeded search, releases it at a fit exactly one LSB under the 2K limit, and
-ends with a held symbol whose hold a later seeded search clears. In copies of the design,
-undoing the clear on loop reset or the bank gate of the refinement each fails the test with
-an unexpected seed, and a hold that never starts fails it and ``plt_seed_off``.
+ends with a held symbol whose hold a later seeded search clears. The restore cases follow.
+A restore of a channel that was released at its park, with and without a batch-driven word,
+passes its first data symbol while the scanned channel is still held. A channel parked while
+held (the saved hold is read from the unit and checked) is restored after a scanned channel
+that was released, and every data symbol after the load must come back as a held buffer
+until a release of its own, the first released one with ``GAP``. A channel parked after its
+release came but before the released symbol is saved as not held and restored with no hold,
+and a held restore followed by a cold start holds up to that start's release. In copies of
+the design, undoing the clear on loop reset or the bank gate of the refinement each fails the
+test with an unexpected seed, a hold that never starts fails it and ``plt_seed_off``, and a
+context load that clears the hold instead of loading the saved one fails it on the first
+restored symbol.
 
 Acceptance targets
 ------------------

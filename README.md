@@ -286,8 +286,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    tracking symbol 60. `top_sco_jakes_ci` (CI) judges every symbol of a
    Jakes cold start at −200 ppm against 3 dB of the genie and passes, with
    the first batch update 125.3 periods after tracking started. A warm
-   start, a dropout or a wake during that hold keeps it, and a restore ends
-   it.
+   start, a dropout or a wake during that hold keeps it, and a park saves it
+   in the slot for the restore.
 4. With the seed off at 200 ppm the loop pulls in before the first output
    symbol, so every slip under that drift comes while the output is held.
    The slip tests (`top_slip_200ppm_ci`, `top_slip_200ppm_slow`, `_fast`,
@@ -351,10 +351,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     restart commit during a park (ignored until the acknowledge, by
     reading) and a disable during the FFT wait are covered only by the
     context proof of the scan unit or not at all. A park of a start whose
-    output is still held by the SCO loop saves a pull-in word that has not
-    pulled in, and the restore then outputs at once under that word (by
-    reading, no top-level case). A warm start or a wake during a hold is
-    not run at the top level either.
+    output is still held by the SCO loop keeps that hold in the slot, and
+    the restored channel is output only from its own pull-in release. This
+    is checked in the `erd_plt` and `erd_acq` unit benches and in the
+    context proof, and no top-level case parks a held start. A warm start or
+    a wake during a hold is not run at the top level either.
 14. A cold restart and a cold sleep in the clock of a window sample are
     placed once each in CI. A restart commit cannot land there. The cold
     sleep that falls back from tracking before the rate is measured is not
