@@ -17,7 +17,12 @@
     int history_first;
     // Last symbol whose pilots the held symbols of a draining epoch may use
     int history_last = 32'h7FFF_FFFF;
+    // First symbol whose pilots the design can hold after a restart of its history, set by a
+    // test that knows where tracking began
+    int history_floor = 32'h8000_0000;
     bit aligned;
+    // MER of the best candidate in the last search, for the report of an unmatched symbol
+    real best_db;
 
     function new(erd_case stimulus, erd_firmware firmware);
       this.stimulus = stimulus;
@@ -231,6 +236,7 @@
     // Find the transmitted symbol; the first one is searched among those of the same pilot phase
     function automatic erd_tx_symbol locate(erd_symbol symbol, bit realign);
       int position;
+      best_db = -100.0;
       if (aligned && !realign) begin
         position = stimulus.find(symbol.index + index_offset);
         return position < 0 ? null : stimulus.symbols[position];
@@ -249,6 +255,7 @@
             best_position = s;
           end
         end
+        best_db = best;
         if (best_position < 0 || best < 3.0) return null;
         index_offset = stimulus.symbols[best_position].index - symbol.index;
         // The first start after reset has no batch-driven SCO word, so its output waits for
@@ -256,6 +263,7 @@
         // The pilots of the four symbols before the first output are then held, and they are
         // all that the two latest values of every position can use.
         history_first = stimulus.symbols[best_position].index - (aligned ? 0 : 4);
+        if (history_first < history_floor) history_first = history_floor;
         aligned = 1;
         history_last = 32'h7FFF_FFFF;
         tb_note($sformatf(

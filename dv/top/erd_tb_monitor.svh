@@ -44,6 +44,8 @@
     int unsigned beats;
     int unsigned partial;
     int unsigned headers;
+    int unsigned symbols_done;
+    int last_done_index = -1;
 
     function new(virtual erd_tb_if vif);
       this.vif = vif;
@@ -130,6 +132,8 @@
             stall_from = cycle;
             stall_to   = '1;
           end
+          symbols_done++;
+          last_done_index = current.index;
           received.push_back(current);
           current = null;
         end

@@ -47,6 +47,9 @@
     real csi_ratio_high = 0;
     real worst_shortfall_db = -100.0;
     erd_result results[$];
+    // Header cycle and best candidate MER of every symbol that matched nothing
+    longint unsigned unmatched_cycle[$];
+    real unmatched_best_db[$];
     int csi_failures;
     int wrong_mode;
 
@@ -248,13 +251,16 @@
       end
       if (expected.tx == null) begin
         unmatched++;
+        unmatched_cycle.push_back(symbol.first_cycle);
+        unmatched_best_db.push_back(model.best_db);
         if (!signal_absent && cycle >= unmatched_allowed_until)
           tb_error($sformatf(
-                   "symbol %0d (mode %0d guard %0d gap %0d) matches no transmitted symbol",
+                   "symbol %0d (mode %0d guard %0d gap %0d) matches no transmitted symbol, best candidate %.1f dB",
                    symbol.index,
                    symbol.mode,
                    symbol.guard,
-                   symbol.gap
+                   symbol.gap,
+                   model.best_db
                    ));
         return;
       end
