@@ -88,7 +88,10 @@ waits for the SCO release, at least nine data symbols into tracking, while pass 
 collecting pilots. There the history starts four symbols before the first output symbol,
 which gives every pilot position its two latest values as in the design. Without this the
 model took the first 8K output symbol with single pilots and its CSI correlated only 0.74 with
-the design's (``big_cold_8k_ci``, ``acc_scan_park_stop_8k``).
+the design's (``big_cold_8k_ci``, ``acc_scan_park_stop_8k``). The restore tests of a held
+cold start also keep the history from reaching back before the first data window after the
+verify, which the test places where ``ACQ_STATE`` leaves 9, because the design captured nothing
+of that channel before it.
 From the eighth symbol of a history on, both implementations see the same pilots, and the model
 checks its equalized carriers against the NumPy output to 1e-3.
 
@@ -1322,6 +1325,33 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        tracks, while its output is still held.
      - Restart commit while tracking
      - Passes. 4 restart commits, 28.52 dB against 28.48 dB
+   * - ``top_scan_restore_pull_2k``, ``acc_scan_restore_pull_full`` (accept),
+       ``acc_scan_restore_pull_p150_g1``, ``_m170_g2``, ``_p199_g3``, ``_m145_g0`` (accept),
+       ``acc_scan_restore_released_2k`` (accept)
+     - A cold start with ``TRK.SEED`` = 0 at 145 to 199 ppm, 2K at 25 dB AWGN
+       (``scan_pull_2k``, +170 ppm at GI 1/32, and one draw per guard), is parked 9 to 12 symbol
+       periods after LOCK (``PARK_AFTER_LOCK``), while nothing is out yet and SCO_EST sits at
+       the 100 ppm pull-in clamp. The scanned channel (-3.3 carriers, -12 ppm, same guard)
+       locks, and the restore follows 1 to 4 periods later (``RESTORE_AFTER_LOCK``). From the
+       acknowledge the test reads SCO_EST and STATUS eight times a period. A pull-in update
+       moves SCO_EST by KP times its batch estimate, so the test reads the estimate back from
+       the step and finds the update that releases the output: the first whose estimate lies
+       within 2^25/(N + Ng), or the fourth of the start, counted with or without the update
+       before the park. The first restored header must come after that update, the window of
+       the first restored symbol must open under its word, and the output must not be held
+       past it. SCO_EST must read the parked word once the slot is loaded, and every restored
+       symbol must match a sent one and lie within 1 dB of the genie. The control parks once
+       four symbols are out, before the word is batch-driven, and its first restored window
+       must open within 4.05 periods of the tuner coming back (4 periods to the boundary, the
+       verify's correction of Ng/2 and the window start Ng - 8 samples after the boundary in
+       GI 1/32), with an index that counts the gap.
+     - Restore of a channel whose output was still held
+     - The held cases fail on this design, in all six runs on both builds. The restored
+       channel leaves from its first data window after the verify, 7.20 to 7.36 periods after
+       the tuner came back and before any pull-in update of its own, and its first symbol
+       reads 3.04 to 10.74 dB against the genie's 23.12 to 23.30 dB (6.66 dB in the CI case).
+       The control passes, with its first window 3.75 periods after the tuner came back and
+       22.99 dB against 23.14 dB
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -1486,11 +1516,12 @@ cases.
    * - Cold restart and cold sleep in the clock of a window sample
      - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
    * - Sleep and park before a planned window opens, a sleep into a slow drain and into a
-       warm verify, restores while the scanned output is held and their MER, restart commits
-       over the symbol period
+       warm verify, restores while the scanned output is held and their MER, the restore of a
+       parked channel whose own output was held, restart commits over the symbol period
      - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``, ``top_sleep_slow_drain_2k``,
-       ``top_sleep_verify_2k``, ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``,
-       ``top_scan_restore_mer_2k``, ``top_restart_sweep_2k``
+       ``top_sleep_verify_2k``, ``top_scan_restore_held_2k``,
+       ``top_scan_restore_batch_2k``, ``top_scan_restore_mer_2k``, ``top_scan_restore_pull_2k``,
+       ``top_restart_sweep_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``

@@ -1,5 +1,5 @@
-  // Requests that meet a warm verify or a held scanned output, and restart commits spread over
-  // the symbol period, included in erd_tb_top
+  // Requests that meet a warm verify or a held output, and restart commits spread over the
+  // symbol period, included in erd_tb_top
 
   localparam int unsigned EVENT_DROPOUT = 3;
   localparam int unsigned EVENT_RESTART = 6;
@@ -258,3 +258,294 @@
     figures.push_back($sformatf("%0d restart commits taken", restarts - restarts_before));
     figures.push_back(scoreboard.mer_summary());
   endtask
+
+  // Park of a cold start whose output is still held for the SCO pull-in, a scan, and a
+  // restore. The restored channel must stay held until a pull-in update of its own releases
+  // it. With PARK_AFTER_OUTPUTS the park comes once the output has been released instead, and
+  // the restored channel must then leave from its first data window after the verify, within
+  // RESTORE_LIMIT symbol periods of the tuner coming back.
+  localparam int SCO_PULL_CLAMP = 107_374;
+
+  task automatic test_scan_restore_pull();
+    real park_after_lock = plusarg_real("PARK_AFTER_LOCK", 10.0);
+    int park_after_outputs = plusarg_int("PARK_AFTER_OUTPUTS", 0);
+    int restore_after_lock = plusarg_int("RESTORE_AFTER_LOCK", 2);
+    int after_symbols = plusarg_int("AFTER_SYMBOLS", 6);
+    real restore_limit = plusarg_real("RESTORE_LIMIT", 0.0);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    bit held = park_after_outputs == 0;
+    int mode = int'(stimulus.param["mode"]);
+    int period = int'(stimulus.param["fft_size"]) + int'(stimulus.param["guard_length"]);
+    int advance = int'(stimulus.param["guard_length"]) / 8 > 8 ? int'(stimulus.param["guard_length"]) / 8 : 8;
+    real kp = real'(firmware.shadow.gain[4*mode+2][15:0]) / 65536.0;
+    real release_limit = 2.0 ** 25 / real'(period);
+    real truth = true_ratio_ppm();
+    int park_word;
+    int loaded_word;
+    int last_word;
+    int word_seen[$];
+    longint unsigned word_cycle[$];
+    int unsigned word_line[$];
+    int verify_end_line = -1;
+    int floor_index = -1;
+    int updates_before_park;
+    int small_update = -1;
+    int earliest;
+    int latest;
+    int live_before;
+    int unmatched_before;
+    int unmatched_records;
+    int offset_before;
+    int first = -1;
+    int value;
+    bit verify_seen = 0;
+    bit locked;
+    longint unsigned lock_cycle;
+    longint unsigned restore_cycle;
+    longint unsigned first_header;
+    longint unsigned start;
+    real window_1x;
+    logic [31:0] data;
+    logic [31:0] detect;
+    logic [31:0] status;
+    bit error;
+
+    scan_setup(1);
+    if (scan_case == null) return;
+
+    // Live channel: LOCK, then the park while held or once released
+    start = cycle;
+    do begin
+      cycles(256);
+      firmware.read_status(status);
+    end while (!status[0] && cycle - start < 60 * symbol_cycles());
+    expect_that(status[0], "live channel never locked");
+    if (!status[0]) return;
+    lock_cycle = cycle;
+    if (held) cycles(int'(park_after_lock * real'(symbol_cycles())));
+    else
+      while (live_board.checked < park_after_outputs && feed_running &&
+             cycle - lock_cycle < 80 * symbol_cycles())
+        @(posedge clk);
+    read_register(REG_SCO_EST, data);
+    park_word = $signed(data);
+    read_register(REG_DETECT, detect);
+    figures.push_back($sformatf(
+                      "PARK %.2f symbol periods after LOCK with %0d live symbols out, SCO_EST %.2f ppm (true %.2f), DETECT 0x%02h",
+                      real'(cycle - lock_cycle) / real'(symbol_cycles()),
+                      live_board.checked,
+                      sco_ppm(data),
+                      truth,
+                      detect[7:0]
+                      ));
+    if (held) begin
+      expect_that(monitor.headers == 0, $sformatf(
+                  "%0d live headers before the park, a held output expected", monitor.headers));
+      expect_that(park_word == (truth < 0.0 ? -SCO_PULL_CLAMP : SCO_PULL_CLAMP), $sformatf(
+                  "SCO_EST %0d at the park, one clamped pull-in update (%0d) expected",
+                  park_word,
+                  truth < 0.0 ? -SCO_PULL_CLAMP : SCO_PULL_CLAMP
+                  ));
+    end else begin
+      expect_that(live_board.checked >= park_after_outputs, $sformatf(
+                  "%0d live symbols out before the park, %0d wanted", live_board.checked,
+                  park_after_outputs));
+    end
+    expect_that(!detect[DETECT_SCO_BATCH], $sformatf(
+                "DETECT 0x%02h at the park, a word that is not batch-driven expected", detect[7:0]));
+    updates_before_park = park_word / SCO_PULL_CLAMP;
+    if (updates_before_park < 0) updates_before_park = -updates_before_park;
+    offset_before = model.index_offset;
+    scan_write(SCAN_PARK, error);
+    expect_that(!error, "PARK in tracking refused");
+    wait_request(1, 8 * symbol_cycles(), "the park");
+    if (retune_requests < 1) return;
+    // The slot takes the word at the end of the drain, and an update may come before it
+    read_register(REG_SCO_EST, data);
+    if ($signed(data) != park_word)
+      figures.push_back($sformatf("SCO_EST %.2f ppm at the retune request", sco_ppm(data)));
+    park_word = $signed(data);
+    // The hold covers the park drain as well
+    if (held)
+      expect_that(live_board.checked == 0 && live_board.unmatched == 0, $sformatf(
+                  "%0d live symbols left the block in the park of a held channel",
+                  live_board.checked));
+    switch_board(scan_board);
+    live_before = live_board.checked;
+
+    // Scanned channel locks, and the restore follows
+    while (retune_acks < 1) @(posedge clk);
+    start = cycle;
+    do begin
+      cycles(256);
+      firmware.read_status(status);
+      locked = status[0] && status[11:8] == ACQ_LOCKED;
+    end while (!locked && cycle - start < 96 * symbol_cycles());
+    expect_that(locked, $sformatf("scanned channel never locked, STATUS 0x%08h", status));
+    if (!locked) return;
+    cycles(restore_after_lock * symbol_cycles());
+    figures.push_back($sformatf(
+                      "RESTORE %0d symbol periods after the scanned channel locked, %.1f after the tuner moved, %0d scanned symbols out",
+                      restore_after_lock,
+                      real'(cycle - ack_cycle) / real'(symbol_cycles()),
+                      scan_board.checked
+                      ));
+    restore_cycle = cycle;
+    scan_write(SCAN_RESTORE, error);
+    expect_that(!error, "RESTORE of slot 0 refused");
+    switch_board(live_board);
+    unmatched_before = live_board.unmatched;
+    unmatched_records = live_board.unmatched_cycle.size();
+    wait_request(2, 4 * symbol_cycles(), "the restore");
+    if (retune_requests < 2) return;
+    while (retune_acks < 2 && cycle - restore_cycle < RETUNE_TIMEOUT_CLKS) @(posedge clk);
+    cycles(16);
+
+    // Loop word and synchronizer state, eight reads a period, until the restored output is out.
+    // The live line of each read places it against the windows of the live stream.
+    read_register(REG_SCO_EST, data);
+    loaded_word = $signed(data);
+    last_word = loaded_word;
+    expect_that(loaded_word == park_word, $sformatf(
+                "SCO_EST %0d after the slot was loaded, %0d at the retune request", loaded_word,
+                park_word));
+    while (live_board.checked < live_before + after_symbols && feed_running &&
+           cycle - ack_cycle < 64 * symbol_cycles()) begin
+      read_register(REG_SCO_EST, data);
+      if ($signed(data) != last_word) begin
+        last_word = $signed(data);
+        word_seen.push_back(last_word);
+        word_cycle.push_back(cycle);
+        word_line.push_back(live_line);
+      end
+      firmware.read_status(status);
+      if (status[11:8] == ACQ_VERIFY) verify_seen = 1;
+      else if (verify_seen && verify_end_line < 0) begin
+        int position = stimulus.symbol_at(real'(stimulus.timeline(live_line)) / 2.0);
+        verify_end_line = int'(live_line);
+        // The verify passes at the boundary of the first data window, the one the input is in
+        if (position >= 0) begin
+          floor_index = stimulus.symbols[position].index;
+          model.history_floor = floor_index;
+        end
+      end
+      cycles(symbol_cycles() / 8);
+    end
+    feed_running = 0;
+    cycles(64);
+
+    // Restored output
+    foreach (live_board.results[i])
+      if (first < 0 && live_board.results[i].first_cycle > restore_cycle) first = i;
+    first_header = first >= 0 ? live_board.results[first].first_cycle : '1;
+    if (live_board.unmatched_cycle.size() > unmatched_records &&
+        live_board.unmatched_cycle[unmatched_records] < first_header)
+      first_header = live_board.unmatched_cycle[unmatched_records];
+    read_count(EVENT_WARM_FAIL, value);
+    expect_that(value == 0, $sformatf("WARM_FAIL count %0d after the restore", value));
+    expect_that(verify_end_line >= 0, "no warm verify seen after the restore");
+    expect_that(live_board.checked - live_before >= after_symbols, $sformatf(
+                "%0d live symbols after the restore, %0d expected",
+                live_board.checked - live_before,
+                after_symbols
+                ));
+
+    // Pull-in updates after the restore. Each moves the word by KP times its batch estimate,
+    // clamped, so the estimate is read back from the step. The release is the first update
+    // that reads within the limit, or the fourth of the start, counted with or without the
+    // update before the park.
+    for (int u = 0; u < word_seen.size(); u++) begin
+      int step = word_seen[u] - (u == 0 ? loaded_word : word_seen[u-1]);
+      real estimate = real'(step) / kp;
+      if (small_update < 0 && step < SCO_PULL_CLAMP && step > -SCO_PULL_CLAMP &&
+          estimate <= release_limit + 2.0 && estimate >= -release_limit - 2.0)
+        small_update = u;
+      figures.push_back($sformatf(
+                        "update %0d after the restore seen %.2f symbol periods after input resumed: SCO_EST %.2f ppm, batch estimate %.2f ppm",
+                        u + 1,
+                        (real'(stimulus.timeline(word_line[u])) - real'(stimulus.timeline(resume_line))) /
+                            real'(2 * period),
+                        sco_ppm(32'(word_seen[u])),
+                        estimate / 1073.741824
+                        ));
+    end
+    earliest = 3 - updates_before_park;
+    if (earliest < 0) earliest = 0;
+    latest = 3;
+    if (small_update >= 0 && small_update < earliest) earliest = small_update;
+    if (small_update >= 0 && small_update < latest) latest = small_update;
+    expect_that(first_header != '1, "no live symbol after the restore");
+    if (first_header == '1) return;
+    figures.push_back($sformatf(
+                      "first restored header %.2f symbol periods after input resumed, %0d pull-in updates seen before it",
+                      real'(first_header - switch_cycle) / real'(symbol_cycles()),
+                      count_before(word_cycle, first_header)
+                      ));
+    if (first >= 0) begin
+      erd_result result = live_board.results[first];
+      window_1x = stimulus.symbols[stimulus.find(result.tx_index)].useful - real'(advance);
+      figures.push_back($sformatf(
+                        "first matched restored symbol: sent %0d, %0d data windows after the verify, window %.2f symbol periods after input resumed, GAP %0d, MER %.2f dB, genie %.2f dB",
+                        result.tx_index,
+                        floor_index >= 0 ? result.tx_index - floor_index : -1,
+                        warm_start_figure(resume_line, result),
+                        result.gap,
+                        result.mer,
+                        result.genie_mer
+                        ));
+    end
+
+    // The held channel leaves only under the word of its release
+    if (held) begin
+      bit released = word_seen.size() > earliest && first_header > word_cycle[earliest];
+      // A read lags the update by up to an eighth of a period
+      if (released && first >= 0)
+        released = window_1x >= real'(stimulus.timeline(word_line[earliest])) / 2.0 - real'(period) / 4.0;
+      expect_that(released, $sformatf(
+                  "restored output not held: first header %.2f symbol periods after input resumed, after %0d pull-in updates of its own, %0d needed at the least",
+                  real'(first_header - switch_cycle) / real'(symbol_cycles()),
+                  count_before(word_cycle, first_header),
+                  word_seen.size() > earliest ? earliest + 1 : count_before(word_cycle, first_header) + 1
+                  ));
+      if (word_seen.size() > latest + 1 && first >= 0)
+        expect_that(window_1x < real'(stimulus.timeline(word_line[latest+1])) / 2.0, $sformatf(
+                    "restored output still held after pull-in update %0d, which releases it at the latest",
+                    latest + 1));
+    end else if (first >= 0) begin
+      erd_result result = live_board.results[first];
+      expect_that(restore_limit > 0.0 && warm_start_figure(resume_line, result) <= restore_limit,
+                  $sformatf(
+                  "first window after the restore %.2f symbol periods after the tuner came back, limit %.2f",
+                  warm_start_figure(resume_line, result),
+                  restore_limit
+                  ));
+      expect_that(model.index_offset == offset_before, $sformatf(
+                  "index offset %0d after the restore, %0d before: the gap was not counted",
+                  model.index_offset,
+                  offset_before
+                  ));
+    end
+
+    // Every restored symbol matched and within the margin of the genie
+    expect_that(live_board.unmatched == unmatched_before, $sformatf(
+                "%0d symbols after RESTORE match no live symbol, the first at best %.1f dB",
+                live_board.unmatched - unmatched_before,
+                live_board.unmatched_cycle.size() > unmatched_records ?
+                    live_board.unmatched_best_db[unmatched_records] : 0.0
+                ));
+    expect_that(first >= 0, "no matched live symbol after the restore");
+    if (first >= 0) begin
+      expect_that(live_board.results[first].gap || first_header < live_board.results[first].first_cycle,
+                  "first symbol after the restore without GAP");
+      check_first_after(first, live_board.results.size() - first, margin, "after the restore");
+    end
+    figures.push_back($sformatf("live channel: %s", live_board.mer_summary()));
+    read_count(EVENT_RETUNE_TIMEOUT, value);
+    expect_that(value == 0, $sformatf("RETUNE_TIMEOUT count %0d", value));
+  endtask
+
+  function automatic int count_before(longint unsigned moments[$], longint unsigned limit);
+    int count = 0;
+    foreach (moments[i]) if (moments[i] < limit) count++;
+    return count;
+  endfunction

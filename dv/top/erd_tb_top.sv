@@ -194,6 +194,7 @@ module erd_tb_top
       "sleep_sync": test_sleep_sync();
       "sleep_verify": test_sleep_verify();
       "restart_sweep": test_restart_sweep();
+      "scan_restore_pull": test_scan_restore_pull();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

@@ -516,3 +516,36 @@ $(eval $(call top_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify
 # Restart commits while tracking, spread over the symbol period, each three output symbols
 # into its epoch, inside the SCO pull-in batches
 $(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +RESTART_OUTPUTS=3 +MAX_KCYCLES=9000))
+
+# Park of a cold start whose output is still held by the SCO pull-in (seed off, the word at
+# the 100 ppm clamp after one update), a scan of a second channel of the same guard, and a
+# restore. The restored channel must stay held until a pull-in update of its own releases it.
+# The control parks once the output has been released, and the restored channel must then
+# leave from its first data window after the verify: at most 4 periods after the slot is
+# loaded, plus the verify's correction of Ng/2 and the window start Ng - 8 samples after its
+# boundary, 4.04 periods in GI 1/32.
+SCAN_PULL_RUN := +TEST=scan_restore_pull +SCO_SEED=0
+SCAN_PULL_CI := +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k +PARK_AFTER_LOCK=10 +RESTORE_AFTER_LOCK=2
+$(eval $(call gen_variant,scan_other_g16_2k,scan_other_2k,--set guard=1 --set symbols=60))
+$(foreach test,top_scan_restore_pull_2k acc_scan_restore_pull_full acc_scan_restore_released_2k acc_scan_restore_pull_m145_g0,\
+  $(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_g32_2k/stamp))
+$(eval $(call top_test,top_scan_restore_pull_2k,2k,scan_pull_2k,$(SCAN_PULL_RUN) $(SCAN_PULL_CI) +MAX_KCYCLES=4500))
+$(eval $(call accept_test,acc_scan_restore_pull_full,full,scan_pull_2k,$(SCAN_PULL_RUN) $(SCAN_PULL_CI) +MAX_KCYCLES=4500))
+$(eval $(call accept_test,acc_scan_restore_released_2k,2k,scan_pull_2k,$(SCAN_PULL_RUN) +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k \
+  +PARK_AFTER_OUTPUTS=4 +RESTORE_AFTER_LOCK=2 +RESTORE_LIMIT=4.05 +MAX_KCYCLES=5500))
+# Four more draws of the held case, each with its own SCO, guard, park and restore placement
+$(eval $(call gen_variant,scan_pull_p150_g1,scan_pull_2k,--set sco_ppm=150 --set guard=1 --set symbols=140))
+$(eval $(call gen_variant,scan_pull_m170_g2,scan_pull_2k,--set sco_ppm=-170 --set guard=2 --set symbols=140))
+$(eval $(call gen_variant,scan_pull_p199_g3,scan_pull_2k,--set sco_ppm=199 --set guard=3 --set symbols=140))
+$(eval $(call gen_variant,scan_pull_m145_g0,scan_pull_2k,--set sco_ppm=-145 --set symbols=140))
+$(BUILD)/results/acc_scan_restore_pull_p150_g1.result: $(BUILD)/gen/scan_other_g16_2k/stamp
+$(BUILD)/results/acc_scan_restore_pull_m170_g2.result: $(BUILD)/gen/scan_other_2k/stamp
+$(BUILD)/results/acc_scan_restore_pull_p199_g3.result: $(BUILD)/gen/scan_other_g4_2k/stamp
+$(eval $(call accept_test,acc_scan_restore_pull_p150_g1,2k,scan_pull_p150_g1,$(SCAN_PULL_RUN) +SCAN_CASE=$(BUILD)/gen/scan_other_g16_2k \
+  +PARK_AFTER_LOCK=9 +RESTORE_AFTER_LOCK=3 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,acc_scan_restore_pull_m170_g2,2k,scan_pull_m170_g2,$(SCAN_PULL_RUN) +SCAN_CASE=$(BUILD)/gen/scan_other_2k \
+  +PARK_AFTER_LOCK=11 +RESTORE_AFTER_LOCK=1 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,acc_scan_restore_pull_p199_g3,2k,scan_pull_p199_g3,$(SCAN_PULL_RUN) +SCAN_CASE=$(BUILD)/gen/scan_other_g4_2k \
+  +PARK_AFTER_LOCK=12 +RESTORE_AFTER_LOCK=4 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,acc_scan_restore_pull_m145_g0,2k,scan_pull_m145_g0,$(SCAN_PULL_RUN) +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k \
+  +PARK_AFTER_LOCK=10.5 +RESTORE_AFTER_LOCK=2 +MAX_KCYCLES=6000))
