@@ -1352,6 +1352,27 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        reads 3.04 to 10.74 dB against the genie's 23.12 to 23.30 dB (6.66 dB in the CI case).
        The control passes, with its first window 3.75 periods after the tuner came back and
        22.99 dB against 23.14 dB
+   * - ``top_sleep_sink_gap_2k``, ``acc_sleep_sink_gap_g0_2k_ret`` ...
+       ``acc_sleep_sink_gap_g3_full_off`` (accept)
+     - A 2K stream at 25 dB AWGN with a burst gap of 4 symbol periods (``sleep_sink_gap_2k``
+       and one case per guard). The sink stops between symbols, so that the output buffer (one
+       2K symbol in the 2K build, four in the full build) is full when ``CTRL.SLEEP`` is
+       written. The input stops ``SLEEP_LEAD`` periods after the write while the drain waits
+       for room, the sink takes again ``SINK_RESUME`` periods after the stop, and the wake
+       comes a period before the input resumes. The block must be asleep by then with every
+       group in its sleep state and OUT_HELD never set, and the three held symbols must have
+       left. DROPOUT and WARM_FAIL must not count, the first window of the new burst must
+       open within 4 periods of the input with GAP and an index that counts the gap, and every
+       output symbol must match and lie within 1 dB of the genie. Symbols that reach the full
+       buffer ahead of the drain are dropped at admission and flagged, as the output buffer
+       rules say. The CI case stops the input 0.9 periods after the write and the sink takes
+       again 1.55 periods after the stop. The 16 accept cases run every guard with retention
+       and with ``PWR_OFF`` on both builds, over writes 0.9, 1.45 and 2.0 periods before the
+       stop and sinks taking again 0.65, 1.1 and 1.55 periods after it.
+     - Sleep drain that waits for room across the input stop
+     - Pass, all 17. Asleep 0.94 to 1.91 periods after the input stopped, one or two symbols
+       dropped at admission before the drain, DROPOUT and WARM_FAIL 0, warm start 2.54 to
+       2.68 periods
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -1515,11 +1536,12 @@ cases.
        ``top_restore_race_start_2k``
    * - Cold restart and cold sleep in the clock of a window sample
      - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
-   * - Sleep and park before a planned window opens, a sleep into a slow drain and into a
-       warm verify, restores while the scanned output is held and their MER, the restore of a
-       parked channel whose own output was held, restart commits over the symbol period
+   * - Sleep and park before a planned window opens, a sleep into a slow drain, into a
+       warm verify and behind a full output buffer into a burst gap, restores while the
+       scanned output is held and their MER, the restore of a parked channel whose own output
+       was held, restart commits over the symbol period
      - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``, ``top_sleep_slow_drain_2k``,
-       ``top_sleep_verify_2k``, ``top_scan_restore_held_2k``,
+       ``top_sleep_verify_2k``, ``top_sleep_sink_gap_2k``, ``top_scan_restore_held_2k``,
        ``top_scan_restore_batch_2k``, ``top_scan_restore_mer_2k``, ``top_scan_restore_pull_2k``,
        ``top_restart_sweep_2k``
    * - Register unit with random stimulus

@@ -1,5 +1,5 @@
-  // Requests that meet a warm verify or a held output, and restart commits spread over the
-  // symbol period, included in erd_tb_top
+  // Requests that meet a warm verify, a held output or a stopped sink, and restart commits
+  // spread over the symbol period, included in erd_tb_top
 
   localparam int unsigned EVENT_DROPOUT = 3;
   localparam int unsigned EVENT_RESTART = 6;
@@ -549,3 +549,198 @@
     foreach (moments[i]) if (moments[i] < limit) count++;
     return count;
   endfunction
+
+  // A sleep behind a sink that stopped between symbols and let the output buffer fill. The
+  // input stops SLEEP_LEAD symbol periods after the CTRL.SLEEP write, while the drain waits for
+  // room, and the sink takes again SINK_RESUME periods after the stop. The case's burst gap
+  // sets the stop, and the wake comes a period before the input resumes.
+  task automatic test_sleep_sink_gap();
+    bit power_off = plusarg_int("PWR_OFF", 0);
+    real lead = plusarg_real("SLEEP_LEAD", 0.9);
+    real resume = plusarg_real("SINK_RESUME", 1.55);
+    real warm_limit = plusarg_real("WARM_LIMIT", 4.0);
+    real margin = plusarg_real("MER_MARGIN", 1.0);
+    pwr_state_e sleep_state = power_off ? PWR_OFF : PWR_RET;
+    int symbol_carriers = int'(carriers(mode_e'(int'(stimulus.param["mode"]))));
+    int fill = int'(NMAX) / (symbol_carriers + 1);
+    int gap_line = -1;
+    int write_line;
+    int done;
+    int held_last;
+    int drained = 0;
+    int drops_at_write;
+    int drops;
+    int dropouts;
+    int warm_fails;
+    int offset_before;
+    int first;
+    bit header_waiting;
+    bit held_seen = 0;
+    longint unsigned to_write;
+    longint unsigned stop_cycle;
+    longint unsigned sleep_cycle;
+    longint unsigned asleep_cycle = 0;
+    longint unsigned input_stop_cycle;
+    longint unsigned wake_cycle;
+    logic [31:0] status;
+
+    foreach (stimulus.dropout_at[line]) if (gap_line < 0) gap_line = int'(line);
+    if (gap_line < 0) finish_test("the case needs a burst gap");
+    write_line = gap_line - int'(lead * real'(symbol_samples()));
+    firmware.configure(stimulus);
+    configure_tracking();
+    firmware.commit();
+    firmware.enable();
+    start_stream();
+
+    // The sink stops after the symbol that follows the first one to end less than fill + 2
+    // periods before the write, so the buffer has filled by the write
+    done = monitor.symbols_done;
+    do begin
+      while (monitor.symbols_done == done && driver.running) @(posedge clk);
+      done = monitor.symbols_done;
+      to_write = longint'(write_line - int'(driver.sent)) * driver.spacing;
+    end while (driver.running && to_write >= longint'(fill + 2) * symbol_cycles());
+    expect_that(to_write >= longint'(fill + 1) * symbol_cycles(), $sformatf(
+                "first output %.2f symbol periods before the write, too late to fill %0d symbols",
+                real'(to_write) / real'(symbol_cycles()),
+                fill
+                ));
+    monitor.stop_after_index = (monitor.last_done_index + 1) & ((1 << SYM_IDX_W) - 1);
+    monitor.stop_inside = 0;
+
+    // Sleep once the buffer is full
+    while (driver.sent < write_line && driver.running) @(posedge clk);
+    stop_cycle = monitor.stall_from;
+    header_waiting = tb_if.m_tvalid === 1'b1 && tb_if.m_tuser === 1'b1;
+    expect_that(stop_cycle > 0 && stop_cycle < cycle && header_waiting, $sformatf(
+                "at the write the sink %s and o_m_axis_tvalid %0d, a full buffer with a header waiting expected",
+                stop_cycle > 0 && stop_cycle < cycle ? "has stopped" : "still takes",
+                tb_if.m_tvalid
+                ));
+    read_count(2, drops_at_write);
+    read_count(EVENT_DROPOUT, dropouts);
+    expect_that(dropouts == 0, $sformatf("DROPOUT count %0d before the sleep", dropouts));
+    offset_before = model.index_offset;
+    held_last = last_captured(driver.sent);
+    model.history_last = held_last;
+    sleep_cycle = cycle;
+    firmware.control(1, 1, power_off);
+    figures.push_back($sformatf(
+                      "sink stopped %.2f symbol periods before the sleep with a buffer of %0d symbols, %0d dropped before the write, pilots held up to sent symbol %0d",
+                      real'(sleep_cycle - stop_cycle) / real'(symbol_cycles()),
+                      fill,
+                      drops_at_write,
+                      held_last
+                      ));
+
+    // Input stop, then the sink takes again
+    while (!driver.in_gap && driver.running) @(posedge clk);
+    input_stop_cycle = driver.gap_cycle;
+    monitor.stall_to = input_stop_cycle + longint'(resume * real'(symbol_cycles()));
+    figures.push_back($sformatf(
+                      "input stopped %.2f symbol periods after the sleep, sink takes again %.2f periods after the stop, input resumes %.2f periods after the stop",
+                      real'(input_stop_cycle - sleep_cycle) / real'(symbol_cycles()),
+                      resume,
+                      real'(driver.resume_cycle - input_stop_cycle) / real'(symbol_cycles())
+                      ));
+
+`ifndef ERD_TB_GATE
+    begin
+      int boundaries = 0;
+      longint unsigned last_boundary = 0;
+      foreach (race_boundary_cycles[b])
+        if (race_boundary_cycles[b] > sleep_cycle && race_boundary_cycles[b] <= input_stop_cycle) begin
+          boundaries++;
+          last_boundary = race_boundary_cycles[b];
+        end
+      figures.push_back($sformatf(
+                        "%0d boundaries between the sleep and the input stop, the last %0d clocks before it",
+                        boundaries,
+                        boundaries > 0 ? input_stop_cycle - last_boundary : 0
+                        ));
+    end
+`endif
+
+    // Asleep before the wake, which comes a period before the input resumes
+    wake_cycle = driver.resume_cycle - symbol_cycles();
+    do begin
+      cycles(256);
+      firmware.read_status(status);
+      if (status[12]) held_seen = 1;
+      if (status[7] && asleep_cycle == 0) asleep_cycle = cycle;
+    end while (cycle < wake_cycle && driver.running);
+    expect_that(asleep_cycle > 0, $sformatf("not asleep a period before the input resumes, STATUS 0x%08h", status));
+    expect_that(status[7] && power.all_acknowledge(sleep_state), $sformatf(
+                "asleep with power requests %p, acknowledges %p, every group at %0d expected",
+                tb_if.pwr_req,
+                tb_if.pwr_ack,
+                sleep_state
+                ));
+    expect_that(!held_seen, "OUT_HELD set, although the sink took again");
+    read_count(EVENT_DROPOUT, dropouts);
+    read_count(2, drops);
+    foreach (scoreboard.results[i])
+      if (scoreboard.results[i].first_cycle > sleep_cycle) drained++;
+    if (asleep_cycle > 0)
+      figures.push_back($sformatf(
+                        "asleep %0d clocks after the request, %.2f symbol periods after the input stopped and %.2f before it resumed, %0d symbols out after the request, %0d dropped after the write, DROPOUT %0d",
+                        asleep_cycle - sleep_cycle,
+                        real'(asleep_cycle - input_stop_cycle) / real'(symbol_cycles()),
+                        real'(driver.resume_cycle - asleep_cycle) / real'(symbol_cycles()),
+                        drained,
+                        drops - drops_at_write,
+                        dropouts
+                        ));
+
+    // The held symbols wait for room and leave
+    for (int sent = held_last - 2; sent <= held_last; sent++)
+      expect_that(scoreboard.result_of(sent) >= 0, $sformatf(
+                  "held sent symbol %0d never left the block in the drain", sent));
+
+    // Wake
+    firmware.control(1, 0, power_off);
+    do begin
+      cycles(64);
+      firmware.read_status(status);
+    end while (!status[6] && cycle - wake_cycle < 100_000);
+    expect_that(status[6] && power.all_acknowledge(PWR_ON), "not every group on after the wake");
+
+    // Counts before the end of the stream raises a dropout of its own
+    while (driver.running) @(posedge clk);
+    read_count(EVENT_DROPOUT, dropouts);
+    read_count(EVENT_WARM_FAIL, warm_fails);
+    cycles(4 * symbol_cycles());
+    expect_that(dropouts == 0, $sformatf("DROPOUT count %0d, none expected", dropouts));
+    expect_that(warm_fails == 0, $sformatf("WARM_FAIL count %0d after the wake", warm_fails));
+
+    // Warm start, index through the gap, every symbol against the sent ones. A drained symbol
+    // can still leave after the wake, so the new burst starts after the held ones.
+    first = -1;
+    foreach (scoreboard.results[i])
+      if (first < 0 && scoreboard.results[i].tx_index > held_last) first = i;
+    expect_that(first >= 0, "no symbol after the wake");
+    if (first >= 0) begin
+      real figure = warm_start_figure(gap_line, scoreboard.results[first]);
+      figures.push_back($sformatf(
+                        "warm start %.2f symbol periods from input resuming to the first data window (sent symbol %0d), GAP %0d",
+                        figure,
+                        scoreboard.results[first].tx_index,
+                        scoreboard.results[first].gap
+                        ));
+      expect_that(scoreboard.results[first].gap, "first symbol after the wake without GAP");
+      expect_that(figure <= warm_limit, $sformatf(
+                  "warm start took %.2f symbol periods, limit %.1f", figure, warm_limit));
+      expect_that(model.index_offset == offset_before, $sformatf(
+                  "symbol index offset %0d after the wake, %0d before", model.index_offset,
+                  offset_before));
+      expect_that(scoreboard.results.size() - first >= 4, $sformatf(
+                  "%0d symbols after the wake", scoreboard.results.size() - first));
+    end
+    expect_that(scoreboard.unmatched == 0, $sformatf(
+                "%0d output symbols match no sent symbol", scoreboard.unmatched));
+    check_first_after(0, scoreboard.results.size(), margin, "output");
+    expect_that(scoreboard.mer_db() >= scoreboard.genie_mer_db() - margin, $sformatf(
+                "MER %.2f dB, genie %.2f dB", scoreboard.mer_db(), scoreboard.genie_mer_db()));
+    figures.push_back(scoreboard.mer_summary());
+  endtask

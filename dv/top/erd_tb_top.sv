@@ -195,6 +195,7 @@ module erd_tb_top
       "sleep_verify": test_sleep_verify();
       "restart_sweep": test_restart_sweep();
       "scan_restore_pull": test_scan_restore_pull();
+      "sleep_sink_gap": test_sleep_sink_gap();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

@@ -549,3 +549,35 @@ $(eval $(call accept_test,acc_scan_restore_pull_p199_g3,2k,scan_pull_p199_g3,$(S
   +PARK_AFTER_LOCK=12 +RESTORE_AFTER_LOCK=4 +MAX_KCYCLES=6000))
 $(eval $(call accept_test,acc_scan_restore_pull_m145_g0,2k,scan_pull_m145_g0,$(SCAN_PULL_RUN) +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k \
   +PARK_AFTER_LOCK=10.5 +RESTORE_AFTER_LOCK=2 +MAX_KCYCLES=6000))
+
+# A sleep behind a sink that stopped between symbols until the output buffer filled, the input
+# stopping SLEEP_LEAD symbol periods after the write while the drain waits for room, and the
+# sink taking again SINK_RESUME periods after the stop. Each gap lasts 4 periods from half a
+# period into a symbol, so the block sleeps one to three periods before the input resumes.
+# The GI 1/4 gap comes later, because that cold start outputs only after about 45 symbols.
+SLEEP_SINK_GAP_RUN := +TEST=sleep_sink_gap +PWR_MAX_DELAY_NS=1000
+$(eval $(call top_test,top_sleep_sink_gap_2k,2k,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=0.9 +SINK_RESUME=1.55 +MAX_KCYCLES=2500))
+SLEEP_SINK_GAP_G1 := [[96832, 8704]]
+SLEEP_SINK_GAP_G2 := [[102528, 9216]]
+SLEEP_SINK_GAP_G3 := [[149760, 10240]]
+$(eval $(call gen_variant,sleep_sink_gap_g1,sleep_sink_gap_2k,--set guard=1 --set 'dropouts=$(SLEEP_SINK_GAP_G1)'))
+$(eval $(call gen_variant,sleep_sink_gap_g2,sleep_sink_gap_2k,--set guard=2 --set 'dropouts=$(SLEEP_SINK_GAP_G2)'))
+$(eval $(call gen_variant,sleep_sink_gap_g3,sleep_sink_gap_2k,--set guard=3 --set 'dropouts=$(SLEEP_SINK_GAP_G3)' --set symbols=76))
+# Every guard with retention and with power-off on both builds, over the other placements
+SLEEP_SINK_GAP_OFF := +PWR_OFF=1
+$(eval $(call accept_test,acc_sleep_sink_gap_g0_2k_ret,2k,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=2.0 +SINK_RESUME=0.65 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,acc_sleep_sink_gap_g0_2k_off,2k,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=1.45 +SINK_RESUME=1.1 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,acc_sleep_sink_gap_g0_full_ret,full,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=0.9 +SINK_RESUME=0.65 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,acc_sleep_sink_gap_g0_full_off,full,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=2.0 +SINK_RESUME=1.55 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,acc_sleep_sink_gap_g1_2k_ret,2k,sleep_sink_gap_g1,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=1.45 +SINK_RESUME=0.65 +MAX_KCYCLES=2600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g1_2k_off,2k,sleep_sink_gap_g1,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=0.9 +SINK_RESUME=1.1 +MAX_KCYCLES=2600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g1_full_ret,full,sleep_sink_gap_g1,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=2.0 +SINK_RESUME=1.1 +MAX_KCYCLES=2600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g1_full_off,full,sleep_sink_gap_g1,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=1.45 +SINK_RESUME=1.55 +MAX_KCYCLES=2600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g2_2k_ret,2k,sleep_sink_gap_g2,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=0.9 +SINK_RESUME=0.65 +MAX_KCYCLES=2700))
+$(eval $(call accept_test,acc_sleep_sink_gap_g2_2k_off,2k,sleep_sink_gap_g2,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=2.0 +SINK_RESUME=1.55 +MAX_KCYCLES=2700))
+$(eval $(call accept_test,acc_sleep_sink_gap_g2_full_ret,full,sleep_sink_gap_g2,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=1.45 +SINK_RESUME=1.1 +MAX_KCYCLES=2700))
+$(eval $(call accept_test,acc_sleep_sink_gap_g2_full_off,full,sleep_sink_gap_g2,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=2.0 +SINK_RESUME=0.65 +MAX_KCYCLES=2700))
+$(eval $(call accept_test,acc_sleep_sink_gap_g3_2k_ret,2k,sleep_sink_gap_g3,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=2.0 +SINK_RESUME=1.1 +MAX_KCYCLES=3600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g3_2k_off,2k,sleep_sink_gap_g3,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=1.45 +SINK_RESUME=1.55 +MAX_KCYCLES=3600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g3_full_ret,full,sleep_sink_gap_g3,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=0.9 +SINK_RESUME=1.1 +MAX_KCYCLES=3600))
+$(eval $(call accept_test,acc_sleep_sink_gap_g3_full_off,full,sleep_sink_gap_g3,$(SLEEP_SINK_GAP_RUN) $(SLEEP_SINK_GAP_OFF) +SLEEP_LEAD=1.45 +SINK_RESUME=0.65 +MAX_KCYCLES=3600))
