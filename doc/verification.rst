@@ -88,7 +88,10 @@ waits for the SCO release, at least nine data symbols into tracking, while pass 
 collecting pilots. There the history starts four symbols before the first output symbol,
 which gives every pilot position its two latest values as in the design. Without this the
 model took the first 8K output symbol with single pilots and its CSI correlated only 0.74 with
-the design's (``big_cold_8k_ci``, ``acc_scan_park_stop_8k``).
+the design's (``big_cold_8k_ci``, ``acc_scan_park_stop_8k``). The restore tests of a held
+cold start also keep the history from reaching back before the first data window after the
+verify, which the test places where ``ACQ_STATE`` leaves 9, because the design captured nothing
+of that channel before it.
 From the eighth symbol of a history on, both implementations see the same pilots, and the model
 checks its equalized carriers against the NumPy output to 1e-3.
 
@@ -1322,6 +1325,54 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        tracks, while its output is still held.
      - Restart commit while tracking
      - Passes. 4 restart commits, 28.52 dB against 28.48 dB
+   * - ``top_scan_restore_pull_2k``, ``acc_scan_restore_pull_full`` (accept),
+       ``acc_scan_restore_pull_p150_g1``, ``_m170_g2``, ``_p199_g3``, ``_m145_g0`` (accept),
+       ``acc_scan_restore_released_2k`` (accept)
+     - A cold start with ``TRK.SEED`` = 0 at 145 to 199 ppm, 2K at 25 dB AWGN
+       (``scan_pull_2k``, +170 ppm at GI 1/32, and one draw per guard), is parked 9 to 12 symbol
+       periods after LOCK (``PARK_AFTER_LOCK``), while nothing is out yet and SCO_EST sits at
+       the 100 ppm pull-in clamp. The scanned channel (-3.3 carriers, -12 ppm, same guard)
+       locks, and the restore follows 1 to 4 periods later (``RESTORE_AFTER_LOCK``). From the
+       acknowledge the test reads SCO_EST and STATUS eight times a period. A pull-in update
+       moves SCO_EST by KP times its batch estimate, so the test reads the estimate back from
+       the step and finds the update that releases the output: the first whose estimate lies
+       within 2^25/(N + Ng), or the fourth of the start, counted with or without the update
+       before the park. The first restored header must come after that update, the window of
+       the first restored symbol must open under its word, and the output must not be held
+       past it. SCO_EST must read the parked word once the slot is loaded, and every restored
+       symbol must match a sent one and lie within 1 dB of the genie. The control parks once
+       four symbols are out, before the word is batch-driven, and its first restored window
+       must open within 4.05 periods of the tuner coming back (4 periods to the boundary, the
+       verify's correction of Ng/2 and the window start Ng - 8 samples after the boundary in
+       GI 1/32), with an index that counts the gap.
+     - Restore of a channel whose output was still held
+     - The held cases fail on this design, in all six runs on both builds. The restored
+       channel leaves from its first data window after the verify, 7.20 to 7.36 periods after
+       the tuner came back and before any pull-in update of its own, and its first symbol
+       reads 3.04 to 10.74 dB against the genie's 23.12 to 23.30 dB (6.66 dB in the CI case).
+       The control passes, with its first window 3.75 periods after the tuner came back and
+       22.99 dB against 23.14 dB
+   * - ``top_sleep_sink_gap_2k``, ``acc_sleep_sink_gap_g0_2k_ret`` ...
+       ``acc_sleep_sink_gap_g3_full_off`` (accept)
+     - A 2K stream at 25 dB AWGN with a burst gap of 4 symbol periods (``sleep_sink_gap_2k``
+       and one case per guard). The sink stops between symbols, so that the output buffer (one
+       2K symbol in the 2K build, four in the full build) is full when ``CTRL.SLEEP`` is
+       written. The input stops ``SLEEP_LEAD`` periods after the write while the drain waits
+       for room, the sink takes again ``SINK_RESUME`` periods after the stop, and the wake
+       comes a period before the input resumes. The block must be asleep by then with every
+       group in its sleep state and OUT_HELD never set, and the three held symbols must have
+       left. DROPOUT and WARM_FAIL must not count, the first window of the new burst must
+       open within 4 periods of the input with GAP and an index that counts the gap, and every
+       output symbol must match and lie within 1 dB of the genie. Symbols that reach the full
+       buffer ahead of the drain are dropped at admission and flagged, as the output buffer
+       rules say. The CI case stops the input 0.9 periods after the write and the sink takes
+       again 1.55 periods after the stop. The 16 accept cases run every guard with retention
+       and with ``PWR_OFF`` on both builds, over writes 0.9, 1.45 and 2.0 periods before the
+       stop and sinks taking again 0.65, 1.1 and 1.55 periods after it.
+     - Sleep drain that waits for room across the input stop
+     - Pass, all 17. Asleep 0.94 to 1.91 periods after the input stopped, one or two symbols
+       dropped at admission before the drain, DROPOUT and WARM_FAIL 0, warm start 2.54 to
+       2.68 periods
    * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
@@ -1485,12 +1536,14 @@ cases.
        ``top_restore_race_start_2k``
    * - Cold restart and cold sleep in the clock of a window sample
      - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
-   * - Sleep and park before a planned window opens, a sleep into a slow drain and into a
-       warm verify, restores while the scanned output is held and their MER, restart commits
-       over the symbol period
+   * - Sleep and park before a planned window opens, a sleep into a slow drain, into a
+       warm verify and behind a full output buffer into a burst gap, restores while the
+       scanned output is held and their MER, the restore of a parked channel whose own output
+       was held, restart commits over the symbol period
      - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``, ``top_sleep_slow_drain_2k``,
-       ``top_sleep_verify_2k``, ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``,
-       ``top_scan_restore_mer_2k``, ``top_restart_sweep_2k``
+       ``top_sleep_verify_2k``, ``top_sleep_sink_gap_2k``, ``top_scan_restore_held_2k``,
+       ``top_scan_restore_batch_2k``, ``top_scan_restore_mer_2k``, ``top_scan_restore_pull_2k``,
+       ``top_restart_sweep_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``
