@@ -216,6 +216,9 @@ package erd_trk_tb_pkg;
     int skip_left;
     bit accept_have;
     real accept_drift;
+    bit step_have;
+    int step_index;
+    int step_delay;
 
     bit have_delay;
     real ds;
@@ -259,6 +262,7 @@ package erd_trk_tb_pkg;
       skip_left = 0;
       accept_have = 1'b0;
       accept_drift = 0.0;
+      step_have = 1'b0;
       have_delay = 1'b0;
       ds = 0.0;
       dref = 0.0;
@@ -541,6 +545,8 @@ package erd_trk_tb_pkg;
       cfg_bank_t cfg = bank[t.tag.bank];
       bit gear_used;
       bit jump;
+      bit delay_jump;
+      bit delay_mark;
       bit skip;
       real a4 = 0.0;
       real a4_raw = 0.0;
@@ -599,19 +605,39 @@ package erd_trk_tb_pkg;
           jump = jump || change > step_limit;
         end
       end
-      skip = jump || skip_left > 0;
+
+      // The channel delay of the symbol against that of the previous data
+      // symbol, with the window shift taken off, marks a step beyond the same
+      // 250 ppm window. The test is in force while the fit test has no
+      // reference and during a hold, where it starts the hold again. The
+      // first symbol after a start has no previous delay.
+      delay_jump = 1'b0;
+      if (step_have && s == step_index + 1) begin
+        real change = abs_r(real'(t.delay + int'(t.tag.shift) * 256 - step_delay)) / 256.0;
+        real window = 4.0 * real'(period) * 250.0e-6;
+        if ((!accept_have || skip_left > 0) && abs_r(change - window) < 0.01 * window)
+          flag("delay change within 1% of the step window");
+        delay_jump = change > window;
+      end
+      step_have = 1'b1;
+      step_index = s;
+      step_delay = t.delay;
+      delay_mark = delay_jump && (!accept_have || skip_left > 0);
+      skip = jump || skip_left > 0 || delay_mark;
 
       if (x.fit_valid && !skip) begin
         accept_have = 1'b1;
         accept_drift = b4 * real'(nfft);
       end
-      if (skip_left > 0) begin
+      if (delay_mark) begin
+        skip_left = 3;
+      end else if (skip_left > 0) begin
         skip_left--;
         if (skip_left == 0) accept_have = 1'b0;
       end else if (jump) begin
         skip_left = 3;
       end
-      if (jump) delay_changes++;
+      if (jump || delay_mark) delay_changes++;
       if (skip) symbols_skipped++;
 
       // CFO loop

@@ -36,6 +36,21 @@ PULL_BOUND_PPM = 10.0
 STEP_LIMIT_PPM = 800.0
 STEP_CHANGE_PPM = 250.0
 MARK_MARGIN_PPM = 5.0
+DELAY_WINDOW_PPM = 250.0
+DELAY_MARGIN = 0.01
+
+
+def own_delay(carriers, values, fft_size, centre):
+    """Channel delay in 1/256 sample as the testbench measures it, from the stepwise unwrapped pilot phase."""
+    theta = np.angle(np.asarray(values)) / (2 * np.pi)
+    steps = theta[1:] - theta[:-1]
+    phase = np.concatenate(([theta[0]], theta[0] + np.cumsum(steps - np.floor(steps + 0.5))))
+    x = np.asarray(carriers, float) - centre
+    n = len(x)
+    slope = (n * np.sum(x * phase) - np.sum(x) * np.sum(phase)) / (n * np.sum(x * x) - np.sum(x) ** 2)
+    value = -slope * fft_size * 256.0
+    rounded = int(np.floor(value + 0.5)) if value >= 0 else -int(np.floor(-value + 0.5))
+    return max(-32768, min(32767, rounded))
 
 
 def export(out):
@@ -138,28 +153,50 @@ class Replay:
         return abs(self.draw.ppm(np.sum(flips), 4))
 
     def step_marks(self):
-        """Symbols held by the delay-step mark of the interface document, and fits too close to call.
+        """Symbols held by the delay-step mark of the interface document, and decisions too close to call.
 
         A fit marks a step when its drift exceeds 800 ppm over four symbols, or differs by more
-        than 250 ppm from the last accepted fit. The marked symbol and the three after it are
-        held, and the first fit after them is accepted without the second test.
+        than 250 ppm from the last accepted fit. The channel delay of a symbol marks a step when
+        it differs from that of the previous symbol by more than 4 (N + Ng) 250e-6 samples, which
+        is judged from the start, from the end of every hold to the next accepted fit, and during
+        a hold, where it starts the hold again. The marked symbol and the three after it are held,
+        and the first fit after them is accepted without the second test.
         """
         draw = self.draw
+        centre = draw.positions[0] - draw.offsets[0]
+        window = 4 * draw.period * DELAY_WINDOW_PPM * 1e-6
         held = set()
         close = []
         last = None
         hold = 0
-        for symbol in range(4, len(self.symbols)):
+        previous = None
+        for symbol in range(len(self.symbols)):
+            record = self.symbols[symbol]
+            delay = own_delay(record["carriers"], record["values"], draw.fft_size, centre)
+            delay_step = False
+            if previous is not None and (last is None or hold):
+                change = abs(delay + 256 * record["shift"] - previous) / 256.0
+                if abs(change - window) < DELAY_MARGIN * window:
+                    close.append(symbol)
+                delay_step = change > window
+            previous = delay
+            if delay_step:
+                held.add(symbol)
+                hold = 3
+                last = None
+                continue
+            if hold:
+                hold -= 1
+                held.add(symbol)
+                continue
+            if symbol < 4:
+                continue
             members, value = self.received(symbol)
             _, reference = self.received(symbol - 4)
             ramp = np.exp(-2j * np.pi * draw.offsets[members] * self.net_shift(symbol - 4, symbol)
                           / draw.fft_size)
             fit = draw.ppm(model.line_slope(draw.offsets[members], value * np.conj(reference) * ramp,
                                             draw.spacing), 4)
-            if hold:
-                hold -= 1
-                held.add(symbol)
-                continue
             change = None if last is None else abs(fit - last)
             if abs(abs(fit) - STEP_LIMIT_PPM) < MARK_MARGIN_PPM or (
                     change is not None and abs(change - STEP_CHANGE_PPM) < MARK_MARGIN_PPM):
@@ -401,7 +438,9 @@ def emulate(draw_path, fault, rng):
         run["symbols"].append(record)
         gear = model.Schedule.gear(accepted)
         length = model.PULL_LENGTH if gear == 0 else frames + 4 * pairs
-        if symbol == first + length - 1:
+        if symbol == first + length - 1 and set(range(first, symbol + 1)) & replay.step_marks()[0]:
+            first = symbol + 1
+        elif symbol == first + length - 1:
             estimate, fits, _ = replay.batch(first, length)
             rejected = gear > 0 and abs(estimate - model.fit_median(fits)) > model.REJECT_PPM
             value = round(estimate * 1e-6 * TWO_30)

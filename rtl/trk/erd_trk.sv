@@ -121,6 +121,7 @@ module erd_trk
   logic done_fit;
   logic signed [ANGLE_W-1:0] done_a;
   logic done_ready;
+  logic done_take;
   logic fit_busy;
 
   erd_trk_fit u_fit (
@@ -214,12 +215,143 @@ module erd_trk
 
   // Set by the fit pair, ahead of the symbol's done
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear || (done_valid && done_ready)) begin
+    if (!i_rst_n || clear || done_take) begin
       jump_seen_r <= 1'b0;
     end else if (fit_new_r) begin
       jump_seen_r <= fit_jump || fit_step;
     end
   end
+
+  // Delay step test on the channel delay that erd_che measures for every data
+  // symbol. It needs no reference, so it is in force wherever the fit test has
+  // none (from a start or the end of a hold up to the next accepted fit) and
+  // during a hold, where a second step starts the hold again.
+  localparam int unsigned ALPHA_FRAC = 21;
+  localparam int unsigned DIFF_W = DELAY_W + 3;
+  localparam int unsigned SIZE_W = DIFF_W + ALPHA_FRAC - DELAY_FRAC;
+
+  logic start;
+  logic delay_accept;
+  logic delay_have_r;
+  logic [SYM_IDX_W-1:0] delay_index_r;
+  logic signed [DELAY_W-1:0] delay_last_r;
+
+  assign start = clear || i_loop_reset || i_seed_valid;
+  assign delay_accept = i_delay_valid && i_track_en && !clear && i_delay_tag.kind == KIND_DATA;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      delay_have_r <= 1'b0;
+    end else if (delay_accept) begin
+      delay_have_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (delay_accept) begin
+      delay_index_r <= i_delay_tag.index;
+      delay_last_r  <= i_delay;
+    end
+  end
+
+  // Change from the previous data symbol with the window shift taken off,
+  // then its size and the window, then the compare
+  logic d1_valid_r;
+  logic d1_linked_r;
+  logic [SYM_IDX_W-1:0] d1_index_r;
+  logic signed [DIFF_W-1:0] d1_change_r;
+  logic [BIN_W:0] d1_period_r;
+  logic d2_valid_r;
+  logic d2_linked_r;
+  logic [SYM_IDX_W-1:0] d2_index_r;
+  logic [DIFF_W-1:0] d2_size_r;
+  logic [JUMP_W-1:0] d2_window_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      d1_valid_r <= 1'b0;
+      d2_valid_r <= 1'b0;
+    end else begin
+      d1_valid_r <= delay_accept;
+      d2_valid_r <= d1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (delay_accept) begin
+      d1_linked_r <= delay_have_r && i_delay_tag.index == delay_index_r + 1'b1;
+      d1_index_r  <= i_delay_tag.index;
+      d1_change_r <= DIFF_W'(i_delay) + (DIFF_W'(i_delay_tag.shift) <<< DELAY_FRAC) - DIFF_W'(delay_last_r);
+      d1_period_r <= (BIN_W + 1)'(fft_n(i_delay_tag.mode) + guard_len(i_delay_tag.mode, i_delay_tag.guard));
+    end
+    if (d1_valid_r) begin
+      d2_linked_r <= d1_linked_r;
+      d2_index_r  <= d1_index_r;
+      d2_size_r   <= d1_change_r < 0 ? DIFF_W'(-d1_change_r) : DIFF_W'(d1_change_r);
+      d2_window_r <= JUMP_W'(d1_period_r) * JUMP_W'(STEP_SCALE);
+    end
+  end
+
+  // Verdict of the last delay, in the units of the fit window
+  logic verdict_have_r;
+  logic verdict_new_r;
+  logic [SYM_IDX_W-1:0] verdict_index_r;
+  logic verdict_step_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      verdict_have_r <= 1'b0;
+      verdict_new_r  <= 1'b0;
+    end else begin
+      verdict_new_r <= d2_valid_r;
+      if (d2_valid_r) begin
+        verdict_have_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d2_valid_r) begin
+      verdict_index_r <= d2_index_r;
+      verdict_step_r  <= d2_linked_r && (SIZE_W'(d2_size_r) << (ALPHA_FRAC - DELAY_FRAC)) > SIZE_W'(d2_window_r);
+    end
+  end
+
+  // While the delay test is in force, the fit's done waits for the verdict on
+  // the same symbol, because a symbol without pairs is done about 20 clocks
+  // before its delay arrives. The wait also ends at the verdict of a later
+  // symbol or at the first pilot of the next one, so the fit is idle again
+  // before that symbol's job and a missing delay leaves its symbol untested.
+  logic [1:0] skip_left_r;
+  logic delay_force;
+  logic verdict_match;
+  logic verdict_ahead;
+  logic [SYM_IDX_W-1:0] verdict_gap;
+  logic next_pilot;
+  logic wait_over_r;
+  logic delay_step;
+  logic symbol_marked;
+  logic fit_accept;
+
+  assign delay_force = !accept_have_r || skip_left_r != '0;
+  assign verdict_match = verdict_have_r && verdict_index_r == done_job.tag.index;
+  assign verdict_gap = verdict_index_r - done_job.tag.index;
+  assign verdict_ahead = !verdict_gap[SYM_IDX_W-1] && verdict_gap != '0;
+  assign next_pilot = i_sp_valid && i_sp.first && i_track_en && i_sp_tag.kind == KIND_DATA;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear || done_take) begin
+      wait_over_r <= 1'b0;
+    end else if (done_valid && (verdict_new_r && verdict_ahead || next_pilot)) begin
+      wait_over_r <= 1'b1;
+    end
+  end
+
+  assign done_ready = !delay_force || verdict_match || wait_over_r;
+  assign done_take = done_valid && done_ready;
+  assign delay_step = delay_force && verdict_match && verdict_step_r;
+  assign symbol_marked = jump_seen_r || skip_left_r != '0 || delay_step;
+  assign fit_accept = done_take && done_fit && !symbol_marked;
 
   // Symbol results for the CFO loop: the fit of the last symbol done
   logic fit_have_r;
@@ -231,31 +363,33 @@ module erd_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       fit_have_r <= 1'b0;
-    end else if (done_valid && done_ready) begin
+    end else if (done_take) begin
       fit_have_r <= done_fit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_valid && done_ready) begin
+    if (done_take) begin
       fit_index_r <= done_job.tag.index;
       fit_a_r <= done_a;
       last_tag_r <= done_job.tag;
     end
   end
 
-  // Delay step hold: the symbol whose fit reads a delay change and the three
-  // after it, whose pairs all straddle the step
-  logic [1:0] skip_left_r;
+  // Delay step hold: the marked symbol and the three after it, whose pairs
+  // all straddle the step. A step found by the delay test during a hold
+  // starts it again.
   logic fit_skip_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear) begin
       skip_left_r <= '0;
       fit_skip_r  <= 1'b0;
-    end else if (done_valid && done_ready) begin
-      fit_skip_r <= jump_seen_r || skip_left_r != '0;
-      if (skip_left_r != '0) begin
+    end else if (done_take) begin
+      fit_skip_r <= symbol_marked;
+      if (delay_step) begin
+        skip_left_r <= 2'd3;
+      end else if (skip_left_r != '0) begin
         skip_left_r <= skip_left_r - 1'b1;
       end else if (jump_seen_r) begin
         skip_left_r <= 2'd3;
@@ -266,18 +400,18 @@ module erd_trk
   // Accepted fit. The first fit after a hold is taken as the new reference
   // without the step test. Otherwise a reference that was itself an outlier
   // (a fade) would mark every later fit and hold the loops for good.
-  assign hold_end = done_valid && done_ready && skip_left_r == 2'd1;
+  assign hold_end = done_take && skip_left_r == 2'd1 && !delay_step;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear || i_loop_reset || i_seed_valid || hold_end) begin
+    if (!i_rst_n || start || hold_end) begin
       accept_have_r <= 1'b0;
-    end else if (done_valid && done_ready && done_fit && !jump_seen_r && skip_left_r == '0) begin
+    end else if (fit_accept) begin
       accept_have_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (done_valid && done_ready && done_fit && !jump_seen_r && skip_left_r == '0) begin
+    if (fit_accept) begin
       accept_alpha_r <= fit_alpha_r;
     end
   end
@@ -479,7 +613,6 @@ module erd_trk
   cfg_bank_t done_bank;
 
   assign pair_ready = 1'b1;
-  assign done_ready = 1'b1;
   assign done_bank  = i_bank[done_job.tag.bank];
 
   erd_trk_sco #(
@@ -497,11 +630,11 @@ module erd_trk
       .i_prod_shift(prod_shift),
       .i_prod_exp  (prod_exp),
       .i_prod_tag  (prod_tag),
-      .i_sym_valid (done_valid && i_track_en),
+      .i_sym_valid (done_take && i_track_en),
       .i_sym_tag   (done_job.tag),
       .i_sym_fit   (done_fit),
       .i_sym_alpha (fit_alpha_r),
-      .i_sym_marked(jump_seen_r || skip_left_r != '0),
+      .i_sym_marked(symbol_marked),
       .i_sym_f     (done_bank.trk_f),
       .i_sym_m     (done_bank.trk_m),
       .i_pull      (sco_pull_gear),
@@ -772,6 +905,50 @@ module erd_trk
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release |-> !a_release_seen_r)
   else $error("erd_trk: second output release since the last loop reset");
+
+  // The four symbols from one that the delay test marks, tracked apart from
+  // the hold counter
+  logic a_step_have_r;
+  logic [SYM_IDX_W-1:0] a_step_index_r;
+  logic [SYM_IDX_W-1:0] a_cpe_since;
+  logic [SYM_IDX_W-1:0] a_done_since;
+  logic a_cpe_in_step;
+  logic a_done_in_step;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      a_step_have_r <= 1'b0;
+    end else if (done_take && delay_step) begin
+      a_step_have_r  <= 1'b1;
+      a_step_index_r <= done_job.tag.index;
+    end
+  end
+
+  assign a_cpe_since = cpe_tag_r.index - a_step_index_r;
+  assign a_done_since = done_job.tag.index - a_step_index_r;
+  assign a_cpe_in_step = a_step_have_r && a_cpe_since < SYM_IDX_W'(4);
+  assign a_done_in_step = delay_step || a_step_have_r && a_done_since < SYM_IDX_W'(4);
+
+  a_step_no_cfo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cfo_fire && a_cpe_in_step && fit_index_r == cpe_tag_r.index
+      |=> !c1_valid_r)
+  else $error("erd_trk: CFO update on a symbol held by a delay step");
+
+  a_step_no_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_take && a_done_in_step |-> !fit_accept)
+  else $error("erd_trk: fit of a symbol held by a delay step taken as the reference");
+
+  a_step_batch_marked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_take && a_done_in_step |-> symbol_marked)
+  else $error("erd_trk: symbol held by a delay step reached the SCO batch unmarked");
+
+  a_delay_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_accept |-> !d1_valid_r && !d2_valid_r)
+  else $error("erd_trk: delay arrived while the previous one is judged");
+
+  a_verdict_before_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_valid |-> !done_valid)
+  else $error("erd_trk: job of the next symbol while the fit waits for a delay verdict");
 
   a_forgotten_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sco_forgotten_r |-> !sco_update && !o_status.sco_reject)

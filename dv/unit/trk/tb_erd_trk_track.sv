@@ -198,7 +198,20 @@ module tb_erd_trk_track;
     return w;
   endfunction
 
-  // One symbol of pilots, back to back, then its CPE
+  // Channel delay of a symbol as erd_che measures it, counted from the
+  // window the tag places
+  int delay_lag = 26;
+
+  task automatic delay_pulse(sym_tag_t tag, real delay_samples);
+    @(posedge clk);
+    delay_valid <= 1'b1;
+    delay <= DELAY_W'($rtoi($floor(delay_samples * 256.0 + 0.5)));
+    delay_tag <= tag;
+    @(posedge clk);
+    delay_valid <= 1'b0;
+  endtask
+
+  // One symbol of pilots, back to back, then its CPE and its delay
   task automatic send_symbol(int index, mode_e mode, guard_e guard, int shift, real delay_samples, real phase_turns,
                              real cpe_turns);
     int n;
@@ -239,12 +252,22 @@ module tb_erd_trk_track;
     end
     @(posedge clk);
     sp_valid <= 1'b0;
-    repeat (8) @(posedge clk);
+    if (delay_lag < 8) begin
+      repeat (delay_lag) @(posedge clk);
+      delay_pulse(tag, delay_samples);
+      repeat (7 - delay_lag) @(posedge clk);
+    end else begin
+      repeat (8) @(posedge clk);
+    end
     cpe_valid <= 1'b1;
     cpe <= ANGLE_W'($rtoi($floor(wrap_turn(cpe_turns) * TWO_16 + 0.5)));
     cpe_tag <= tag;
     @(posedge clk);
     cpe_valid <= 1'b0;
+    if (delay_lag >= 8) begin
+      repeat (delay_lag - 8) @(posedge clk);
+      delay_pulse(tag, delay_samples);
+    end
   endtask
 
   // Model fit of the pair (s, r) from the same pilot values
@@ -692,13 +715,15 @@ module tb_erd_trk_track;
       while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
       repeat (16) @(posedge clk);
 
-      // The step marks its symbol, the three held after it and the four
-      // whose pairs reach back across it
+      // The outlier is a step up and a step back on the next symbol. The
+      // fit marks the first, the delay test marks the second during the hold
+      // and starts the hold again, so the outlier and the four after it are
+      // held, which covers every pair that reaches back to it.
       if (l == sco_start) begin
         sco_len = sco_gear == 0 ? 8 : f_of_run + 4 * m_of_run;
         sco_marked = 1'b0;
       end
-      if (outlier >= 0 && l >= outlier && l <= outlier + 7 && l >= sco_start) sco_marked = 1'b1;
+      if (outlier >= 0 && l >= outlier && l <= outlier + 4 && l >= sco_start) sco_marked = 1'b1;
       batch_end = l == sco_start + sco_len - 1;
       if (batch_end && !sco_marked) begin
         real est_ppm;
@@ -793,9 +818,9 @@ module tb_erd_trk_track;
     updates_before = sco_updates_seen;
 
     // Pull-in batches end at 7, 16, 25, 34, 43 and 52, gear 1 at 62 and 72,
-    // the steady gear from 82. The extra delay of symbol 86 marks 86 to 93,
-    // which spoils the batches 84 to 92 and 93 to 101, and the next one
-    // runs from 102 to 110.
+    // the steady gear from 82. The extra delay of symbol 86 holds 86 to 90,
+    // which spoils the batch 84 to 92, and the next ones run from 93 to 101
+    // and from 103 to 111.
     word_symbols(0, 60, 60.0, -1);
     check(!status.sco_batch, "SCO_BATCH set by pull-in updates");
     check(release_seen == 1 && release_at == 36, $sformatf(
@@ -804,9 +829,9 @@ module tb_erd_trk_track;
     word_symbols(61, 111, 60.0, 86);
     $display("erd_trk: %0d SCO updates, %0d discarded, gear 1 from %0d, steady from %0d", word_updates, word_discards,
              word_first_batch, word_first_steady);
-    check(word_updates == 10 && word_discards == 2, $sformatf("%0d updates and %0d discards, 10 and 2 expected",
+    check(word_updates == 11 && word_discards == 1, $sformatf("%0d updates and %0d discards, 11 and 1 expected",
                                                               word_updates, word_discards));
-    check(sco_updates_seen - updates_before == 4, $sformatf("%0d counted batch updates, 4 expected",
+    check(sco_updates_seen - updates_before == 5, $sformatf("%0d counted batch updates, 5 expected",
                                                             sco_updates_seen - updates_before));
     check(status.sco_batch, "SCO_BATCH clear after gear-1 updates");
 
@@ -877,6 +902,151 @@ module tb_erd_trk_track;
           "%0d releases after restoring a context without a batch-driven word, the last from %0d, expected one from 309",
           release_seen, release_at));
     set_bank(1, 2, 0);
+  endtask
+
+  // Channel delay steps after a start, judged by the hold rule of the
+  // interface document: a step that the delay test finds holds its symbol and
+  // the three after it, with no CFO update, no fit taken as the reference and
+  // the batch that holds them discarded. held is the set of symbols that the
+  // rule holds. A clear between symbols clear_after and clear_after + 1 ends
+  // the delay history, so the first symbol after it is not tested.
+  int step_cases = 0;
+  int step_wait_worst = 0;
+  int unsigned step_done_cycle = 0;
+
+  logic done_seen_r = 1'b0;
+
+  always @(posedge clk) begin
+    done_seen_r <= u_dut.done_valid;
+    if (u_dut.done_valid && !done_seen_r) step_done_cycle = cycles;
+    if (u_dut.done_valid && u_dut.done_ready && int'(cycles - step_done_cycle) > step_wait_worst)
+      step_wait_worst = int'(cycles - step_done_cycle);
+  end
+
+  task automatic step_case(string name, int step_a, real size_a, int step_b, real size_b, logic [31:0] held,
+                           int symbols, int lag, int clear_after);
+    int  period;
+    real beta_ppm;
+    real theta;
+    real drift_4;
+    bit  have_ref;
+    int  rejects_before;
+    int  sco_before;
+    int  updates;
+    period = int'(fft_n(MODE_2K) + guard_len(MODE_2K, GUARD_1_32));
+    beta_ppm = 20.0;
+    theta = 0.01;
+    drift_4 = 4.0 * beta_ppm * 1.0e-6 * real'(period);
+    cold_start();
+    set_bank(1, 2, 0);
+    delay_lag = lag;
+    have_ref = 1'b0;
+    updates = 0;
+    for (int l = 0; l < symbols; l++) begin
+      real alpha;
+      real cpe_turns;
+      int  freq_before;
+      bit  batch_end;
+      alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l);
+      if (l >= step_a) alpha += size_a;
+      if (step_b >= 0 && l >= step_b) alpha += size_b;
+      // The CPE of a step symbol against the one before turns by about half
+      // a turn across the band
+      cpe_turns = (l == step_a || l == step_b) && l != clear_after + 1 ? 0.45 : theta;
+      freq_before = int'(freq_trk);
+      sco_before = sco_count;
+      rejects_before = sco_rejects_seen;
+      send_symbol(l, MODE_2K, GUARD_1_32, 0, alpha, theta * real'(l) + 0.1, cpe_turns);
+      repeat (3000) @(posedge clk);
+      while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
+      repeat (16) @(posedge clk);
+
+      // CFO loop, gear 0
+      if (held[l]) begin
+        check(int'(freq_trk) == freq_before, $sformatf("%s symbol %0d: CFO update on a held symbol, %0d to %0d", name,
+                                                       l, freq_before, freq_trk));
+      end else begin
+        model_cfo(real'($rtoi($floor(wrap_turn(cpe_turns) * TWO_16 + 0.5))) / TWO_16, MODE_2K, GUARD_1_32, 0);
+      end
+      check(abs_real(real'(freq_trk) - cfo_u) <= 3.0, $sformatf("%s symbol %0d: freq_trk %0d, model %0.1f", name, l,
+                                                              freq_trk, cfo_u));
+
+      // Reference of the fit test: the first fit of a symbol that is not
+      // held, from a start or the end of a hold on. Held fits never become it.
+      if (l >= 4 && (l <= clear_after || l >= clear_after + 5) && !held[l]) have_ref = 1'b1;
+      if (held[l]) have_ref = 1'b0;
+      check(u_dut.accept_have_r == have_ref, $sformatf("%s symbol %0d: reference %0d, expected %0d", name, l,
+                                                       u_dut.accept_have_r, have_ref));
+      if (have_ref) begin
+        real ref_samples;
+        ref_samples = real'(u_dut.accept_alpha_r) / 2097152.0;
+        check(abs_real(ref_samples - drift_4) <= 0.05, $sformatf(
+              "%s symbol %0d: reference fit %0.3f samples, a clean pair reads %0.3f", name, l, ref_samples, drift_4));
+      end
+
+      // Pull-in batches of 8. One that holds a held symbol is discarded and
+      // the next starts at the next symbol.
+      if (l == sco_start) begin
+        sco_len = 8;
+        sco_marked = 1'b0;
+      end
+      if (l >= sco_start && held[l]) sco_marked = 1'b1;
+      batch_end = l == sco_start + sco_len - 1;
+      if (batch_end && sco_marked) begin
+        check(sco_count == sco_before && sco_rejects_seen == rejects_before + 1, $sformatf(
+              "%s symbol %0d: batch with a held symbol gave %0d estimates and %0d discards", name, l,
+              sco_count - sco_before, sco_rejects_seen - rejects_before));
+        sco_fresh = 1'b1;
+        sco_start = l + 1;
+      end else if (batch_end) begin
+        real est_ppm;
+        check(sco_count == sco_before + 1, $sformatf("%s symbol %0d: %0d SCO estimates at the batch end", name, l,
+                                                     sco_count - sco_before));
+        est_ppm = real'(sco_last) / TWO_30 * 1.0e6;
+        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf("%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f",
+                                                              name, l, est_ppm, beta_ppm));
+        model_sco(real'(sco_last), MODE_2K);
+        updates++;
+        sco_start = l + 2;
+      end else begin
+        check(sco_count == sco_before && sco_rejects_seen == rejects_before, $sformatf(
+              "%s symbol %0d: SCO estimate or discard outside a batch end", name, l));
+      end
+      check(abs_real(real'(ratio_adj) - sco_u) <= 2.0 + real'(updates), $sformatf(
+            "%s symbol %0d: ratio_adj %0d, model %0.1f", name, l, ratio_adj, sco_u));
+
+      // Clear between symbols: histories and e(n-1) go, the words stay
+      if (l == clear_after) begin
+        @(posedge clk);
+        clear <= 1'b1;
+        @(posedge clk);
+        clear <= 1'b0;
+        repeat (4) @(posedge clk);
+        cfo_e_prev = 0.0;
+        sco_fresh = 1'b1;
+        sco_start = l + 1;
+        have_ref = 1'b0;
+      end
+    end
+    delay_lag = 26;
+    step_cases++;
+  endtask
+
+  task automatic step_test();
+    // Step at data symbol 2 after a start: 2 to 5 held, the fit of 6 (pair
+    // 6, 2) is the first clean one. The delay comes after the fit's done of
+    // the symbols without a pair, as in the block.
+    step_case("step at 2", 2, 4.0, -1, 0.0, 32'h0000_003C, 26, 26, -1);
+    // Step down at 4 with the delay long after every done: 4 to 7 held
+    step_case("step at 4", 4, -4.0, -1, 0.0, 32'h0000_00F0, 26, 1500, -1);
+    // A second step inside the hold starts it again: 2 to 7 held. The delay
+    // comes before the CPE.
+    step_case("second step in the hold", 2, 4.0, 4, 3.0, 32'h0000_00FC, 26, 2, -1);
+    // A step on the first symbol after the hold, before any fit is taken
+    step_case("step after the hold", 2, 4.0, 6, -4.0, 32'h0000_03FC, 28, 26, -1);
+    // A clear ends the delay history: symbol 6 is the first after it and is
+    // not tested, and nothing is held
+    step_case("step at the first symbol after a clear", 6, 4.0, -1, 0.0, 32'h0000_0000, 22, 26, 5);
   endtask
 
   initial begin
@@ -987,15 +1157,20 @@ module tb_erd_trk_track;
     // Batch-driven SCO word
     sco_word_test();
 
+    // Delay steps after a start
+    step_test();
+
     summary = $sformatf(
-        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d SCO batch updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks",
+        "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d SCO batch updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks; %0d delay step cases, done held up to %0d clocks",
         worst_a,
         worst_b,
         worst_sco_ppm,
         sco_symbol_updates,
         worst_ratio,
         fit_latency,
-        sco_latency
+        sco_latency,
+        step_cases,
+        step_wait_worst
     );
     $display("erd_trk: worst fit error a %0.2f LSB, b %0.1f LSB, SCO %0.4f ppm, latency fit %0d, SCO %0d clocks",
              worst_a, worst_b, worst_sco_ppm, fit_latency, sco_latency);
