@@ -367,12 +367,19 @@ its release index to the last one it is sent.
 
 A channel delay step looks to the fit like a burst of sampling drift, and
 left alone it runs the SCO loop into its 300 ppm limit and makes the CFO
-word jump. ``erd_trk`` marks a step by either of two tests, and a mark holds
+word jump. ``erd_trk`` marks a step by any of three tests, and a mark holds
 the marked symbol and the next three, whose pairs all straddle the step.
-Their CFO update is skipped, and an SCO batch that holds one of them is
-discarded. The known shifts are
-not touched, because their ramp is removed in the pair units before the
-fit.
+Their CFO update is skipped, their fits never become the reference of the
+second test, and an SCO batch that holds one of them is discarded. The
+known shifts are not touched, because their ramp is removed in the pair
+units before the fit.
+
+The hold has to start at the step symbol itself. The gear-0 error of that
+symbol is its CPE, which compares its continual pilots with those of the
+symbol before, and these differ by the ramp 2π·k·d/N across the band. A
+4-sample step in 2K turns that CPE by about half a turn, and with the 2K
+gear-0 gains (KP = 1/16, KI = 1/32) the update would move ``CFO_EST`` by
+about 0.03 carriers at once and by half that again through KI·e(n−1).
 
 The first test is the delay step limit of the interface specification
 (section Tracking), done with a multiply and no divide. When the fit job
@@ -381,8 +388,8 @@ and its negative follow in the next two clocks, long before the fit ends
 (6711 is 4·800·10⁻⁶·2^21, because α̂ has 21 fraction bits). One clock after
 the fit pair leaves, α̂ is compared with both bounds, so the flag is ready
 before the symbol's done. A two-bit count then holds the marked symbol and
-the next three, and the flag drops the running batch of ``erd_trk_sco``
-through ``i_drop``.
+the next three, and the mark reaches ``erd_trk_sco`` with the symbol's done
+(``i_sym_marked``), which drops the running batch.
 
 The second test catches steps below that limit. A step of d samples moves
 the four fits that straddle it by d/(4·(N + Ng)) at once, while an SCO
@@ -398,8 +405,41 @@ reference without this test. Otherwise a reference that was itself far off,
 for example in a deep fade, would mark every later fit and hold the loops
 for good. A clear, a loop reset or a seed load also drops the reference.
 In ``top_delay_step_small_2k`` a 4-sample step in 2K GI 1/32 moves the four
-straddling fits from about 1 ppm to 473.7 ppm, and the fit after the hold
-reads −0.1 ppm.
+straddling fits from about 0 ppm to 473.7 ppm, and the fit after the hold
+reads 0.0 ppm.
+
+The third test covers the stretches where the second has no reference.
+After a start no pair exists for the first four data symbols, and the first
+fits after a start or a hold straddle any step that fell just before them,
+so an unchecked reference would be a bad one. From every clear, context
+load, loop reset and seed load, and from every hold end, up to the next
+accepted fit, and during every hold, we compare the channel delay that
+``erd_che`` sends for each data symbol with that of the previous data
+symbol. The change d(s) + 256·shift(s) − d(s − 1), in 1/256 sample with the
+tagged shift of s added back, marks a step when its magnitude exceeds the
+same window, and a mark during a hold starts the hold again. The delay
+passes three registers: the change and the period of its tag, then the
+magnitude and the window (N + Ng)·2097, then the compare, with the
+magnitude shifted up by 13 bits to the 21 fraction bits of the window. A
+clear, a loop reset and a seed load drop the previous delay, and a symbol
+whose index does not follow it is not tested.
+
+The verdict of symbol s has to be known before its CFO update, before
+``erd_trk_sco`` takes its mark and before the hold count steps, and all
+three follow the fit's done. In every mode, guard and pilot pattern that
+the top-level tests use, in the 2K and the full build, the delay arrives 26
+clocks after the symbol's last scattered pilot (18 with ``SP_SHIFT`` 1 when
+the last pilot is thinned away from the delay measurement) and its verdict
+three clocks later. A symbol with a fit is done 500 to 1,190 clocks after
+its delay, but one without a pair is done 8 clocks after its last pilot,
+before the delay. So while the third test is in force, the fit's done
+waits for the verdict on the same symbol index. The wait is at most 21
+clocks and falls on the four data symbols after a start, because later
+symbols have fits. It also ends at a clear or a context load, at the
+verdict of a later symbol and at the first pilot of the next symbol, so the
+fit is idle before the next job arrives and a delay that never comes leaves
+its symbol untested. Outside the stretches of the third test the done does
+not wait.
 
 Two kinds of step are still not marked. A step under the second bound
 (2.1 samples in 2K GI 1/32) reads as drift of up to 250 ppm, and the loop
@@ -407,24 +447,23 @@ can take it. A step close to a multiple of N/12 (170.7 samples in 2K) turns
 every neighbour product of the pairs, which lie 12 carriers apart, by whole
 turns, so the fits read only the remainder. ``top_delay_step_alias_2k``
 steps by 171 samples in GI 1/4, the four fits read about 31 ppm, and the
-SCO loop takes one of them. Holding on a move of ``DELAY_EST`` does not
-help there. With the 12/3 pattern the channel estimator measures the delay
-over the same pilot spacing D = 12, so in that run the delay of a single
-symbol moved only from 2.57 to 2.91 samples across the step. Such a step
-also lies outside the ±85.3 samples that this measurement covers, so the
-window does not follow it either. Only with
-``SP_SHIFT`` 2 is the delay spacing (8) finer than the pair spacing (16).
+SCO loop takes one of them. The third test does not help there. With the
+12/3 pattern the channel estimator measures the delay over the same pilot
+spacing D = 12, so in that run the delay of a single symbol moved only from
+2.57 to 2.91 samples across the step. Such a step also lies outside the
+±85.3 samples that this measurement covers, so the window does not follow
+it either. Only with ``SP_SHIFT`` 2 is the delay spacing (8) finer than the
+pair spacing (16).
 
-The CFO word moved after a small step because the CPE of the first symbol
-after the step compares its continual pilots with those of the symbol
-before, and these differ by the ramp 2π·k·d/N across the band. In the trace
-of ``top_delay_step_small_2k`` without the second test, ``CFO_EST`` moved by
-0.0295 carriers at that symbol and by 0.0141 at the next one. With the 2K
-gear-0 gains (KP = 1/16, KI = 1/32) that is one error of about 0.47 carriers
-taken through KP and then again through KI·e(n−1), after which the loop
-pulled back over about 20 symbols. The hold starts at that symbol, so its
-CPE is skipped, and ``CFO_EST`` now stays within 0.0002 carriers of the
-truth across the step.
+The third test also marks moves that are no step. In a fading channel the
+power-weighted delay of the channel moves with the path gains, and in the
+2K GI 1/4 Jakes case of ``top_sco_jakes_ci`` the delay of neighbouring
+symbols differed by 3.2 samples RMS and by up to 10.5 samples, against a
+window of 2.56 samples. Each such move while the test is in force holds
+four symbols, and the holds can follow one another, because every hold end
+puts the test in force again. In that case the holds after the start of
+tracking ran over tracking symbols 2 to 14, so the first pull-in batch
+began at tracking symbol 16.
 
 Window drift management smooths the channel delay that ``erd_che`` measures
 for every data symbol, d_s += (d − d_s)/8 with 16 fraction bits, after

@@ -944,17 +944,39 @@ The front end stays within 200 ppm and the loop word within 300 ppm, so a
 sampling offset never leaves more than 500 ppm of drift. The limit is 6.76
 samples in 2K GI 1/32 and 32.77 samples in 8K GI 1/4. The CFO loop is not
 updated on the marked data symbol or on the three after it, because their
-pairs straddle the same step, and an SCO batch that holds any of these four
-symbols is discarded. Slips are known shifts whose ramp is removed before the
-fit, so they never mark a step.
+pairs straddle the same step, no fit of these four symbols becomes the
+reference of the tests below, and an SCO batch that holds any of them is
+discarded. Slips are known shifts whose ramp is removed before the fit, so
+they never mark a step.
 
-A fit that differs by more than 4·(N + Ng)·250·10⁻⁶ samples from the last
-accepted fit (one neither marked nor held) also marks a step, and the first
-fit after the four held symbols is accepted without this test. A step
-smaller than that (2.11 samples in 2K GI 1/32) still enters the batch that
-holds it as drift, unless the batch fails its rejection test, and so does the remainder of a step close to a multiple of N/D for
-the pair spacing D (12 or 16), because such a step turns every pilot pair
-by whole turns.
+Smaller steps are judged against the step window W = 4·(N + Ng)·250·10⁻⁶
+samples, which is 2.11 samples in 2K GI 1/32, 2.56 samples in 2K GI 1/4 and
+10.24 samples in 8K GI 1/4. A fit that differs by more than W from the last
+accepted fit (one neither marked nor held) marks a step. This test has no
+reference from a start up to the first accepted fit, and none from the end
+of a hold up to the next one, because the first fit after a hold is
+accepted without it. A start is every start of tracking (cold, warm after a
+dropout, a wake or drift past the guard, and a restore), every flush of
+the symbols in flight and every load of the SCO seed. Over these stretches, and during every hold, the channel
+delay that the channel estimator measures for each data symbol is tested
+instead. With the tagged window shift of the symbol added back, a delay that
+differs from that of the previous data symbol by more than W marks a step,
+and a step found during a hold starts the hold again. The first data symbol
+after a start has no previous delay and is not tested, and neither is a
+symbol whose index does not follow the previous one. Outside these
+stretches the fits alone decide. For example, a 4-sample step at the third
+data symbol of a warm start holds that symbol and the three after it, and
+the fit of the next symbol, whose pair lies wholly after the step, becomes
+the reference.
+
+A step smaller than W still enters the batch that holds it as drift,
+unless the batch fails its rejection test, and so does the remainder of a
+step close to a multiple of N/D for the pair spacing D (12 or 16), because
+such a step turns every pilot pair by whole turns. In a fading channel the
+measured delay also moves between neighbouring symbols with no step at all,
+by 3.2 samples RMS and up to 10.5 samples in the 2K GI 1/4 Jakes case of
+``top_sco_jakes_ci``. Each such move while the delay test is in force holds
+four symbols as a step does.
 
 The window follows the channel. The channel estimator measures the delay of
 every data symbol from the phase slope of its scattered pilots, and the
