@@ -219,6 +219,8 @@ package erd_trk_tb_pkg;
     bit step_have;
     int step_index;
     int step_delay;
+    // Eight times the mean absolute delay change, kept through every start
+    int delay_spread;
 
     bit have_delay;
     real ds;
@@ -240,6 +242,7 @@ package erd_trk_tb_pkg;
     int symbols_skipped;
 
     function new();
+      delay_spread = 8 * 4 * 256;
       reset_loops();
       clear_histories();
     endfunction
@@ -613,11 +616,16 @@ package erd_trk_tb_pkg;
       // first symbol after a start has no previous delay.
       delay_jump = 1'b0;
       if (step_have && s == step_index + 1) begin
-        real change = abs_r(real'(t.delay + int'(t.tag.shift) * 256 - step_delay)) / 256.0;
+        int size = t.delay + int'(t.tag.shift) * 256 - step_delay;
+        real change;
         real window = 4.0 * real'(period) * 250.0e-6;
+        if (size < 0) size = -size;
+        change = real'(size) / 256.0;
         if ((!accept_have || skip_left > 0) && abs_r(change - window) < 0.01 * window)
           flag("delay change within 1% of the step window");
-        delay_jump = change > window;
+        // A change must also exceed four times the mean change
+        delay_jump = change > window && 2 * size > delay_spread;
+        delay_spread = delay_spread + size - (delay_spread >>> 3);
       end
       step_have = 1'b1;
       step_index = s;

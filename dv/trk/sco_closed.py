@@ -38,6 +38,8 @@ STEP_CHANGE_PPM = 250.0
 MARK_MARGIN_PPM = 5.0
 DELAY_WINDOW_PPM = 250.0
 DELAY_MARGIN = 0.01
+# Eight times the mean absolute delay change in 1/256 sample after reset
+SPREAD_RESET = 8 * 4 * 256
 
 
 def own_delay(carriers, values, fft_size, centre):
@@ -159,7 +161,9 @@ class Replay:
         than 250 ppm from the last accepted fit. The channel delay of a symbol marks a step when
         it differs from that of the previous symbol by more than 4 (N + Ng) 250e-6 samples, which
         is judged from the start, from the end of every hold to the next accepted fit, and during
-        a hold, where it starts the hold again. The marked symbol and the three after it are held,
+        a hold, where it starts the hold again. The change must also exceed four times the mean
+        absolute change from symbol to symbol, kept as eight times that mean with a factor of
+        1/8 per symbol. The marked symbol and the three after it are held,
         and the first fit after them is accepted without the second test.
         """
         draw = self.draw
@@ -170,15 +174,19 @@ class Replay:
         last = None
         hold = 0
         previous = None
+        spread = SPREAD_RESET
         for symbol in range(len(self.symbols)):
             record = self.symbols[symbol]
             delay = own_delay(record["carriers"], record["values"], draw.fft_size, centre)
             delay_step = False
-            if previous is not None and (last is None or hold):
-                change = abs(delay + 256 * record["shift"] - previous) / 256.0
-                if abs(change - window) < DELAY_MARGIN * window:
-                    close.append(symbol)
-                delay_step = change > window
+            if previous is not None:
+                size = abs(delay + 256 * record["shift"] - previous)
+                if last is None or hold:
+                    change = size / 256.0
+                    if abs(change - window) < DELAY_MARGIN * window:
+                        close.append(symbol)
+                    delay_step = change > window and 2 * size > spread
+                spread = spread + size - (spread >> 3)
             previous = delay
             if delay_step:
                 held.add(symbol)

@@ -310,10 +310,31 @@ module erd_trk
     end
   end
 
+  // Spread of the delay from symbol to symbol, eight times the mean absolute
+  // change, with a factor of 1/8 per symbol. In a fading channel the measured
+  // delay moves by several samples between symbols with no step, so a change
+  // must also exceed four times the mean change to mark. The spread survives
+  // every start, because a warm start or a restore needs it at once, and it
+  // starts from a 4-sample mean after reset, which takes about 15 tracked
+  // symbols to fall below the step window in a clean channel.
+  localparam int unsigned SPREAD_W = DIFF_W + 4;
+  localparam logic [SPREAD_W-1:0] SPREAD_RESET = SPREAD_W'(8 * 4 * 256);
+
+  logic [SPREAD_W-1:0] spread_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spread_r <= SPREAD_RESET;
+    end else if (d2_valid_r && d2_linked_r) begin
+      spread_r <= spread_r + SPREAD_W'(d2_size_r) - (spread_r >> 3);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (d2_valid_r) begin
       verdict_index_r <= d2_index_r;
-      verdict_step_r  <= d2_linked_r && (SIZE_W'(d2_size_r) << (ALPHA_FRAC - DELAY_FRAC)) > SIZE_W'(d2_window_r);
+      verdict_step_r  <= d2_linked_r && (SIZE_W'(d2_size_r) << (ALPHA_FRAC - DELAY_FRAC)) > SIZE_W'(d2_window_r)
+          && SPREAD_W'({d2_size_r, 1'b0}) > spread_r;
     end
   end
 
