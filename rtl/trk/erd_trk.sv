@@ -815,12 +815,14 @@ module erd_trk
 
   assign sco_fresh = sco_restart_r || sco_req_gear_r != sco_last_gear_r;
 
+  // A clear lets an update in flight finish, because the output release was
+  // sent with it when it started. Its e(n-1) restarts through the fresh flag.
   erd_trk_loop #(
       .ERR_W(ERR_W)
   ) u_sco_loop (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (clear),
+      .i_clear     (i_ctx_load),
       .i_reset     (i_loop_reset && !sco_keep),
       .i_load      (i_ctx_load || (i_seed_valid && !sco_keep)),
       .i_load_u    (i_ctx_load ? i_ctx_ratio : i_seed),
