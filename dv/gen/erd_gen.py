@@ -301,8 +301,8 @@ def generate(case, out_dir, map_dir):
     index = case["first_index"] - lead
     # A segment delay is a channel delay that steps at the segment's first symbol, and a
     # segment's late is a step of the transmitter's own timing. Either way that symbol takes the
-    # extra samples as a longer prefix. The truth stays on the transmitter's grid, so it follows
-    # a late step but not a delay step.
+    # extra samples as a longer prefix, or loses them from its prefix when the delay shrinks.
+    # The truth stays on the transmitter's grid, so it follows a late step but not a delay step.
     delay_now = 0
     late_now = 0
     for mode, guard, kept, number in plan:
@@ -310,16 +310,20 @@ def generate(case, out_dir, map_dir):
         values, kinds = transmitter.carriers(mode, index, setting)
         wave = transmitter.waveform(mode, guard, values)
         step = 2 * (setting["delay"] - delay_now + setting["late"] - late_now)
-        if setting["delay"] < delay_now or setting["late"] < late_now:
-            raise ValueError(f"segment {number}: a delay or a late step may only grow")
-        if 2 * (setting["delay"] - delay_now) > len(wave) - 2 * CARRIERS[mode]:
-            raise ValueError(f"segment {number}: a delay may grow by at most one guard")
+        if setting["late"] < late_now:
+            raise ValueError(f"segment {number}: a late step may only grow")
+        if setting["delay"] < 0:
+            raise ValueError(f"segment {number}: a delay may not be negative")
+        if 2 * abs(setting["delay"] - delay_now) > len(wave) - 2 * CARRIERS[mode]:
+            raise ValueError(f"segment {number}: a delay may move by at most one guard")
         if (setting["delay"] or setting["late"]) and setting["bw"] != case["bw"]:
             raise ValueError(f"segment {number}: a delay needs the case's own bandwidth")
         if step > 0:
             useful = wave[-2 * CARRIERS[mode]:]
             prefix = np.arange(len(useful) - len(wave) - step, 0) % len(useful)
             wave = np.concatenate([useful[prefix], useful])
+        elif step < 0:
+            wave = wave[-step:]
         if kept:
             records.append({"index": index, "mode": mode, "guard": guard, "segment": number,
                             "stretch": PERIOD_US[setting["bw"]] / period_us,
