@@ -46,6 +46,8 @@ symbol. A ``late`` step moves the transmitter's own timing, and the ground truth
 ``delay`` step, at most one guard interval, is a channel delay. The truth then stays on the
 transmitter's grid and the true channel carries the delay as a phase ramp, so the genie's window
 lies that many samples early inside the prefix and its pilots see the same step as the design's.
+A later segment can bring the delay back by up to one guard interval, and its first symbol then
+loses those samples from its prefix (``warm_step_2k`` steps by +4 samples and then by -4).
 Symbols whose time interpolation mixes pilots from both sides of a delay step are poor in the
 genie as well. In ``delay_step_2k`` (48 samples) the NumPy genie gives 11.5, -15.1 and -8.7 dB on
 the three symbols before the step.
@@ -629,6 +631,12 @@ modulo 4. The first output symbol, and the first after a gap, is therefore searc
 transmitted symbols of the same pilot phase and mode, and the one with the best MER is taken if
 it is above 3 dB. Every later symbol must then be the transmitted symbol at the same index
 distance. A wrong pilot phase or a skipped index shows up as a symbol near 0 dB.
+The warm-start step tests keep the index distance at the GAP of a warm start instead of
+searching again, because a warm start counts every transmitter symbol of its gap. Their first
+symbol can have an estimate that spans a delay step, and such a symbol reads below the 3 dB
+of the search even in a correct receiver (-3.3 to -0.8 dB in ``top_warm_step_late_2k``, where
+the genie reads -13.0 to -8.5 dB). A wrong index
+still shows up on the symbols after the step, which are judged against 1 dB.
 
 Simulation speed
 ^^^^^^^^^^^^^^^^
@@ -1242,6 +1250,51 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        carriers, and 7 symbols fall 3.3 to 5.3 dB below the model. Two checks fail for other
        reasons. SCO_EST is 2.87 ppm off before the step, and no slip comes because the
        delay measurement aliases the step as well
+   * - ``top_warm_step_2k``
+     - Two dropouts in a 2K GI 1/32 stream at 25 dB, -6 ppm, with the reset registers, 1.5 symbol
+       periods and 80 samples long, each while output flows. The channel delay steps by +4
+       samples at data symbol 3 of the first warm start and by -4 at data symbol 5 of the second,
+       counted from the first data window after the verify (``STEP_DATA_SYMBOLS``). The test
+       fails when a warm start puts the step on another data symbol. ``CFO_EST`` is read at the
+       middle of every window, and across the step symbol and the next one the word may move by
+       at most 4,000 (0.0019 carriers, derived in ``dv/top/test.mk`` from the gear-0 gains and the
+       CPE noise), as may every other pair of updates in the warm start. ``SCO_EST`` must stay
+       within 10 ppm of the truth from the first data symbol. Every output symbol must match its
+       sent symbol, and each one outside the six whose estimates span the step must be within
+       1 dB of the genie, at least 8 of them after the step. DROPOUT counts 2, with no
+       WARM_FAIL, LOCK_LOST or DRIFT.
+     - A delay step in the first data symbols of a warm start after a dropout
+     - Fails on this design. At the +4 step the CFO word moved by -94,010 (-0.0448 carriers),
+       -63,570 at the step symbol and -30,440 at the next, and the 11 symbols after the step read
+       19.06 to 21.75 dB against the genie's 23.7 to 23.9 dB. At the -4 step the word moved by
+       -92,584, ``SCO_EST`` went 100.09 ppm off the truth and the symbols after the step read
+       7.42 to 14.44 dB
+   * - ``top_warm_step_sco_2k``
+     - A dropout of 1.5 periods in a 2K GI 1/16 stream with the receiver clock 25 ppm fast
+       (``SCO_EST`` -25 ppm), while the SCO loop is still in its pull-in gear (``DETECT`` checked at
+       the dropout), and a +3-sample delay step at data symbol 5 of the warm start.
+       ``CTRL.SLEEP`` follows in the middle of the window five symbols after the step, and at
+       least 3 symbols must drain. The checks of ``top_warm_step_2k``, with the drained symbols
+       judged against 1 dB.
+     - A delay step in the pull-in gear after a warm start, the drain behind it
+     - Fails on this design. ``SCO_EST`` went from 0.22 ppm to 99.78 ppm off the truth at the
+       step, the CFO word moved by -14,585, and the three drained symbols after the step read
+       16.76, 14.90 and 8.77 dB against about 23.3 dB
+   * - ``acc_wake_step_2k`` (accept)
+     - A sleep 2.5 periods before a burst gap of 12 periods in a 2K GI 1/32 stream at 8 ppm, a
+       wake one period before the input resumes, and a +4-sample delay step at data symbol 5
+       after the wake. The checks of ``top_warm_step_2k``, with at least 12 symbols after the
+       step.
+     - A delay step early in a wake
+     - Fails on this design. The CFO word moved by +90,222 (0.0430 carriers), ``SCO_EST`` went
+       100.33 ppm off the truth, and the symbols after the step read 8.30 to 14.40 dB
+   * - ``top_warm_step_late_2k`` (accept)
+     - The first dropout of ``top_warm_step_2k`` with its +4-sample step at data symbol 12, where
+       the fits before the step give the step mark its reference. The same checks.
+     - Control of the warm-start step tests
+     - Passes. The CFO word did not move on the step symbol or the three after it, the largest
+       move over two other symbols was 950, ``SCO_EST`` stayed within 0.08 ppm of the truth and
+       the 17 judged symbols within 0.13 dB of the genie
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
        INT_FAIL must count four times within 40 symbol periods, with its status bit set, while
@@ -1473,6 +1526,8 @@ cases.
        integer search
      - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k``, ``top_int_fail_2k``,
        ``top_int_fail_4k``
+   * - Channel delay steps in the first data symbols of a warm start after a dropout
+     - ``top_warm_step_2k``, ``top_warm_step_sco_2k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - SCO pull-in in Jakes fading up to the first batch update
@@ -1544,6 +1599,8 @@ from that test, and CI checks the function with a shorter case:
      - ``top_signal_late_2k``, ``top_lock_lost_noise_2k``
    * - ``top_blind_ldet2_2k``, ``acc_blind_ldet1``, ``acc_blind_ldet2``
      - ``top_blind_ldet1_2k``
+   * - ``acc_wake_step_2k``, ``top_warm_step_late_2k``
+     - ``top_warm_step_2k``
    * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170``
      - No CI case. The first output symbol left at sent symbol 23 to 42 in these runs, and a
        32-symbol draw at -180 ppm output nothing before its end, so a case that shows the

@@ -18,6 +18,10 @@
     // Last symbol whose pilots the held symbols of a draining epoch may use
     int history_last = 32'h7FFF_FFFF;
     bit aligned;
+    // A warm start counts every transmitter symbol of its gap, so a test of warm starts can
+    // keep the index offset at a GAP instead of searching. The search needs 3 dB, which a
+    // first symbol whose estimate spans a delay step does not reach, even in the genie.
+    bit keep_offset_at_gap;
 
     function new(erd_case stimulus, erd_firmware firmware);
       this.stimulus = stimulus;
@@ -234,6 +238,15 @@
       if (aligned && !realign) begin
         position = stimulus.find(symbol.index + index_offset);
         return position < 0 ? null : stimulus.symbols[position];
+      end
+      if (aligned && keep_offset_at_gap) begin
+        position = stimulus.find(symbol.index + index_offset);
+        if (position < 0) return null;
+        history_first = stimulus.symbols[position].index;
+        history_last  = 32'h7FFF_FFFF;
+        tb_note($sformatf("output index %0d is transmitted symbol %0d, index offset kept at the gap",
+                          symbol.index, stimulus.symbols[position].index));
+        return stimulus.symbols[position];
       end
       begin
         real best = -100.0;

@@ -98,6 +98,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_seq_start.svh"
   `include "dv/top/erd_tb_pwr_sync.svh"
   `include "dv/top/erd_tb_seq_overlap.svh"
+  `include "dv/top/erd_tb_seq_warm_step.svh"
 
   // Main sequence
   initial begin
@@ -194,6 +195,7 @@ module erd_tb_top
       "sleep_sync": test_sleep_sync();
       "sleep_verify": test_sleep_verify();
       "restart_sweep": test_restart_sweep();
+      "warm_step": test_warm_step();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

@@ -516,3 +516,20 @@ $(eval $(call top_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify
 # Restart commits while tracking, spread over the symbol period, each three output symbols
 # into its epoch, inside the SCO pull-in batches
 $(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +RESTART_OUTPUTS=3 +MAX_KCYCLES=9000))
+
+# Channel delay steps early in a warm start, which must reach neither loop. Each case places
+# its steps on the data symbols given here, counted from the first data window after the
+# verify, and the test fails when the warm start lands elsewhere.
+# The CFO bound: two gear-0 updates with the reset 2K gains (KP 1/16, KI 1/32) move the word by
+# at most 3/16 of the largest loop error, and at 25 dB that error is the residual of the verify's
+# fractional estimate (0.0013 carriers RMS, 2,700 in word units) plus the CPE noise of 45 continual
+# pilots, so the two updates spread by about 530 RMS and 4,000 (0.0019 carriers) is over 7 sigma.
+WARM_STEP_RUN := +TEST=warm_step +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10
+$(eval $(call top_test,top_warm_step_2k,2k,warm_step_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=3:5 +EXPECT_DROPOUTS=2 +MAX_KCYCLES=3400))
+# The dropout comes while the SCO word is in its pull-in gear, and the sleep five symbols after
+# the step drains the three held symbols
+$(eval $(call top_test,top_warm_step_sco_2k,2k,warm_step_sco_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=5 +EXPECT_DROPOUTS=1 +EXPECT_PULL_IN=1 +SLEEP_AFTER_STEP=5 +MIN_AFTER=3 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,acc_wake_step_2k,2k,wake_step_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=5 +SLEEP_GAP=1 +MIN_AFTER=12 +MAX_KCYCLES=3400))
+# The control: the first dropout of top_warm_step_2k with its step at data symbol 12, where the
+# fit before it gives the step test its reference
+$(eval $(call accept_test,top_warm_step_late_2k,2k,warm_step_late_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=12 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=2800))
