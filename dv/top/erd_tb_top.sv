@@ -98,6 +98,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_seq_start.svh"
   `include "dv/top/erd_tb_pwr_sync.svh"
   `include "dv/top/erd_tb_seq_overlap.svh"
+  `include "dv/top/erd_tb_seq_warm_step.svh"
 
   // Main sequence
   initial begin
@@ -196,6 +197,7 @@ module erd_tb_top
       "restart_sweep": test_restart_sweep();
       "scan_restore_pull": test_scan_restore_pull();
       "sleep_sink_gap": test_sleep_sink_gap();
+      "warm_step": test_warm_step();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();
