@@ -441,6 +441,20 @@ magnitude shifted up by 13 bits to the 21 fraction bits of the window. A
 clear, a loop reset and a seed load drop the previous delay, and a symbol
 whose index does not follow it is not tested.
 
+In a fading channel the delay that ``erd_che`` measures is far noisier than
+the fits, because it comes from the phase slope of one symbol's pilots. In
+the 2K GI 1/4 Jakes case of ``top_sco_jakes_ci`` it moves by 3.2 samples
+RMS between neighbouring symbols and by up to 10.5, against a window of
+2.56 samples, so the bare test held the first symbols of every start and
+the first SCO batch came too late. A change must therefore also exceed four
+times the mean absolute change. We keep S, eight times that mean, as
+S ← S + |change| − S/8 on every tested pair, in the same register stage as
+the compare, and mark only when 2·|change| > S. S is reset to 8,192 (a mean
+of 4 samples) and kept through every start, because a warm start or a
+restore needs it from its first symbol. In AWGN at 25 dB it falls below the
+window after about 15 tracked symbols, and in the Jakes case it settles
+near 20 samples, so steps of 4 samples there are left to the fits.
+
 The verdict of symbol s has to be known before its CFO update, before
 ``erd_trk_sco`` takes its mark and before the hold count steps, and all
 three follow the fit's done. In every mode, guard and pilot pattern that

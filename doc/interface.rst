@@ -972,8 +972,13 @@ dropout, a wake or drift past the guard, and a restore), every flush of
 the symbols in flight and every load of the SCO seed. Over these stretches, and during every hold, the channel
 delay that the channel estimator measures for each data symbol is tested
 instead. With the tagged window shift of the symbol added back, a delay that
-differs from that of the previous data symbol by more than W marks a step,
-and a step found during a hold starts the hold again. The first data symbol
+differs from that of the previous data symbol by more than W, and by more
+than four times the mean absolute change from symbol to symbol, marks a
+step, and a step found during a hold starts the hold again. The mean change
+is kept as eight times its value, S ← S + |change| − S/8 in 1/256 sample
+on every data symbol that follows the previous one, through every start.
+Reset sets S to 8,192 (a mean change of 4 samples), which falls below the
+step window of a clean channel after about 15 tracked symbols. The first data symbol
 after a start has no previous delay and is not tested, and neither is a
 symbol whose index does not follow the previous one. Outside these
 stretches the fits alone decide. For example, a 4-sample step at the third
@@ -987,8 +992,10 @@ step close to a multiple of N/D for the pair spacing D (12 or 16), because
 such a step turns every pilot pair by whole turns. In a fading channel the
 measured delay also moves between neighbouring symbols with no step at all,
 by 3.2 samples RMS and up to 10.5 samples in the 2K GI 1/4 Jakes case of
-``top_sco_jakes_ci``. Each such move while the delay test is in force holds
-four symbols as a step does.
+``top_sco_jakes_ci``. The mean change then raises the delay test's limit to
+about 10 samples, so a smaller step in such a channel is left to the fits.
+In the first tracked symbols after reset the limit starts at 16 samples and
+falls to W in a clean channel after about 15 symbols.
 
 The window follows the channel. The channel estimator measures the delay of
 every data symbol from the phase slope of its scattered pilots, and the
