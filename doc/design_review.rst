@@ -948,3 +948,37 @@ has a test that fails on the design before the fix.
        clock back is disabled in the first clock after reset
      - ``top_reset_values_seed*``, ``top_regs``, ``trk_forget``,
        ``top_reset_pulse``
+   * - DC-R40
+     - A 4-sample delay step in the first five data symbols of a warm start
+       was not marked. The first fits straddled it and became the step
+       test's reference, the CFO loop took the step symbol's CPE of about
+       π (0.045 carriers of kick, up to 4 dB lost over 15 symbols), and a
+       3-sample step pushed a word still in the pull-in gear to the
+       100 ppm clamp
+     - serious
+     - Where the fits have no reference (from every start and hold end to
+       the next accepted fit) and during a hold, a change of the measured
+       channel delay beyond the step window and four times its mean change
+       marks the step. The fit's done waits up to 21 clocks for the
+       verdict on the first four symbols of a start
+     - ``top_warm_step_2k``, ``top_warm_step_sco_2k``, ``trk_track``,
+       ``acc_wake_step_2k`` (accept), ``top_warm_step_late_2k`` (accept,
+       control)
+   * - DC-R41
+     - A channel parked while its output was still held for the SCO
+       pull-in was output from its first data window after the restore,
+       under a word that had not pulled in (first symbol 6.7 dB)
+     - serious
+     - The slot keeps whether the output was still held, and the restore
+       takes that hold back, so the channel's own pull-in releases it
+     - ``top_scan_restore_pull_2k``, ``plt_seed_stale``, ``acq_2k_scan_*``,
+       ``formal`` (``a_restore_loads_saved``), five accept cases
+   * - DC-R42
+     - The output release leaves the tracking unit when the releasing SCO
+       update starts, and a clear in the six clocks of the loop filter
+       dropped that update (found by reading the RTL, no case)
+     - serious
+     - Only a context load, which loads a word of its own, stops an SCO
+       update in flight
+     - ``trk_*`` unit tests and the top-level tests run unchanged. No test
+       places a clear in those six clocks

@@ -305,7 +305,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    up to 25.69 ppm off after it and the 87 symbols after the step read
    22.81 dB against the model's 23.64 dB. The case has not been moved to the
    steady gear. The six symbols whose channel estimates span a delay step are
-   not judged, because any step spoils them in the model as well.
+   not judged, because any step spoils them in the model as well. Where the
+   fits have no reference (the first data symbols of every start and the end
+   of a hold) the step is marked by the measured channel delay instead, and
+   the warm-start tests `top_warm_step_2k`, `top_warm_step_sco_2k` (CI) and
+   `acc_wake_step_2k` (accept) show a 3- and a 4-sample step there held.
 6. Time-sliced bursts shorter than F + 4·M + 2 data symbols (73 at 63/2)
    never finish an SCO batch, so the word is kept but not refined in them.
 7. The testbench forms the expected CSI from the carriers as the receiver
@@ -339,9 +343,17 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     the full build. Reset and a change of `PWR_OFF` while the group is held
     are exercised only in the proofs and their Verilator runs, and
     `CTRL.ENABLE` cleared while held only in `out_unit`.
-11. A sleep drain held up by a stopped sink that runs into a burst gap
-    raises `DROPOUT`, and the wake ends in `WARM_FAIL` (found by a probe,
-    the same on the design before). Not fixed.
+11. The delay test that marks steps where the fits have no reference
+    compares the delay of each symbol with that of the one before, beyond
+    the step window and four times the mean change. In a fading channel
+    the measured delay moves by several samples between symbols (3.2
+    samples RMS in the 2K GI 1/4 Jakes case), so the limit there rises to
+    about 10 samples and a smaller step in the first symbols of a start can
+    still reach a loop. After reset the limit starts at 16 samples and falls
+    to the window in about 15 tracked symbols of a clean channel, so a
+    4-sample step in the first symbols of the first cold start after reset
+    is not marked. A cold start holds its output for the SCO pull-in unless
+    its word is batch-driven, which needs a start before it.
 12. A `MAP` read whose access phase began in reset waits one clock. The
     interface document says so, and the design was not changed.
 13. A park whose input stops at the write or between its two boundaries
@@ -352,10 +364,9 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     reading) and a disable during the FFT wait are covered only by the
     context proof of the scan unit or not at all. A park of a start whose
     output is still held by the SCO loop keeps that hold in the slot, and
-    the restored channel is output only from its own pull-in release. This
-    is checked in the `erd_plt` and `erd_acq` unit benches and in the
-    context proof, and no top-level case parks a held start. A warm start or
-    a wake during a hold is not run at the top level either.
+    the restored channel is output only from its own pull-in release
+    (`top_scan_restore_pull_2k`, CI, and five accept cases). A warm start or
+    a wake during a hold is not run at the top level.
 14. A cold restart and a cold sleep in the clock of a window sample are
     placed once each in CI. A restart commit cannot land there. The cold
     sleep that falls back from tracking before the rate is measured is not
