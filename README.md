@@ -223,7 +223,7 @@ requirements.
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
 | Synthesis, full build, slow corner before placement (`make synth`) | 701,465 cells, 265 macros, worst setup slack +792 ps at 3.125 ns, no failing endpoint, reset paths +1,579 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
-| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 3 of 45 layouts current on this design: `erd_plt_cordic` (27,342 cells, +1,082.8 ps setup at WC, +47.0 ps hold at BC), `erd_trk_pair_cordic` (18,895 cells, +1,474.3 ps, +34.2 ps, two copies) and `erd_cordic_rot` (12,000 cells, +1,696.5 ps, +29.8 ps), no DRC violation, no unrouted net. `erd_eqz`, `erd_che_fir` and `erd_che_delay` routed clean on the release before and are not current (see the known issues) | every piece routed, no DRC violation, no negative slack | design, earlier |
+| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 7 of 53 layouts current on this design, each with no DRC violation and no unrouted net: `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_che_delay` (28,349, +1,153.1, +33.5), `erd_plt_cordic` (27,342, +1,082.8, +47.0), `erd_trk_pair_cordic` (18,895, +1,474.3, +34.2, two copies), `erd_plt_cpe_rot` (12,000, +1,696.5, +29.8) and `erd_che_ramp` (10,759, +1,565.6, +24.4) | every piece routed, no DRC violation, no negative slack | design |
 | `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.4 minutes on 8 cores shared with synthesis, a layout and an acceptance part, 128.9 CPU-minutes (tests 85.2, simulator builds 24.4, mutants 7.5, formal 4.5, case generation 4.0, other 3.0, lint and elaboration 0.4): 177 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
@@ -389,24 +389,18 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     shift-ramp rotator keeps only 2 fraction bits. Real pilots are far
     larger (4.4·10⁻⁴ at the Jakes case's mean level). The assertion's bound
     is derived from the datapath's rounding (`plt_cpe_bound`).
-19. `make pnr` fails (`make pnr-summary`), because only 3 of the 45 layouts
-    have current rows (`syn/results/pnr.tsv`): `erd_plt_cordic`,
-    `erd_trk_pair_cordic` and `erd_cordic_rot`, routed with no DRC
-    violation, no unrouted net and no negative slack at WC or BC. The rows
-    of `erd_eqz`, `erd_che_fir` and `erd_che_delay` are from the release
-    before and are not current, because `erd_pkg` (the power encoding) and
-    `erd_che_fir` (the ramp rotation) changed. A new layout of
-    `erd_che_fir` on this design was stopped unfinished in detailed routing,
-    with 7,066 violations after its first iteration and 479 after its second
-    (14.0 GB peak). The eight
-    pieces routed two releases ago have no rows, because their work folders
-    were not kept. Detailed routing costs about 4 CPU-minutes per 1,000
-    cells here, so the whole 2K-maximum build needs some 30 CPU-hours. The
-    wiring between pieces and the clock tree above them are not laid out,
-    and every piece port takes the full 625 ps budget. The 2K-maximum netlist
-    was synthesized two releases ago, so `gate_reset_2k` and the netlist cold
-    start have not run on its RTL. The gate-level reset check of the full
-    build (`make gate-top`) passes on this design's netlist.
+19. `make pnr` fails (`make pnr-summary`), because only 7 of the 53 layouts
+    have rows (`syn/results/pnr.tsv`), all current and routed with no DRC
+    violation, no unrouted net and no negative slack at WC or BC. The eight
+    pieces routed three releases ago have no rows, because their work
+    folders were not kept. Detailed routing costs about 4 CPU-minutes per
+    1,000 cells here, so the whole 2K-maximum build needs some 30 CPU-hours.
+    The wiring between pieces and the clock tree above them are not laid
+    out, and every piece port takes the full 625 ps budget. The FIR of the
+    channel estimator had grown past the 40,000-gate piece limit with its
+    ramp rotation (47,290 gates), so the rotation is now a child module
+    (`erd_che_ramp`) and a piece of its own, and `make pnr-size` gives 59
+    pieces.
 20. Timing before placement is met at the slow corner (`make synth`, +792 ps,
     701,465 cells and 265 macros) on the RTL of this design. After placement
     timing is shown only for the routed pieces of item 19.
@@ -476,7 +470,3 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     retune checks of the testbench (`dv/top/erd_tb_scan.svh`,
     `dv/multi/erd_multi_checks.sv`) still look back across a reset of one
     clock.
-30. The correlator's fine-timing store grew from 8,192 to 10,240 words, and a
-    2,048 × 48 lag line of low-passed products was added. `make pnr-size`
-    has not been run again, so the piece sizes of `syn/README.rst` are those
-    of the design before (the piece table itself is unchanged).
