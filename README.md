@@ -443,7 +443,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     yet). `acc_sco_start_8k_p200` and `_m200` (accept, known failures) send
     36 symbols, and the first output is sent symbol 32 (tracking symbol 9),
     so they see one symbol where they need eight. It matched at 23.57 dB
-    against 23.82 dB. These cases have not been lengthened.
+    against 23.82 dB. `acc_dropout_8k` (52 symbols, output from sent
+    symbol 32) sees 11 symbols where it needs 12, and in
+    `top_delay_step_small_late_2k` the 100 ppm pull-in holds the output
+    until after the step, so it has no `SCO_EST` reads in tracking before
+    it and its first four output symbols, whose estimates span the step,
+    match no sent symbol. Both fail the same way on the release before
+    (accept, known failures). These cases have not been lengthened.
 27. The restore's frequency step of 0.019 carriers the wrong way was traced
     to a slot whose predicted boundary came one sample late, which put one
     product of non-copy samples into the frequency window. The window now
