@@ -263,8 +263,15 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    3.69 dB), with SCO residuals of 0.498 and 0.661 ppm RMS, pull-in at most
    2.57 and 3.85 ppm, and MER over the run of 13.65 and 13.77 dB against the
    genie's 11.55 and 12.07 dB (accept part, testbench before its CSI model
-   change). The cases of
-   the sweep not named there have not run on this design, and
+   change). On this design `acc_sco_2k_static_p50` (quasi-static, +50 ppm)
+   has 38 symbols more than 1 dB below the genie (the first sent symbol 55
+   at 14.38 dB against 15.42 dB), and the release before read 38 as well
+   (known failure). `acc_sco_2k_jakes_p10` has 2 below by more than 3 dB,
+   `acc_sco_2k_jakes_m50` 4, `acc_sco_keep_guard_2k` 5 and
+   `acc_sco_keep_lock_lost_2k` 10, while `acc_sco_2k_jakes_p50` (0.268 ppm
+   RMS), `acc_sco_2k_awgn_p50` (0.006) and `acc_sco_2k_awgn_m10` (0.011)
+   pass (accept part of commit df2ca9c). The other cases of
+   the sweep have not run on this design, and
    `top_sco_2k_jakes_*`, `acc_sco_2k_jakes_*` and the closed-loop
    `trk_sco_closed_*` runs outside CI stay in the known-failure list until
    they have. The SCO residual is judged only from tracking symbol 206
