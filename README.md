@@ -140,9 +140,9 @@ reported as known failures and do not fail the run.
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
 this design on a clean clone before it landed. Accept is a part of
-`make accept` (38 of its 160 tests) that ran on the RTL of this design with
-the testbench before the model took the early-window ramp out of its CSI
-estimate (known issue 25). Its rows are in `dv/results/accept.tsv`. Design is a run of the named
+`make accept` (43 of its 164 tests) that ran on the RTL and testbench of
+this design (commit df2ca9c, known issue 25). Its rows are in
+`dv/results/accept.tsv`. Design is a run of the named
 target on this design outside those two. Earlier is a run on a design before
 this one, either the release before or this release before its last changes
 were joined, and its figure has not been measured again. This release
@@ -189,6 +189,9 @@ requirements.
 | Input stopping during a sleep drain behind a sink taking one beat in 16 clocks, 2K GI 1/32 (`top_sleep_slow_drain_2k`; 8K GI 1/4 with one beat in 24, `acc_sleep_slow_drain_8k`, accept) | 5 symbols drained, no `WARM_FAIL`, warm start 2.57 symbol periods, 23.60 dB against 23.65 dB (CI); 8K 5 drained, warm start 3.67, 23.53 dB against 23.62 dB (accept) | warm start within 4 symbol periods | CI, accept |
 | `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | CI |
 | Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`) | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | CI |
+| Channel delay step of 4 samples at data symbols 3 and 5 of two warm starts after dropouts, 2K GI 1/32, 25 dB (`top_warm_step_2k`), 3 samples at data symbol 5 with the SCO word still in the pull-in gear and a sleep five symbols later (`top_warm_step_sco_2k`), 4 samples at data symbol 5 after a wake (`acc_wake_step_2k`, accept) and a control at data symbol 12 (`top_warm_step_late_2k`, accept) | CFO word unmoved across the step symbol and the next one in every case (bound 4,000), `SCO_EST` within 0.30 ppm of the truth through the steps (0.22 ppm in the pull-in case), every judged symbol after the held ones within 0.40 dB of the genie, lowest 23.01 dB (CI) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
+| Park of a 2K cold start at 170 ppm with `TRK.SEED` = 0 while its output is held and `SCO_EST` sits at the 100 ppm clamp, restore after a second channel (`top_scan_restore_pull_2k`; the full build, four draws from 145 to 199 ppm either way and a control parked after its release, accept) | no restored symbol before the channel's own pull-in release, the first restored header 34.22 symbol periods after input resumed after three pull-in updates, first symbol 23.31 dB against 23.60 dB with `GAP` (CI); all five accept cases and the control pass, the control's first window 3.75 periods after the tuner came back | output held until the restored channel's release, every symbol correct | CI, accept |
+| Sleep behind a sink stopped until the output buffer is full, the input stopping 0.9 to 2.0 symbol periods after the write and the sink taking again 0.65 to 1.55 periods after the stop, every guard, with and without `PWR_OFF` (`top_sleep_sink_gap_2k`; 16 placements on both builds, accept) | asleep 1.89 periods after the input stopped, `DROPOUT` 0, no `WARM_FAIL`, warm start 2.54 periods with `GAP`, 23.57 dB against 23.63 dB over 19 symbols (CI); all 16 accept placements pass | asleep, no `DROPOUT`, the wake ends in data | CI, accept |
 | Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | CI |
 | Noise alone for 4 symbol periods after lock, 2K GI 1/8, −3.153 carriers, −42.6 ppm, `N_LOSS` 2 (`top_lock_lost_noise_2k`; 3.5 and 6 periods, `_short_2k`, `_long_2k`, accept), and a transmitter appearing 7 periods after the enable, 2K GI 1/4 (`top_signal_late_2k`; 5 periods, `top_signal_late_5_2k`, accept) | loss of lock: `LOCK_LOST` 1, first symbol 35.2 periods after the signal returned, `DELAY_EST` −1.5 samples, 32 symbols judged one by one, none more than 1 dB below the genie, 22.89 dB against 23.67 dB; late signal: first symbol 35.2 periods after it appeared, 8 matched, `DELAY_EST` 0.1 samples (CI); the accept draws the same, first symbol 35.2 to 35.7 periods after the signal, none more than 1 dB below | every symbol matched and within 1 dB, output within 84 periods | CI, accept |
 | 8K GI 1/32 cold start at −180, −125 and +170 ppm with `L_FINE` 1 (`acc_sco_start_8k_g0_m180`, `_m125`, `_p170`, accept) | no `LOCK_LOST`, none unmatched, 34 symbols out, the first 13.2 symbol periods after tracking started, MER 23.56, 23.51 and 23.49 dB against 23.72 dB, each of the first eight within 0.20, 0.46 and 0.82 dB | no unmatched symbol, within 1 dB, no `LOCK_LOST` | accept |
@@ -221,10 +224,10 @@ requirements.
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 96.9 % of lines and 97.2 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
-| Synthesis, full build, slow corner before placement (`make synth`) | 701,465 cells, 265 macros, worst setup slack +792 ps at 3.125 ns, no failing endpoint, reset paths +1,579 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
+| Synthesis, full build, slow corner before placement (`make synth`) | 702,583 cells, 265 macros, worst setup slack +817 ps at 3.125 ns, no failing endpoint, reset paths +1,472 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 7 of 53 layouts current on this design, each with no DRC violation and no unrouted net: `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_che_delay` (28,349, +1,153.1, +33.5), `erd_plt_cordic` (27,342, +1,082.8, +47.0), `erd_trk_pair_cordic` (18,895, +1,474.3, +34.2, two copies), `erd_plt_cpe_rot` (12,000, +1,696.5, +29.8) and `erd_che_ramp` (10,759, +1,565.6, +24.4) | every piece routed, no DRC violation, no negative slack | design |
-| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.4 minutes on 8 cores shared with synthesis, a layout and an acceptance part, 128.9 CPU-minutes (tests 85.2, simulator builds 24.4, mutants 7.5, formal 4.5, case generation 4.0, other 3.0, lint and elaboration 0.4): 177 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 35.2 minutes on 8 cores shared with two syntheses and an acceptance part, 141.2 CPU-minutes: 181 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived, coverage 96.9 % of lines and 97.2 % of branches. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -408,8 +411,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     ramp rotation (47,290 gates), so the rotation is now a child module
     (`erd_che_ramp`) and a piece of its own, and `make pnr-size` gives 59
     pieces.
-20. Timing before placement is met at the slow corner (`make synth`, +792 ps,
-    701,465 cells and 265 macros) on the RTL of this design. After placement
+20. Timing before placement is met at the slow corner (`make synth`, +817 ps,
+    702,583 cells and 265 macros) on the RTL of this design. After placement
     timing is shown only for the routed pieces of item 19.
 21. The SCO estimator is split into `erd_trk_sco`, `erd_trk_sco_sum` and
     `erd_trk_sco_hist`. The split left every result file of the eleven
@@ -423,23 +426,21 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 23. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
     coverage, because the CI tests move the window earlier only by one
     sample or by four.
-24. `.ci/run` spends 128.9 CPU-minutes of its 150 and took 22.4 minutes on
-    8 cores shared with synthesis, a layout and an acceptance part. No run was pinned to two cores,
-    so the 90-minute aim on two cores is not shown.
-25. `make accept` ran 38 of its 160 tests on the RTL of this design in one
-    part (rows in `dv/results/accept.tsv`, commit 750f437, the testbench
-    before the model took the early-window ramp out of its CSI estimate):
-    the new accept tests, the four 2K blind detections, the sleep, park,
-    restore and commit accept cases in 2K, `acc_scan_park_stop_8k`, the
-    200 ppm cold starts in 2K and 8K, `top_backpressure` and three Jakes SCO
-    cases. 28 passed, the three Jakes cases failed as known (item 1), the
-    six cases of item 26 failed, and `acc_sleep_slow_drain_8k` failed on the
-    CSI shape of two symbols. That model was then corrected and the test
-    passed on it (commit a127cd0). Because the model is a source of every
-    top-level test, the other rows of that part are no longer current. Every
-    other accept test, among them the 300 timing trials, the SCO sweep, the
-    8K cases not named here and the four-branch cases, has not run on this
-    design, and their figures above are earlier ones.
+24. `.ci/run` spends 141.2 CPU-minutes of its 150 and took 35.2 minutes on
+    8 cores shared with two syntheses and an acceptance part, so a new CI
+    test has about 8 CPU-minutes left. No run was pinned to two cores, so
+    the 90-minute aim on two cores is not shown.
+25. `make accept` ran 43 of its 164 tests on the RTL and testbench of this
+    design in one part (rows in `dv/results/accept.tsv`, commit df2ca9c):
+    the new accept tests of the warm-start step, the held restore and the
+    sleep behind a full buffer, the park, restore and scan accept cases in
+    2K, `top_sleep_off_2k`, `acc_dropout_8k`, the two accept delay-step
+    cases, the 200 ppm cold start in 2K, and nine SCO sweep and kept-word
+    cases. 35 passed, and the 8 that failed are known failures (items 1, 5
+    and 26). Every other accept test, among them the 300 timing trials,
+    most of the SCO sweep, the 8K cases not named here and the four-branch
+    cases, has not run on this design, and their figures above are earlier
+    ones.
 26. `top_wake_drift_2k`, `top_scan_sleep_restore_2k`, `top_restart_map_2k`
     and `top_mode_change` (accept, known failures) fail on this design, and
     they failed in the same way on the release before when it was run here
