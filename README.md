@@ -167,7 +167,7 @@ requirements.
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
 | SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | Jakes +200 ppm 0.500, −200 ppm 1.496, −50 ppm 0.654, +10 ppm 0.397, quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS; pull-in at most 4.66 ppm; 8 to 10 batch updates in each window; the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`). The fading cases but Jakes −200 ppm fail the per-symbol comparison with the genie (known issue 1), and the other 13 cases of the sweep have not run on this design | 2 ppm RMS or less, 10 ppm pull-in bound | earlier |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 3.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.61 dB against the model's 23.76 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
-| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case has not run on this design | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
+| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case fails as a known failure (known issue 26) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
 | Integer search against a carrier map that the transmitter does not use, GI 1/32 (`top_int_fail_2k`, `top_int_fail_4k`; 8K `top_int_fail_8k`, accept) | `INT_FAIL` 4 times in 23.3 symbol periods in 2K and 4K, 3 boundaries apart, each 5,972 and 11,776 clocks after the boundary before it (17.7 and 17.4 % of the period), cold acquisition started in the clock of the fourth, no lock, nothing output; 2K recovered after the map commit, INT_EST exact, 23.68 dB against 23.59 dB over 6 symbols (CI). 8K 4 times in 23.3 periods, 3 boundaries apart (accept) | nothing output, retries as the interface document says, recovered after the right map | CI |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF`, 8K 2.53 after sleep and 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
@@ -182,7 +182,7 @@ requirements.
 | Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB | every symbol correct under its epoch | earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, 28.59 dB against 28.69 dB | as the commit rules say | CI |
 | Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); the accept case has not run on this design | every symbol correct under its epoch | CI |
-| Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); the accept case has not run on this design | one retune request per park | CI |
+| Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); all 8 placements pass (accept) | one retune request per park | CI |
 | Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI |
 | Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`, `top_scan_park_stop_late_2k`; 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI |
 | `CTRL.SLEEP` written in a guard 200 input samples before the planned window opens, as the input stops, 2K GI 1/4 (`top_sleep_guard_stop_2k`), and `SCAN.PARK` placed the same way (`top_scan_park_guard_2k`) | sleep: asleep 11,522 clocks after the request, 4 symbols drained (the last whole window, sent 49, output), no `DROPOUT`, warm start 3.04, 23.56 dB against 23.68 dB; park: the last whole window (sent 41) output, retune request 15,607 clocks after the stop | every window captured whole before the stop output, request within the interface's 17,800 clocks | CI |
@@ -201,7 +201,7 @@ requirements.
 | Reset of one clock in mid-traffic with every group on (`top_reset_pulse`), register values right after reset under six draws of the initial state (`top_reset_values_seed1` to `4`, `top_reset_values_full_seed1`, `2`) | no assertion, relock at 28.52 dB against 28.76 dB; every register at its reset value, `DETECT` 0 | as the reset rules say | CI |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
-| Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −11.87 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live 23.45 dB against 23.44 dB, every refusal and the timeout as specified (CI); the accept cases have not run on this design | restored service only, correct estimates | CI |
+| Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −11.87 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live 23.45 dB against 23.44 dB, every refusal and the timeout as specified (CI); the three accept cases pass | restored service only, correct estimates | CI |
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.26 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | earlier |
 | The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier |
 | FFT SQNR against NumPy, 16-QAM OFDM, worst of 20 windows (`fft_sqnr_2k/4k/8k`) | 69.5, 68.8, 68.7 dB | 60 dB or better | CI |
