@@ -364,7 +364,15 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     to the window in about 15 tracked symbols of a clean channel, so a
     4-sample step in the first symbols of the first cold start after reset
     is not marked. A cold start holds its output for the SCO pull-in unless
-    its word is batch-driven, which needs a start before it.
+    its word is batch-driven, which needs a start before it. The mean change
+    is also learned on symbols of noise: in a case with four symbol periods
+    of noise alone, a loss of lock and a cold start with the kept word, a
+    4-sample step at the third data symbol was not marked and moved the CFO
+    word by 0.043 carriers, with 17 symbols more than 1 dB below the genie
+    (a top-level case outside this tree, by the mechanism read off the RTL).
+    Cases of a step right after a restore (data symbols 3 and 5) and of two
+    steps 4 to 6 symbols apart passed there. Those cases are not in the
+    suite, because they need a change of the model's search after a start.
 12. A `MAP` read whose access phase began in reset waits one clock. The
     interface document says so, and the design was not changed.
 13. A park whose input stops at the write or between its two boundaries
