@@ -371,8 +371,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     word by 0.043 carriers, with 17 symbols more than 1 dB below the genie
     (a top-level case outside this tree, by the mechanism read off the RTL).
     Cases of a step right after a restore (data symbols 3 and 5) and of two
-    steps 4 to 6 symbols apart passed there. Those cases are not in the
-    suite, because they need a change of the model's search after a start.
+    steps 4 to 6 symbols apart passed there. A 4-sample step at the second
+    data symbol after a restore or a wake made the branch verify again with
+    no event counted, so five sent symbols never left the block and output
+    resumed about 7.5 symbol periods after the input (2.53 without the
+    step), on the release before as on this design. Those cases are not in
+    the suite, because they need a change of the model's search after a
+    start.
 12. A `MAP` read whose access phase began in reset waits one clock. The
     interface document says so, and the design was not changed.
 13. A park whose input stops at the write or between its two boundaries
