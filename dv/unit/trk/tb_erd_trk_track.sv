@@ -618,12 +618,7 @@ module tb_erd_trk_track;
     tag.guard = guard;
     tag.kind = KIND_DATA;
     tag.shift = SHIFT_W'(shift);
-    @(posedge clk);
-    delay_valid <= 1'b1;
-    delay <= DELAY_W'($rtoi($floor(delay_samples * 256.0 + 0.5)));
-    delay_tag <= tag;
-    @(posedge clk);
-    delay_valid <= 1'b0;
+    delay_pulse(tag, delay_samples);
     repeat (8) @(posedge clk);
   endtask
 
