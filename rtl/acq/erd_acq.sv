@@ -61,6 +61,8 @@ module erd_acq
     input  logic                        i_lock_valid,
     input  logic        [         31:0] i_lock_corr,
     input  logic        [         31:0] i_lock_energy,
+    // The lock test of a tracked symbol failed
+    output logic                        o_lock_miss,
     // Tracking control
     output logic                        o_track_en,
     output logic                        o_est_clear,
@@ -646,6 +648,7 @@ module erd_acq
       .i_lock_valid     (i_lock_valid),
       .i_lock_corr      (i_lock_corr),
       .i_lock_energy    (i_lock_energy),
+      .o_lock_miss      (o_lock_miss),
       .i_verify_done    (verify_done),
       .i_verify_pass    (verify_pass),
       .o_verify_start   (verify_start),

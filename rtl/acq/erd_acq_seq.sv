@@ -56,6 +56,7 @@ module erd_acq_seq
     input  logic                        i_lock_valid,
     input  logic        [         31:0] i_lock_corr,
     input  logic        [         31:0] i_lock_energy,
+    output logic                        o_lock_miss,
     // Warm verify
     input  logic                        i_verify_done,
     input  logic                        i_verify_pass,
@@ -209,6 +210,15 @@ module erd_acq_seq
       .o_mode_change   (mode_change),
       .o_pair_changed  (pair_changed)
   );
+
+  // A failed lock test of a tracked symbol, for the delay test of erd_trk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_lock_miss <= 1'b0;
+    end else begin
+      o_lock_miss <= lock_fail || check_failed;
+    end
+  end
 
   // Acquisition steps, lock and warm gaps
   erd_acq_flow u_flow (

@@ -147,6 +147,7 @@ module erd_top
   logic lock_valid;
   logic [31:0] lock_corr;
   logic [31:0] lock_energy;
+  logic lock_miss;
   hold_t est_hold;
 
   // Pass 2 and output
@@ -309,6 +310,7 @@ module erd_top
       .i_lock_valid    (lock_valid),
       .i_lock_corr     (lock_corr),
       .i_lock_energy   (lock_energy),
+      .o_lock_miss     (lock_miss),
       .o_track_en      (track_en),
       .o_est_clear     (est_clear),
       .o_loop_reset    (loop_reset),
@@ -365,6 +367,7 @@ module erd_top
       .i_loop_reset     (loop_reset),
       .i_track_en       (track_en),
       .i_lock           (acq_status.lock),
+      .i_lock_miss      (lock_miss),
       .i_ctx_load       (ctx_load),
       .i_ctx_freq       (ctx_freq),
       .i_ctx_ratio      (ctx_ratio),

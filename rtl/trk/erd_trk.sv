@@ -17,6 +17,8 @@ module erd_trk
     input  logic                        i_loop_reset,
     input  logic                        i_track_en,
     input  logic                        i_lock,
+    // The lock test of a data symbol failed, before that symbol's delay
+    input  logic                        i_lock_miss,
     // Loop state of a restored scan context
     input  logic                        i_ctx_load,
     input  logic signed [  PHASE_W-1:0] i_ctx_freq,
@@ -254,15 +256,38 @@ module erd_trk
     end
   end
 
+  // A pair of symbols is trusted for the spread when the lock tests of both
+  // passed. A symbol's lock verdict comes from its continual pilots, well
+  // before its delay, so a failure counts against the next delay to arrive.
+  logic miss_seen_r;
+  logic miss_last_r;
+  logic miss_now;
+
+  assign miss_now = miss_seen_r || i_lock_miss;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      miss_seen_r <= 1'b0;
+      miss_last_r <= 1'b0;
+    end else if (delay_accept) begin
+      miss_seen_r <= 1'b0;
+      miss_last_r <= miss_now;
+    end else if (i_lock_miss) begin
+      miss_seen_r <= 1'b1;
+    end
+  end
+
   // Change from the previous data symbol with the window shift taken off,
   // then its size and the window, then the compare
   logic d1_valid_r;
   logic d1_linked_r;
+  logic d1_trusted_r;
   logic [SYM_IDX_W-1:0] d1_index_r;
   logic signed [DIFF_W-1:0] d1_change_r;
   logic [BIN_W:0] d1_period_r;
   logic d2_valid_r;
   logic d2_linked_r;
+  logic d2_trusted_r;
   logic [SYM_IDX_W-1:0] d2_index_r;
   logic [DIFF_W-1:0] d2_size_r;
   logic [JUMP_W-1:0] d2_window_r;
@@ -280,12 +305,14 @@ module erd_trk
   always_ff @(posedge i_clk) begin
     if (delay_accept) begin
       d1_linked_r <= delay_have_r && i_delay_tag.index == delay_index_r + 1'b1;
+      d1_trusted_r <= !miss_now && !miss_last_r;
       d1_index_r  <= i_delay_tag.index;
       d1_change_r <= DIFF_W'(i_delay) + (DIFF_W'(i_delay_tag.shift) <<< DELAY_FRAC) - DIFF_W'(delay_last_r);
       d1_period_r <= (BIN_W + 1)'(fft_n(i_delay_tag.mode) + guard_len(i_delay_tag.mode, i_delay_tag.guard));
     end
     if (d1_valid_r) begin
       d2_linked_r <= d1_linked_r;
+      d2_trusted_r <= d1_trusted_r;
       d2_index_r  <= d1_index_r;
       d2_size_r   <= d1_change_r < 0 ? DIFF_W'(-d1_change_r) : DIFF_W'(d1_change_r);
       d2_window_r <= JUMP_W'(d1_period_r) * JUMP_W'(STEP_SCALE);
@@ -313,7 +340,10 @@ module erd_trk
   // Spread of the delay from symbol to symbol, eight times the mean absolute
   // change, with a factor of 1/8 per symbol. In a fading channel the measured
   // delay moves by several samples between symbols with no step, so a change
-  // must also exceed four times the mean change to mark. The spread survives
+  // must also exceed four times the mean change to mark. Only trusted pairs
+  // teach the spread, and a change beyond four times the mean counts as four
+  // times the mean, so that neither noise before a loss of lock nor a step
+  // itself can raise it by more than 3/8 per symbol. The spread survives
   // every start, because a warm start or a restore needs it at once, and it
   // starts from a 4-sample mean after reset, which takes about 15 tracked
   // symbols to fall below the step window in a clean channel.
@@ -321,12 +351,17 @@ module erd_trk
   localparam logic [SPREAD_W-1:0] SPREAD_RESET = SPREAD_W'(8 * 4 * 256);
 
   logic [SPREAD_W-1:0] spread_r;
+  logic spread_over;
+  logic [SPREAD_W-1:0] spread_add;
+
+  assign spread_over = SPREAD_W'({d2_size_r, 1'b0}) > spread_r;
+  assign spread_add  = spread_over ? spread_r >> 1 : SPREAD_W'(d2_size_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spread_r <= SPREAD_RESET;
-    end else if (d2_valid_r && d2_linked_r) begin
-      spread_r <= spread_r + SPREAD_W'(d2_size_r) - (spread_r >> 3);
+    end else if (d2_valid_r && d2_linked_r && d2_trusted_r) begin
+      spread_r <= spread_r + spread_add - (spread_r >> 3);
     end
   end
 
@@ -334,7 +369,7 @@ module erd_trk
     if (d2_valid_r) begin
       verdict_index_r <= d2_index_r;
       verdict_step_r  <= d2_linked_r && (SIZE_W'(d2_size_r) << (ALPHA_FRAC - DELAY_FRAC)) > SIZE_W'(d2_window_r)
-          && SPREAD_W'({d2_size_r, 1'b0}) > spread_r;
+          && spread_over;
     end
   end
 
