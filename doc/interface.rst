@@ -975,8 +975,12 @@ instead. With the tagged window shift of the symbol added back, a delay that
 differs from that of the previous data symbol by more than W, and by more
 than four times the mean absolute change from symbol to symbol, marks a
 step, and a step found during a hold starts the hold again. The mean change
-is kept as eight times its value, S ← S + |change| − S/8 in 1/256 sample
-on every data symbol that follows the previous one, through every start.
+is kept as eight times its value, S ← S + min(|change|, S/2) − S/8 in 1/256
+sample, on every data symbol that follows the previous one when the lock
+tests of both symbols passed, through every start. A change beyond four
+times the mean therefore counts as four times the mean, and neither the
+symbols of noise before a loss of lock nor a step itself raises S by more
+than 3/8 of its value per symbol.
 Reset sets S to 8,192 (a mean change of 4 samples), which falls below the
 step window of a clean channel after about 15 tracked symbols. The first data symbol
 after a start has no previous delay and is not tested, and neither is a
