@@ -20,6 +20,7 @@ module erd_trk_tb;
       .i_loop_reset    (tb_if.loop_reset),
       .i_track_en      (tb_if.track_en),
       .i_lock          (tb_if.lock),
+      .i_lock_miss     (tb_if.lock_miss),
       .i_ctx_load      (1'b0),
       .i_ctx_freq      ('0),
       .i_ctx_ratio     ('0),
@@ -730,6 +731,7 @@ module erd_trk_tb;
     tb_if.sco_forget = 1'b0;
     tb_if.track_en = 1'b0;
     tb_if.lock = 1'b0;
+    tb_if.lock_miss = 1'b0;
     tb_if.sp_valid = 1'b0;
     tb_if.sp = '0;
     tb_if.sp_tag = '0;

@@ -11,6 +11,7 @@ interface erd_trk_tb_if (
   logic                      sco_forget;
   logic                      track_en;
   logic                      lock;
+  logic                      lock_miss;
 
   logic                      sp_valid;
   car_beat_t                 sp;

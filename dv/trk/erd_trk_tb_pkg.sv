@@ -623,9 +623,11 @@ package erd_trk_tb_pkg;
         change = real'(size) / 256.0;
         if ((!accept_have || skip_left > 0) && abs_r(change - window) < 0.01 * window)
           flag("delay change within 1% of the step window");
-        // A change must also exceed four times the mean change
+        // A change must also exceed four times the mean change, and counts as
+        // four times the mean at most. The bench fails no lock test, so every
+        // linked pair teaches the spread.
         delay_jump = change > window && 2 * size > delay_spread;
-        delay_spread = delay_spread + size - (delay_spread >>> 3);
+        delay_spread = delay_spread + (size < delay_spread / 2 ? size : delay_spread / 2) - delay_spread / 8;
       end
       step_have = 1'b1;
       step_index = s;

@@ -163,8 +163,10 @@ class Replay:
         is judged from the start, from the end of every hold to the next accepted fit, and during
         a hold, where it starts the hold again. The change must also exceed four times the mean
         absolute change from symbol to symbol, kept as eight times that mean with a factor of
-        1/8 per symbol. The marked symbol and the three after it are held,
-        and the first fit after them is accepted without the second test.
+        1/8 per symbol, where a change beyond four times the mean counts as four times the
+        mean. The draws carry no failed lock test, so every pair teaches the mean. The marked
+        symbol and the three after it are held, and the first fit after them is accepted
+        without the second test.
         """
         draw = self.draw
         centre = draw.positions[0] - draw.offsets[0]
@@ -186,7 +188,7 @@ class Replay:
                     if abs(change - window) < DELAY_MARGIN * window:
                         close.append(symbol)
                     delay_step = change > window and 2 * size > spread
-                spread = spread + size - (spread >> 3)
+                spread = spread + min(size, spread >> 1) - (spread >> 3)
             previous = delay
             if delay_step:
                 held.add(symbol)

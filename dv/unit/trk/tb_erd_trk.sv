@@ -43,6 +43,7 @@ module tb_erd_trk;
       .i_loop_reset    (loop_reset),
       .i_track_en      (track_en),
       .i_lock          (1'b1),
+      .i_lock_miss     (1'b0),
       .i_ctx_load      (1'b0),
       .i_ctx_freq      ('0),
       .i_ctx_ratio     ('0),
