@@ -18,6 +18,7 @@ module tb_erd_trk_track;
   logic loop_reset = 1'b0;
   logic track_en = 1'b1;
   logic lock = 1'b1;
+  logic lock_miss = 1'b0;
   logic ctx_load = 1'b0;
   logic signed [RATIO_W-1:0] ctx_ratio = '0;
   logic ctx_sco_batch = 1'b0;
@@ -55,6 +56,7 @@ module tb_erd_trk_track;
       .i_loop_reset    (loop_reset),
       .i_track_en      (track_en),
       .i_lock          (lock),
+      .i_lock_miss     (lock_miss),
       .i_ctx_load      (ctx_load),
       .i_ctx_freq      (freq_trk),
       .i_ctx_ratio     (ctx_ratio),
@@ -202,13 +204,22 @@ module tb_erd_trk_track;
   // window the tag places
   int delay_lag = 26;
 
+  // Failed lock test of the next symbol sent: none, ahead of its pilots, or
+  // on the clock of its delay
+  localparam int MISS_NONE = 0;
+  localparam int MISS_EARLY = 1;
+  localparam int MISS_AT_DELAY = 2;
+  int miss_timing = MISS_NONE;
+
   task automatic delay_pulse(sym_tag_t tag, real delay_samples);
     @(posedge clk);
     delay_valid <= 1'b1;
-    delay <= DELAY_W'($rtoi($floor(delay_samples * 256.0 + 0.5)));
+    delay <= DELAY_W'(delay_code(delay_samples));
     delay_tag <= tag;
+    lock_miss <= miss_timing == MISS_AT_DELAY;
     @(posedge clk);
     delay_valid <= 1'b0;
+    lock_miss <= 1'b0;
   endtask
 
   // One symbol of pilots, back to back, then its CPE and its delay
@@ -229,6 +240,12 @@ module tb_erd_trk_track;
     tag.kind = KIND_DATA;
     tag.shift = SHIFT_W'(shift);
     store_shift[index] = shift;
+    if (miss_timing == MISS_EARLY) begin
+      @(posedge clk);
+      lock_miss <= 1'b1;
+      @(posedge clk);
+      lock_miss <= 1'b0;
+    end
     for (p = 0; p < count; p++) begin
       int  k;
       real ph;
@@ -918,43 +935,144 @@ module tb_erd_trk_track;
       step_wait_worst = int'(cycles - step_done_cycle);
   end
 
+  // The delay test's spread, followed on the unit's inputs by the rule of the
+  // interface document. A linked pair whose symbols both passed their lock
+  // tests teaches S, and a failed test counts against the next delay to come.
+  localparam int STEP_PERIOD = 2112;
+  localparam real STEP_BETA_PPM = 20.0;
+
+  int spread_model = 8 * 4 * 256;
+  bit spread_have = 1'b0;
+  int spread_index;
+  int spread_last;
+  bit spread_miss_seen = 1'b0;
+  bit spread_miss_last = 1'b0;
+  bit spread_marked[int];
+  int spread_untrusted = 0;
+
+  function automatic int delay_code(real delay_samples);
+    return $rtoi($floor(delay_samples * 256.0 + 0.5));
+  endfunction
+
+  function automatic bit delay_marks(int size, int period, int spread);
+    return real'(size) / 256.0 > 4.0 * real'(period) * 250.0e-6 && 2 * size > spread;
+  endfunction
+
+  function automatic int spread_next(int spread, int size);
+    return spread + (size < spread / 2 ? size : spread / 2) - spread / 8;
+  endfunction
+
+  always @(posedge clk) begin
+    if (clear || loop_reset || seed_valid || ctx_load) begin
+      spread_have = 1'b0;
+      spread_miss_seen = 1'b0;
+      spread_miss_last = 1'b0;
+    end else if (delay_valid && track_en && delay_tag.kind == KIND_DATA) begin
+      bit miss;
+      miss = spread_miss_seen || lock_miss;
+      if (spread_have && delay_tag.index == SYM_IDX_W'(spread_index + 1)) begin
+        int size;
+        int period;
+        size = int'(delay) + 256 * int'(delay_tag.shift) - spread_last;
+        if (size < 0) size = -size;
+        period = int'(fft_n(delay_tag.mode) + guard_len(delay_tag.mode, delay_tag.guard));
+        spread_marked[int'(delay_tag.index)] = delay_marks(size, period, spread_model);
+        if (miss || spread_miss_last) spread_untrusted++;
+        else spread_model = spread_next(spread_model, size);
+      end
+      spread_have = 1'b1;
+      spread_index = int'(delay_tag.index);
+      spread_last = int'(delay);
+      spread_miss_seen = 1'b0;
+      spread_miss_last = miss;
+    end else if (lock_miss) begin
+      spread_miss_seen = 1'b1;
+    end
+  end
+
+  task automatic spread_check(string where);
+    check(int'(u_dut.spread_r) == spread_model, $sformatf("%s: spread %0d, model %0d", where, u_dut.spread_r,
+                                                          spread_model));
+  endtask
+
+  // Delay of symbol l of a step run, 2K GI 1/32 at 20 ppm
+  function automatic real step_alpha(int l, int at[], real size[]);
+    real alpha;
+    alpha = 2.5 + STEP_BETA_PPM * 1.0e-6 * real'(STEP_PERIOD) * real'(l);
+    foreach (at[i]) if (l >= at[i]) alpha += size[i];
+    return alpha;
+  endfunction
+
+  // Symbols that the delay test holds in a step run from a start, on the
+  // spread the model holds now. The fits have no reference up to symbol 4, so
+  // a step there is left to the delay test alone.
+  function automatic logic [31:0] spread_held(int at[], real size[], int symbols);
+    int spread;
+    int last;
+    logic [31:0] held;
+    spread = spread_model;
+    held = '0;
+    last = delay_code(step_alpha(0, at, size));
+    for (int l = 1; l < symbols; l++) begin
+      int now;
+      int change;
+      now = delay_code(step_alpha(l, at, size));
+      change = now > last ? now - last : last - now;
+      if (l <= 4 && held == '0 && delay_marks(change, STEP_PERIOD, spread)) held = 32'hF << l;
+      spread = spread_next(spread, change);
+      last = now;
+    end
+    return held;
+  endfunction
+
   task automatic step_case(string name, int step_a, real size_a, int step_b, real size_b, logic [31:0] held,
                            int symbols, int lag, int clear_after);
-    int  period;
-    real beta_ppm;
+    int  at[];
+    real size[];
+    at = new[step_b >= 0 ? 2 : 1];
+    size = new[at.size()];
+    at[0] = step_a;
+    size[0] = size_a;
+    if (step_b >= 0) begin
+      at[1] = step_b;
+      size[1] = size_b;
+    end
+    cold_start();
+    step_run(name, at, size, held, symbols, lag, clear_after);
+  endtask
+
+  task automatic step_run(string name, int at[], real size[], logic [31:0] held, int symbols, int lag,
+                          int clear_after);
     real theta;
     real drift_4;
     bit  have_ref;
     int  rejects_before;
     int  sco_before;
     int  updates;
-    period = int'(fft_n(MODE_2K) + guard_len(MODE_2K, GUARD_1_32));
-    beta_ppm = 20.0;
     theta = 0.01;
-    drift_4 = 4.0 * beta_ppm * 1.0e-6 * real'(period);
-    cold_start();
+    drift_4 = 4.0 * STEP_BETA_PPM * 1.0e-6 * real'(STEP_PERIOD);
     set_bank(1, 2, 0);
     delay_lag = lag;
     have_ref = 1'b0;
     updates = 0;
     for (int l = 0; l < symbols; l++) begin
-      real alpha;
       real cpe_turns;
       int  freq_before;
       bit  batch_end;
-      alpha = 2.5 + beta_ppm * 1.0e-6 * real'(period) * real'(l);
-      if (l >= step_a) alpha += size_a;
-      if (step_b >= 0 && l >= step_b) alpha += size_b;
+      bit  step_here;
+      step_here = 1'b0;
+      foreach (at[i]) if (at[i] == l) step_here = 1'b1;
       // The CPE of a step symbol against the one before turns by about half
       // a turn across the band
-      cpe_turns = (l == step_a || l == step_b) && l != clear_after + 1 ? 0.45 : theta;
+      cpe_turns = step_here && l != clear_after + 1 ? 0.45 : theta;
       freq_before = int'(freq_trk);
       sco_before = sco_count;
       rejects_before = sco_rejects_seen;
-      send_symbol(l, MODE_2K, GUARD_1_32, 0, alpha, theta * real'(l) + 0.1, cpe_turns);
+      send_symbol(l, MODE_2K, GUARD_1_32, 0, step_alpha(l, at, size), theta * real'(l) + 0.1, cpe_turns);
       repeat (3000) @(posedge clk);
       while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
       repeat (16) @(posedge clk);
+      spread_check($sformatf("%s symbol %0d", name, l));
 
       // CFO loop, gear 0
       if (held[l]) begin
@@ -967,9 +1085,10 @@ module tb_erd_trk_track;
                                                               freq_trk, cfo_u));
 
       // Reference of the fit test: the first fit of a symbol that is not
-      // held, from a start or the end of a hold on. Held fits never become it.
+      // held, from a start or the end of a hold on. Held fits never become it,
+      // and a reference from before the hold lasts to its last symbol.
       if (l >= 4 && (l <= clear_after || l >= clear_after + 5) && !held[l]) have_ref = 1'b1;
-      if (held[l]) have_ref = 1'b0;
+      if (held[l] && !held[l+1]) have_ref = 1'b0;
       check(u_dut.accept_have_r == have_ref, $sformatf("%s symbol %0d: reference %0d, expected %0d", name, l,
                                                        u_dut.accept_have_r, have_ref));
       if (have_ref) begin
@@ -998,8 +1117,8 @@ module tb_erd_trk_track;
         check(sco_count == sco_before + 1, $sformatf("%s symbol %0d: %0d SCO estimates at the batch end", name, l,
                                                      sco_count - sco_before));
         est_ppm = real'(sco_last) / TWO_30 * 1.0e6;
-        check(abs_real(est_ppm - beta_ppm) <= 0.05, $sformatf("%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f",
-                                                              name, l, est_ppm, beta_ppm));
+        check(abs_real(est_ppm - STEP_BETA_PPM) <= 0.05, $sformatf(
+              "%s symbol %0d: SCO estimate %0.4f ppm, truth %0.4f", name, l, est_ppm, STEP_BETA_PPM));
         model_sco(real'(sco_last), MODE_2K);
         updates++;
         sco_start = l + 2;
@@ -1028,6 +1147,7 @@ module tb_erd_trk_track;
   endtask
 
   task automatic step_test();
+    spread_check("before the step cases");
     // Step at data symbol 2 after a start: 2 to 5 held, the fit of 6 (pair
     // 6, 2) is the first clean one. The delay comes after the fit's done of
     // the symbols without a pair, as in the block.
@@ -1042,6 +1162,112 @@ module tb_erd_trk_track;
     // A clear ends the delay history: symbol 6 is the first after it and is
     // not tested, and nothing is held
     step_case("step at the first symbol after a clear", 6, 4.0, -1, 0.0, 32'h0000_0000, 22, 26, 5);
+  endtask
+
+  // Symbols ahead of a start that only teach the spread. Nothing is checked
+  // but the spread itself.
+  task automatic spread_stretch(string name, real delays[], int misses[]);
+    for (int l = 0; l < delays.size(); l++) begin
+      miss_timing = misses[l];
+      send_symbol(l, MODE_2K, GUARD_1_32, 0, delays[l], 0.01 * real'(l) + 0.1, 0.01);
+      miss_timing = MISS_NONE;
+      repeat (3000) @(posedge clk);
+      while (u_dut.sco_busy || u_dut.sco_req_r || u_dut.sco_loop_busy) @(posedge clk);
+      repeat (16) @(posedge clk);
+    end
+    $display("erd_trk: %s, spread %0d", name, spread_model);
+    spread_check(name);
+  endtask
+
+  // Loss of lock, then a cold start that also loads the SCO seed, as the top
+  // gives them
+  task automatic relock_start();
+    lock <= 1'b0;
+    repeat (20) @(posedge clk);
+    cold_start();
+    seed <= '0;
+    pulse(0);
+    lock <= 1'b1;
+  endtask
+
+  // A 4-sample step at symbol step_at of a start, held or not as the model's
+  // spread says, and as the case means it to be
+  task automatic spread_step(string name, int step_at, bit expect_held, int symbols);
+    int at[];
+    real size[];
+    logic [31:0] held;
+    at = '{step_at};
+    size = '{4.0};
+    held = spread_held(at, size, symbols);
+    $display("erd_trk: %s, spread %0d (mean change %0.2f samples), held %08h", name, spread_model,
+             real'(spread_model) / 2048.0, held);
+    check((held != '0) == expect_held, $sformatf("%s: the model's spread %0d %s the step", name, spread_model,
+                                                 held != '0 ? "marks" : "does not mark"));
+    step_run(name, at, size, held, symbols, 26, -1);
+  endtask
+
+  int jumps[12] = '{37, -21, 55, -8, -44, 26, 61, -30, 12, -58, 40, -17};
+
+  task automatic spread_test();
+    real delays[];
+    int misses[];
+    int at[];
+    real size[];
+
+    // Twelve symbols of noise whose delays jump by 8 to 61 samples, every one
+    // with a failed lock test, then a loss of lock and a cold start. The
+    // spread stays where the clean symbols left it, and the step at 2 holds
+    // 2 to 5.
+    cold_start();
+    set_bank(1, 2, 0);
+    delays = new[28];
+    misses = new[28];
+    for (int l = 0; l < 28; l++) begin
+      delays[l] = l < 16 ? step_alpha(l, at, size) : 2.5 + real'(jumps[l-16]);
+      misses[l] = l < 16 ? MISS_NONE : l % 2 == 0 ? MISS_AT_DELAY : MISS_EARLY;
+    end
+    spread_stretch("noise stretch", delays, misses);
+    relock_start();
+    spread_step("step at 2 after noise", 2, 1'b1, 14);
+
+    // Steps of 6 and 7 samples three symbols apart: the fits mark the first,
+    // the delay test the rest during the hold, 10 to 22 held. Each step adds
+    // at most S/2. Then two starts and a step at 4, whose fit is the first
+    // after the start and has no reference, so the delay test alone holds 4
+    // to 7.
+    cold_start();
+    at = '{10, 13, 16, 19};
+    size = '{6.0, -7.0, 6.0, -7.0};
+    spread_marked.delete();
+    step_run("steps of 6 and 7", at, size, 32'h007F_FC00, 21, 26, -1);
+    check(spread_marked.exists(13) && spread_marked[13] && spread_marked.exists(16) && spread_marked[16] &&
+          spread_marked.exists(19) && spread_marked[19], "steps of 6 and 7: a step in the hold left unmarked by the model");
+    relock_start();
+    spread_step("step at 4 after steps", 4, 1'b1, 14);
+
+    // Jitter of 1.9 samples from symbol to symbol raises S to about 3,800,
+    // then 16 clean symbols with every other lock test failed, on the delay's
+    // own clock or ahead of the pilots. Every pair holds a failed symbol, so S
+    // stays, and a step at 2 after the start is taken: it moves the CFO word
+    // and nothing is held. The run ends at 3, before the fits. On the second
+    // pass the lock tests pass, S falls by 1/8 a symbol and the step holds 2
+    // to 5.
+    for (int pass = 0; pass < 2; pass++) begin
+      cold_start();
+      delays = new[56];
+      misses = new[56];
+      for (int l = 0; l < 56; l++) begin
+        delays[l] = 2.5 + STEP_BETA_PPM * 1.0e-6 * real'(STEP_PERIOD) * real'(l);
+        if (l >= 8 && l < 40) delays[l] += l % 2 == 1 ? 0.95 : -0.95;
+        misses[l] = pass == 1 || l < 40 || l % 2 == 1 ? MISS_NONE : l % 4 == 0 ? MISS_AT_DELAY : MISS_EARLY;
+      end
+      spread_untrusted = 0;
+      spread_stretch(pass == 0 ? "jitter and lock misses" : "jitter alone", delays, misses);
+      check(spread_untrusted == (pass == 0 ? 16 : 0), $sformatf("%0d untrusted pairs in the model", spread_untrusted));
+      relock_start();
+      if (pass == 0) spread_step("step at 2 after lock misses", 2, 1'b0, 4);
+      else spread_step("step at 2 after a clean stretch", 2, 1'b1, 10);
+    end
   endtask
 
   initial begin
@@ -1154,6 +1380,9 @@ module tb_erd_trk_track;
 
     // Delay steps after a start
     step_test();
+
+    // Spread of the delay test
+    spread_test();
 
     summary = $sformatf(
         "; worst fit error a %0.2f LSB, b %0.1f LSB; worst SCO error %0.4f ppm; %0d SCO batch updates, worst ratio_adj error %0.1f LSB; latency fit %0d, SCO %0d clocks; %0d delay step cases, done held up to %0d clocks",
