@@ -1291,6 +1291,21 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - A delay step early in a wake
      - Fails on this design. The CFO word moved by +90,222 (0.0430 carriers), ``SCO_EST`` went
        100.33 ppm off the truth, and the symbols after the step read 8.30 to 14.40 dB
+   * - ``acc_steps_wake_step_2k`` (accept)
+     - Three sleeps and wakes across burst gaps of 8 periods in a 2K GI 1/32 stream at 12 ppm,
+       with delay steps that raise the delay test's mean change: -7 samples in the cold start,
+       -6 in the first gap, +12 at output symbol 7 of the first wake, and -7 and +14 at output
+       symbols 7 and 9 of the second, which sleeps two symbols later. The third wake steps by
+       +4 at data symbol 5. Every step is placed as the test expects (``STEP_DATA_SYMBOLS``),
+       the CFO word may move by at most 4,000 over any two updates, ``SCO_EST`` must stay within
+       10 ppm of the truth, and every symbol outside the spans of the steps must be within 1 dB
+       of the genie, at least 14 of them after the last step.
+     - A delay step early in a wake after a run of earlier steps
+     - Passes. The CFO word did not move over any step, ``SCO_EST`` stayed within 0.40 ppm and
+       the 16 symbols after the last step read 23.69 dB against the genie's 23.77 dB. With the
+       earlier rule, which grew the mean change by the whole change of a step, the +4 step was
+       not marked, the CFO word moved by -93,534, ``SCO_EST`` went 100.18 ppm off and the
+       symbols after the step read 8.16 to 14.36 dB
    * - ``top_warm_step_late_2k`` (accept)
      - The first dropout of ``top_warm_step_2k`` with its +4-sample step at data symbol 12, where
        the fits before the step give the step mark its reference. The same checks.

@@ -598,3 +598,9 @@ $(eval $(call accept_test,acc_wake_step_2k,2k,wake_step_2k,$(WARM_STEP_RUN) +STE
 # The control: the first dropout of top_warm_step_2k with its step at data symbol 12, where the
 # fit before it gives the step test its reference
 $(eval $(call accept_test,top_warm_step_late_2k,2k,warm_step_late_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=12 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=2800))
+# Delay steps of -7 samples in tracking, -6 in a gap, +12 after a first wake, and -7 then +14
+# after a second wake, which sleeps two symbols after the +14 step. Where these steps grow the
+# mean change of the delay test by their whole size, the +4 step at data symbol 5 of the third
+# wake, with no fit before it to compare with, goes unmarked.
+STEPS_WAKE_RUN := +TEST=steps_wake +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10 +SLEEP_AT_SYMBOLS=44:66:89
+$(eval $(call accept_test,acc_steps_wake_step_2k,2k,steps_wake_2k,$(STEPS_WAKE_RUN) +STEP_DATA_SYMBOLS=9:0:7:7:9:5 +MIN_AFTER=14 +MAX_KCYCLES=4800))
