@@ -256,11 +256,13 @@ module erd_trk
     end
   end
 
-  // A pair of symbols is trusted for the spread when the lock tests of both
-  // passed. A symbol's lock verdict comes from its continual pilots, well
-  // before its delay, so a failure counts against the next delay to arrive.
+  // Failed lock tests between delays. The lock verdict of a symbol comes
+  // with its CPE, which can arrive just before or just after its delay, so a
+  // pair of symbols counts as trusted only when no test failed from the delay
+  // before its first symbol to the delay after its second. The spread takes
+  // each pair one delay late, when that is known.
   logic miss_seen_r;
-  logic miss_last_r;
+  logic [1:0] miss_hist_r;
   logic miss_now;
 
   assign miss_now = miss_seen_r || i_lock_miss;
@@ -268,10 +270,10 @@ module erd_trk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || start) begin
       miss_seen_r <= 1'b0;
-      miss_last_r <= 1'b0;
+      miss_hist_r <= '0;
     end else if (delay_accept) begin
       miss_seen_r <= 1'b0;
-      miss_last_r <= miss_now;
+      miss_hist_r <= {miss_hist_r[0], miss_now};
     end else if (i_lock_miss) begin
       miss_seen_r <= 1'b1;
     end
@@ -305,7 +307,7 @@ module erd_trk
   always_ff @(posedge i_clk) begin
     if (delay_accept) begin
       d1_linked_r <= delay_have_r && i_delay_tag.index == delay_index_r + 1'b1;
-      d1_trusted_r <= !miss_now && !miss_last_r;
+      d1_trusted_r <= !miss_now && miss_hist_r == '0;
       d1_index_r  <= i_delay_tag.index;
       d1_change_r <= DIFF_W'(i_delay) + (DIFF_W'(i_delay_tag.shift) <<< DELAY_FRAC) - DIFF_W'(delay_last_r);
       d1_period_r <= (BIN_W + 1)'(fft_n(i_delay_tag.mode) + guard_len(i_delay_tag.mode, i_delay_tag.guard));
@@ -352,15 +354,31 @@ module erd_trk
 
   logic [SPREAD_W-1:0] spread_r;
   logic spread_over;
+  logic pend_valid_r;
+  logic [DIFF_W-1:0] pend_size_r;
   logic [SPREAD_W-1:0] spread_add;
 
   assign spread_over = SPREAD_W'({d2_size_r, 1'b0}) > spread_r;
-  assign spread_add  = spread_over ? spread_r >> 1 : SPREAD_W'(d2_size_r);
+  assign spread_add  = SPREAD_W'({pend_size_r, 1'b0}) > spread_r ? spread_r >> 1 : SPREAD_W'(pend_size_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      pend_valid_r <= 1'b0;
+    end else if (d2_valid_r) begin
+      pend_valid_r <= d2_linked_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d2_valid_r) begin
+      pend_size_r <= d2_size_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spread_r <= SPREAD_RESET;
-    end else if (d2_valid_r && d2_linked_r && d2_trusted_r) begin
+    end else if (d2_valid_r && pend_valid_r && d2_trusted_r) begin
       spread_r <= spread_r + spread_add - (spread_r >> 3);
     end
   end
