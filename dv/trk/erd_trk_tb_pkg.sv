@@ -219,8 +219,11 @@ package erd_trk_tb_pkg;
     bit step_have;
     int step_index;
     int step_delay;
-    // Eight times the mean absolute delay change, kept through every start
+    // Eight times the mean absolute delay change, kept through every start,
+    // and the pair it takes at the next delay
     int delay_spread;
+    bit spread_pend_valid;
+    int spread_pend_size;
 
     bit have_delay;
     real ds;
@@ -266,6 +269,7 @@ package erd_trk_tb_pkg;
       accept_have = 1'b0;
       accept_drift = 0.0;
       step_have = 1'b0;
+      spread_pend_valid = 1'b0;
       have_delay = 1'b0;
       ds = 0.0;
       dref = 0.0;
@@ -623,11 +627,20 @@ package erd_trk_tb_pkg;
         change = real'(size) / 256.0;
         if ((!accept_have || skip_left > 0) && abs_r(change - window) < 0.01 * window)
           flag("delay change within 1% of the step window");
-        // A change must also exceed four times the mean change, and counts as
-        // four times the mean at most. The bench fails no lock test, so every
-        // linked pair teaches the spread.
+        // A change must also exceed four times the mean change
         delay_jump = change > window && 2 * size > delay_spread;
-        delay_spread = delay_spread + (size < delay_spread / 2 ? size : delay_spread / 2) - delay_spread / 8;
+      end
+
+      // The spread takes the previous linked pair at this delay, counting a
+      // change at four times the mean at most. The bench fails no lock test,
+      // so every linked pair teaches it.
+      if (step_have) begin
+        if (spread_pend_valid)
+          delay_spread = delay_spread + (spread_pend_size < delay_spread / 2 ? spread_pend_size : delay_spread / 2)
+              - delay_spread / 8;
+        spread_pend_valid = s == step_index + 1;
+        spread_pend_size = t.delay + int'(t.tag.shift) * 256 - step_delay;
+        if (spread_pend_size < 0) spread_pend_size = -spread_pend_size;
       end
       step_have = 1'b1;
       step_index = s;

@@ -164,7 +164,8 @@ class Replay:
         a hold, where it starts the hold again. The change must also exceed four times the mean
         absolute change from symbol to symbol, kept as eight times that mean with a factor of
         1/8 per symbol, where a change beyond four times the mean counts as four times the
-        mean. The draws carry no failed lock test, so every pair teaches the mean. The marked
+        mean and each pair is taken at the next delay. The draws carry no failed lock test, so
+        every pair teaches the mean. The marked
         symbol and the three after it are held, and the first fit after them is accepted
         without the second test.
         """
@@ -176,6 +177,7 @@ class Replay:
         last = None
         hold = 0
         previous = None
+        pending = None
         spread = SPREAD_RESET
         for symbol in range(len(self.symbols)):
             record = self.symbols[symbol]
@@ -188,7 +190,9 @@ class Replay:
                     if abs(change - window) < DELAY_MARGIN * window:
                         close.append(symbol)
                     delay_step = change > window and 2 * size > spread
-                spread = spread + min(size, spread >> 1) - (spread >> 3)
+                if pending is not None:
+                    spread = spread + min(pending, spread >> 1) - (spread >> 3)
+                pending = size
             previous = delay
             if delay_step:
                 held.add(symbol)

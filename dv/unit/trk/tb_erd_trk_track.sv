@@ -204,11 +204,12 @@ module tb_erd_trk_track;
   // window the tag places
   int delay_lag = 26;
 
-  // Failed lock test of the next symbol sent: none, ahead of its pilots, or
-  // on the clock of its delay
+  // Failed lock test of the next symbol sent: none, ahead of its pilots, on
+  // the clock of its delay, or 68 clocks after it as the block sends it in 2K
   localparam int MISS_NONE = 0;
   localparam int MISS_EARLY = 1;
   localparam int MISS_AT_DELAY = 2;
+  localparam int MISS_LATE = 3;
   int miss_timing = MISS_NONE;
 
   task automatic delay_pulse(sym_tag_t tag, real delay_samples);
@@ -284,6 +285,12 @@ module tb_erd_trk_track;
     if (delay_lag >= 8) begin
       repeat (delay_lag - 8) @(posedge clk);
       delay_pulse(tag, delay_samples);
+    end
+    if (miss_timing == MISS_LATE) begin
+      repeat (67) @(posedge clk);
+      lock_miss <= 1'b1;
+      @(posedge clk);
+      lock_miss <= 1'b0;
     end
   endtask
 
@@ -936,8 +943,9 @@ module tb_erd_trk_track;
   end
 
   // The delay test's spread, followed on the unit's inputs by the rule of the
-  // interface document. A linked pair whose symbols both passed their lock
-  // tests teaches S, and a failed test counts against the next delay to come.
+  // interface document. A linked pair teaches S at the next delay, when no
+  // lock test failed from the delay before its first symbol to the delay
+  // after its second.
   localparam int STEP_PERIOD = 2112;
   localparam real STEP_BETA_PPM = 20.0;
 
@@ -946,7 +954,9 @@ module tb_erd_trk_track;
   int spread_index;
   int spread_last;
   bit spread_miss_seen = 1'b0;
-  bit spread_miss_last = 1'b0;
+  bit [1:0] spread_miss_hist = '0;
+  bit spread_pend_valid = 1'b0;
+  int spread_pend_size;
   bit spread_marked[int];
   int spread_untrusted = 0;
 
@@ -966,25 +976,34 @@ module tb_erd_trk_track;
     if (clear || loop_reset || seed_valid || ctx_load) begin
       spread_have = 1'b0;
       spread_miss_seen = 1'b0;
-      spread_miss_last = 1'b0;
+      spread_miss_hist = '0;
+      spread_pend_valid = 1'b0;
     end else if (delay_valid && track_en && delay_tag.kind == KIND_DATA) begin
       bit miss;
+      bit linked;
+      int size;
       miss = spread_miss_seen || lock_miss;
-      if (spread_have && delay_tag.index == SYM_IDX_W'(spread_index + 1)) begin
-        int size;
+      linked = spread_have && delay_tag.index == SYM_IDX_W'(spread_index + 1);
+      size = int'(delay) + 256 * int'(delay_tag.shift) - spread_last;
+      if (size < 0) size = -size;
+      if (linked) begin
         int period;
-        size = int'(delay) + 256 * int'(delay_tag.shift) - spread_last;
-        if (size < 0) size = -size;
         period = int'(fft_n(delay_tag.mode) + guard_len(delay_tag.mode, delay_tag.guard));
         spread_marked[int'(delay_tag.index)] = delay_marks(size, period, spread_model);
-        if (miss || spread_miss_last) spread_untrusted++;
-        else spread_model = spread_next(spread_model, size);
+      end
+      if (spread_have && spread_pend_valid) begin
+        if (miss || spread_miss_hist != '0) spread_untrusted++;
+        else spread_model = spread_next(spread_model, spread_pend_size);
+      end
+      if (spread_have) begin
+        spread_pend_valid = linked;
+        spread_pend_size = size;
       end
       spread_have = 1'b1;
       spread_index = int'(delay_tag.index);
       spread_last = int'(delay);
       spread_miss_seen = 1'b0;
-      spread_miss_last = miss;
+      spread_miss_hist = {spread_miss_hist[0], miss};
     end else if (lock_miss) begin
       spread_miss_seen = 1'b1;
     end
@@ -1009,9 +1028,11 @@ module tb_erd_trk_track;
   function automatic logic [31:0] spread_held(int at[], real size[], int symbols);
     int spread;
     int last;
+    int pending;
     logic [31:0] held;
     spread = spread_model;
     held = '0;
+    pending = -1;
     last = delay_code(step_alpha(0, at, size));
     for (int l = 1; l < symbols; l++) begin
       int now;
@@ -1019,7 +1040,8 @@ module tb_erd_trk_track;
       now = delay_code(step_alpha(l, at, size));
       change = now > last ? now - last : last - now;
       if (l <= 4 && held == '0 && delay_marks(change, STEP_PERIOD, spread)) held = 32'hF << l;
-      spread = spread_next(spread, change);
+      if (pending >= 0) spread = spread_next(spread, pending);
+      pending = change;
       last = now;
     end
     return held;
@@ -1217,14 +1239,16 @@ module tb_erd_trk_track;
     // Twelve symbols of noise whose delays jump by 8 to 61 samples, every one
     // with a failed lock test, then a loss of lock and a cold start. The
     // spread stays where the clean symbols left it, and the step at 2 holds
-    // 2 to 5.
+    // 2 to 5. Three lone misses among the clean symbols, one of each timing,
+    // keep their neighbouring pairs out of the spread.
     cold_start();
     set_bank(1, 2, 0);
     delays = new[28];
     misses = new[28];
     for (int l = 0; l < 28; l++) begin
       delays[l] = l < 16 ? step_alpha(l, at, size) : 2.5 + real'(jumps[l-16]);
-      misses[l] = l < 16 ? MISS_NONE : l % 2 == 0 ? MISS_AT_DELAY : MISS_EARLY;
+      misses[l] = l == 5 ? MISS_EARLY : l == 9 ? MISS_AT_DELAY : l == 13 ? MISS_LATE : l < 16 ? MISS_NONE :
+          l % 3 == 0 ? MISS_AT_DELAY : l % 3 == 1 ? MISS_EARLY : MISS_LATE;
     end
     spread_stretch("noise stretch", delays, misses);
     relock_start();
@@ -1259,7 +1283,8 @@ module tb_erd_trk_track;
       for (int l = 0; l < 56; l++) begin
         delays[l] = 2.5 + STEP_BETA_PPM * 1.0e-6 * real'(STEP_PERIOD) * real'(l);
         if (l >= 8 && l < 40) delays[l] += l % 2 == 1 ? 0.95 : -0.95;
-        misses[l] = pass == 1 || l < 40 || l % 2 == 1 ? MISS_NONE : l % 4 == 0 ? MISS_AT_DELAY : MISS_EARLY;
+        misses[l] = pass == 1 || l < 40 || l % 2 == 1 ? MISS_NONE :
+            l % 4 == 0 ? MISS_AT_DELAY : l % 8 == 2 ? MISS_EARLY : MISS_LATE;
       end
       spread_untrusted = 0;
       spread_stretch(pass == 0 ? "jitter and lock misses" : "jitter alone", delays, misses);
