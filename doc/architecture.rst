@@ -447,13 +447,27 @@ the 2K GI 1/4 Jakes case of ``top_sco_jakes_ci`` it moves by 3.2 samples
 RMS between neighbouring symbols and by up to 10.5, against a window of
 2.56 samples, so the bare test held the first symbols of every start and
 the first SCO batch came too late. A change must therefore also exceed four
-times the mean absolute change. We keep S, eight times that mean, as
-S ← S + |change| − S/8 on every tested pair, in the same register stage as
-the compare, and mark only when 2·|change| > S. S is reset to 8,192 (a mean
-of 4 samples) and kept through every start, because a warm start or a
-restore needs it from its first symbol. In AWGN at 25 dB it falls below the
-window after about 15 tracked symbols, and in the Jakes case it settles
-near 20 samples, so steps of 4 samples there are left to the fits.
+times the mean absolute change. We keep S, eight times that mean, in the
+same register stage as the compare, and mark only when 2·|change| > S. S is
+reset to 8,192 (a mean of 4 samples) and kept through every start, because
+a warm start or a restore needs it from its first symbol. In AWGN at 25 dB
+it falls below the window after about 15 tracked symbols, and in the Jakes
+case it settles near 20 samples, so steps of 4 samples there are left to
+the fits.
+
+Because S outlives every start, whatever teaches it must be trusted. The
+delays of noise symbols before a loss of lock jump by many samples, and a
+step's own change is large too, so a plain mean was raised by both and kept
+a 4-sample step at the next start from being marked for 10 to 20 tracked
+symbols. We therefore update S ← S + min(|change|, S/2) − S/8 only on a pair
+whose two symbols passed their lock tests. The sequencer sends every failed
+lock test to the tracking unit. A symbol's lock verdict comes with its CPE,
+which in 2K reaches the tracking unit about 65 clocks after the symbol's
+delay, so S takes each pair one delay late, and only when no test failed
+from the delay before its first symbol to the delay after its second. That
+holds whichever side of its delay a verdict falls. The clip at the mark
+threshold lets S grow by at most 3/8 per symbol, which bounds what an
+outlier with a passing lock test can do.
 
 The verdict of symbol s has to be known before its CFO update, before
 ``erd_trk_sco`` takes its mark and before the hold count steps, and all

@@ -977,7 +977,8 @@ than four times the mean absolute change from symbol to symbol, marks a
 step, and a step found during a hold starts the hold again. The mean change
 is kept as eight times its value, S ← S + min(|change|, S/2) − S/8 in 1/256
 sample, on every data symbol that follows the previous one when the lock
-tests of both symbols passed, through every start. A change beyond four
+tests of both symbols passed, through every start. S takes each change at
+the next data symbol's delay, once both lock verdicts are known. A change beyond four
 times the mean therefore counts as four times the mean, and neither the
 symbols of noise before a loss of lock nor a step itself raises S by more
 than 3/8 of its value per symbol.
