@@ -640,6 +640,11 @@ symbol can have an estimate that spans a delay step, and such a symbol reads bel
 of the search even in a correct receiver (-3.3 to -0.8 dB in ``top_warm_step_late_2k``, where
 the genie reads -13.0 to -8.5 dB). A wrong index
 still shows up on the symbols after the step, which are judged against 1 dB.
+A cold start does not count the symbols of its gap, so ``top_noise_step_2k`` has to search,
+and its first four symbols have estimates that span a delay step. There the model lists every
+symbol that stays below 3 dB by its output index and searches again at the next one. Once a
+symbol matches, the test places the listed symbols by the index distance found and fails
+unless each of them is one of the six whose estimates span the step.
 
 Simulation speed
 ^^^^^^^^^^^^^^^^
@@ -1313,6 +1318,21 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Passes. The CFO word did not move on the step symbol or the three after it, the largest
        move over two other symbols was 950, ``SCO_EST`` stayed within 0.08 ppm of the truth and
        the 17 judged symbols within 0.13 dB of the genie
+   * - ``top_noise_step_2k``, ``top_noise_step_minus_2k`` (accept)
+     - 2K GI 1/8, 25 dB AWGN, CFO 1.197 carriers, -42.6 ppm, ``TRK`` F/M 1/2 and ``ACQ.N_LOSS`` 2.
+       Once ``DETECT.SCO_BATCH`` is set (checked) the input carries noise alone for 4 periods
+       and LOCK_LOST must count. The cold start keeps the SCO word, so it outputs from its first
+       data symbol, and the channel delay steps by +4 samples (-4 in the accept case) at its
+       data symbol 3. The checks of ``top_warm_step_2k`` apply from that data symbol on, with
+       at least 16 symbols judged after the step. The symbols sent in the four periods before
+       the noise are not judged, and of the first symbols after it only those whose estimates
+       span the step may match nothing.
+     - A delay step that only the channel delay can mark, after a stretch of noise
+     - Pass. The CFO word did not move on the step symbol or the three after it, and the 16
+       symbols after the step read 23.32 to 23.77 dB (23.42 to 23.78 dB for -4) against the
+       genie's 23.7 dB. The release before (75a69aa) fails both. Its CFO word moved by 82,878
+       (0.0395 carriers) across the +4 step and by 85,751 across the -4 step, and the 16
+       symbols after the step read 19.86 to 23.07 dB and 19.65 to 22.90 dB
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
        INT_FAIL must count four times within 40 symbol periods, with its status bit set, while
@@ -1594,6 +1614,8 @@ cases.
        ``top_int_fail_4k``
    * - Channel delay steps in the first data symbols of a warm start after a dropout
      - ``top_warm_step_2k``, ``top_warm_step_sco_2k``
+   * - A channel delay step in the first data symbols of the cold start after a loss of lock
+     - ``top_noise_step_2k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - SCO pull-in in Jakes fading up to the first batch update

@@ -27,6 +27,13 @@
     // keep the index offset at a GAP instead of searching. The search needs 3 dB, which a
     // first symbol whose estimate spans a delay step does not reach, even in the genie.
     bit keep_offset_at_gap;
+    // A cold start whose first estimates span a delay step can leave its first symbols below
+    // the 3 dB of the search. With search_after_miss set, such a symbol is listed by its output
+    // index and the search goes on with the next one.
+    bit search_after_miss;
+    bit searching;
+    int missed_index[$];
+    int search_start;
 
     function new(erd_case stimulus, erd_firmware firmware);
       this.stimulus = stimulus;
@@ -241,7 +248,7 @@
     function automatic erd_tx_symbol locate(erd_symbol symbol, bit realign);
       int position;
       best_db = -100.0;
-      if (aligned && !realign) begin
+      if (aligned && !realign && !searching) begin
         position = stimulus.find(symbol.index + index_offset);
         return position < 0 ? null : stimulus.symbols[position];
       end
@@ -269,13 +276,21 @@
           end
         end
         best_db = best;
-        if (best_position < 0 || best < 3.0) return null;
+        if (realign || !searching) search_start = symbol.index;
+        if (best_position < 0 || best < 3.0) begin
+          if (search_after_miss) begin
+            searching = 1;
+            missed_index.push_back(symbol.index);
+          end
+          return null;
+        end
         index_offset = stimulus.symbols[best_position].index - symbol.index;
         // The first start after reset has no batch-driven SCO word, so its output waits for
         // the SCO release, at least nine data symbols into tracking, while pass 1 goes on.
         // The pilots of the four symbols before the first output are then held, and they are
         // all that the two latest values of every position can use.
-        history_first = stimulus.symbols[best_position].index - (aligned ? 0 : 4);
+        history_first = search_start + index_offset - (aligned ? 0 : 4);
+        searching = 0;
         if (history_first < history_floor) history_first = history_floor;
         aligned = 1;
         history_last = 32'h7FFF_FFFF;

@@ -253,7 +253,7 @@
         unmatched++;
         unmatched_cycle.push_back(symbol.first_cycle);
         unmatched_best_db.push_back(model.best_db);
-        if (!signal_absent && cycle >= unmatched_allowed_until)
+        if (!signal_absent && cycle >= unmatched_allowed_until && !model.searching)
           tb_error($sformatf(
                    "symbol %0d (mode %0d guard %0d gap %0d) matches no transmitted symbol, best candidate %.1f dB",
                    symbol.index,

@@ -100,6 +100,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_seq_overlap.svh"
   `include "dv/top/erd_tb_seq_warm_step.svh"
   `include "dv/top/erd_tb_seq_steps_wake.svh"
+  `include "dv/top/erd_tb_seq_noise_step.svh"
 
   // Main sequence
   initial begin
@@ -200,6 +201,7 @@ module erd_tb_top
       "sleep_sink_gap": test_sleep_sink_gap();
       "warm_step": test_warm_step();
       "steps_wake": test_steps_wake();
+      "noise_step": test_noise_step();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

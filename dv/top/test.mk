@@ -604,3 +604,17 @@ $(eval $(call accept_test,top_warm_step_late_2k,2k,warm_step_late_2k,$(WARM_STEP
 # wake, with no fit before it to compare with, goes unmarked.
 STEPS_WAKE_RUN := +TEST=steps_wake +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10 +SLEEP_AT_SYMBOLS=44:66:89
 $(eval $(call accept_test,acc_steps_wake_step_2k,2k,steps_wake_2k,$(STEPS_WAKE_RUN) +STEP_DATA_SYMBOLS=9:0:7:7:9:5 +MIN_AFTER=14 +MAX_KCYCLES=4800))
+
+# A 4-sample delay step at data symbol 3 of the cold start after a loss of lock in noise, with
+# TRK F/M 1/2 so that the SCO word is batch-driven (about 86 periods into the stream) before
+# four periods of noise alone from period 96. The cold start keeps the word, so it outputs from
+# its first data symbol, 22 periods after the signal returns. The estimates of the first four
+# symbols span the step and may match nothing, so the model searches on until a symbol matches.
+# The CFO bound of the warm-step tests holds with more room here. The acquisition's fractional
+# estimate correlates a 256-sample guard, four times the one of the warm-step case, so its
+# residual is about half the verify's (1,400 in word units), and with the CPE noise two gear-0
+# updates spread by about 310 RMS.
+NOISE_STEP_RUN := +TEST=noise_step +N_LOSS=2 +TRK_F=1 +TRK_M=2 +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10 \
+  +STEP_DATA_SYMBOLS=3 +MIN_AFTER=16 +SCO_TRACE +MAX_KCYCLES=6500
+$(eval $(call top_test,top_noise_step_2k,2k,noise_step_2k,$(NOISE_STEP_RUN)))
+$(eval $(call accept_test,top_noise_step_minus_2k,2k,noise_step_minus_2k,$(NOISE_STEP_RUN)))
