@@ -31,6 +31,8 @@
     // Transmitted symbols whose CSI is not judged, for a test whose channel steps
     int csi_skip_first = 1;
     int csi_skip_last = 0;
+    // and those of a test with several steps
+    bit csi_skip_sent[int];
     int last_index;
     int last_epoch;
     bit have_last;
@@ -314,7 +316,8 @@
           if (ratio > csi_ratio_high) csi_ratio_high = ratio;
         end
         dump_csi(symbol, expected);
-        csi_judged = expected.tx.index < csi_skip_first || expected.tx.index > csi_skip_last;
+        csi_judged = (expected.tx.index < csi_skip_first || expected.tx.index > csi_skip_last) &&
+            !csi_skip_sent.exists(expected.tx.index);
         if (csi_judged) check_csi_carriers(symbol, expected);
         if ((csi_model - csi_design > 2.0 + 0.1 * csi_design ||
              csi_design - csi_model > 2.0 + 0.1 * csi_design) &&

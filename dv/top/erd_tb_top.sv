@@ -99,6 +99,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_pwr_sync.svh"
   `include "dv/top/erd_tb_seq_overlap.svh"
   `include "dv/top/erd_tb_seq_warm_step.svh"
+  `include "dv/top/erd_tb_seq_step_starts.svh"
 
   // Main sequence
   initial begin
@@ -198,6 +199,9 @@ module erd_tb_top
       "scan_restore_pull": test_scan_restore_pull();
       "sleep_sink_gap": test_sleep_sink_gap();
       "warm_step": test_warm_step();
+      "warm_noise_step": test_warm_noise_step();
+      "hold_step": test_hold_step();
+      "restore_step": test_restore_step();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();

@@ -598,3 +598,22 @@ $(eval $(call accept_test,acc_wake_step_2k,2k,wake_step_2k,$(WARM_STEP_RUN) +STE
 # The control: the first dropout of top_warm_step_2k with its step at data symbol 12, where the
 # fit before it gives the step test its reference
 $(eval $(call accept_test,top_warm_step_late_2k,2k,warm_step_late_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=12 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=2800))
+
+# Delay steps where the fits have no reference, after noise or earlier steps would have raised
+# the mean change S on the release before: a warm start after four periods of noise that the
+# lock tests ride out (one period in the accept case), a warm start whose second step comes at
+# the first data symbol after the hold of the first, and a restore parked one symbol into the
+# hold of the last of four steps. The accept control runs the hold end in steady tracking after
+# a cold start, where the CFO loop is in gear 1. The CFO bound is that of the warm-step tests.
+STEP_START_BOUNDS := +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10
+$(eval $(call top_test,top_step_warm_noise_2k,2k,warm_noise_step_2k,+TEST=warm_noise_step $(STEP_START_BOUNDS) \
+  +N_LOSS=6 +STEP_DATA_SYMBOLS=3 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,acc_step_warm_noise_short_2k,2k,warm_noise_short_2k,+TEST=warm_noise_step $(STEP_START_BOUNDS) \
+  +N_LOSS=3 +STEP_DATA_SYMBOLS=3 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=3000))
+$(eval $(call top_test,top_step_hold_end_2k,2k,warm_hold_step_2k,+TEST=hold_step $(STEP_START_BOUNDS) +HOLD_END_SYMBOL=1 \
+  +STEP_DATA_SYMBOL=3 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,acc_step_hold_end_tracking_2k,2k,hold_step_2k,+TEST=hold_step $(STEP_START_BOUNDS) \
+  +HOLD_END_SYMBOL=1 +MAX_KCYCLES=3400))
+$(BUILD)/results/top_step_restore_2k.result: $(BUILD)/gen/scan_other_2k/stamp
+$(eval $(call top_test,top_step_restore_2k,2k,restore_step_2k,+TEST=restore_step $(STEP_START_BOUNDS) \
+  +PARK_AT=71 +STEP_DATA_SYMBOL=3 $(SCAN_RUN) +MAX_KCYCLES=4800))
