@@ -101,6 +101,7 @@ module erd_tb_top
   `include "dv/top/erd_tb_seq_warm_step.svh"
   `include "dv/top/erd_tb_seq_steps_wake.svh"
   `include "dv/top/erd_tb_seq_noise_step.svh"
+  `include "dv/top/erd_tb_seq_step_starts.svh"
 
   // Main sequence
   initial begin
@@ -202,6 +203,9 @@ module erd_tb_top
       "warm_step": test_warm_step();
       "steps_wake": test_steps_wake();
       "noise_step": test_noise_step();
+      "warm_noise_step": test_warm_noise_step();
+      "hold_step": test_hold_step();
+      "restore_step": test_restore_step();
       default: finish_test({"unknown test ", test_name});
     endcase
     check_csi_shape();
