@@ -172,8 +172,9 @@ class Doppler:
     SINUSOIDS = 16
     GRID = 32
 
-    def __init__(self, power, doppler_per_sample, rng):
+    def __init__(self, power, doppler_per_sample, rng, still_until=0.0):
         taps = len(power)
+        self.still_until = still_until
         self.scale = np.sqrt(power / self.SINUSOIDS)
         angles = (2 * np.pi * (np.arange(self.SINUSOIDS)[None, :] + rng.random((taps, self.SINUSOIDS)))
                   / self.SINUSOIDS)
@@ -181,7 +182,7 @@ class Doppler:
         self.phase = 2 * np.pi * rng.random((taps, self.SINUSOIDS))
 
     def gains_at(self, time, taps=slice(None)):
-        time = np.atleast_1d(np.asarray(time, dtype=float))
+        time = np.maximum(np.atleast_1d(np.asarray(time, dtype=float)), self.still_until)
         phases = self.rate[taps, :, None] * time[None, None, :] + self.phase[taps, :, None]
         return self.scale[taps, None] * np.exp(1j * phases).sum(axis=1)
 
@@ -350,7 +351,10 @@ def generate(case, out_dir, map_dir):
     fm_tu = case["channel"].get("fm_tu", 0.0)
     doppler = None
     if fm_tu > 0:
-        doppler = Doppler(power, fm_tu / (2 * size0), rng)
+        # The taps may stand still up to the start of a given stream symbol and fade from there
+        still = case["channel"].get("still_until_symbol", 0)
+        still_until = records[still]["start"] if still > 0 else 0.0
+        doppler = Doppler(power, fm_tu / (2 * size0), rng, still_until)
         rx = doppler.apply(tx)
     else:
         rx = np.convolve(tx, gains)[:len(tx)]

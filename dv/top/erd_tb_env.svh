@@ -153,9 +153,19 @@
     int kp = plusarg_int("SCO_KP", -1);
     int ki = plusarg_int("SCO_KI", -1);
     int seed = plusarg_int("SCO_SEED", -1);
+    int lock_frac = plusarg_int("LOCK_FRAC", 0);
+    logic [31:0] acq;
     if (f > 0 && m > 0) firmware.set_trk(f, m, plusarg_int("TRK_GEAR", 16));
     if (seed >= 0) firmware.set_sco_seed(seed != 0);
     if (kp >= 0 && ki >= 0) firmware.set_loop_gains(LOOP_SCO, kp, ki);
+
+    // Lock threshold
+    if (lock_frac > 0) begin
+      read_register(REG_ACQ, acq);
+      acq[11:4] = 8'(lock_frac);
+      apb.write_ok(REG_ACQ, acq);
+      tb_note($sformatf("ACQ 0x%08h", acq));
+    end
   endtask
 
   // Input lines at which an event counter went up, polled a few times per symbol

@@ -598,3 +598,32 @@ $(eval $(call accept_test,acc_wake_step_2k,2k,wake_step_2k,$(WARM_STEP_RUN) +STE
 # The control: the first dropout of top_warm_step_2k with its step at data symbol 12, where the
 # fit before it gives the step test its reference
 $(eval $(call accept_test,top_warm_step_late_2k,2k,warm_step_late_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=12 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=2800))
+
+# The delay test's spread across a change of channel. The Jakes taps of the -200 ppm case stand
+# still up to stream symbol 110, about 85 symbols into tracking, and fade from there. Every
+# output symbol is judged against the genie and no LOCK_LOST is allowed.
+FADING_ONSET := {"profile": "exponential", "rms_delay_us": 5.2, "fm_tu": 0.015, "still_until_symbol": 110}
+FADING_ONSET_RUN := +TEST=sco_start_no_loss +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) \
+  $(SCO_JAKES_MARGIN) +EXPECT_BATCH +SCO_TRACE +MAX_KCYCLES=10500
+$(eval $(call gen_variant,fading_onset_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)'))
+$(eval $(call accept_test,acc_delay_fading_onset_2k,2k,fading_onset_2k,$(FADING_ONSET_RUN)))
+# The same draw with a dropout of 1.5 periods from the middle of stream symbol 112, so that the
+# warm start, where the delay test alone looks for steps, comes a few symbols into the fading
+FADING_ONSET_GAP := [[287960, 3840]]
+$(eval $(call gen_variant,fading_onset_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)' \
+  --set 'dropouts=$(FADING_ONSET_GAP)'))
+$(eval $(call accept_test,acc_delay_fading_onset_gap_2k,2k,fading_onset_gap_2k,$(FADING_ONSET_RUN)))
+
+# The same at 10 dB, the lowest SNR of the requirements. The lock metric of this draw stays
+# near 0.95 of the pilot energy, so no lock test fails at the reset LOCK_FRAC. At 238/256 the
+# lock metric taken offline from the genie's FFT output fails on about one pair in nine, which
+# leaves those pairs out of the spread.
+$(eval $(call gen_variant,fading_onset_gap_10db_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set snr_db=10.0 \
+  --set 'channel=$(FADING_ONSET)' --set 'dropouts=$(FADING_ONSET_GAP)'))
+$(eval $(call accept_test,acc_delay_fading_onset_gap_10db_2k,2k,fading_onset_gap_10db_2k,$(FADING_ONSET_RUN)))
+$(eval $(call accept_test,acc_delay_fading_onset_gap_10db_lock_2k,2k,fading_onset_gap_10db_2k,$(FADING_ONSET_RUN) +LOCK_FRAC=238))
+
+# The 4-sample delay step at 10 dB in AWGN, at the reset LOCK_FRAC and at 240/256
+$(eval $(call gen_variant,delay_step_small_10db_2k,delay_step_small_2k,--set snr_db=10.0))
+$(eval $(call accept_test,acc_delay_step_small_10db_2k,2k,delay_step_small_10db_2k,$(DELAY_STEP_SCO_RUN)))
+$(eval $(call accept_test,acc_delay_step_small_10db_lock_2k,2k,delay_step_small_10db_2k,$(DELAY_STEP_SCO_RUN) +LOCK_FRAC=240))
