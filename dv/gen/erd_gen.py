@@ -359,6 +359,11 @@ def generate(case, out_dir, map_dir):
     else:
         rx = np.convolve(tx, gains)[:len(tx)]
 
+    # A single path up to the start of a given stream symbol, and the multipath from there
+    flat = case["channel"].get("flat_until_symbol", 0)
+    flat_until = int(records[flat]["start"]) if flat > 0 else 0
+    rx[:flat_until] = tx[:flat_until]
+
     # Carrier frequency offset, phase zero at the stream origin
     if case["cfo_hz"] is not None:
         cfo_hz = float(case["cfo_hz"])
@@ -427,7 +432,9 @@ def generate(case, out_dir, map_dir):
         if not np.all(keep[span]) or np.any(silent[span]):
             continue
         offset = np.arange(ACTIVE[mode]) - (ACTIVE[mode] - 1) // 2
-        if doppler is not None:
+        if rec["start"] < flat_until:
+            taps = np.ones(1)
+        elif doppler is not None:
             taps = doppler.gains_at(origin + useful + size)[:, 0]
         else:
             taps = gains

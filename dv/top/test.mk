@@ -613,11 +613,27 @@ FADING_ONSET_GAP := [[287960, 3840]]
 $(eval $(call gen_variant,fading_onset_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)' \
   --set 'dropouts=$(FADING_ONSET_GAP)'))
 $(eval $(call accept_test,acc_delay_fading_onset_gap_2k,2k,fading_onset_gap_2k,$(FADING_ONSET_RUN)))
+# A 4-sample delay step at stream symbol 116, six symbols into the fading, which the fits must
+# mark and hold. The SCO bound is the pull-in bound, because the word is still pulling in.
+FADING_ONSET_STEP := [{"mode": 0, "guard": 3, "symbols": 116}, {"mode": 0, "guard": 3, "symbols": 64, "delay": 4}]
+$(eval $(call gen_variant,fading_onset_step_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FADING_ONSET)' \
+  --set 'segments=$(FADING_ONSET_STEP)'))
+$(eval $(call accept_test,acc_delay_fading_onset_step_2k,2k,fading_onset_step_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=40 \
+  +TRK_F=63 +TRK_M=2 +SCO_LIMIT_PPM=10 +SCO_TRACE +MAX_KCYCLES=8000))
+# A single path up to stream symbol 110 and the Jakes multipath from there, as when the line of
+# sight is lost. The channel delay jumps by about 45 samples at the change, and the spread then
+# has to grow from the clean channel's value while the fading moves the delay.
+FLAT_ONSET := {"profile": "exponential", "rms_delay_us": 5.2, "fm_tu": 0.015, "flat_until_symbol": 110}
+FLAT_ONSET_SEGMENTS := [{"mode": 0, "guard": 3, "symbols": 110}, {"mode": 0, "guard": 3, "symbols": 110}]
+$(eval $(call gen_variant,flat_onset_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
+  --set 'segments=$(FLAT_ONSET_SEGMENTS)'))
+$(eval $(call accept_test,acc_delay_flat_onset_2k,2k,flat_onset_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=40 \
+  +TRK_F=63 +TRK_M=2 +SCO_LIMIT_PPM=10 +SCO_TRACE +MAX_KCYCLES=10000))
 
-# The same at 10 dB, the lowest SNR of the requirements. The lock metric of this draw stays
-# near 0.95 of the pilot energy, so no lock test fails at the reset LOCK_FRAC. At 238/256 the
-# lock metric taken offline from the genie's FFT output fails on about one pair in nine, which
-# leaves those pairs out of the spread.
+# The gap case at 10 dB, the lowest SNR of the requirements. Taken offline from the genie's FFT
+# output, the lock metric of this draw stays near 0.95 of the pilot energy, so no lock test
+# should fail at the reset LOCK_FRAC. At 238/256 about one pair in nine falls under it offline,
+# and the block fails enough lock tests to lose lock.
 $(eval $(call gen_variant,fading_onset_gap_10db_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set snr_db=10.0 \
   --set 'channel=$(FADING_ONSET)' --set 'dropouts=$(FADING_ONSET_GAP)'))
 $(eval $(call accept_test,acc_delay_fading_onset_gap_10db_2k,2k,fading_onset_gap_10db_2k,$(FADING_ONSET_RUN)))
