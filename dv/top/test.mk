@@ -607,8 +607,9 @@ FADING_ONSET_RUN := +TEST=sco_start_no_loss +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FI
   $(SCO_JAKES_MARGIN) +EXPECT_BATCH +SCO_TRACE +MAX_KCYCLES=10500
 $(eval $(call gen_variant,fading_onset_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)'))
 $(eval $(call accept_test,acc_delay_fading_onset_2k,2k,fading_onset_2k,$(FADING_ONSET_RUN)))
-# The same draw with a dropout of 1.5 periods from the middle of stream symbol 112, so that the
-# warm start, where the delay test alone looks for steps, comes a few symbols into the fading
+# The same scene, on a draw of its own, with a dropout of 1.5 periods from the middle of stream
+# symbol 112, so that the warm start, where the delay test alone looks for steps, comes a few
+# symbols into the fading
 FADING_ONSET_GAP := [[287960, 3840]]
 $(eval $(call gen_variant,fading_onset_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)' \
   --set 'dropouts=$(FADING_ONSET_GAP)'))
@@ -625,14 +626,31 @@ $(eval $(call accept_test,acc_delay_fading_onset_step_2k,2k,fading_onset_step_2k
 # has to grow from the clean channel's value while the fading moves the delay.
 FLAT_ONSET := {"profile": "exponential", "rms_delay_us": 5.2, "fm_tu": 0.015, "flat_until_symbol": 110}
 FLAT_ONSET_SEGMENTS := [{"mode": 0, "guard": 3, "symbols": 110}, {"mode": 0, "guard": 3, "symbols": 110}]
+FLAT_ONSET_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=40 +TRK_F=63 +TRK_M=2 +SCO_LIMIT_PPM=10 +SCO_TRACE +MAX_KCYCLES=10000
 $(eval $(call gen_variant,flat_onset_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
   --set 'segments=$(FLAT_ONSET_SEGMENTS)'))
-$(eval $(call accept_test,acc_delay_flat_onset_2k,2k,flat_onset_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=40 \
-  +TRK_F=63 +TRK_M=2 +SCO_LIMIT_PPM=10 +SCO_TRACE +MAX_KCYCLES=10000))
+$(eval $(call accept_test,acc_delay_flat_onset_2k,2k,flat_onset_2k,$(FLAT_ONSET_RUN)))
+# The same scene with a dropout of 1.5 periods from the middle of stream symbol 114, so that the
+# warm start and its delay test come while the spread is still growing
+FLAT_ONSET_GAP := [[293080, 3840]]
+$(eval $(call gen_variant,flat_onset_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
+  --set 'segments=$(FLAT_ONSET_SEGMENTS)' --set 'dropouts=$(FLAT_ONSET_GAP)'))
+$(eval $(call accept_test,acc_delay_flat_onset_gap_2k,2k,flat_onset_gap_2k,$(FLAT_ONSET_RUN)))
+# The dropout at stream symbol 160 instead, once the window has followed the jump
+FLAT_ONSET_LATE_GAP := [[410818, 3840]]
+$(eval $(call gen_variant,flat_onset_late_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
+  --set 'segments=$(FLAT_ONSET_SEGMENTS)' --set 'dropouts=$(FLAT_ONSET_LATE_GAP)'))
+$(eval $(call accept_test,acc_delay_flat_onset_late_gap_2k,2k,flat_onset_late_gap_2k,$(FLAT_ONSET_RUN)))
 
-# The gap case at 10 dB, the lowest SNR of the requirements. Taken offline from the genie's FFT
-# output, the lock metric of this draw stays near 0.95 of the pilot energy, so no lock test
-# should fail at the reset LOCK_FRAC. At 238/256 about one pair in nine falls under it offline,
+# The control in AWGN: the 48-sample step of top_delay_step_2k with a dropout of 1.5 periods
+# from the middle of stream symbol 74, four symbols after the step
+DELAY_STEP_GAP := [[157364, 3168]]
+$(eval $(call gen_variant,delay_step_gap_2k,delay_step_2k,--set 'dropouts=$(DELAY_STEP_GAP)'))
+$(eval $(call accept_test,acc_delay_step_gap_2k,2k,delay_step_gap_2k,+TEST=delay_step +SCO_TRACE +MAX_KCYCLES=5500))
+
+# The fading gap case at 10 dB, the lowest SNR of the requirements. Taken offline from the
+# genie's FFT output, the lock metric of this draw stays near 0.95 of the pilot energy, so no
+# lock test should fail at the reset LOCK_FRAC. At 238/256 about one pair in nine falls under it offline,
 # and the block fails enough lock tests to lose lock.
 $(eval $(call gen_variant,fading_onset_gap_10db_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set snr_db=10.0 \
   --set 'channel=$(FADING_ONSET)' --set 'dropouts=$(FADING_ONSET_GAP)'))
