@@ -637,3 +637,67 @@ $(eval $(call accept_test,acc_step_hold_end_tracking_2k,2k,hold_step_2k,+TEST=ho
 $(BUILD)/results/acc_step_restore_2k.result: $(BUILD)/gen/scan_other_2k/stamp
 $(eval $(call accept_test,acc_step_restore_2k,2k,restore_step_2k,+TEST=restore_step $(STEP_START_BOUNDS) \
   +PARK_AT=71 +STEP_DATA_SYMBOL=3 $(SCAN_RUN) +MAX_KCYCLES=4800))
+
+
+# The delay test's spread across a change of channel. The Jakes taps of the -200 ppm case stand
+# still up to stream symbol 110, about 85 symbols into tracking, and fade from there. Every
+# output symbol is judged against the genie and no LOCK_LOST is allowed.
+FADING_ONSET := {"profile": "exponential", "rms_delay_us": 5.2, "fm_tu": 0.015, "still_until_symbol": 110}
+FADING_ONSET_RUN := +TEST=sco_start_no_loss +TRK_F=63 +TRK_M=2 +EVERY_SYMBOL +FIRST_SYMBOLS=8 $(SCO_PULL_IN) \
+  $(SCO_JAKES_MARGIN) +EXPECT_BATCH +SCO_TRACE +MAX_KCYCLES=10500
+$(eval $(call gen_variant,fading_onset_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)'))
+$(eval $(call accept_test,acc_delay_fading_onset_2k,2k,fading_onset_2k,$(FADING_ONSET_RUN)))
+# The same scene, on a draw of its own, with a dropout of 1.5 periods from the middle of stream
+# symbol 112, so that the warm start, where the delay test alone looks for steps, comes a few
+# symbols into the fading
+FADING_ONSET_GAP := [[287960, 3840]]
+$(eval $(call gen_variant,fading_onset_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set 'channel=$(FADING_ONSET)' \
+  --set 'dropouts=$(FADING_ONSET_GAP)'))
+$(eval $(call accept_test,acc_delay_fading_onset_gap_2k,2k,fading_onset_gap_2k,$(FADING_ONSET_RUN)))
+# A 4-sample delay step at stream symbol 116, six symbols into the fading, which the fits must
+# mark and hold. The SCO bound is the pull-in bound, because the word is still pulling in.
+FADING_ONSET_STEP := [{"mode": 0, "guard": 3, "symbols": 116}, {"mode": 0, "guard": 3, "symbols": 64, "delay": 4}]
+$(eval $(call gen_variant,fading_onset_step_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FADING_ONSET)' \
+  --set 'segments=$(FADING_ONSET_STEP)'))
+$(eval $(call accept_test,acc_delay_fading_onset_step_2k,2k,fading_onset_step_2k,+TEST=delay_step_sco +SETTLE_SYMBOLS=40 \
+  +TRK_F=63 +TRK_M=2 +SCO_LIMIT_PPM=10 +SCO_TRACE +MAX_KCYCLES=8000))
+# A single path up to stream symbol 110 and the Jakes multipath from there, as when the line of
+# sight is lost. The channel delay jumps by about 45 samples at the change, and the spread then
+# has to grow from the clean channel's value while the fading moves the delay.
+FLAT_ONSET := {"profile": "exponential", "rms_delay_us": 5.2, "fm_tu": 0.015, "flat_until_symbol": 110}
+FLAT_ONSET_SEGMENTS := [{"mode": 0, "guard": 3, "symbols": 110}, {"mode": 0, "guard": 3, "symbols": 110}]
+FLAT_ONSET_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=40 +TRK_F=63 +TRK_M=2 +SCO_LIMIT_PPM=10 +SCO_TRACE +MAX_KCYCLES=10000
+$(eval $(call gen_variant,flat_onset_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
+  --set 'segments=$(FLAT_ONSET_SEGMENTS)'))
+$(eval $(call accept_test,acc_delay_flat_onset_2k,2k,flat_onset_2k,$(FLAT_ONSET_RUN)))
+# The same scene with a dropout of 1.5 periods from the middle of stream symbol 114, so that the
+# warm start and its delay test come while the spread is still growing
+FLAT_ONSET_GAP := [[293080, 3840]]
+$(eval $(call gen_variant,flat_onset_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
+  --set 'segments=$(FLAT_ONSET_SEGMENTS)' --set 'dropouts=$(FLAT_ONSET_GAP)'))
+$(eval $(call accept_test,acc_delay_flat_onset_gap_2k,2k,flat_onset_gap_2k,$(FLAT_ONSET_RUN)))
+# The dropout at stream symbol 160 instead, once the window has followed the jump
+FLAT_ONSET_LATE_GAP := [[410818, 3840]]
+$(eval $(call gen_variant,flat_onset_late_gap_2k,sco_2k_jakes,--set sco_ppm=-200 --set 'channel=$(FLAT_ONSET)' \
+  --set 'segments=$(FLAT_ONSET_SEGMENTS)' --set 'dropouts=$(FLAT_ONSET_LATE_GAP)'))
+$(eval $(call accept_test,acc_delay_flat_onset_late_gap_2k,2k,flat_onset_late_gap_2k,$(FLAT_ONSET_RUN)))
+
+# The control in AWGN: the 48-sample step of top_delay_step_2k with a dropout of 1.5 periods
+# from the middle of stream symbol 74, four symbols after the step
+DELAY_STEP_GAP := [[157364, 3168]]
+$(eval $(call gen_variant,delay_step_gap_2k,delay_step_2k,--set 'dropouts=$(DELAY_STEP_GAP)'))
+$(eval $(call accept_test,acc_delay_step_gap_2k,2k,delay_step_gap_2k,+TEST=delay_step +SCO_TRACE +MAX_KCYCLES=5500))
+
+# The fading gap case at 10 dB, the lowest SNR of the requirements. Taken offline from the
+# genie's FFT output, the lock metric of this draw stays near 0.95 of the pilot energy, so no
+# lock test should fail at the reset LOCK_FRAC. At 238/256 about one pair in nine falls under it offline,
+# and the block fails enough lock tests to lose lock.
+$(eval $(call gen_variant,fading_onset_gap_10db_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set snr_db=10.0 \
+  --set 'channel=$(FADING_ONSET)' --set 'dropouts=$(FADING_ONSET_GAP)'))
+$(eval $(call accept_test,acc_delay_fading_onset_gap_10db_2k,2k,fading_onset_gap_10db_2k,$(FADING_ONSET_RUN)))
+$(eval $(call accept_test,acc_delay_fading_onset_gap_10db_lock_2k,2k,fading_onset_gap_10db_2k,$(FADING_ONSET_RUN) +LOCK_FRAC=238))
+
+# The 4-sample delay step at 10 dB in AWGN, at the reset LOCK_FRAC and at 240/256
+$(eval $(call gen_variant,delay_step_small_10db_2k,delay_step_small_2k,--set snr_db=10.0))
+$(eval $(call accept_test,acc_delay_step_small_10db_2k,2k,delay_step_small_10db_2k,$(DELAY_STEP_SCO_RUN)))
+$(eval $(call accept_test,acc_delay_step_small_10db_lock_2k,2k,delay_step_small_10db_2k,$(DELAY_STEP_SCO_RUN) +LOCK_FRAC=240))
