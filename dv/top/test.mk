@@ -638,7 +638,6 @@ $(BUILD)/results/acc_step_restore_2k.result: $(BUILD)/gen/scan_other_2k/stamp
 $(eval $(call accept_test,acc_step_restore_2k,2k,restore_step_2k,+TEST=restore_step $(STEP_START_BOUNDS) \
   +PARK_AT=71 +STEP_DATA_SYMBOL=3 $(SCAN_RUN) +MAX_KCYCLES=4800))
 
-
 # The delay test's spread across a change of channel. The Jakes taps of the -200 ppm case stand
 # still up to stream symbol 110, about 85 symbols into tracking, and fade from there. Every
 # output symbol is judged against the genie and no LOCK_LOST is allowed.
@@ -690,8 +689,8 @@ $(eval $(call accept_test,acc_delay_step_gap_2k,2k,delay_step_gap_2k,+TEST=delay
 
 # The fading gap case at 10 dB, the lowest SNR of the requirements. Taken offline from the
 # genie's FFT output, the lock metric of this draw stays near 0.95 of the pilot energy, so no
-# lock test should fail at the reset LOCK_FRAC. At 238/256 about one pair in nine falls under it offline,
-# and the block fails enough lock tests to lose lock.
+# lock test should fail at the reset LOCK_FRAC. At 238/256 about one pair in nine falls under it
+# offline, and the block fails enough lock tests to lose lock.
 $(eval $(call gen_variant,fading_onset_gap_10db_2k,sco_2k_jakes,--set sco_ppm=-200 --set symbols=240 --set snr_db=10.0 \
   --set 'channel=$(FADING_ONSET)' --set 'dropouts=$(FADING_ONSET_GAP)'))
 $(eval $(call accept_test,acc_delay_fading_onset_gap_10db_2k,2k,fading_onset_gap_10db_2k,$(FADING_ONSET_RUN)))
