@@ -1272,11 +1272,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        1 dB of the genie, at least 8 of them after the step. DROPOUT counts 2, with no
        WARM_FAIL, LOCK_LOST or DRIFT.
      - A delay step in the first data symbols of a warm start after a dropout
-     - Fails on this design. At the +4 step the CFO word moved by -94,010 (-0.0448 carriers),
-       -63,570 at the step symbol and -30,440 at the next, and the 11 symbols after the step read
-       19.06 to 21.75 dB against the genie's 23.7 to 23.9 dB. At the -4 step the word moved by
-       -92,584, ``SCO_EST`` went 100.09 ppm off the truth and the symbols after the step read
-       7.42 to 14.44 dB
+     - Passes. The CFO word did not move across either step (largest move over two other
+       symbols 555), ``SCO_EST`` within 0.30 ppm, and the symbols after the steps read 23.74 dB
+       against the genie's 23.78 and 23.76 dB, the worst 0.11 dB below it
    * - ``top_warm_step_sco_2k``
      - A dropout of 1.5 periods in a 2K GI 1/16 stream with the receiver clock 25 ppm fast
        (``SCO_EST`` -25 ppm), while the SCO loop is still in its pull-in gear (``DETECT`` checked at
@@ -1285,9 +1283,9 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        least 3 symbols must drain. The checks of ``top_warm_step_2k``, with the drained symbols
        judged against 1 dB.
      - A delay step in the pull-in gear after a warm start, the drain behind it
-     - Fails on this design. ``SCO_EST`` went from 0.22 ppm to 99.78 ppm off the truth at the
-       step, the CFO word moved by -14,585, and the three drained symbols after the step read
-       16.76, 14.90 and 8.77 dB against about 23.3 dB
+     - Passes. The CFO word did not move across the step, ``SCO_EST`` stayed within 0.22 ppm,
+       4 symbols drained, and the three after the step read 23.20 dB against the genie's
+       23.33 dB
    * - ``acc_wake_step_2k`` (accept)
      - A sleep 2.5 periods before a burst gap of 12 periods in a 2K GI 1/32 stream at 8 ppm, a
        wake one period before the input resumes, and a +4-sample delay step at data symbol 5
@@ -1307,10 +1305,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        of the genie, at least 14 of them after the last step.
      - A delay step early in a wake after a run of earlier steps
      - Passes. The CFO word did not move over any step, ``SCO_EST`` stayed within 0.40 ppm and
-       the 16 symbols after the last step read 23.69 dB against the genie's 23.77 dB. With the
-       earlier rule, which grew the mean change by the whole change of a step, the +4 step was
-       not marked, the CFO word moved by -93,534, ``SCO_EST`` went 100.18 ppm off and the
-       symbols after the step read 8.16 to 14.36 dB
+       the 16 symbols after the last step read 23.69 dB against the genie's 23.77 dB
    * - ``top_warm_step_late_2k`` (accept)
      - The first dropout of ``top_warm_step_2k`` with its +4-sample step at data symbol 12, where
        the fits before the step give the step mark its reference. The same checks.
@@ -1330,9 +1325,30 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - A delay step that only the channel delay can mark, after a stretch of noise
      - Pass. The CFO word did not move on the step symbol or the three after it, and the 16
        symbols after the step read 23.32 to 23.77 dB (23.42 to 23.78 dB for -4) against the
-       genie's 23.7 dB. The release before (75a69aa) fails both. Its CFO word moved by 82,878
-       (0.0395 carriers) across the +4 step and by 85,751 across the -4 step, and the 16
-       symbols after the step read 19.86 to 23.07 dB and 19.65 to 22.90 dB
+       genie's 23.7 dB
+   * - ``top_step_warm_noise_2k``, ``acc_step_warm_noise_short_2k`` (accept)
+     - 2K GI 1/32, 25 dB AWGN. Four periods of noise alone over sent symbols 45 to 48 with
+       ``ACQ.N_LOSS`` 6, so lock is kept, then a dropout of 1.5 periods and a +4-sample step at
+       data symbol 3 of the warm start. The accept case runs one period of noise with
+       ``N_LOSS`` 3. The checks of ``top_warm_step_2k``
+     - A delay step at a warm start after noise that the lock tests ride out
+     - Pass. The CFO word did not move across the step (largest other move 790), ``SCO_EST``
+       within 0.15 ppm, worst symbol 0.13 dB below the genie
+   * - ``top_step_hold_end_2k``, ``acc_step_hold_end_tracking_2k`` (accept)
+     - A +7-sample step before a dropout, then +16 at data symbol 3 of the warm start and +4 at
+       data symbol 7, the first after its hold, where the fits have no reference. The accept
+       control runs the hold end in steady tracking after a cold start, with the CFO loop in
+       gear 1. The checks of ``top_warm_step_2k``
+     - A delay step at the end of a hold
+     - Pass. The CFO word did not move across either step, ``SCO_EST`` within 0.61 ppm, worst
+       symbol 0.27 dB below the genie
+   * - ``acc_step_restore_2k`` (accept)
+     - Steps of +7, +6, +7 and +7 samples five symbols apart on the live 2K GI 1/8 channel, a
+       park one symbol into the hold of the last, a restore, and +4 at data symbol 3 of the
+       restored channel. The checks of ``top_warm_step_2k``
+     - A delay step after a restore that follows earlier steps
+     - Passes. The CFO word did not move across the step, ``SCO_EST`` within 0.01 ppm, worst
+       symbol 0.16 dB below the genie
    * - ``top_int_fail_2k``
      - Firmware loads an evenly spaced continual-pilot list that the transmitter does not use.
        INT_FAIL must count four times within 40 symbol periods, with its status bit set, while
@@ -1616,6 +1632,8 @@ cases.
      - ``top_warm_step_2k``, ``top_warm_step_sco_2k``
    * - A channel delay step in the first data symbols of the cold start after a loss of lock
      - ``top_noise_step_2k``
+   * - Channel delay steps at a warm start after noise and at the end of a hold
+     - ``top_step_warm_noise_2k``, ``top_step_hold_end_2k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - SCO pull-in in Jakes fading up to the first batch update
@@ -1689,8 +1707,13 @@ from that test, and CI checks the function with a shorter case:
      - ``top_signal_late_2k``, ``top_lock_lost_noise_2k``
    * - ``top_blind_ldet2_2k``, ``acc_blind_ldet1``, ``acc_blind_ldet2``
      - ``top_blind_ldet1_2k``
-   * - ``acc_wake_step_2k``, ``top_warm_step_late_2k``
-     - ``top_warm_step_2k``
+   * - ``acc_wake_step_2k``, ``top_warm_step_late_2k``, ``acc_steps_wake_step_2k``,
+       ``acc_step_restore_2k``
+     - ``top_warm_step_2k``, ``top_step_hold_end_2k``
+   * - ``top_noise_step_minus_2k``
+     - ``top_noise_step_2k``
+   * - ``acc_step_warm_noise_short_2k``, ``acc_step_hold_end_tracking_2k``
+     - ``top_step_warm_noise_2k``, ``top_step_hold_end_2k``
    * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170``
      - No CI case. The first output symbol left at sent symbol 23 to 42 in these runs, and a
        32-symbol draw at -180 ppm output nothing before its end, so a case that shows the
