@@ -982,3 +982,20 @@ has a test that fails on the design before the fix.
        update in flight
      - ``trk_*`` unit tests and the top-level tests run unchanged. No test
        places a clear in those six clocks
+   * - DC-R43
+     - The mean change of the delay test was learned on every linked data
+       symbol, so the noise symbols before a loss of lock and the changes
+       of steps themselves raised it, and it survives every start. For 10
+       to 20 tracked symbols after such a stretch a 4-sample step at a
+       start was not marked (0.04 carriers of CFO kick, up to 4 dB lost
+       over 15 symbols, in one draw ``SCO_EST`` 100 ppm off)
+     - serious
+     - The sequencer sends every failed lock test to the tracking unit. A
+       pair teaches the mean change one delay late, only when no lock test
+       failed from the delay before its first symbol to the delay after its
+       second, and a change beyond four times the mean counts as four times
+       the mean
+     - ``trk_track``, ``top_noise_step_2k``, ``top_step_warm_noise_2k``,
+       ``top_step_hold_end_2k``, accept ``acc_steps_wake_step_2k``,
+       ``acc_step_restore_2k``, ``top_noise_step_minus_2k`` and the
+       ``acc_delay_*`` probes of a channel that starts to fade
