@@ -1292,8 +1292,8 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        after the wake. The checks of ``top_warm_step_2k``, with at least 12 symbols after the
        step.
      - A delay step early in a wake
-     - Fails on this design. The CFO word moved by +90,222 (0.0430 carriers), ``SCO_EST`` went
-       100.33 ppm off the truth, and the symbols after the step read 8.30 to 14.40 dB
+     - Passes. The CFO word did not move across the step, ``SCO_EST`` stayed within 0.33 ppm,
+       and the 14 symbols after the step read 23.61 dB against the genie's 23.72 dB
    * - ``acc_steps_wake_step_2k`` (accept)
      - Three sleeps and wakes across burst gaps of 8 periods in a 2K GI 1/32 stream at 12 ppm,
        with delay steps that raise the delay test's mean change: -7 samples in the cold start,
@@ -1907,15 +1907,13 @@ five times slower in the lockstep run. Verilator starts every flop at a random v
 cannot show X, and the reset check therefore runs in Icarus with the library models, where
 every flop and macro word starts at X.
 
-The 2K-maximum netlist holds 576,728 standard cells, 52,111 of them flip-flops, and 118
-macros (20 ``fakeram7_128x64``, 2 ``fakeram7_2048x39``, 62 ``fakeram7_256x32`` and 34
-``fakeregfile_128x64``). Its synthesis took 1 h 50 min on a shared machine, 72 CPU-minutes, most
-of it in ABC. It was synthesized from the RTL before the last changes of this release (the
-drain at a dropout in the sleep wait, the smaller delay step mark and the output hold of an
-unseeded start), and was not synthesized again, so the runs below are on that earlier RTL.
+The 2K-maximum netlist of this release's RTL holds 644,759 standard cells, 56,596 of them
+flip-flops, and 136 macros (24 ``fakeram7_128x64``, 1 ``fakeram7_2048x39``, 72
+``fakeram7_256x32`` and 39 ``fakeregfile_128x64``). Its synthesis took 45 minutes on a shared
+machine, 46 CPU-minutes, most of it in ABC.
 
-For the Verilator build ``dv/gate/gate_flatten.py`` replaces each of the 524,617 combinational
-cells (55 types) by an assign built from the library's own model of the cell, and leaves the
+For the Verilator build ``dv/gate/gate_flatten.py`` replaces each of the 588,163 combinational
+cells (46 types) by an assign built from the library's own model of the cell, and leaves the
 flip-flops and macros as instances. An Icarus bench compares every rewritten cell type with its
 library model for every input value. The C++ is compiled at ``-O0`` with three jobs in 24
 groups, because at ``-O1`` a single group of 7 MB took more than five CPU-minutes.
@@ -1936,7 +1934,7 @@ groups, because at ``-O1`` a single group of 7 MB took more than five CPU-minute
      - Passes. The control outputs are X before the first clock and all 15 bits are known at
        every one of the 212 clocks from the first reset clock on. ID, CTRL and power-up as in
        ``make gate-top``.
-     - Icarus build and run 6 min, 184 CPU-seconds
+     - Icarus build and run 2 min, 117 CPU-seconds
    * - ``gate_cold_2k``
      - Not finished. The netlist simulates at about 106 clocks per CPU-second, so the case
        needs about 1.5 million clocks and four CPU-hours. The run was stopped after 64.6

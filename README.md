@@ -140,8 +140,8 @@ reported as known failures and do not fail the run.
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
 this design on a clean clone before it landed. Accept is a part of
-`make accept` (43 of its 164 tests) that ran on the RTL and testbench of
-this design (commit df2ca9c, known issue 25). Its rows are in
+`make accept` (109 of its 200 tests) that ran on the RTL and testbench of
+this design (commit a542ce1, known issue 25). Its rows are in
 `dv/results/accept.tsv`. Design is a run of the named
 target on this design outside those two. Earlier is a run on a design before
 this one, either the release before or this release before its last changes
@@ -165,7 +165,7 @@ requirements.
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
-| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | Jakes +200 ppm 0.500, −200 ppm 1.496, −50 ppm 0.654, +10 ppm 0.397, quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS; pull-in at most 4.66 ppm; 8 to 10 batch updates in each window; the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`). The fading cases but Jakes −200 ppm fail the per-symbol comparison with the genie (known issue 1), and the other 13 cases of the sweep have not run on this design | 2 ppm RMS or less, 10 ppm pull-in bound | earlier |
+| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `_p50`, `_p10`, `_m10`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | 2K Jakes +200 ppm 0.498, −200 ppm 1.495, −50 ppm 0.661, +50 ppm 0.268, +10 ppm 0.398, −10 ppm 0.404 ppm RMS, pull-in at most 4.66 ppm, the word unmoved (0.0000 ppm) through a loss of lock in Jakes (`acc_sco_keep_lock_lost_2k`), on this design (accept). Jakes +200, +10 and −50 ppm fail the per-symbol comparison with the genie (known issue 1). Quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS and the guard change are earlier figures | 2 ppm RMS or less, 10 ppm pull-in bound | accept, earlier |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 3.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.61 dB against the model's 23.76 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
 | Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case fails as a known failure (known issue 26) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
@@ -190,6 +190,7 @@ requirements.
 | `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | CI |
 | Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`) | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | CI |
 | Channel delay step of 4 samples at data symbols 3 and 5 of two warm starts after dropouts, 2K GI 1/32, 25 dB (`top_warm_step_2k`), 3 samples at data symbol 5 with the SCO word still in the pull-in gear and a sleep five symbols later (`top_warm_step_sco_2k`), 4 samples at data symbol 5 after a wake (`acc_wake_step_2k`, accept) and a control at data symbol 12 (`top_warm_step_late_2k`, accept) | CFO word unmoved across the step symbol and the next one in every case (bound 4,000), `SCO_EST` within 0.30 ppm of the truth through the steps (0.22 ppm in the pull-in case), every judged symbol after the held ones within 0.40 dB of the genie, lowest 23.01 dB (CI) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
+| Channel delay step of 4 samples at a start after stretches that must not teach the delay test's mean change: data symbol 3 of the cold start after four periods of noise and a loss of lock, with the batch-driven word kept, 2K GI 1/8 (`top_noise_step_2k`; −4 samples, `top_noise_step_minus_2k`, accept), data symbol 3 of a warm start after four periods of noise that the lock tests ride out (`top_step_warm_noise_2k`; one period, `acc_step_warm_noise_short_2k`, accept), the first data symbol after a hold (`top_step_hold_end_2k`; in steady tracking, `acc_step_hold_end_tracking_2k`, accept), data symbol 3 after a restore that follows four steps (`acc_step_restore_2k`, accept) and data symbol 5 of a third wake after steps of 6 to 14 samples (`acc_steps_wake_step_2k`, accept) | CFO word unmoved across every step (bound 4,000), `SCO_EST` within 0.61 ppm of the truth, every judged symbol after the held ones within 0.40 dB of the genie; after the noise the 16 symbols after the step 23.56 dB against the genie's 23.71 dB (CI) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
 | Park of a 2K cold start at 170 ppm with `TRK.SEED` = 0 while its output is held and `SCO_EST` sits at the 100 ppm clamp, restore after a second channel (`top_scan_restore_pull_2k`; the full build, four draws from 145 to 199 ppm either way and a control parked after its release, accept) | no restored symbol before the channel's own pull-in release, the first restored header 34.22 symbol periods after input resumed after three pull-in updates, first symbol 23.31 dB against 23.60 dB with `GAP` (CI); all five accept cases and the control pass, the control's first window 3.75 periods after the tuner came back | output held until the restored channel's release, every symbol correct | CI, accept |
 | Sleep behind a sink stopped until the output buffer is full, the input stopping 0.9 to 2.0 symbol periods after the write and the sink taking again 0.65 to 1.55 periods after the stop, every guard, with and without `PWR_OFF` (`top_sleep_sink_gap_2k`; 16 placements on both builds, accept) | asleep 1.89 periods after the input stopped, `DROPOUT` 0, no `WARM_FAIL`, warm start 2.54 periods with `GAP`, 23.57 dB against 23.63 dB over 19 symbols (CI); all 16 accept placements pass | asleep, no `DROPOUT`, the wake ends in data | CI, accept |
 | Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | CI |
@@ -224,7 +225,7 @@ requirements.
 | Line and branch coverage of `rtl/` over the passing CI tests (`make cov-report`) | 96.9 % of lines and 97.2 % of branches, every cover bin hit or excluded with a reason | 90 % | CI |
 | Formal proofs (`make formal`) | 17 of 17 pass: commit atomicity (k-induction, depth 4), power handshake with the held output group, one purge per sleep after the sink wait and the sleep complete with the group held (k-induction, depth 12), output stream with a free purge (k-induction, depth 6), context restore, stop and tuner handshake with the dropout, FFT-idle, stop and parked inputs free (pdr), sleep at any clock in a small build of the sequencer (pdr) and whole-symbol output order with a free flush and a free purge in a small build (k-induction, depth 1) unbounded, output admission at the real sizes bounded at 16 clocks, two covers, and the eight Verilator runs of the same properties | all pass | CI |
 | Mutants (`make mutants`) | 28 of 30 killed, 2 waived as equivalent (m25, proved again by `dv/mutants/eqy_m25.sh` on this release's `erd_out` before the changes were joined, and m29) | every survivor explained | CI |
-| Synthesis, full build, slow corner before placement (`make synth`) | 702,583 cells, 265 macros, worst setup slack +817 ps at 3.125 ns, no failing endpoint, reset paths +1,472 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
+| Synthesis, full build, slow corner before placement (`make synth`) | 705,028 cells, 265 macros, worst setup slack +841 ps at 3.125 ns, no failing endpoint, reset paths +1,514 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | 2K-maximum netlist from the flow's synthesis of `erd_top` at `NMAX` = 2048, from an all-X start in Icarus (`gate_reset_2k`, part of `make gate-top2k`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, on the netlist of this design | every control output known after reset | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 7 of 53 layouts current on this design, each with no DRC violation and no unrouted net: `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_che_delay` (28,349, +1,153.1, +33.5), `erd_plt_cordic` (27,342, +1,082.8, +47.0), `erd_trk_pair_cordic` (18,895, +1,474.3, +34.2, two copies), `erd_plt_cpe_rot` (12,000, +1,696.5, +29.8) and `erd_che_ramp` (10,759, +1,565.6, +24.4) | every piece routed, no DRC violation, no negative slack | design |
@@ -244,43 +245,31 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    four-apart pilot products, with a clamped pull-in, a first and a steady
    gear and a kept word (see the interface and architecture documents). In
    the floating-point model it meets 2 ppm RMS on every draw of the sweep
-   (worst 1.56 ppm, 2K Jakes). At the top level the accept part read 0.500 ppm RMS (Jakes +200 ppm),
-   1.496 (−200), 0.654 (−50), 0.397 (+10), 0.030 (quasi-static −200) and 0.004 (AWGN
-   +200 at 1/30) over the window, with the pull-in bound held (at most 4.66
-   ppm), and the word unmoved through a loss of lock in a fade and a guard
-   change in Jakes (`acc_sco_keep_lock_lost_2k`, `acc_sco_keep_guard_2k`).
-   All the fading cases but `acc_sco_2k_jakes_m200` fail another check,
-   which compares every output symbol with the genie (within 3 dB in Jakes,
-   1 dB in the quasi-static channel). There 3 to 41 of 924 symbols (39 in
-   `acc_sco_2k_jakes_p200`, 12 of 378 in the loss-of-lock case) fall below
-   it, by up to 5.4 dB, although over the whole run the block's MER is 1.2
-   to 5.7 dB above the genie's. The genie's own pilot estimate is erratic
-   from symbol to symbol in these channels, and whether the block loses on
-   those symbols for a reason of its own (its window follows the channel's
-   wandering delay with 150 to 170 slips over the window in Jakes) has not
-   been traced. These cases are known failures. Those figures are from the
-   design before the early-window ramp was taken out of the channel
-   estimate (all these cases run at GI 1/4). On this design
-   `acc_sco_2k_jakes_p200` and `top_sco_2k_jakes_p200` have 2 symbols
-   below the genie by more than 3 dB (the first sent symbol 561 at 11.45 dB
-   against 14.83 dB, worst 3.53 dB) and `acc_sco_2k_jakes_m50` has 4 (worst
-   3.69 dB), with SCO residuals of 0.498 and 0.661 ppm RMS, pull-in at most
-   2.57 and 3.85 ppm, and MER over the run of 13.65 and 13.77 dB against the
-   genie's 11.55 and 12.07 dB (accept part, testbench before its CSI model
-   change). On this design `acc_sco_2k_static_p50` (quasi-static, +50 ppm)
-   has 38 symbols more than 1 dB below the genie (the first sent symbol 55
-   at 14.38 dB against 15.42 dB), and the release before read 38 as well
-   (known failure). `acc_sco_2k_jakes_p10` has 2 below by more than 3 dB,
-   `acc_sco_2k_jakes_m50` 4, `acc_sco_keep_guard_2k` 5 and
-   `acc_sco_keep_lock_lost_2k` 10, while `acc_sco_2k_jakes_p50` (0.268 ppm
-   RMS), `acc_sco_2k_awgn_p50` (0.006) and `acc_sco_2k_awgn_m10` (0.011)
-   pass (accept part of commit df2ca9c). The other cases of
-   the sweep have not run on this design, and
-   `top_sco_2k_jakes_*`, `acc_sco_2k_jakes_*` and the closed-loop
-   `trk_sco_closed_*` runs outside CI stay in the known-failure list until
-   they have. The SCO residual is judged only from tracking symbol 206
-   (63/2) or 306 (1/30), which takes 17 to 25 minutes of simulation per 2K
-   case and about an hour in 8K.
+   (worst 1.56 ppm, 2K Jakes). At the top level the 2K Jakes sweep read
+   0.498 ppm RMS (+200 ppm), 1.495 (−200), 0.661 (−50), 0.268 (+50), 0.398
+   (+10) and 0.404 (−10) over the window on this design, with the pull-in
+   bound held (at most 4.66 ppm), and the word stayed unmoved through a loss
+   of lock in a fade (`acc_sco_keep_lock_lost_2k`). A second check compares
+   every output symbol with the genie, within 3 dB in Jakes.
+   `acc_sco_2k_jakes_m200`, `_p50` and `_m10` pass it. In
+   `acc_sco_2k_jakes_p200` and `top_sco_2k_jakes_p200` 2 of 924 symbols
+   fall below it (the first sent symbol 561 at 11.45 dB against 14.83 dB,
+   worst 3.53 dB), 2 in `_p10` (worst 4.05 dB), 4 in `_m50` (worst 3.69 dB)
+   and 10 in `acc_sco_keep_lock_lost_2k`, although over the whole run the
+   block's MER is 1.7 to 4.9 dB above the genie's. The genie's own pilot
+   estimate is erratic from symbol to symbol in these channels, and whether
+   the block loses on those symbols for a reason of its own (its window
+   follows the channel's wandering delay with 150 to 170 slips over the
+   window in Jakes) has not been traced. These cases are known failures.
+   The quasi-static and AWGN cases of the sweep (`acc_sco_2k_static_*`,
+   `acc_sco_2k_awgn_*`) and `acc_sco_keep_guard_2k` did not run on this
+   design. On the release before, `acc_sco_2k_static_p50` had 38 symbols
+   more than 1 dB below the genie and `acc_sco_keep_guard_2k` 5 more than
+   3 dB below it (known failures), and the AWGN cases passed. The
+   closed-loop `trk_sco_closed_*` runs outside CI stay in the known-failure
+   list, because they have not run either. The SCO residual is judged only
+   from tracking symbol 206 (63/2) or 306 (1/30), which takes 17 to 25
+   minutes of simulation per 2K case and about an hour in 8K.
 2. Against the model's floating-point batch estimates the RTL's Jakes
    batches differed by 0.41 ppm RMS in pull-in and 0.10 ppm RMS in gear 1
    (worst 3.0 ppm) in the closed-loop bench of the design before its last
@@ -320,7 +309,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    fits have no reference (the first data symbols of every start and the end
    of a hold) the step is marked by the measured channel delay instead, and
    the warm-start tests `top_warm_step_2k`, `top_warm_step_sco_2k` (CI) and
-   `acc_wake_step_2k` (accept) show a 3- and a 4-sample step there held.
+   `acc_wake_step_2k` (accept) show a 3- and a 4-sample step there held,
+   as do the tests of a step after noise, at a hold end and after earlier
+   steps (`top_noise_step_2k`, `top_step_warm_noise_2k`,
+   `top_step_hold_end_2k` and their accept cases).
 6. Time-sliced bursts shorter than F + 4·M + 2 data symbols (73 at 63/2)
    never finish an SCO batch, so the word is kept but not refined in them.
 7. The testbench forms the expected CSI from the carriers as the receiver
@@ -364,20 +356,22 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     to the window in about 15 tracked symbols of a clean channel, so a
     4-sample step in the first symbols of the first cold start after reset
     is not marked. A cold start holds its output for the SCO pull-in unless
-    its word is batch-driven, which needs a start before it. The mean change
-    is also learned on symbols of noise: in a case with four symbol periods
-    of noise alone, a loss of lock and a cold start with the kept word, a
-    4-sample step at the third data symbol was not marked and moved the CFO
-    word by 0.043 carriers, with 17 symbols more than 1 dB below the genie
-    (a top-level case outside this tree, by the mechanism read off the RTL).
-    Cases of a step right after a restore (data symbols 3 and 5) and of two
-    steps 4 to 6 symbols apart passed there. A 4-sample step at the second
-    data symbol after a restore or a wake made the branch verify again with
-    no event counted, so five sent symbols never left the block and output
-    resumed about 7.5 symbol periods after the input (2.53 without the
-    step), on the release before as on this design. Those cases are not in
-    the suite, because they need a change of the model's search after a
-    start.
+    its word is batch-driven, which needs a start before it. The mean
+    change is taught only by pairs whose lock tests passed and takes a
+    change at four times the mean at most, so it grows by at most 3/8 per
+    symbol. Where a single path turns into Jakes fading, the delay jumps by
+    about 45 samples and the test then marks ordinary fading changes until
+    the mean has caught up. The CFO loop was held for 7 and 18 symbols
+    after the change in `acc_delay_flat_onset_2k` and
+    `acc_delay_flat_onset_late_gap_2k`, against 4 under the rule of the
+    release before, whose MER and `SCO_EST` were within 0.02 dB and
+    0.01 ppm of these runs. A 4-sample step at the second data symbol after
+    a wake makes the branch verify again with no event counted, so five
+    sent symbols never leave the block and the first data symbol comes 7.10
+    symbol periods after the input resumed, against 2.10 without the step
+    (a run by hand on this design of `acc_wake_step_2k` with its step three
+    symbols earlier). No test of the suite covers it, because the warm-step
+    sequence fails any case whose step lands off its data symbol.
 12. A `MAP` read whose access phase began in reset waits one clock. The
     interface document says so, and the design was not changed.
 13. A park whose input stops at the write or between its two boundaries
@@ -415,18 +409,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     is derived from the datapath's rounding (`plt_cpe_bound`).
 19. `make pnr` fails (`make pnr-summary`), because only 7 of the 53 layouts
     have rows (`syn/results/pnr.tsv`), all current and routed with no DRC
-    violation, no unrouted net and no negative slack at WC or BC. The eight
-    pieces routed three releases ago have no rows, because their work
-    folders were not kept. Detailed routing costs about 4 CPU-minutes per
+    violation, no unrouted net and no negative slack at WC or BC. Detailed routing costs about 4 CPU-minutes per
     1,000 cells here, so the whole 2K-maximum build needs some 30 CPU-hours.
     The wiring between pieces and the clock tree above them are not laid
-    out, and every piece port takes the full 625 ps budget. The FIR of the
-    channel estimator had grown past the 40,000-gate piece limit with its
-    ramp rotation (47,290 gates), so the rotation is now a child module
-    (`erd_che_ramp`) and a piece of its own, and `make pnr-size` gives 59
-    pieces.
-20. Timing before placement is met at the slow corner (`make synth`, +817 ps,
-    702,583 cells and 265 macros) on the RTL of this design. After placement
+    out, and every piece port takes the full 625 ps budget. `make pnr-size`
+    gives 59 pieces with 673,039 cells on the RTL of this design.
+20. Timing before placement is met at the slow corner (`make synth`, +841 ps,
+    705,028 cells and 265 macros) on the RTL of this design. After placement
     timing is shown only for the routed pieces of item 19.
 21. The SCO estimator is split into `erd_trk_sco`, `erd_trk_sco_sum` and
     `erd_trk_sco_hist`. The split left every result file of the eleven
@@ -444,17 +433,17 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     8 cores shared with two syntheses and an acceptance part, so a new CI
     test has about 8 CPU-minutes left. No run was pinned to two cores, so
     the 90-minute aim on two cores is not shown.
-25. `make accept` ran 43 of its 164 tests on the RTL and testbench of this
-    design in one part (rows in `dv/results/accept.tsv`, commit df2ca9c):
-    the new accept tests of the warm-start step, the held restore and the
-    sleep behind a full buffer, the park, restore and scan accept cases in
-    2K, `top_sleep_off_2k`, `acc_dropout_8k`, the two accept delay-step
-    cases, the 200 ppm cold start in 2K, and nine SCO sweep and kept-word
-    cases. 35 passed, and the 8 that failed are known failures (items 1, 5
-    and 26). Every other accept test, among them the 300 timing trials,
-    most of the SCO sweep, the 8K cases not named here and the four-branch
-    cases, has not run on this design, and their figures above are earlier
-    ones.
+25. `make accept` ran 109 of its 200 tests on the RTL and testbench of
+    this design (rows in `dv/results/accept.tsv`, commit a542ce1,
+    `make accept-summary`): every accept test of delay steps, Jakes and the
+    SCO sweep in 2K, the SCO cold starts, loss of lock, dropout, wake,
+    drift, park and restore, the probes of a channel that starts to fade,
+    the 8K Jakes case, the sleep behind a full buffer, the blind detection,
+    slow drain and 8K cold-start cases and the other accept cases that had
+    rows before. 83 passed, and the 26 that failed are known failures
+    (items 1, 5, 26 and 30 to 33). The other 91, among them the 300
+    timing trials, the rest of the 8K cases and the four-branch cases, have
+    not run on this design, and their figures above are earlier ones.
 26. `top_wake_drift_2k`, `top_scan_sleep_restore_2k`, `top_restart_map_2k`
     and `top_mode_change` (accept, known failures) fail on this design, and
     they failed in the same way on the release before when it was run here
@@ -471,7 +460,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     until after the step, so it has no `SCO_EST` reads in tracking before
     it and its first four output symbols, whose estimates span the step,
     match no sent symbol. Both fail the same way on the release before
-    (accept, known failures). These cases have not been lengthened.
+    (accept, known failures). `top_drain_slow_8k` and
+    `acc_drain_slow_ret_8k` (accept, known failures) wait for three output
+    symbols before their sleep, and their 5 million clocks end before the
+    8K cold start has released its output. They failed the same way on the
+    release before when it was run here. These cases have not been
+    lengthened.
 27. The restore's frequency step of 0.019 carriers the wrong way was traced
     to a slot whose predicted boundary came one sample late, which put one
     product of non-copy samples into the frequency window. The window now
@@ -498,3 +492,44 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     retune checks of the testbench (`dv/top/erd_tb_scan.svh`,
     `dv/multi/erd_multi_checks.sv`) still look back across a reset of one
     clock.
+30. Where a single path turns into Jakes fading and the channel delay
+    jumps by about 45 samples, a dropout of 1.5 periods four symbols later
+    (`acc_delay_flat_onset_gap_2k`, accept, known failure) gives corrupt
+    output. The first symbol after the gap matches no sent symbol (best
+    candidate −7.3 dB), and the 97 after it read about −8 dB against the
+    model's 11 dB with a CSI correlation near 0.55. The loops stay held
+    almost to the end of the run, with 41 slips, no `LOCK_LOST` and no
+    `DRIFT`. The same dropout at stream symbol 160, once the window has
+    followed the jump, recovers (`acc_delay_flat_onset_late_gap_2k`). The
+    release before gave the same output. The cause has not been traced.
+31. After the 48-sample step of `top_delay_step_2k` and a dropout four
+    symbols later (`acc_delay_step_gap_2k`, accept, known failure) the
+    branch acquires cold, and no symbol has left it by the end of the case,
+    36 symbols later. The case is too short to tell a cold start whose
+    output waits for the SCO pull-in from a stall. The release before did
+    the same.
+32. In the probes of a channel that starts to fade, one symbol falls more
+    than 3 dB below the genie after the dropout of
+    `acc_delay_fading_onset_gap_2k` (sent 148, 13.10 dB against 16.38 dB)
+    and one below the model in `acc_delay_flat_onset_2k` (sent 164,
+    12.77 dB against 15.79 dB), as in the Jakes cases of item 1. At 10 dB
+    the fits of `acc_delay_fading_onset_gap_10db_2k` mark six holds, which
+    discard every SCO batch, so the case has no batch update. With
+    `LOCK_FRAC` 238 (`_10db_lock_2k`) the branch loses lock twice and its
+    cold start, which has no batch-driven word, clears `SCO_EST` as the
+    interface specifies, so the case's 10 ppm bound cannot hold. All four
+    are known failures and failed the same way on the release before (the
+    last one was not run there).
+33. In 8K GI 1/4 Jakes at −200 ppm (`acc_sco_8k_jakes_m200`, accept,
+    known failure) the output falls away from the genie from about sent
+    symbol 61, the 30th output symbol, on. Over the 924 symbols the block reads −1.54 dB
+    against the genie's 10.72 dB, 858 symbols are more than 3 dB below it
+    (the first sent symbol 61 at 8.58 dB against 13.05 dB), the CSI
+    correlates 0.83 on average with the model, and the window slips 204
+    times, while `SCO_EST` stays within 0.55 ppm of the truth (0.508 ppm
+    RMS over the window). The first 250 symbols read the same on the
+    release before, and the loops are held on only 20 of them, all after
+    the output had already degraded, so the delay test is not the cause.
+    The case had not run on any recent design, and the cause has not been
+    traced. These symbols match their sent symbols in the model's search,
+    but their data are not usable, so the 8K fading case is not met.
