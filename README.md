@@ -229,7 +229,7 @@ requirements.
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | 2K-maximum netlist from the flow's synthesis of `erd_top` at `NMAX` = 2048, from an all-X start in Icarus (`gate_reset_2k`, part of `make gate-top2k`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, on the netlist of this design | every control output known after reset | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 7 of 53 layouts current on this design, each with no DRC violation and no unrouted net: `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_che_delay` (28,349, +1,153.1, +33.5), `erd_plt_cordic` (27,342, +1,082.8, +47.0), `erd_trk_pair_cordic` (18,895, +1,474.3, +34.2, two copies), `erd_plt_cpe_rot` (12,000, +1,696.5, +29.8) and `erd_che_ramp` (10,759, +1,565.6, +24.4) | every piece routed, no DRC violation, no negative slack | design |
-| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 35.2 minutes on 8 cores shared with two syntheses and an acceptance part, 141.2 CPU-minutes: 181 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived, coverage 96.9 % of lines and 97.2 % of branches. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
+| `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.9 minutes on 8 cores shared with a gate-level run and an acceptance part, 142.5 CPU-minutes: 184 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived, coverage 96.9 % of lines and 97.2 % of branches, on commit 7bd1c77. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
 and SCO that estimates the channel from the pilots as the block does. The SCO
@@ -429,10 +429,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 23. Stuffs of 2 and 3 samples (`cg_slip`) are excluded from the CI
     coverage, because the CI tests move the window earlier only by one
     sample or by four.
-24. `.ci/run` spends 141.2 CPU-minutes of its 150 and took 35.2 minutes on
-    8 cores shared with two syntheses and an acceptance part, so a new CI
-    test has about 8 CPU-minutes left. No run was pinned to two cores, so
-    the 90-minute aim on two cores is not shown.
+24. `.ci/run` spends 142.5 CPU-minutes of its 150 and took 22.9 minutes on
+    8 cores shared with a gate-level run and an acceptance part, so a new
+    CI test has about 7 CPU-minutes left. No run was pinned to two cores,
+    so the 90-minute aim on two cores is not shown.
 25. `make accept` ran 109 of its 200 tests on the RTL and testbench of
     this design (rows in `dv/results/accept.tsv`, commit a542ce1,
     `make accept-summary`): every accept test of delay steps, Jakes and the
