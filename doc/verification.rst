@@ -1936,11 +1936,13 @@ groups, because at ``-O1`` a single group of 7 MB took more than five CPU-minute
        ``make gate-top``.
      - Icarus build and run 2 min, 117 CPU-seconds
    * - ``gate_cold_2k``
-     - Not finished. The netlist simulates at about 106 clocks per CPU-second, so the case
-       needs about 1.5 million clocks and four CPU-hours. The run was stopped after 64.6
-       CPU-minutes, at about 410,000 clocks, with the initial commit taken and no error, and
-       before the first symbol left the block, so it has no result.
-     - Build about 42 min (Verilator 30.5 min, C++ 12 min)
+     - Fails at its cycle watchdog of 2.5 million clocks, which predates the cold start's
+       output hold for the SCO pull-in (``top_cold_2k`` on the RTL allows 5.5 million). Up to
+       the watchdog the netlist output sent symbols 32 to 69 in the same clocks and with the
+       same MER as the RTL run, 23.39 to 23.91 dB, at most 0.33 dB below the genie. The
+       netlist simulates at 243 clocks per CPU-second, so the whole case needs about 6.3
+       CPU-hours and has not run.
+     - Build 25.5 min (1,878 CPU-seconds on 3 jobs), run 10,271 CPU-seconds
 
 Background scan and live reconfiguration
 ----------------------------------------

@@ -228,6 +228,7 @@ requirements.
 | Synthesis, full build, slow corner before placement (`make synth`) | 705,028 cells, 265 macros, worst setup slack +841 ps at 3.125 ns, no failing endpoint, reset paths +1,514 ps, on the RTL of this design (see `syn/README.rst`) | no negative slack | design |
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | 2K-maximum netlist from the flow's synthesis of `erd_top` at `NMAX` = 2048, from an all-X start in Icarus (`gate_reset_2k`, part of `make gate-top2k`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, on the netlist of this design | every control output known after reset | design |
+| The `top_cold_2k` case on the 2K-maximum netlist in Verilator (`gate_cold_2k`, part of `make gate-top2k`) | fails at its cycle watchdog of 2.5 million clocks (10,271 CPU-seconds), which was set before the cold start held its output for the SCO pull-in, where the RTL case allows 5.5 million. Up to the watchdog the netlist output 38 symbols, sent 32 to 69, in the same clocks and with the same MER as the RTL run of `top_cold_2k` (23.39 to 23.91 dB, at most 0.33 dB below the genie), on the netlist of this design | the RTL case's checks | design |
 | Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 7 of 53 layouts current on this design, each with no DRC violation and no unrouted net: `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_che_delay` (28,349, +1,153.1, +33.5), `erd_plt_cordic` (27,342, +1,082.8, +47.0), `erd_trk_pair_cordic` (18,895, +1,474.3, +34.2, two copies), `erd_plt_cpe_rot` (12,000, +1,696.5, +29.8) and `erd_che_ramp` (10,759, +1,565.6, +24.4) | every piece routed, no DRC violation, no negative slack | design |
 | `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.9 minutes on 8 cores shared with a gate-level run and an acceptance part, 142.5 CPU-minutes: 184 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived, coverage 96.9 % of lines and 97.2 % of branches, on commit 7bd1c77. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
@@ -522,8 +523,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     last one was not run there).
 33. In 8K GI 1/4 Jakes at −200 ppm (`acc_sco_8k_jakes_m200`, accept,
     known failure) the output falls away from the genie from about sent
-    symbol 61, the 30th output symbol, on. Over the 924 symbols the block reads −1.54 dB
-    against the genie's 10.72 dB, 858 symbols are more than 3 dB below it
+    symbol 61, the 30th output symbol, on. Over the 924 symbols the block
+    reads −1.54 dB against the genie's 10.72 dB, 858 symbols are more than 3 dB below it
     (the first sent symbol 61 at 8.58 dB against 13.05 dB), the CSI
     correlates 0.83 on average with the model, and the window slips 204
     times, while `SCO_EST` stays within 0.55 ppm of the truth (0.508 ppm
@@ -533,3 +534,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     The case had not run on any recent design, and the cause has not been
     traced. These symbols match their sent symbols in the model's search,
     but their data are not usable, so the 8K fading case is not met.
+34. `gate_cold_2k` (the netlist cold start of `make gate-top2k`) stops at
+    its cycle watchdog of 2.5 million clocks, which was set before the cold
+    start held its output for the SCO pull-in. `top_cold_2k` on the RTL
+    allows 5.5 million. Up to the watchdog the netlist gave the RTL run's 38
+    output symbols in the same clocks and with the same MER. The limit was
+    not raised, and the whole case, about 6.3 CPU-hours on the netlist at
+    243 clocks per CPU-second, has not run.
