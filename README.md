@@ -161,7 +161,7 @@ requirements.
 | 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept, known failures) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst (earlier, before the SCO hold). On this design the 36-symbol case gives one output symbol (known issue 26) | no unmatched symbol, within 1 dB | earlier, accept |
 | Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_ci`, −200 ppm, 52 symbols; `top_sco_start_static_2k_p200`, `_m200`, accept) | CI case: none unmatched, the first out is sent symbol 32, 13.1 symbol periods after tracking started (tracking symbol 9), MER 15.70 dB against the genie's 10.60 dB, first eight within 0.25 dB, CSI correlation 0.9992 at worst, seed 40.9 ppm off and 1.57 ppm at tracking. The accept cases have not run on this design | no unmatched symbol, within 1 dB | CI |
 | Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, F/M = 8/2 (`top_slip_200ppm_ci`, 76 symbols; `top_slip_200ppm_fast`, `_slow`, accept) | 6 slips under the drift, all while the output is held, none unmatched, the first out is sent symbol 59, 40.1 symbol periods after tracking started, 23.55 dB against 23.72 dB over 14 symbols, first eight within 0.31 dB (CI). The accept cases have not run on this design | within 1 dB, no unmatched symbol, at least 2 slips | CI |
-| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference | acquired, MER within 1 dB | earlier |
+| Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference. `top_int_offset_*` and `top_sp_phase_*` fail on this design (known issue 26) | acquired, MER within 1 dB | earlier |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
@@ -176,10 +176,10 @@ requirements.
 | Sink that stops during a sleep with `PWR_OFF`: at the header of the last drained symbol (`top_sleep_stop_2k`), inside the symbol before it (`top_sleep_stop_mid_2k`), and with the wake while the group is held (`top_sleep_stop_wake_2k`) | header stop: none dropped, asleep 200,982 clocks after the request with `OUT_HELD` set and group 4 on, the held symbol (sent 40) out whole with 1,706 beats once the sink took again, then group 4 off, warm start 2.60, 23.51 dB against 23.43 dB; inside stop: stopped after 700 carriers of sent 37, the next drained symbol dropped and counted at its drain timeout, asleep after 329,422 clocks with `OUT_HELD`, sent 38 out whole with its 1,005 remaining beats, warm start 3.00, 28.43 dB against 28.55 dB; wake while held: the held symbol out whole, warm start 2.60 | every presented symbol whole, only unpresented symbols dropped, counted and flagged | CI |
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
 | `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, 2 at or before the boundary, 9 inside the interval to the window start, 1 after it, each asleep and tracking again (accept) | every sleep completes, no window opened asleep | CI, earlier |
-| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.18 dB (2K build) and 0.22 dB (the four 2K pairs on the full build) of the reference (accept); the 4K and 8K pairs within 0.23 dB (earlier) | detected | earlier |
+| Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.18 dB (2K build) and 0.22 dB (the four 2K pairs on the full build) of the reference (accept); the 4K and 8K pairs within 0.23 dB (earlier). Eleven of the twelve `acc_blind_m*` cases fail on this design (known issue 26) | detected | earlier |
 | Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 16 symbols in the new guard at 23.50 dB against 23.62 dB (CI); the accept cases have not run on this design | recovered without firmware, counted | CI |
-| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.39, 23.98 and 24.68 dB at 8, 7 and 6 MHz against the model's 23.19, 23.76 and 24.84 dB | every symbol correct under its epoch | earlier |
-| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB | every symbol correct under its epoch | earlier |
+| Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.39, 23.98 and 24.68 dB at 8, 7 and 6 MHz against the model's 23.19, 23.76 and 24.84 dB. `top_bandwidth_2k` fails on this design (known issue 26) | every symbol correct under its epoch | earlier |
+| Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB. The three fail on this design (known issue 26) | every symbol correct under its epoch | earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, 28.59 dB against 28.69 dB | as the commit rules say | CI |
 | Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); the accept case has not run on this design | every symbol correct under its epoch | CI |
 | Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); all 8 placements pass (accept) | one retune request per park | CI |
@@ -215,7 +215,7 @@ requirements.
 | Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, `cpc_8k_g32_m200`) | 1 and 0 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | CI |
 | Fine timing in 8K GI 1/32 at −180, −125 and +170 ppm with one fine period (`cpc_8k_g32_m180_l1`, `cpc_8k_g32_m125_l1`, `cpc_8k_g32_p170_l1`) | 1, 2 and 1 samples from the true boundary | within 2.8, 2.5 and 2.7 samples | CI |
 | Fine timing after 7 and 3 periods of noise alone, 2K GI 1/4 and 1/8, and across a dropout of 1.5 periods during the fine passes, 2K GI 1/8 (`cpc_2k_g4_noise7`, `cpc_2k_g8_noise3`, `cpc_2k_g8_drop`) | 0, 0 and 1 samples from the true boundary | within 2 samples | CI |
-| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier) | within 1 dB | earlier |
+| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier). `top_pilot_8_2_2k` and `top_pilot_16_4_2k` fail on this design (known issue 26) | within 1 dB | earlier |
 | Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
 | CSI per carrier against the model, quasi-static multipath (`acc_sco_2k_static_m200`, accept) | lowest symbol 0.9980 over 924 symbols, at most 0.9787 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | earlier |
@@ -465,8 +465,17 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     `acc_drain_slow_ret_8k` (accept, known failures) wait for three output
     symbols before their sleep, and their 5 million clocks end before the
     8K cold start has released its output. They failed the same way on the
-    release before when it was run here. These cases have not been
-    lengthened.
+    release before when it was run here. The same holds for 26 short
+    cold-start cases written before the output hold, which ran on this
+    design for the first time since it: `top_int_offset_*` and
+    `top_sp_phase_*` (0 symbols out where 6 are needed),
+    `top_pilot_8_2_2k` and `top_pilot_16_4_2k` (1 of 8), eleven of the
+    twelve `acc_blind_m*` cases (0 to 3 symbols out),
+    `top_restart_pilot_2k` and `top_restart_boost_2k` (no symbol of the
+    second epoch), `top_bandwidth_2k` (2 symbols under the first bandwidth)
+    and `top_spacing_random` (cycle watchdog). Each failed the same way on
+    the release before when it was run here (accept, known failures).
+    These cases have not been lengthened.
 27. The restore's frequency step of 0.019 carriers the wrong way was traced
     to a slot whose predicted boundary came one sample late, which put one
     product of non-copy samples into the frequency window. The window now
