@@ -140,7 +140,7 @@ reported as known failures and do not fail the run.
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
 this design on a clean clone before it landed. Accept is a part of
-`make accept` (109 of its 200 tests) that ran on the RTL and testbench of
+`make accept` (all 200 of its tests) that ran on the RTL and testbench of
 this design (commit a542ce1, known issue 25). Its rows are in
 `dv/results/accept.tsv`. Design is a run of the named
 target on this design outside those two. Earlier is a run on a design before
@@ -159,8 +159,8 @@ requirements.
 | Equalized MER, 2K, 30 dB, 64-QAM, random backpressure (`top_backpressure`, accept) | 28.51 dB, reference 28.70 dB | within 1 dB | earlier |
 | Cold start at ±200 ppm with the reset loop settings, every output symbol checked (`top_sco_start_2k_p200`, `_m200`, accept) | none unmatched, the first out is sent symbol 23, 4.2 symbol periods after tracking started, MER 23.57 and 23.58 dB against 23.71 and 23.73 dB, each of the first eight within 0.34 and 0.33 dB. SCO seed from the integer windows 7.3 and 16.0 ppm off, 1.6 and 0.7 ppm off when tracking starts | no unmatched symbol, within 1 dB | earlier |
 | 8K GI 1/4 cold start at ±200 ppm, every output symbol checked (`acc_sco_start_8k_p200`, `_m200`, accept, known failures) | none unmatched, MER 23.50 and 23.44 dB against 23.62 and 23.59 dB, each of the first eight within 0.15 and 0.32 dB, CSI correlation with the model 0.987 and 0.975 at worst (earlier, before the SCO hold). On this design the 36-symbol case gives one output symbol (known issue 26) | no unmatched symbol, within 1 dB | earlier, accept |
-| Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_ci`, −200 ppm, 52 symbols; `top_sco_start_static_2k_p200`, `_m200`, accept) | CI case: none unmatched, the first out is sent symbol 32, 13.1 symbol periods after tracking started (tracking symbol 9), MER 15.70 dB against the genie's 10.60 dB, first eight within 0.25 dB, CSI correlation 0.9992 at worst, seed 40.9 ppm off and 1.57 ppm at tracking. The accept cases have not run on this design | no unmatched symbol, within 1 dB | CI |
-| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, F/M = 8/2 (`top_slip_200ppm_ci`, 76 symbols; `top_slip_200ppm_fast`, `_slow`, accept) | 6 slips under the drift, all while the output is held, none unmatched, the first out is sent symbol 59, 40.1 symbol periods after tracking started, 23.55 dB against 23.72 dB over 14 symbols, first eight within 0.31 dB (CI). The accept cases have not run on this design | within 1 dB, no unmatched symbol, at least 2 slips | CI |
+| Cold start at ±200 ppm in the quasi-static 5.2 µs exponential channel, 2K GI 1/4, reset loop settings (`top_sco_start_static_2k_ci`, −200 ppm, 52 symbols; `top_sco_start_static_2k_p200`, `_m200`, accept) | CI case: none unmatched, the first out is sent symbol 32, 13.1 symbol periods after tracking started (tracking symbol 9), MER 15.70 dB against the genie's 10.60 dB, first eight within 0.25 dB, CSI correlation 0.9992 at worst, seed 40.9 ppm off and 1.57 ppm at tracking. The accept cases pass on this design | no unmatched symbol, within 1 dB | CI |
+| Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, F/M = 8/2 (`top_slip_200ppm_ci`, 76 symbols; `top_slip_200ppm_fast`, `_slow`, accept) | 6 slips under the drift, all while the output is held, none unmatched, the first out is sent symbol 59, 40.1 symbol periods after tracking started, 23.55 dB against 23.72 dB over 14 symbols, first eight within 0.31 dB (CI). The accept cases pass on this design | within 1 dB, no unmatched symbol, at least 2 slips | CI |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference. `top_int_offset_*` and `top_sp_phase_*` fail on this design (known issue 26) | acquired, MER within 1 dB | earlier |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
@@ -170,18 +170,18 @@ requirements.
 | Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case fails as a known failure (known issue 26) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
 | Integer search against a carrier map that the transmitter does not use, GI 1/32 (`top_int_fail_2k`, `top_int_fail_4k`; 8K `top_int_fail_8k`, accept) | `INT_FAIL` 4 times in 23.3 symbol periods in 2K and 4K, 3 boundaries apart, each 5,972 and 11,776 clocks after the boundary before it (17.7 and 17.4 % of the period), cold acquisition started in the clock of the fourth, no lock, nothing output; 2K recovered after the map commit, INT_EST exact, 23.68 dB against 23.59 dB over 6 symbols (CI). 8K 4 times in 23.3 periods, 3 boundaries apart (accept) | nothing output, retries as the interface document says, recovered after the right map | CI |
-| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF`, 8K 2.53 after sleep and 3.03 after a dropout (earlier) | 4 or less | CI, earlier |
+| Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF`, 8K 2.53 after sleep and 3.03 after a dropout (earlier). `acc_sleep_ret_8k` fails on this design (known issue 26) | 4 or less | CI, earlier |
 | `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 10,822 clocks after the request, the three held symbols drained (the last window, sent 41, captured whole and output), none dropped, warm start 2.60, 23.53 dB against 23.45 dB (CI); with `PWR_OFF` the same figures (earlier) | asleep within 13,500 clocks, every window captured whole before the gap output | CI, earlier |
 | Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.36 dB against 23.61 dB | recovered without firmware | earlier |
 | Sink that stops during a sleep with `PWR_OFF`: at the header of the last drained symbol (`top_sleep_stop_2k`), inside the symbol before it (`top_sleep_stop_mid_2k`), and with the wake while the group is held (`top_sleep_stop_wake_2k`) | header stop: none dropped, asleep 200,982 clocks after the request with `OUT_HELD` set and group 4 on, the held symbol (sent 40) out whole with 1,706 beats once the sink took again, then group 4 off, warm start 2.60, 23.51 dB against 23.43 dB; inside stop: stopped after 700 carriers of sent 37, the next drained symbol dropped and counted at its drain timeout, asleep after 329,422 clocks with `OUT_HELD`, sent 38 out whole with its 1,005 remaining beats, warm start 3.00, 28.43 dB against 28.55 dB; wake while held: the held symbol out whole, warm start 2.60 | every presented symbol whole, only unpresented symbols dropped, counted and flagged | CI |
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
 | `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, 2 at or before the boundary, 9 inside the interval to the window start, 1 after it, each asleep and tracking again (accept) | every sleep completes, no window opened asleep | CI, earlier |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.18 dB (2K build) and 0.22 dB (the four 2K pairs on the full build) of the reference (accept); the 4K and 8K pairs within 0.23 dB (earlier). Eleven of the twelve `acc_blind_m*` cases fail on this design (known issue 26) | detected | earlier |
-| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 16 symbols in the new guard at 23.50 dB against 23.62 dB (CI); the accept cases have not run on this design | recovered without firmware, counted | CI |
+| Transmitter mode change in automatic mode: 2K guard 1/32 to 1/8 (`top_auto_guard_early_2k`; `top_auto_guard_2k`, accept), 2K to 8K and 8K guard 1/4 to 1/32 (`acc_auto_mode_2k8k`, `acc_auto_guard_8k`, accept) | `MODE_CHANGE` 1 with its status bit, `LOCK_LOST` 1, 16 symbols in the new guard at 23.50 dB against 23.62 dB (CI); `top_auto_guard_2k` and `acc_auto_mode_2k8k` pass on this design (accept), and `acc_auto_guard_8k` fails (known issue 26) | recovered without firmware, counted | CI |
 | Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.39, 23.98 and 24.68 dB at 8, 7 and 6 MHz against the model's 23.19, 23.76 and 24.84 dB. `top_bandwidth_2k` fails on this design (known issue 26) | every symbol correct under its epoch | earlier |
 | Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB. The three fail on this design (known issue 26) | every symbol correct under its epoch | earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, 28.59 dB against 28.69 dB | as the commit rules say | CI |
-| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); the accept case has not run on this design | every symbol correct under its epoch | CI |
+| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); the accept case passes on this design | every symbol correct under its epoch | CI |
 | Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); all 8 placements pass (accept) | one retune request per park | CI |
 | Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI |
 | Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`, `top_scan_park_stop_late_2k`; 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI |
@@ -201,7 +201,7 @@ requirements.
 | Retention sleep and wake behind a power controller that takes each request bit on its own (`top_sleep_sync_2k`) | every group sampled 4 values, each the old or the new request, warm start 2.60, 23.49 dB against 23.50 dB | no value the block did not request | CI |
 | Reset of one clock in mid-traffic with every group on (`top_reset_pulse`), register values right after reset under six draws of the initial state (`top_reset_values_seed1` to `4`, `top_reset_values_full_seed1`, `2`) | no assertion, relock at 28.52 dB against 28.76 dB; every register at its reset value, `DETECT` 0 | as the reset rules say | CI |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
-| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
+| Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB. `multi_mrc_2k` fails on this design (known issue 15) | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −11.87 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live 23.45 dB against 23.44 dB, every refusal and the timeout as specified (CI); the three accept cases pass | restored service only, correct estimates | CI |
 | Four branches, one parks, scans a second channel and restores (`multi_scan_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (92,124 beats each), scanned channel locked after 25.3 symbol periods with CFO_EST −4.3007 carriers (true −4.3) and TIMING_EST exact, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.26 dB against the model's 28.65 dB | other branches unaffected, within 1 dB of the model | earlier |
 | The same with 76 symbols (`multi_scan_short_2k`, accept) | branches 0, 2 and 3 bit-identical to a run without the scan (85,300 beats each), scanned channel locked 25.30 symbol periods after the tuner moved with CFO_EST −4.3001 carriers (true −4.3) and TIMING_EST exact, `ACQ_STATE` 1 to 8 while parked, restored window 3.46 periods after the tuner came back with `GAP`, combined 28.21 dB against the model's 28.61 dB, the other three during the scan 26.68 dB against 26.94 dB | other branches unaffected, within 1 dB of the model | earlier |
@@ -215,7 +215,7 @@ requirements.
 | Fine timing at +200 ppm in 8K GI 1/4 and −200 ppm in 8K GI 1/32 (`cpc_8k_g4_p200`, `cpc_8k_g32_m200`) | 1 and 0 samples from the true boundary | within the unit test's bounds of 6.1 and 5.4 samples | CI |
 | Fine timing in 8K GI 1/32 at −180, −125 and +170 ppm with one fine period (`cpc_8k_g32_m180_l1`, `cpc_8k_g32_m125_l1`, `cpc_8k_g32_p170_l1`) | 1, 2 and 1 samples from the true boundary | within 2.8, 2.5 and 2.7 samples | CI |
 | Fine timing after 7 and 3 periods of noise alone, 2K GI 1/4 and 1/8, and across a dropout of 1.5 periods during the fine passes, 2K GI 1/8 (`cpc_2k_g4_noise7`, `cpc_2k_g8_noise3`, `cpc_2k_g8_drop`) | 0, 0 and 1 samples from the true boundary | within 2 samples | CI |
-| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier). `top_pilot_8_2_2k` and `top_pilot_16_4_2k` fail on this design (known issue 26) | within 1 dB | earlier |
+| Scattered-pilot patterns 4/1, 8/2, 16/4, 2K cold start (`top_pilot_dense_2k`, `top_pilot_8_2_2k`, `top_pilot_16_4_2k`), 8K 4/1 (`acc_pilot_dense_8k`), accept | 23.71 against 23.89, 23.51 against 23.66, 23.82 against 23.95 dB (accept), 8K 23.76 against 23.83 dB (earlier). `top_pilot_8_2_2k` and `top_pilot_16_4_2k` fail on this design (known issue 26). `acc_pilot_dense_8k` fails on this design as well | within 1 dB | earlier |
 | Slips at 200 ppm with pilot spacings 8 and 16 and `TRK.SEED` = 0 (`top_slip_pilot_8_2_2k` at −200 ppm, `top_slip_pilot_16_4_2k` at +200 ppm, accept) | 16/4 23.54 dB against 23.66 dB, 8/2 23.69 dB against 23.82 dB, 3 slips each, 1 of them with output on both sides, none unmatched, each of the first eight within 0.29 and 0.16 dB of the genie | within 1 dB, slips with output on both sides | earlier |
 | `DELAY_EST` against the true delay of a single path, every guard, 2K, 4K and 8K, every pilot shift (`che_unit_2k`, `che_unit_8k`, `che_unit_*_shift*`) | at worst 0.4/256 (2K) and 0.7/256 (8K) sample with the default pattern (shift 3), and 0.6/256 (2K) and 0.7/256 (8K) with shifts 1, 2 and 4 | the specification's origin at the end of the guard | CI |
 | CSI per carrier against the model, quasi-static multipath (`acc_sco_2k_static_m200`, accept) | lowest symbol 0.9980 over 924 symbols, at most 0.9787 against the model shifted by 1 to 3 carriers | correlation 0.95, best at no carrier shift | earlier |
@@ -262,11 +262,12 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    the block loses on those symbols for a reason of its own (its window
    follows the channel's wandering delay with 150 to 170 slips over the
    window in Jakes) has not been traced. These cases are known failures.
-   The quasi-static and AWGN cases of the sweep (`acc_sco_2k_static_*`,
-   `acc_sco_2k_awgn_*`) and `acc_sco_keep_guard_2k` did not run on this
-   design. On the release before, `acc_sco_2k_static_p50` had 38 symbols
-   more than 1 dB below the genie and `acc_sco_keep_guard_2k` 5 more than
-   3 dB below it (known failures), and the AWGN cases passed. The
+   In the quasi-static channel the residual is 0.018 to 0.190 ppm RMS, but
+   8 to 59 of the 924 symbols of each case (`acc_sco_2k_static_*`,
+   `top_sco_2k_static_m200`) fall more than 1 dB below the genie, and
+   `acc_sco_keep_guard_2k` has 5 symbols more than 3 dB below it across its
+   guard change (known failures). The AWGN cases pass at 0.003 to 0.012 ppm
+   RMS. The
    closed-loop `trk_sco_closed_*` runs outside CI stay in the known-failure
    list, because they have not run either. The SCO residual is judged only
    from tracking symbol 206 (63/2) or 306 (1/30), which takes 17 to 25
@@ -391,9 +392,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     sleep that falls back from tracking before the rate is measured is not
     placed.
 15. No four-branch case runs in CI, because the four-branch simulator takes
-    about 20 CPU-minutes to build. `multi_scan_short_2k`, `multi_scan_2k`
-    and `multi_mrc_2k` passed in the acceptance run of the release before
-    and have not run on this design.
+    about 20 CPU-minutes to build. `multi_scan_short_2k` and `multi_scan_2k`
+    pass on this design. `multi_mrc_2k` (accept, known failure) outputs 5
+    symbols on branch 0 where it needs 10, because its case was written
+    before the cold start held its output (item 26).
 16. The FFT misses 60 dB SQNR on a full-scale tone between two bins in 8K
     (55.8 dB, `fft_sqnr_offtone_8k`, known failure). Rounding the exact
     spectrum of those windows once to 16-bit mantissas with the best common
@@ -434,17 +436,14 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     8 cores shared with a gate-level run and an acceptance part, so a new
     CI test has about 7 CPU-minutes left. No run was pinned to two cores,
     so the 90-minute aim on two cores is not shown.
-25. `make accept` ran 109 of its 200 tests on the RTL and testbench of
-    this design (rows in `dv/results/accept.tsv`, commit a542ce1,
-    `make accept-summary`): every accept test of delay steps, Jakes and the
-    SCO sweep in 2K, the SCO cold starts, loss of lock, dropout, wake,
-    drift, park and restore, the probes of a channel that starts to fade,
-    the 8K Jakes case, the sleep behind a full buffer, the blind detection,
-    slow drain and 8K cold-start cases and the other accept cases that had
-    rows before. 83 passed, and the 26 that failed are known failures
-    (items 1, 5, 26 and 30 to 33). The other 91, among them the 300
-    timing trials, the rest of the 8K cases and the four-branch cases, have
-    not run on this design, and their figures above are earlier ones.
+25. `make accept` ran all 200 of its tests on the RTL and testbench of
+    this design (rows in `dv/results/accept.tsv`, commit a542ce1, in four
+    parts, `make accept-summary`): 136 passed, and the 64 that failed are
+    known failures (items 1, 5, 15, 26 and 30 to 33). Every failure that
+    had no row on an earlier design was run on the release before as well
+    and failed there in the same way, except
+    `acc_delay_fading_onset_gap_10db_lock_2k`, which was not run there, and
+    `acc_sco_8k_jakes_m200`, of which the first 250 symbols were compared.
 26. `top_wake_drift_2k`, `top_scan_sleep_restore_2k`, `top_restart_map_2k`
     and `top_mode_change` (accept, known failures) fail on this design, and
     they failed in the same way on the release before when it was run here
@@ -474,8 +473,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     `top_restart_pilot_2k` and `top_restart_boost_2k` (no symbol of the
     second epoch), `top_bandwidth_2k` (2 symbols under the first bandwidth)
     and `top_spacing_random` (cycle watchdog). Each failed the same way on
-    the release before when it was run here (accept, known failures).
-    These cases have not been lengthened.
+    the release before when it was run here (accept, known failures). Of
+    the same kind are the 8K cases `acc_mer_8k_p200` and `_m200` (4 and 3
+    settled symbols of 8), `acc_pilot_dense_8k` (0 of 8), `acc_sleep_ret_8k`
+    (no output before its sleep) and `acc_auto_guard_8k` (no symbol after
+    the guard change), and `multi_mrc_2k`. `top_track_8k_g4_200ppm` counts
+    no slip where it needs one, because the SCO loop now follows the 200 ppm
+    ratio. These cases have not been lengthened.
 27. The restore's frequency step of 0.019 carriers the wrong way was traced
     to a slot whose predicted boundary came one sample late, which put one
     product of non-copy samples into the frequency window. The window now
