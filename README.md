@@ -165,7 +165,7 @@ requirements.
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
 | The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
-| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `_p50`, `_p10`, `_m10`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | 2K Jakes +200 ppm 0.498, −200 ppm 1.495, −50 ppm 0.661, +50 ppm 0.268, +10 ppm 0.398, −10 ppm 0.404 ppm RMS, pull-in at most 4.66 ppm, the word unmoved (0.0000 ppm) through a loss of lock in Jakes (`acc_sco_keep_lock_lost_2k`), on this design (accept). Jakes +200, +10 and −50 ppm fail the per-symbol comparison with the genie (known issue 1). Quasi-static −200 ppm 0.030 and AWGN +200 ppm 0.004 ppm RMS and the guard change are earlier figures | 2 ppm RMS or less, 10 ppm pull-in bound | accept, earlier |
+| SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `_p50`, `_p10`, `_m10`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | 2K Jakes +200 ppm 0.498, −200 ppm 1.495, −50 ppm 0.661, +50 ppm 0.268, +10 ppm 0.398, −10 ppm 0.404 ppm RMS, pull-in at most 4.66 ppm, quasi-static −200 ppm 0.028 and AWGN +200 ppm 0.004 ppm RMS, the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`), on this design. Jakes +200, +10 and −50 ppm and the quasi-static cases fail the per-symbol comparison with the genie (known issue 1) | 2 ppm RMS or less, 10 ppm pull-in bound | accept |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 3.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.61 dB against the model's 23.76 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
 | Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case fails as a known failure (known issue 26) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
