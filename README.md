@@ -463,8 +463,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     (accept, known failures). `top_drain_slow_8k` and
     `acc_drain_slow_ret_8k` (accept, known failures) wait for three output
     symbols before their sleep, and their 5 million clocks end before the
-    8K cold start has released its output. They failed the same way on the
-    release before when it was run here. The same holds for 26 short
+    8K cold start has released its output. The same holds for 26 short
     cold-start cases written before the output hold, which ran on this
     design for the first time since it: `top_int_offset_*` and
     `top_sp_phase_*` (0 symbols out where 6 are needed),
@@ -472,14 +471,14 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     twelve `acc_blind_m*` cases (0 to 3 symbols out),
     `top_restart_pilot_2k` and `top_restart_boost_2k` (no symbol of the
     second epoch), `top_bandwidth_2k` (2 symbols under the first bandwidth)
-    and `top_spacing_random` (cycle watchdog). Each failed the same way on
-    the release before when it was run here (accept, known failures). Of
-    the same kind are the 8K cases `acc_mer_8k_p200` and `_m200` (4 and 3
-    settled symbols of 8), `acc_pilot_dense_8k` (0 of 8), `acc_sleep_ret_8k`
-    (no output before its sleep) and `acc_auto_guard_8k` (no symbol after
-    the guard change), and `multi_mrc_2k`. `top_track_8k_g4_200ppm` counts
-    no slip where it needs one, because the SCO loop now follows the 200 ppm
-    ratio. These cases have not been lengthened.
+    and `top_spacing_random` (cycle watchdog), and the 8K cases
+    `acc_mer_8k_p200` and `_m200` (4 and 3 settled symbols of 8),
+    `acc_pilot_dense_8k` (0 of 8), `acc_sleep_ret_8k` (no output before its
+    sleep) and `acc_auto_guard_8k` (no symbol after the guard change), and
+    `multi_mrc_2k` (item 15). `top_track_8k_g4_200ppm` counts no slip where
+    it needs one, because the SCO loop now follows the 200 ppm ratio. Each
+    of these failed the same way on the release before when it was run here
+    (accept, known failures), and none has been lengthened.
 27. The restore's frequency step of 0.019 carriers the wrong way was traced
     to a slot whose predicted boundary came one sample late, which put one
     product of non-copy samples into the frequency window. The window now
@@ -537,8 +536,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
 33. In 8K GI 1/4 Jakes at −200 ppm (`acc_sco_8k_jakes_m200`, accept,
     known failure) the output falls away from the genie from about sent
     symbol 61, the 30th output symbol, on. Over the 924 symbols the block
-    reads −1.54 dB against the genie's 10.72 dB, 858 symbols are more than 3 dB below it
-    (the first sent symbol 61 at 8.58 dB against 13.05 dB), the CSI
+    reads −1.54 dB against the genie's 10.72 dB, 858 symbols are more than
+    3 dB below it (the first sent symbol 61 at 8.58 dB against 13.05 dB), the CSI
     correlates 0.83 on average with the model, and the window slips 204
     times, while `SCO_EST` stays within 0.55 ppm of the truth (0.508 ppm
     RMS over the window). The first 250 symbols read the same on the
