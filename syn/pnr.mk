@@ -37,13 +37,31 @@ PNR_FLOW_BASE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile -f $(abspa
 PNR_FLOW = $(PNR_FLOW_BASE) ERD_UNIT=$*
 pnr_dir = $(PNR_WORK)/flow/$(1)/asap7/$(2)_$(PNR_NMAX)/base
 
-.PHONY: pnr pnr-size pnr-pieces pnr-pieces-check
+# Layouts run side by side, each flow with its share of the cores, and the
+# largest pieces start first. A unit that fails does not stop the others, and
+# the summary then lists it as missing. The large pieces alternate with smaller
+# ones, so that a job seldom waits for the routing lock below.
+PNR_JOBS ?= 2
+PNR_CORES ?= $(shell n=$$(nproc); echo $$(( n > $(PNR_JOBS) ? n / $(PNR_JOBS) : 1 )))
+PNR_FIRST := erd_eqz erd_plt_cpe_own erd_che_fir_own erd_trk_pair_own erd_trk_sco_own \
+	erd_rsmp_farrow erd_che_delay erd_trk_pair_cordic erd_plt_cordic erd_trk_sco_vec erd_cfg
+PNR_ORDER = $(foreach u,$(PNR_FIRST),$(filter $(u),$(PNR_UNITS))) $(filter-out $(PNR_FIRST),$(PNR_UNITS))
+
+# Detailed routing of these pieces takes 9 to 12 GB, so only one of them
+# routes at a time
+PNR_LARGE := erd_eqz erd_che_fir_own erd_trk_sco_own erd_che_delay erd_plt_cordic erd_cfg
+
+.PHONY: pnr pnr-units pnr-size pnr-pieces pnr-pieces-check
 
 # The summary covers every piece in the table, so a piece left out of
 # PNR_UNITS or not laid out yet shows as missing
-pnr: synth-check pnr-pieces-check $(foreach u,$(PNR_UNITS),$(PNR_WORK)/$(u).sta)
+pnr: synth-check pnr-pieces-check
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) NUM_CORES=$(PNR_CORES) pnr-units; \
+	units=$$?; \
 	$(PYTHON) syn/pnr_summary.py --work $(PNR_WORK) --nmax $(PNR_NMAX) \
-		--table syn/pnr_pieces.mk --out $(PNR_WORK)/summary.txt
+		--table syn/pnr_pieces.mk --out $(PNR_WORK)/summary.txt && [ $$units -eq 0 ]
+
+pnr-units: $(foreach u,$(PNR_ORDER),$(PNR_WORK)/$(u).sta)
 
 # Module, parameters and removed children of every piece
 PNR_PIECES_GEN = $(PYTHON) syn/pnr_pieces.py --slang $(SLANG) --filelist $(TOP_F) --nmax $(PNR_NMAX)
@@ -74,7 +92,8 @@ $(PNR_WORK)/%.sta: $(shell cat $(TOP_F)) syn/config.mk syn/constraint.sdc syn/pn
 		syn/pnr_pieces.mk syn/canonicalize.tcl syn/remove_children.tcl
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) $(call pnr_dir,logs,$*)/6_report.log
+	$(PNR_FLOW) $(call pnr_dir,results,$*)/5_1_grt.odb
+	$(if $(filter $*,$(PNR_LARGE)),flock $(PNR_WORK)/route.lock )$(PNR_FLOW) $(call pnr_dir,logs,$*)/6_report.log
 	rm -f $@
 	ERD_PNR_OUT=$@ $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=erd_pnr_sta
 

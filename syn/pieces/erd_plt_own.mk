@@ -1,6 +1,9 @@
 # Die of erd_plt_own, sized by its 4141 port bits rather than its cells
-# We give each port two tracks on M4 or M5 and keep the edge under 70% full,
-# so place_pins can always find a slot near the logic that uses the port.
+# Each port takes one track on M4 or M5, and the edge stays under 70% full, so
+# place_pins can always find a slot near the logic that uses the port. With
+# two tracks per port the die was four times larger, its clock tree too slow
+# for the inputs that feed flops directly, and its router too large in memory.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 160 160
-export CORE_AREA = 1.08 1.08 158.92 158.92
+export DIE_AREA = 0 0 80 80
+export CORE_AREA = 1.08 1.08 78.92 78.92
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
