@@ -1,6 +1,12 @@
 # Die of erd_trk_own, sized by its 5635 port bits rather than its cells
-# We give each port two tracks on M4 or M5 and keep the edge under 70% full,
-# so place_pins can always find a slot near the logic that uses the port.
+# Each port takes one track on M4 or M6 (left and right) or on M5 or M7 (top
+# and bottom), and the edge stays under 70% full, so place_pins can always find
+# a slot near the logic that uses the port. With two tracks on M4 and M5 only,
+# the die was four times wider, its clock tree too slow for the inputs that
+# feed flops directly, and its router too large in memory.
 export CORE_UTILIZATION =
-export DIE_AREA = 0 0 215 215
-export CORE_AREA = 1.08 1.08 213.92 213.92
+export DIE_AREA = 0 0 60 60
+export CORE_AREA = 1.08 1.08 58.92 58.92
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
