@@ -229,7 +229,7 @@ requirements.
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | 2K-maximum netlist from the flow's synthesis of `erd_top` at `NMAX` = 2048, from an all-X start in Icarus (`gate_reset_2k`, part of `make gate-top2k`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, on the netlist of this design | every control output known after reset | design |
 | The `top_cold_2k` case on the 2K-maximum netlist in Verilator (`gate_cold_2k`, part of `make gate-top2k`) | fails at its cycle watchdog of 2.5 million clocks (10,271 CPU-seconds), which was set before the cold start held its output for the SCO pull-in, where the RTL case allows 5.5 million. Up to the watchdog the netlist output 38 symbols, sent 32 to 69, in the same clocks and with the same MER as the RTL run of `top_cold_2k` (23.39 to 23.91 dB, at most 0.33 dB below the genie), on the netlist of this design | the RTL case's checks | design |
-| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 7 of 53 layouts current on this design, each with no DRC violation and no unrouted net: `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_che_delay` (28,349, +1,153.1, +33.5), `erd_plt_cordic` (27,342, +1,082.8, +47.0), `erd_trk_pair_cordic` (18,895, +1,474.3, +34.2, two copies), `erd_plt_cpe_rot` (12,000, +1,696.5, +29.8) and `erd_che_ramp` (10,759, +1,565.6, +24.4) | every piece routed, no DRC violation, no negative slack | design |
+| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 13 of 53 layouts current on this design. Twelve pass with no DRC violation and no unrouted net, among them `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_trk_sco_own` (30,377, +365.4, +24.7) and `erd_acq_own` (4,663, +1,179.6, +21.3). `erd_cpc_lowpass` fails with −1.6 ps hold at BC | every piece routed, no DRC violation, no negative slack | design |
 | `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.9 minutes on 8 cores shared with a gate-level run and an acceptance part, 142.5 CPU-minutes: 184 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived, coverage 96.9 % of lines and 97.2 % of branches, on commit 7bd1c77. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
@@ -410,13 +410,18 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     shift-ramp rotator keeps only 2 fraction bits. Real pilots are far
     larger (4.4·10⁻⁴ at the Jakes case's mean level). The assertion's bound
     is derived from the datapath's rounding (`plt_cpe_bound`).
-19. `make pnr` fails (`make pnr-summary`), because only 7 of the 53 layouts
-    have rows (`syn/results/pnr.tsv`), all current and routed with no DRC
-    violation, no unrouted net and no negative slack at WC or BC. Detailed routing costs about 4 CPU-minutes per
-    1,000 cells here, so the whole 2K-maximum build needs some 30 CPU-hours.
-    The wiring between pieces and the clock tree above them are not laid
-    out, and every piece port takes the full 625 ps budget. `make pnr-size`
-    gives 59 pieces with 673,039 cells on the RTL of this design.
+19. `make pnr` fails (`make pnr-summary`). Of the 53 layouts, 13 have rows
+    (`syn/results/pnr.tsv`), all current. Twelve are routed with no DRC
+    violation, no unrouted net and no negative slack at WC or BC.
+    `erd_cpc_lowpass` misses hold at BC by 1.6 ps on three flops that drive
+    its lag macro. Its die settings now give the hold repair a 20 ps margin,
+    which was not laid out again. The other 40 units have no row, and
+    `erd_top_own` and `erd_trk_own` were still in detailed routing on their new
+    dies. The whole flow costs 4 to 7 CPU-minutes per 1,000 cells here, so the
+    missing units need some 35 CPU-hours. The wiring between pieces and the
+    clock tree above them are not laid out, and every piece port takes the
+    full 625 ps budget. `make pnr-size` gives 59 pieces with 673,039 cells on
+    the RTL of this design.
 20. Timing before placement is met at the slow corner (`make synth`, +841 ps,
     705,028 cells and 265 macros) on the RTL of this design. After placement
     timing is shown only for the routed pieces of item 19.
