@@ -47,8 +47,8 @@ PNR_FIRST := erd_eqz erd_plt_cpe_own erd_che_fir_own erd_trk_pair_own erd_trk_sc
 	erd_rsmp_farrow erd_che_delay erd_trk_pair_cordic erd_plt_cordic erd_trk_sco_vec erd_cfg
 PNR_ORDER = $(foreach u,$(PNR_FIRST),$(filter $(u),$(PNR_UNITS))) $(filter-out $(PNR_FIRST),$(PNR_UNITS))
 
-# Detailed routing of these pieces takes 9 to 12 GB, so only one of them
-# routes at a time
+# Detailed routing of these pieces took 8.9 to 12.3 GB (erd_cfg, which has as
+# many cells, is not measured yet), so only one of them routes at a time
 PNR_LARGE := erd_eqz erd_che_fir_own erd_trk_sco_own erd_che_delay erd_plt_cordic erd_cfg
 
 .PHONY: pnr pnr-units pnr-size pnr-pieces pnr-pieces-check
