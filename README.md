@@ -415,9 +415,10 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     violation, no unrouted net and no negative slack at WC or BC.
     `erd_cpc_lowpass` misses hold at BC by 1.6 ps on three flops that drive
     its lag macro. Its die settings now give the hold repair a 20 ps margin,
-    which was not laid out again. The other 40 units have no row, and
-    `erd_top_own` and `erd_trk_own` were still in detailed routing on their new
-    dies. The whole flow costs 4 to 7 CPU-minutes per 1,000 cells here, so the
+    which was not laid out again. The other 40 units have no row. On
+    their new dies `erd_top_own` and `erd_trk_own` met hold after clock-tree
+    synthesis, but the detailed router left 16 and 2 violations, mostly on M6
+    at the one-track pins, and the runs were stopped. The whole flow costs 4 to 7 CPU-minutes per 1,000 cells here, so the
     missing units need some 35 CPU-hours. The wiring between pieces and the
     clock tree above them are not laid out, and every piece port takes the
     full 625 ps budget. `make pnr-size` gives 59 pieces with 673,039 cells on
