@@ -558,4 +558,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     allows 5.5 million. Up to the watchdog the netlist gave the RTL run's 38
     output symbols in the same clocks and with the same MER. The limit was
     not raised, and the whole case, about 6.3 CPU-hours on the netlist at
-    243 clocks per CPU-second, has not run.
+    243 clocks per CPU-second, has not run.35. The CI set is close to its CPU budget. It took 142.5 CPU-minutes of 150
+    on an earlier machine, and 217.1 on a 2.0 GHz Xeon, where `.ci/run`
+    therefore failed its 200-minute limit with every test passing (184
+    passed, 1 known failure, formal 17 of 17, coverage 96.9 % line and
+    97.2 % branch). Every stage took about 1.5 times as long there.
