@@ -414,12 +414,13 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     (`syn/results/pnr.tsv`), all current. Twelve are routed with no DRC
     violation, no unrouted net and no negative slack at WC or BC.
     `erd_cpc_lowpass` misses hold at BC by 1.6 ps on three flops that drive
-    its lag macro. Its die settings now give the hold repair a 20 ps margin,
-    which was not laid out again. The other 40 units have no row. On
+    its lag macro. Its piece settings now give the hold repair a 20 ps
+    margin, which was not laid out again. The other 40 units have no row. On
     their new dies `erd_top_own` and `erd_trk_own` met hold after clock-tree
     synthesis, but the detailed router left 16 and 2 violations, mostly on M6
-    at the one-track pins, and the runs were stopped. The whole flow costs 4 to 7 CPU-minutes per 1,000 cells here, so the
-    missing units need some 35 CPU-hours. The wiring between pieces and the
+    at the one-track pins, and the runs were stopped. The whole flow costs
+    4 to 7 CPU-minutes per 1,000 cells here, so the missing units need some
+    35 CPU-hours. The wiring between pieces and the
     clock tree above them are not laid out, and every piece port takes the
     full 625 ps budget. `make pnr-size` gives 59 pieces with 673,039 cells on
     the RTL of this design.
@@ -558,7 +559,8 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     allows 5.5 million. Up to the watchdog the netlist gave the RTL run's 38
     output symbols in the same clocks and with the same MER. The limit was
     not raised, and the whole case, about 6.3 CPU-hours on the netlist at
-    243 clocks per CPU-second, has not run.35. The CI set is close to its CPU budget. It took 142.5 CPU-minutes of 150
+    243 clocks per CPU-second, has not run.
+35. The CI set is close to its CPU budget. It took 142.5 CPU-minutes of 150
     on an earlier machine, and 217.1 on a 2.0 GHz Xeon, where `.ci/run`
     therefore failed its 200-minute limit with every test passing (184
     passed, 1 known failure, formal 17 of 17, coverage 96.9 % line and
