@@ -229,7 +229,7 @@ requirements.
 | Full-build netlist of `make synth` from an all-X start in Icarus (`make gate-top`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, register access and power-up pass, on the netlist of this design | every control output known after reset | design |
 | 2K-maximum netlist from the flow's synthesis of `erd_top` at `NMAX` = 2048, from an all-X start in Icarus (`gate_reset_2k`, part of `make gate-top2k`) | every one of the 15 control output bits known at 212 of 212 clocks from the first reset clock, on the netlist of this design | every control output known after reset | design |
 | The `top_cold_2k` case on the 2K-maximum netlist in Verilator (`gate_cold_2k`, part of `make gate-top2k`) | fails at its cycle watchdog of 2.5 million clocks (10,271 CPU-seconds), which was set before the cold start held its output for the SCO pull-in, where the RTL case allows 5.5 million. Up to the watchdog the netlist output 38 symbols, sent 32 to 69, in the same clocks and with the same MER as the RTL run of `top_cold_2k` (23.39 to 23.91 dB, at most 0.33 dB below the genie), on the netlist of this design | the RTL case's checks | design |
-| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 13 of 53 layouts current on this design. Twelve pass with no DRC violation and no unrouted net, among them `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_trk_sco_own` (30,377, +365.4, +24.7) and `erd_acq_own` (4,663, +1,179.6, +21.3). `erd_cpc_lowpass` fails with −1.6 ps hold at BC | every piece routed, no DRC violation, no negative slack | design |
+| Place and route of the 2K-maximum build in pieces, 3.125 ns, WC and BC (`make pnr`, rows in `syn/results/pnr.tsv`) | 12 of 53 layouts current on this design, each passing with no DRC violation and no unrouted net, among them `erd_che_fir_own` (36,353 cells, +704.4 ps setup at WC, +33.5 ps hold at BC), `erd_eqz` (37,343, +1,259.9, +22.4), `erd_trk_sco_own` (30,377, +365.4, +24.7) and `erd_acq_own` (4,663, +1,179.6, +21.3). `erd_cpc_lowpass` failed with −1.6 ps hold at BC, and its row is not current since its hold margin was added | every piece routed, no DRC violation, no negative slack | design |
 | `.ci/run`, clean clone, empty HOME, on this 8-core machine | 22.9 minutes on 8 cores shared with a gate-level run and an acceptance part, 142.5 CPU-minutes: 184 tests passed, 1 known failure, 17 of 17 formal checks, 28 mutants killed and 2 waived, coverage 96.9 % of lines and 97.2 % of branches, on commit 7bd1c77. No run was pinned to two cores | 150 CPU-minutes, half an hour, under 90 minutes on 2 cores | CI |
 
 The MER reference is a floating-point receiver with the true timing, CFO
@@ -411,11 +411,11 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     larger (4.4·10⁻⁴ at the Jakes case's mean level). The assertion's bound
     is derived from the datapath's rounding (`plt_cpe_bound`).
 19. `make pnr` fails (`make pnr-summary`). Of the 53 layouts, 13 have rows
-    (`syn/results/pnr.tsv`), all current. Twelve are routed with no DRC
+    (`syn/results/pnr.tsv`). Twelve are current and routed with no DRC
     violation, no unrouted net and no negative slack at WC or BC.
     `erd_cpc_lowpass` misses hold at BC by 1.6 ps on three flops that drive
     its lag macro. Its piece settings now give the hold repair a 20 ps
-    margin, which was not laid out again. The other 40 units have no row. On
+    margin, which was not laid out again, so its row is not current. The other 40 units have no row. On
     their new dies `erd_top_own` and `erd_trk_own` met hold after clock-tree
     synthesis, but the detailed router left 16 and 2 violations, mostly on M6
     at the one-track pins, and the runs were stopped. The whole flow costs
