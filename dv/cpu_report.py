@@ -17,21 +17,13 @@ STAGES = [
 ]
 
 
-# Trial blocks of the acquisition assembly that the CI targets top_acq_4k_guard<n>_ci share
-# with the accept targets top_acq_4k_guard<n>
-ACQ_CI_BLOCKS = ("0", "10")
-
-
 def tests_of(target):
     """Tests a target belongs to."""
     match = re.search(r"/top/acq/(acq|full)/g(\d+)_(\d+)\.txt$", target)
     if match:
         if match.group(1) == "full":
             return ["acc_acq_4k_guard" + match.group(2)]
-        names = ["top_acq_4k_guard" + match.group(2)]
-        if match.group(3) in ACQ_CI_BLOCKS:
-            names.append(names[0] + "_ci")
-        return names
+        return ["top_acq_4k_guard" + match.group(2)]
     match = re.search(r"/results/([^/]+)\.result$", target)
     return [match.group(1)] if match else []
 

@@ -22,10 +22,11 @@ $(BUILD)/top/%/stamp: VL_ONE_FILE = 0
 
 # The model asks the runtime's VerilatedContext::assertCtlGet about every assertion on every
 # clock, which took a fifth of the run time of top_cold_2k. Link-time optimization inlines the
-# query, and the 2K build then ran top_cold_2k in 29 % less CPU time for about the same build
-# time. The full build has not been tried with it.
+# query, and the 2K build then ran top_cold_2k in 29 % less CPU time. The 2K build took 872
+# CPU-seconds with it and 926 without, so both builds take it.
 VL_LTO_FLAGS = -CFLAGS -flto -LDFLAGS -flto=$(VL_BUILD_JOBS) -LDFLAGS $(VL_OPT_TOP)
 VL_LTO_2k = $(VL_LTO_FLAGS)
+VL_LTO_full = $(VL_LTO_FLAGS)
 
 # $(1) test, $(2) simulator build, $(3) case or -, $(4) plusargs
 define top_test
@@ -34,7 +35,8 @@ $(BUILD)/results/$(1).result: $(BUILD)/top/sim_$(2)/stamp $(if $(filter -,$(3)),
 	@$(TOP_RUN) $(BUILD) $(2) $(3) $(1) '$(VL_RUN_FLAGS)' $(4)
 endef
 
-# The same for a test that make accept runs instead of CI
+# The same for a test that make accept runs instead of CI. CI keeps one case per function
+# and error path, so further placements and draws of a function run here.
 ACCEPT_TESTS ?=
 define accept_test
 ACCEPT_TESTS += $(1)
@@ -140,7 +142,7 @@ $(eval $(call top_test,top_stall_drop,2k,traffic_2k_ci,+STALL_AT_SYMBOL=3 +STALL
 $(eval $(call gen_variant,traffic_2k_reset,traffic_2k_64qam,--set symbols=88))
 $(eval $(call top_test,top_reset_traffic,2k,traffic_2k_reset,+TEST=reset_traffic +SEED=5 +MAX_KCYCLES=3900))
 # A reset of one clock with every power group on, released with an input sample
-$(eval $(call top_test,top_reset_pulse,2k,traffic_2k_reset,+TEST=reset_traffic +RESET_CLOCKS=1 +SEED=5 +MAX_KCYCLES=3900))
+$(eval $(call accept_test,top_reset_pulse,2k,traffic_2k_reset,+TEST=reset_traffic +RESET_CLOCKS=1 +SEED=5 +MAX_KCYCLES=3900))
 $(eval $(call accept_test,top_commit_sweep,2k,traffic_2k_64qam,+TEST=commit_sweep +SEED=11 +MAX_KCYCLES=3500))
 $(eval $(call accept_test,top_mode_change,2k,mode_change_2k,+TEST=mode_change +SWITCH_MODE=0 +SWITCH_GUARD=2 +MAX_KCYCLES=3500))
 $(eval $(call top_test,top_commit_no_timing,2k,no_signal_2k,+TEST=commit_no_timing +SEED=13 +MAX_KCYCLES=2500))
@@ -260,9 +262,6 @@ endef
 $(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard),acq,$(guard),ACCEPT_TESTS,$(ACQ_BLOCKS))))
 $(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,acc_acq_4k_guard$(guard),full,$(guard),ACCEPT_TESTS,$(ACQ_BLOCKS))))
 
-# CI runs the first two blocks of each guard, which are the same trials
-ACQ_CI_BLOCKS := 0 10
-$(foreach guard,$(ACQ_GUARDS),$(eval $(call acq_target,top_acq_4k_guard$(guard)_ci,acq,$(guard),TESTS,$(ACQ_CI_BLOCKS))))
 
 # The assembly against the full top on the first ten seeds of GI 1/32 and 1/16. A full-top
 # trial costs about four times an assembly trial.
@@ -363,7 +362,7 @@ $(eval $(call accept_test,top_scan_park_early_2k,2k,scan_live_2k,+TEST=scan_park
 # whole just before the stop (3,155) and three drain passes with their read-out at one carrier
 # per clock (3 x 3,411), 14,412 clocks, with room for pipeline latency.
 $(eval $(call top_test,top_scan_park_stop_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
-$(eval $(call top_test,top_scan_park_stop_late_2k,2k,scan_live_2k,+TEST=scan +STOP_LATE=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
+$(eval $(call accept_test,top_scan_park_stop_late_2k,2k,scan_live_2k,+TEST=scan +STOP_LATE=1 +REQUEST_LIMIT=15000 $(SCAN_RUN) +MAX_KCYCLES=4500))
 # The same late stop in 8K GI 1/32, restored as soon as the park's handshake has ended. The
 # limit is 1,024, the 8K FFT (14,432) and 3 x 13,635, 56,361 clocks, with the same room.
 $(eval $(call gen_variant,scan_live_8k,scan_live_2k,--set mode=2 --set guard=0 --set symbols=56))
@@ -373,7 +372,7 @@ $(eval $(call accept_test,acc_scan_park_stop_8k,full,scan_live_8k,+TEST=scan +ST
 # two cold starts take about 37 symbol periods each to the first output, so the live case
 # runs 150 symbols.
 $(eval $(call gen_variant,scan_live_long_2k,scan_live_2k,--set symbols=150))
-$(eval $(call top_test,top_scan_park_disable_2k,2k,scan_live_long_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=5900))
+$(eval $(call accept_test,top_scan_park_disable_2k,2k,scan_live_long_2k,+TEST=scan_park_disable $(SCAN_RUN) +MAX_KCYCLES=5900))
 # A sleep written behind a park whose tuner never acknowledges
 $(eval $(call top_test,top_scan_sleep_2k,2k,scan_live_2k,+TEST=scan_sleep +PARK_ACK_CYCLES=-1 +PWR_MAX_DELAY_NS=1000 $(SCAN_RUN) +MAX_KCYCLES=3800))
 # The restore's acknowledge comes about 0.6 symbol periods after the request, once asleep
@@ -386,7 +385,7 @@ $(eval $(call top_test,top_delay_step_2k,2k,delay_step_2k,+TEST=delay_step +MAX_
 # A 4-sample delay step, under the hold limit, about 47 symbol periods into tracking, with
 # SCO_EST read from symbol 40 of tracking, once the pull-in has released the output
 DELAY_STEP_SCO_RUN := +TEST=delay_step_sco +SETTLE_SYMBOLS=40 +SCO_TRACE +MAX_KCYCLES=5500
-$(eval $(call top_test,top_delay_step_small_2k,2k,delay_step_small_2k,$(DELAY_STEP_SCO_RUN)))
+$(eval $(call accept_test,top_delay_step_small_2k,2k,delay_step_small_2k,$(DELAY_STEP_SCO_RUN)))
 $(eval $(call accept_test,top_delay_step_small_late_2k,2k,delay_step_small_late_2k,$(DELAY_STEP_SCO_RUN)))
 # A 171-sample step in GI 1/4, which turns every neighbour product of the pairs by a whole turn
 # and leaves the fits 0.3 samples, so only the channel delay can see it
@@ -404,20 +403,20 @@ $(eval $(call accept_test,top_int_fail_8k,full,int_fail_8k,$(INT_FAIL_BIG_RUN) +
 # one before it, holds the output group on through the sleep until it takes again. Then a wake.
 $(eval $(call top_test,top_sleep_stop_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +SEED=3 +MAX_KCYCLES=3900))
 # The same with the wake while the output group is still held, and the sink taking again after it
-$(eval $(call top_test,top_sleep_stop_wake_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +WAKE_HELD=1 +SEED=3 +MAX_KCYCLES=3900))
+$(eval $(call accept_test,top_sleep_stop_wake_2k,2k,sleep_2k_ci,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +WAKE_HELD=1 +SEED=3 +MAX_KCYCLES=3900))
 # The stop inside a symbol holds the drain for 2^17 clocks more, so this case has no burst gap
 # for the drain to run into
-$(eval $(call top_test,top_sleep_stop_mid_2k,2k,traffic_2k_64qam,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +STOP_INSIDE=700 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +SEED=3 +MAX_KCYCLES=3800))
+$(eval $(call accept_test,top_sleep_stop_mid_2k,2k,traffic_2k_64qam,+TEST=sleep +PWR_OFF=1 +STOP_SINK=1 +STOP_INSIDE=700 +SLEEP_AT_SYMBOLS=4 +SLEEP_SYMBOLS=2 +SEED=3 +MAX_KCYCLES=3800))
 
 # Short placement cases: a restart commit in the boundary clock two symbol periods into
 # tracking after a relock, and a park in the boundary clock
-$(eval $(call top_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
+$(eval $(call accept_test,top_commit_race_boundary_2k,2k,race_2k,+TEST=commit_race +RACE_WRITES=2 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=4500))
 $(eval $(call top_test,top_park_race_boundary_2k,2k,race_2k,+TEST=park_race +RACE_WRITES=1 +RACE_FIRST=1 +RACE_EDGE=2 +RACE_LANDED=0 +MAX_KCYCLES=3000))
 # A restore one clock before a window start of the scanned channel
-$(eval $(call top_test,top_restore_race_start_2k,2k,race_2k,+TEST=restore_race +RACE_WRITES=1 +RACE_FIRST=5 +RACE_EDGE=2 +RACE_LANDED_START=-1 +MAX_KCYCLES=4000))
+$(eval $(call accept_test,top_restore_race_start_2k,2k,race_2k,+TEST=restore_race +RACE_WRITES=1 +RACE_FIRST=5 +RACE_EDGE=2 +RACE_LANDED_START=-1 +MAX_KCYCLES=4000))
 # CTRL.ENABLE cleared while tracking, and CTRL.SLEEP during cold acquisition, each seen by the
 # synchronizer in the clock of a window sample
-$(eval $(call top_test,top_restart_race_sample_2k,2k,race_2k,+TEST=restart_race_sample +RACE_WRITES=1 +MAX_KCYCLES=3000))
+$(eval $(call accept_test,top_restart_race_sample_2k,2k,race_2k,+TEST=restart_race_sample +RACE_WRITES=1 +MAX_KCYCLES=3000))
 $(eval $(call top_test,top_sleep_race_sample_2k,2k,race_2k,+TEST=sleep_race_sample +RACE_WRITES=1 +MAX_KCYCLES=2500))
 
 # Cold start at 200 ppm in 8K GI 1/4 (2.05 samples of drift per symbol), every output symbol
@@ -484,15 +483,15 @@ $(eval $(call top_test,top_sleep_sync_2k,2k,sleep_2k_ci,+TEST=sleep_sync +PWR_SY
 # The gap comes late because the cold start at GI 1/4 outputs only after about 45 symbols.
 SLEEP_GUARD_GAP := [[128368, 30720]]
 $(eval $(call gen_variant,sleep_guard_2k,sleep_2k,--set guard=3 --set 'dropouts=$(SLEEP_GUARD_GAP)' --set symbols=74))
-$(eval $(call top_test,top_sleep_guard_stop_2k,2k,sleep_guard_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_sleep_guard_stop_2k,2k,sleep_guard_2k,+TEST=sleep +SLEEP_AT_GAP=1 +PWR_MAX_DELAY_NS=1000 +ASLEEP_LIMIT=13500 +MAX_KCYCLES=3500))
 # The same placement for a park
 $(BUILD)/results/top_scan_park_guard_2k.result: $(BUILD)/gen/scan_other_2k/stamp
-$(eval $(call top_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +STOP_BEFORE_WINDOW=200 +REQUEST_LIMIT=17800 $(SCAN_RUN) +MAX_KCYCLES=4500))
+$(eval $(call accept_test,top_scan_park_guard_2k,2k,scan_live_2k,+TEST=scan +STOP_AT_PARK=1 +STOP_BEFORE_WINDOW=200 +REQUEST_LIMIT=17800 $(SCAN_RUN) +MAX_KCYCLES=4500))
 # A sleep whose input stops 2.3 symbol periods after the write, in the drain behind a sink
 # that takes one beat in 16 clocks (2K GI 1/32) or 8 clocks (8K GI 1/4), then a wake on the
 # continuing time line
 $(eval $(call gen_variant,sleep_slow_2k,sleep_2k,--set guard=0 --set symbols=72))
-$(eval $(call top_test,top_sleep_slow_drain_2k,2k,sleep_slow_2k,+TEST=sleep +READY_EVERY=16 +SLEEP_LEAD=2.3 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_sleep_slow_drain_2k,2k,sleep_slow_2k,+TEST=sleep +READY_EVERY=16 +SLEEP_LEAD=2.3 +MAX_KCYCLES=3500))
 SLEEP_SLOW_8K_GAP := [[496660, 51200]]
 $(eval $(call gen_variant,sleep_slow_8k,sleep_8k,--set guard=3 --set 'dropouts=$(SLEEP_SLOW_8K_GAP)' --set symbols=66))
 $(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep +READY_EVERY=24 +SLEEP_LEAD=2.3 +MAX_KCYCLES=13000))
@@ -500,22 +499,22 @@ $(eval $(call accept_test,acc_sleep_slow_drain_8k,full,sleep_slow_8k,+TEST=sleep
 # the same from a live word that is already batch-driven (F/M 1/2)
 SCAN_RESTORE_HELD := +TEST=scan +RESTORE_AFTER_LOCK=2 +RESTORE_LIMIT=4 +SCAN_CASE=$(BUILD)/gen/scan_other_2k +SCO_KP=49152 +SCO_KI=4096
 $(foreach test,top_scan_restore_held_2k top_scan_restore_batch_2k,$(eval $(BUILD)/results/$(test).result: $(BUILD)/gen/scan_other_2k/stamp))
-$(eval $(call top_test,top_scan_restore_held_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=8 +TRK_M=2 +MAX_KCYCLES=5000))
-$(eval $(call top_test,top_scan_restore_batch_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=1 +TRK_M=2 +PARK_AFTER_BATCH=1 +MAX_KCYCLES=6000))
+$(eval $(call accept_test,top_scan_restore_held_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=8 +TRK_M=2 +MAX_KCYCLES=5000))
+$(eval $(call accept_test,top_scan_restore_batch_2k,2k,scan_live_2k,$(SCAN_RESTORE_HELD) +TRK_F=1 +TRK_M=2 +PARK_AFTER_BATCH=1 +MAX_KCYCLES=6000))
 # Restore of a channel 3.2777 carriers off after a scanned channel at -3.3 carriers and
 # 12 ppm (SCO_EST -12 ppm), 2K GI 1/32, each of the first eight restored symbols against the genie
 $(eval $(call gen_variant,scan_live_g32_2k,scan_live_2k,--set guard=0 --set cfo_carriers=3.2777))
 $(eval $(call gen_variant,scan_other_g32_2k,scan_other_2k,--set guard=0))
 $(BUILD)/results/top_scan_restore_mer_2k.result: $(BUILD)/gen/scan_other_g32_2k/stamp
-$(eval $(call top_test,top_scan_restore_mer_2k,2k,scan_live_g32_2k,+TEST=scan +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +FIRST_SYMBOLS=8 +AFTER_SYMBOLS=8 +MAX_KCYCLES=9000))
+$(eval $(call accept_test,top_scan_restore_mer_2k,2k,scan_live_g32_2k,+TEST=scan +SCAN_CASE=$(BUILD)/gen/scan_other_g32_2k +TRK_F=8 +TRK_M=2 +SCO_KP=49152 +SCO_KI=4096 +FIRST_SYMBOLS=8 +AFTER_SYMBOLS=8 +MAX_KCYCLES=9000))
 # A sleep a quarter period into the warm verify after a 1.5-period dropout, and a burst gap
 # from about 2.5 periods after the input resumed
 SLEEP_VERIFY_GAPS := [[97788, 3456], [107004, 27648]]
 $(eval $(call gen_variant,sleep_verify_2k,dropout_2k,--set 'dropouts=$(SLEEP_VERIFY_GAPS)'))
-$(eval $(call top_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify +SLEEP_AFTER_VERIFY=0.25 +MAX_KCYCLES=3500))
+$(eval $(call accept_test,top_sleep_verify_2k,2k,sleep_verify_2k,+TEST=sleep_verify +SLEEP_AFTER_VERIFY=0.25 +MAX_KCYCLES=3500))
 # Restart commits while tracking, spread over the symbol period, each three output symbols
 # into its epoch, inside the SCO pull-in batches
-$(eval $(call top_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +RESTART_OUTPUTS=3 +MAX_KCYCLES=9000))
+$(eval $(call accept_test,top_restart_sweep_2k,2k,race_2k,+TEST=restart_sweep +RESTART_WRITES=4 +RESTART_OUTPUTS=3 +MAX_KCYCLES=9000))
 
 # Park of a cold start whose output is still held by the SCO pull-in (seed off, the word at
 # the 100 ppm clamp after one update), a scan of a second channel of the same guard, and a
@@ -556,7 +555,7 @@ $(eval $(call accept_test,acc_scan_restore_pull_m145_g0,2k,scan_pull_m145_g0,$(S
 # period into a symbol, so the block sleeps one to three periods before the input resumes.
 # The GI 1/4 gap comes later, because that cold start outputs only after about 45 symbols.
 SLEEP_SINK_GAP_RUN := +TEST=sleep_sink_gap +PWR_MAX_DELAY_NS=1000
-$(eval $(call top_test,top_sleep_sink_gap_2k,2k,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=0.9 +SINK_RESUME=1.55 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_sleep_sink_gap_2k,2k,sleep_sink_gap_2k,$(SLEEP_SINK_GAP_RUN) +SLEEP_LEAD=0.9 +SINK_RESUME=1.55 +MAX_KCYCLES=2500))
 SLEEP_SINK_GAP_G1 := [[96832, 8704]]
 SLEEP_SINK_GAP_G2 := [[102528, 9216]]
 SLEEP_SINK_GAP_G3 := [[149760, 10240]]
@@ -593,7 +592,7 @@ WARM_STEP_RUN := +TEST=warm_step +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10
 $(eval $(call top_test,top_warm_step_2k,2k,warm_step_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=3:5 +EXPECT_DROPOUTS=2 +MAX_KCYCLES=3400))
 # The dropout comes while the SCO word is in its pull-in gear, and the sleep five symbols after
 # the step drains the three held symbols
-$(eval $(call top_test,top_warm_step_sco_2k,2k,warm_step_sco_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=5 +EXPECT_DROPOUTS=1 +EXPECT_PULL_IN=1 +SLEEP_AFTER_STEP=5 +MIN_AFTER=3 +MAX_KCYCLES=2500))
+$(eval $(call accept_test,top_warm_step_sco_2k,2k,warm_step_sco_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=5 +EXPECT_DROPOUTS=1 +EXPECT_PULL_IN=1 +SLEEP_AFTER_STEP=5 +MIN_AFTER=3 +MAX_KCYCLES=2500))
 $(eval $(call accept_test,acc_wake_step_2k,2k,wake_step_2k,$(WARM_STEP_RUN) +STEP_DATA_SYMBOLS=5 +SLEEP_GAP=1 +MIN_AFTER=12 +MAX_KCYCLES=3400))
 # The control: the first dropout of top_warm_step_2k with its step at data symbol 12, where the
 # fit before it gives the step test its reference
@@ -616,7 +615,7 @@ $(eval $(call accept_test,acc_steps_wake_step_2k,2k,steps_wake_2k,$(STEPS_WAKE_R
 # updates spread by about 310 RMS.
 NOISE_STEP_RUN := +TEST=noise_step +N_LOSS=2 +TRK_F=1 +TRK_M=2 +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10 \
   +STEP_DATA_SYMBOLS=3 +MIN_AFTER=16 +SCO_TRACE +MAX_KCYCLES=6500
-$(eval $(call top_test,top_noise_step_2k,2k,noise_step_2k,$(NOISE_STEP_RUN)))
+$(eval $(call accept_test,top_noise_step_2k,2k,noise_step_2k,$(NOISE_STEP_RUN)))
 $(eval $(call accept_test,top_noise_step_minus_2k,2k,noise_step_minus_2k,$(NOISE_STEP_RUN)))
 
 # Delay steps where the fits have no reference, after noise or earlier steps that must not raise
@@ -626,7 +625,7 @@ $(eval $(call accept_test,top_noise_step_minus_2k,2k,noise_step_minus_2k,$(NOISE
 # hold of the last of four steps. The accept control runs the hold end in steady tracking after
 # a cold start, where the CFO loop is in gear 1. The CFO bound is that of the warm-step tests.
 STEP_START_BOUNDS := +CFO_STEP_BOUND=4000 +SCO_LIMIT_PPM=10
-$(eval $(call top_test,top_step_warm_noise_2k,2k,warm_noise_step_2k,+TEST=warm_noise_step $(STEP_START_BOUNDS) \
+$(eval $(call accept_test,top_step_warm_noise_2k,2k,warm_noise_step_2k,+TEST=warm_noise_step $(STEP_START_BOUNDS) \
   +N_LOSS=6 +STEP_DATA_SYMBOLS=3 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=3000))
 $(eval $(call accept_test,acc_step_warm_noise_short_2k,2k,warm_noise_short_2k,+TEST=warm_noise_step $(STEP_START_BOUNDS) \
   +N_LOSS=3 +STEP_DATA_SYMBOLS=3 +EXPECT_DROPOUTS=1 +MAX_KCYCLES=3000))
