@@ -419,7 +419,7 @@ by every estimator clear and flush, every drain comes two boundaries after
 its request, once the last window has left pass 1, and a drain pulse that
 meets its own flush ends two clocks later with nothing held, so the sleep,
 park and restart sequences go on. ``top_commit_race_boundary_2k`` covers it
-in CI. The flush has no assertion of its own, and one that no drain pass
+in ``make accept``. The flush has no assertion of its own, and one that no drain pass
 starts before four data windows would make a fault visible in every
 top-level test. The sleep dropout watch ends the wait in every case we
 worked through (verdict on a boundary clock, restart drain turned into a
@@ -482,7 +482,7 @@ the seed takes well under 100 clocks.
        with ``STATUS.OUT_HELD``
      - ``out_unit`` (three stop placements and a purge of an incoming
        symbol), ``out_unit_purge_race``, ``top_sleep_stop_2k``,
-       ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k``, the
+       ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k`` (both accept), the
        ``erd_out_stream`` and ``erd_out_whole`` proofs with a free purge, and
        ``erd_sbm_pwr``. The old purge fails ``out_unit_2k``, both sink-stop
        top-level tests and ``a_hold_kept`` (bounded check, step 13)
@@ -537,8 +537,8 @@ the seed takes well under 100 clocks.
        consecutive fits
      - Fixed as proposed with a limit of 250 ppm. The first fit after a
        hold becomes the new reference untested, so an outlier reference
-       cannot hold the loops for good. ``top_delay_step_small_2k`` (CI) and
-       ``top_delay_step_small_late_2k`` (accept) pass with every symbol
+       cannot hold the loops for good. ``top_delay_step_small_2k`` and
+       ``top_delay_step_small_late_2k`` (both accept) pass with every symbol
        within 3 dB of the model, ``SCO_EST`` within 0.23 and 0.49 ppm and
        ``CFO_EST`` within 0.0002 carriers after the step. Steps under
        4·(N + Ng)·250·10⁻⁶ samples (2.11 in 2K GI 1/32) still enter the
@@ -645,15 +645,15 @@ reading. Each row says how the fault was shown.
      - As DC-R9 for the park. Only the window being captured is abandoned,
        the unit waits for the FFT to be idle, drains, and saves the slot once
        the output is empty and the coast has caught up
-     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k`` (both fail
-       on the old design) and ``acc_scan_park_stop_8k`` (accept)
+     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k`` (accept, both
+       fail on the old design) and ``acc_scan_park_stop_8k`` (accept)
    * - DC-R23
      - By reading. No test placed a cold restart or a cold sleep in the clock
        of a window sample, the placement that once let a sample leave
        without timing
      - minor
      - Placement tests
-     - ``top_restart_race_sample_2k`` (``CTRL.ENABLE`` cleared while
+     - ``top_restart_race_sample_2k`` (accept, ``CTRL.ENABLE`` cleared while
        tracking) and ``top_sleep_race_sample_2k`` (``CTRL.SLEEP`` in the
        integer search), which fail with the window output gate removed. A
        restart commit cannot land on a window sample, because it is taken at
@@ -670,18 +670,18 @@ reading. Each row says how the fault was shown.
        no slot is written, no request is made and the held symbols are
        flushed. A raised retune request completes its handshake, and a
        restore whose acknowledge meets a disable loads nothing
-     - ``top_scan_park_disable_2k`` (fails on the old RTL with the input
+     - ``top_scan_park_disable_2k`` (accept, fails on the old RTL with the input
        running and stopped), ``erd_acq_ctx`` (``a_stop_ends_park``,
        ``a_busy_until_handshake_end``) and ``sim_acq_ctx``
    * - DC-R25
-     - Shown by a run (``top_sleep_stop_mid_2k``). The drain wait for room
+     - Shown by a run (``top_sleep_stop_mid_2k``, accept). The drain wait for room
        counted from the end of the previous pass, not from the sink's last
        beat, so a drained symbol could be dropped while the sink was still
        taking (first drop 130,561 clocks after the sink stopped)
      - minor
      - The wait restarts on every beat taken, as the interface says
      - ``sbm_unit`` (a sink taking one word per 40,000 clocks, fails on the
-       old timer) and ``top_sleep_stop_mid_2k``
+       old timer) and ``top_sleep_stop_mid_2k`` (accept)
    * - DC-R26
      - Shown by a run (``acc_sco_2k_jakes_p10``). The assertion
        ``a_corr_bound`` of ``erd_plt_cpe`` summed its margin in 32 bits,
@@ -852,7 +852,7 @@ has a test that fails on the design before the fix.
      - A dropout verdict ends the sleep's wait, the planned window is
        dropped and the held symbols drain. The restart wait has its own
        dropout watch. Two new properties in the sleep proof
-     - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``,
+     - ``top_sleep_guard_stop_2k`` and ``top_scan_park_guard_2k`` (accept),
        ``formal`` (``a_sleep_takes_dropout``, ``a_restart_drain_kept``)
    * - DC-R30
      - A cold acquisition whose first period holds noise (a tuner settling,
@@ -886,15 +886,15 @@ has a test that fails on the design before the fix.
      - serious
      - The coast starts when the drain starts, and the owed count is sized
        from the dropout time, with an assertion that it never saturates
-     - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)
+     - ``top_sleep_slow_drain_2k`` and ``acc_sleep_slow_drain_8k`` (accept)
    * - DC-R33
      - A restore while the scanned channel's output was still held by its
        SCO pull-in kept that hold, and with a batch-driven word kept it for
        good
      - serious
      - A context load ends the hold
-     - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``,
-       ``plt_seed_stale``
+     - ``top_scan_restore_held_2k`` and ``top_scan_restore_batch_2k``
+       (accept), ``plt_seed_stale``
    * - DC-R34
      - Blind detection with ``L_DET`` 1. A shorter guard window inside the
        true guard scores the same, and the walk kept the first of equal
@@ -911,7 +911,7 @@ has a test that fails on the design before the fix.
      - serious
      - Every abort of a verify also drops the fractional estimate, and the
        pass count is latched when the estimate starts
-     - ``top_sleep_verify_2k``, ``cpc_abort_2k_g8``, ``cpc_abort_2k_g16``
+     - ``top_sleep_verify_2k`` (accept), ``cpc_abort_2k_g8``, ``cpc_abort_2k_g16``
    * - DC-R36
      - The verify after a restore stepped the CFO word by 0.019 carriers
        the wrong way. The slot's fine position was one sample late and the
@@ -919,7 +919,7 @@ has a test that fails on the design before the fix.
        copies
      - minor
      - The 8 products at each end of the window are left out
-     - ``cpc_shift_2k_g32_p1``, ``_m2``, ``_0``. ``top_scan_restore_mer_2k``
+     - ``cpc_shift_2k_g32_p1``, ``_m2``, ``_0``. ``top_scan_restore_mer_2k`` (accept)
        judges the first restored symbols, but its case does not show the
        fault
    * - DC-R37
@@ -947,7 +947,7 @@ has a test that fails on the design before the fix.
        every SCO batch up to the next start. Every assertion that looks one
        clock back is disabled in the first clock after reset
      - ``top_reset_values_seed*``, ``top_regs``, ``trk_forget``,
-       ``top_reset_pulse``
+       ``top_reset_pulse`` (accept)
    * - DC-R40
      - A 4-sample delay step in the first five data symbols of a warm start
        was not marked. The first fits straddled it and became the step
@@ -961,7 +961,7 @@ has a test that fails on the design before the fix.
        channel delay beyond the step window and four times its mean change
        marks the step. The fit's done waits up to 21 clocks for the
        verdict on the first four symbols of a start
-     - ``top_warm_step_2k``, ``top_warm_step_sco_2k``, ``trk_track``,
+     - ``top_warm_step_2k``, ``trk_track``, ``top_warm_step_sco_2k`` (accept),
        ``acc_wake_step_2k`` (accept), ``top_warm_step_late_2k`` (accept,
        control)
    * - DC-R41
@@ -995,7 +995,7 @@ has a test that fails on the design before the fix.
        failed from the delay before its first symbol to the delay after its
        second, and a change beyond four times the mean counts as four times
        the mean
-     - ``trk_track``, ``top_noise_step_2k``, ``top_step_warm_noise_2k``,
-       ``top_step_hold_end_2k``, accept ``acc_steps_wake_step_2k``,
+     - ``trk_track``, ``top_step_hold_end_2k``, accept ``top_noise_step_2k``,
+       ``top_step_warm_noise_2k``, ``acc_steps_wake_step_2k``,
        ``acc_step_restore_2k``, ``top_noise_step_minus_2k`` and the
        ``acc_delay_*`` probes of a channel that starts to fade

@@ -831,7 +831,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        (``traffic_2k_64qam`` run for 88 symbols, because that start is held for the SCO loop).
      - Reset under traffic
      - Passes
-   * - ``top_reset_pulse``
+   * - ``top_reset_pulse`` (accept)
      - The same with a reset of exactly one clock (``+RESET_CLOCKS=1``), taken with every power
        group requested and acknowledged on, so every assertion that looks one clock back sees
        the reset.
@@ -1024,7 +1024,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        without DROP. Warm start and MER as in ``top_sleep_off_2k``.
      - Output group held, DC-R3, DC-R7
      - See results
-   * - ``top_sleep_stop_mid_2k``
+   * - ``top_sleep_stop_mid_2k`` (accept)
      - As ``top_sleep_stop_2k``, on ``traffic_2k_64qam`` (2K GI 1/16, no burst gap, so the
        longer drain does not run into one), with the sink stopped after the 700th carrier of
        the symbol before the last window. The last window then finds no room, so it must be
@@ -1034,7 +1034,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        GAP and DROP.
      - Output group held inside a symbol, DC-R7
      - See results
-   * - ``top_sleep_stop_wake_2k``
+   * - ``top_sleep_stop_wake_2k`` (accept)
      - As ``top_sleep_stop_2k``, with the wake while group 4 is still held. At ``PWR_READY``
        the header must still wait on the stream with ``OUT_HELD`` clear. The sink takes again
        a symbol period later, and exactly the 1,706 beats of the held symbol must leave before
@@ -1062,7 +1062,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        in some of them, so those drains must drop the held symbols.
      - Background scan, restart commit
      - See results
-   * - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``
+   * - ``top_commit_race_boundary_2k`` (accept), ``top_park_race_boundary_2k``
      - Short cases of the two placements above. The commit case writes two restart commits,
        the second with its access phase in the boundary clock about three symbol periods
        after the relock, where only three data symbols are held. The park case writes one
@@ -1070,7 +1070,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        in the boundary clock (``RACE_LANDED``).
      - Background scan, restart commit
      - See results
-   * - ``top_restore_race_start_2k``
+   * - ``top_restore_race_start_2k`` (accept)
      - One park and one restore, the restore with its access phase one clock before a window
        start of the scanned channel (``RACE_LANDED_START`` = −1). There the restore stops the
        branch in the clock of the window's first sample, which the window unit must hold
@@ -1078,7 +1078,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        again.
      - Background scan
      - See results
-   * - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
+   * - ``top_restart_race_sample_2k`` (accept), ``top_sleep_race_sample_2k``
      - A cold restart (``CTRL.ENABLE`` cleared while tracking, then set) and a cold sleep
        (``CTRL.SLEEP`` in cold acquisition, states 3 to 6), each placed so that the
        synchronizer sees the write in the clock of a window sample. The testbench first
@@ -1129,7 +1129,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        RETUNE_TIMEOUT, the interrupt and error status, and the branch stays parked.
      - Scan refusals, tuner handshake
      - See results
-   * - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``acc_scan_park_stop_8k``
+   * - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k`` (accept), ``acc_scan_park_stop_8k``
        (accept)
      - As ``top_scan_2k``, with the front end silent until the tuner has moved, from the park
        write (``STOP_AT_PARK``) or from halfway through the next window, after the first
@@ -1145,7 +1145,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        restores as soon as the park's handshake has ended (``SCAN_SYMBOLS`` = 0).
      - Park as the input stops
      - See results
-   * - ``top_scan_park_disable_2k``
+   * - ``top_scan_park_disable_2k`` (accept)
      - ``CTRL.ENABLE`` cleared half a symbol period after a park, while it waits for its
        boundaries, and then 6,000 clocks after a park written as the input stops, while it
        waits for the FFT or its drain (the testbench reads the unit's state). ``SCAN.BUSY``
@@ -1229,7 +1229,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        the other symbols is not judged.
      - Window following a delay step
      - See results
-   * - ``top_delay_step_small_2k``, ``top_delay_step_small_late_2k`` (accept)
+   * - ``top_delay_step_small_2k`` (accept), ``top_delay_step_small_late_2k`` (accept)
      - The channel delay steps by 4 samples, under the hold limit of 6.76 samples, in a 2K GI 1/32
        stream at 25 dB with the receiver clock 100 ppm fast, the reset loop settings and the seed
        on. The step comes after 70 symbols, about 47 symbol periods into tracking (the first
@@ -1275,7 +1275,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Passes. The CFO word did not move across either step (largest move over two other
        symbols 555), ``SCO_EST`` within 0.30 ppm, and the symbols after the steps read 23.74 dB
        against the genie's 23.78 and 23.76 dB, the worst 0.11 dB below it
-   * - ``top_warm_step_sco_2k``
+   * - ``top_warm_step_sco_2k`` (accept)
      - A dropout of 1.5 periods in a 2K GI 1/16 stream with the receiver clock 25 ppm fast
        (``SCO_EST`` -25 ppm), while the SCO loop is still in its pull-in gear (``DETECT`` checked at
        the dropout), and a +3-sample delay step at data symbol 5 of the warm start.
@@ -1313,7 +1313,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Passes. The CFO word did not move on the step symbol or the three after it, the largest
        move over two other symbols was 950, ``SCO_EST`` stayed within 0.08 ppm of the truth and
        the 17 judged symbols within 0.13 dB of the genie
-   * - ``top_noise_step_2k``, ``top_noise_step_minus_2k`` (accept)
+   * - ``top_noise_step_2k`` (accept), ``top_noise_step_minus_2k`` (accept)
      - 2K GI 1/8, 25 dB AWGN, CFO 1.197 carriers, -42.6 ppm, ``TRK`` F/M 1/2 and ``ACQ.N_LOSS`` 2.
        Once ``DETECT.SCO_BATCH`` is set (checked) the input carries noise alone for 4 periods
        and LOCK_LOST must count. The cold start keeps the SCO word, so it outputs from its first
@@ -1326,7 +1326,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Pass. The CFO word did not move on the step symbol or the three after it, and the 16
        symbols after the step read 23.32 to 23.77 dB (23.42 to 23.78 dB for -4) against the
        genie's 23.7 dB
-   * - ``top_step_warm_noise_2k``, ``acc_step_warm_noise_short_2k`` (accept)
+   * - ``top_step_warm_noise_2k`` (accept), ``acc_step_warm_noise_short_2k`` (accept)
      - 2K GI 1/32, 25 dB AWGN. Four periods of noise alone over sent symbols 45 to 48 with
        ``ACQ.N_LOSS`` 6, so lock is kept, then a dropout of 1.5 periods and a +4-sample step at
        data symbol 3 of the warm start. The accept case runs one period of noise with
@@ -1370,7 +1370,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Retry spacing in 4K and 8K
      - Pass. Four failures in 23.3 periods, 3 boundaries apart, each 11,776 clocks (4K) and
        25,445 clocks (8K) after the boundary before it, against periods of 67,584 and 135,168
-   * - ``top_sleep_guard_stop_2k``
+   * - ``top_sleep_guard_stop_2k`` (accept)
      - As ``top_sleep_burst_end_2k`` on 2K GI 1/4 (``sleep_guard_2k``), with the input stopping
        and ``CTRL.SLEEP`` written 696 input samples into the guard of sent symbol 50, 200
        samples before its window opens. That window never opens, so the wait must end on the
@@ -1378,13 +1378,13 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        and checks.
      - Sleep before the planned window opens
      - Passes. Asleep 11,522 clocks after the request, 4 symbols drained, warm start 3.04
-   * - ``top_scan_park_guard_2k``
+   * - ``top_scan_park_guard_2k`` (accept)
      - As ``top_scan_park_stop_2k``, with the park written and the input stopped 200 input
        samples before a window opens (``STOP_BEFORE_WINDOW``). The retune request must rise
        within 17,800 clocks of the stop (the interface's bound for a stop in a guard).
      - Park before the planned window opens
      - Passes. Retune request 15,607 clocks after the stop
-   * - ``top_sleep_slow_drain_2k``, ``acc_sleep_slow_drain_8k`` (accept)
+   * - ``top_sleep_slow_drain_2k`` (accept), ``acc_sleep_slow_drain_8k`` (accept)
      - As ``top_sleep_ret_2k`` on 2K GI 1/32 with a sink that takes one beat in 16 clocks,
        and on 8K GI 1/4 with one beat in 24 clocks. The sleep is written 2.3 symbol periods
        before the burst gap (``SLEEP_LEAD``), so the input stops after the sleep's second
@@ -1392,7 +1392,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        4 symbol periods of the input) with the index counting through the gap.
      - Symbol timer coasting through a long drain
      - Pass. Warm start 2.57 symbol periods in 2K and 3.67 in 8K
-   * - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``
+   * - ``top_scan_restore_held_2k`` (accept), ``top_scan_restore_batch_2k`` (accept)
      - As ``top_scan_2k``, with the restore written two symbol periods after the scanned
        channel reads ``LOCK`` with ``ACQ_STATE`` 8, while its output is still held for the SCO
        loop (no scanned symbol may be out yet). The first restored window must come within 4
@@ -1401,14 +1401,14 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        ``DETECT.SCO_BATCH`` is set.
      - Restore while the scanned output is held
      - Pass. The first restored window 3.93 symbol periods after input resumed in both
-   * - ``top_scan_restore_mer_2k``
+   * - ``top_scan_restore_mer_2k`` (accept)
      - As ``top_scan_2k`` on 2K GI 1/32, with the live channel 3.2777 carriers off and the
        scanned one at -3.3 carriers and 12 ppm (``scan_live_g32_2k``, ``scan_other_g32_2k``).
        Each of the first eight restored symbols must be within 1 dB of the genie
        (``FIRST_SYMBOLS``).
      - MER right after a restore
      - Passes
-   * - ``top_sleep_verify_2k``
+   * - ``top_sleep_verify_2k`` (accept)
      - A 1.5-period dropout on 2K GI 1/8, then ``CTRL.SLEEP`` a quarter period after
        ``ACQ_STATE`` first reads 9 on the resumed input, and a burst gap about one period
        later (``sleep_verify_2k``). After the wake the start must be warm, within 4 symbol
@@ -1418,7 +1418,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        true offset and ``INT_EST`` exact.
      - Sleep during a warm verify
      - Passes. Warm start 2.66, CFO_EST 0.400 carriers (true 0.400)
-   * - ``top_restart_sweep_2k``
+   * - ``top_restart_sweep_2k`` (accept)
      - Restart commits (``TRK.GEAR`` toggled) on ``race_2k`` while tracking, each written once
        three symbols of its epoch are out (``RESTART_OUTPUTS``), at four placements spread over
        the symbol period (``RESTART_WRITES``, ``RESTART_PHASE``). The SCO loop is then still in
@@ -1456,7 +1456,7 @@ review and SR-1 to SR-6 from the second review (see the design review document).
        reads 3.04 to 10.74 dB against the genie's 23.12 to 23.30 dB (6.66 dB in the CI case).
        The control passes, with its first window 3.75 periods after the tuner came back and
        22.99 dB against 23.14 dB
-   * - ``top_sleep_sink_gap_2k``, ``acc_sleep_sink_gap_g0_2k_ret`` ...
+   * - ``top_sleep_sink_gap_2k`` (accept), ``acc_sleep_sink_gap_g0_2k_ret`` ...
        ``acc_sleep_sink_gap_g3_full_off`` (accept)
      - A 2K stream at 25 dB AWGN with a burst gap of 4 symbol periods (``sleep_sink_gap_2k``
        and one case per guard). The sink stops between symbols, so that the output buffer (one
@@ -1477,11 +1477,10 @@ review and SR-1 to SR-6 from the second review (see the design review document).
      - Pass, all 17. Asleep 0.94 to 1.91 periods after the input stopped, one or two symbols
        dropped at admission before the drain, DROPOUT and WARM_FAIL 0, warm start 2.54 to
        2.68 periods
-   * - ``top_acq_4k_guard0`` ... ``guard2`` (accept), ``_ci``
+   * - ``top_acq_4k_guard0`` ... ``guard2`` (accept)
      - 100 seeded trials each at GI 1/32, 1/16 and 1/8, 4K, 16-QAM, 10 dB, 20-sample offset,
        on the acquisition assembly of the full build (see below). A trial succeeds when
-       TIMING_EST is less than one sample from the true boundary. The CI targets
-       (``top_acq_4k_guard0_ci`` to ``guard2_ci``) run the first 20 of those trials and need 18.
+       TIMING_EST is less than one sample from the true boundary.
      - Timing acquisition target
      - Passes
    * - ``top_reset_values_seed1`` ... ``seed4``, ``top_reset_values_full_seed1``, ``_seed2``
@@ -1566,7 +1565,10 @@ so even a short 2K case costs most of a minute.
 
 CI runs every unit test, the FFT and ``erd_trk`` testbenches, the generator self-tests, the
 proofs and the mutants. At the top level it runs one short case for each feature and error
-case. A case is only generated when a CI test uses it.
+case, and further placements and draws of a function run in ``make accept``. The timing
+trials run only there too, because every cold start in CI acquires timing and the trials
+measure a rate, which needs the assembly build and the 100 trials per guard. A case is only
+generated when a CI test uses it.
 
 Where a CI test needs fewer symbols after its event than its case holds, it runs a shorter draw
 of the same case, made by ``gen_variant`` with a seed of its own. The accept tests keep the full
@@ -1587,8 +1589,7 @@ cases.
    * - ``sleep_2k_ci``
      - ``sleep_2k``
      - 66 symbols instead of 78, which leaves six output symbols after the wake
-     - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_stop_wake_2k``,
-       ``top_sleep_burst_end_2k``
+     - ``top_sleep_ret_2k``, ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
    * - ``auto_guard_early_2k_ci``
      - ``auto_guard_early_2k``
      - 66 symbols at GI 1/8 instead of 60, for the SCO hold of the second cold start
@@ -1604,8 +1605,6 @@ cases.
      - ``top_regs``, ``top_regs_full``
    * - Cold start in 2K, 4K and 8K
      - ``top_cold_2k``, ``big_cold_4k``, ``big_cold_8k_ci``
-   * - Timing acquisition, 20 trials per guard on the assembly
-     - ``top_acq_4k_guard0_ci`` to ``guard2_ci``
    * - Slip at 200 ppm
      - ``top_slip_200ppm_ci``
    * - Commit in the boundary clock, commit refused while pending, commits without timing
@@ -1614,46 +1613,30 @@ cases.
      - ``top_sleep_ret_2k``, ``top_drain_stall_2k``, ``top_power_handshake``
    * - Background scan with restore, refused scan writes, retune timeout
      - ``top_scan_2k``, ``top_scan_refuse_2k``, ``top_scan_timeout_2k``
-   * - Park whose input stops at the write or between the boundaries of its wait, sleep
-       behind a park whose tuner never answers, disable during a park with the input
-       running or stopped
-     - ``top_scan_park_stop_2k``, ``top_scan_park_stop_late_2k``, ``top_scan_sleep_2k``,
-       ``top_scan_park_disable_2k``
+   * - Park whose input stops at the write, sleep behind a park whose tuner never answers
+     - ``top_scan_park_stop_2k``, ``top_scan_sleep_2k``
    * - Dropout in tracking and in acquisition, output overflow, reset under traffic
-     - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``,
-       ``top_reset_pulse``
+     - ``top_dropout``, ``top_dropout_acq``, ``top_stall_drop``, ``top_reset_traffic``
    * - Guard change in automatic mode, with ``MODE_CHANGE``
      - ``top_auto_guard_early_2k``
-   * - Drift past the guard, channel delay steps above and below the hold limit, a failed
-       integer search
-     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_delay_step_small_2k``, ``top_int_fail_2k``,
-       ``top_int_fail_4k``
-   * - Channel delay steps in the first data symbols of a warm start after a dropout
-     - ``top_warm_step_2k``, ``top_warm_step_sco_2k``
-   * - A channel delay step in the first data symbols of the cold start after a loss of lock
-     - ``top_noise_step_2k``
-   * - Channel delay steps at a warm start after noise and at the end of a hold
-     - ``top_step_warm_noise_2k``, ``top_step_hold_end_2k``
+   * - Drift past the guard, a channel delay step above the hold limit, a failed integer
+       search
+     - ``top_drift_2k``, ``top_delay_step_2k``, ``top_int_fail_2k``, ``top_int_fail_4k``
+   * - Channel delay steps in the first data symbols of a warm start after a dropout, and at
+       the end of a hold
+     - ``top_warm_step_2k``, ``top_step_hold_end_2k``
    * - Cold start at 200 ppm in a quasi-static multipath channel
      - ``top_sco_start_static_2k_ci``
    * - SCO pull-in in Jakes fading up to the first batch update
      - ``top_sco_jakes_ci``
    * - Sleep with a sink that stops, sleep written as the input stops
-     - ``top_sleep_stop_2k``, ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k``,
-       ``top_sleep_burst_end_2k``
-   * - Restart commit and park in the boundary clock, restore one clock before a window start
-     - ``top_commit_race_boundary_2k``, ``top_park_race_boundary_2k``,
-       ``top_restore_race_start_2k``
-   * - Cold restart and cold sleep in the clock of a window sample
-     - ``top_restart_race_sample_2k``, ``top_sleep_race_sample_2k``
-   * - Sleep and park before a planned window opens, a sleep into a slow drain, into a
-       warm verify and behind a full output buffer into a burst gap, restores while the
-       scanned output is held and their MER, the restore of a parked channel whose own output
-       was held, restart commits over the symbol period
-     - ``top_sleep_guard_stop_2k``, ``top_scan_park_guard_2k``, ``top_sleep_slow_drain_2k``,
-       ``top_sleep_verify_2k``, ``top_sleep_sink_gap_2k``, ``top_scan_restore_held_2k``,
-       ``top_scan_restore_batch_2k``, ``top_scan_restore_mer_2k``, ``top_scan_restore_pull_2k``,
-       ``top_restart_sweep_2k``
+     - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``
+   * - Park in the boundary clock
+     - ``top_park_race_boundary_2k``
+   * - Cold sleep in the clock of a window sample
+     - ``top_sleep_race_sample_2k``
+   * - The restore of a parked channel whose own output was held
+     - ``top_scan_restore_pull_2k``
    * - Register unit with random stimulus
      - ``cfg_unit`` and seeds 2, 9 and 39 (``cfg_unit_seed<n>``); seeds 1 to 22 run in
        ``make accept``
@@ -1674,7 +1657,7 @@ four-branch case and the placement sweeps. It prints the same summary as ``make 
 the CPU seconds of each test, reports a test listed in ``dv/known_failures.txt`` as KNOWN-FAIL
 and fails on any other failure. ``ACCEPT_JOBS`` sets how many tests run at once (3 by
 default). Where a test that left CI measures a figure of the README, the figure still comes
-from that test, and CI checks the function with a shorter case:
+from that test, and CI checks the function with a shorter or another case:
 
 .. list-table::
    :header-rows: 1
@@ -1691,8 +1674,6 @@ from that test, and CI checks the function with a shorter case:
    * - ``acc_sco_start_jakes_2k_*``, ``acc_sco_start_jakes_noseed_2k_*``, the pull-in bound
        of the SCO sweep
      - ``top_sco_jakes_ci``
-   * - ``top_acq_4k_guard0`` to ``guard2`` (100 trials)
-     - ``top_acq_4k_guard0_ci`` to ``guard2_ci`` (20 trials)
    * - ``top_first_symbols_2k``
      - ``top_cold_2k``
    * - ``top_sleep_off_2k``, ``top_drain_slow_8k``
@@ -1710,10 +1691,24 @@ from that test, and CI checks the function with a shorter case:
    * - ``acc_wake_step_2k``, ``top_warm_step_late_2k``, ``acc_steps_wake_step_2k``,
        ``acc_step_restore_2k``
      - ``top_warm_step_2k``, ``top_step_hold_end_2k``
-   * - ``top_noise_step_minus_2k``
-     - ``top_noise_step_2k``
-   * - ``acc_step_warm_noise_short_2k``, ``acc_step_hold_end_tracking_2k``
-     - ``top_step_warm_noise_2k``, ``top_step_hold_end_2k``
+   * - ``top_warm_step_sco_2k``, ``top_noise_step_2k``, ``top_noise_step_minus_2k``,
+       ``top_step_warm_noise_2k``, ``acc_step_warm_noise_short_2k``,
+       ``acc_step_hold_end_tracking_2k``
+     - ``top_warm_step_2k``, ``top_step_hold_end_2k``
+   * - ``top_delay_step_small_2k``
+     - ``top_delay_step_2k``
+   * - ``top_scan_park_stop_late_2k``, ``top_scan_park_guard_2k``, ``top_scan_park_disable_2k``
+     - ``top_scan_park_stop_2k``, ``top_scan_sleep_2k``
+   * - ``top_sleep_stop_mid_2k``, ``top_sleep_stop_wake_2k``, ``top_sleep_guard_stop_2k``,
+       ``top_sleep_slow_drain_2k``, ``top_sleep_verify_2k``, ``top_sleep_sink_gap_2k``
+     - ``top_sleep_stop_2k``, ``top_sleep_burst_end_2k``, ``top_drain_stall_2k``
+   * - ``top_scan_restore_held_2k``, ``top_scan_restore_batch_2k``, ``top_scan_restore_mer_2k``
+     - ``top_scan_restore_pull_2k``, ``top_scan_2k``
+   * - ``top_commit_race_boundary_2k``, ``top_restore_race_start_2k``,
+       ``top_restart_race_sample_2k``, ``top_restart_sweep_2k``
+     - ``top_commit_boundary_2k``, ``top_park_race_boundary_2k``, ``top_sleep_race_sample_2k``
+   * - ``top_reset_pulse``
+     - ``top_reset_traffic``
    * - ``acc_sco_start_8k_g0_m180``, ``_m125``, ``_p170``
      - No CI case. The first output symbol left at sent symbol 23 to 42 in these runs, and a
        32-symbol draw at -180 ppm output nothing before its end, so a case that shows the

@@ -95,8 +95,8 @@ verification document and `syn/README.rst` give the sources of each row.
 The timing-acquisition trials run on a smaller assembly of the full build
 (`dv/top/erd_acq_path.sv`) that holds the resampler, synchronizer, registers
 and SRAM power control of `erd_top` and stops each trial at the timing
-decision. CI runs the first 20 trials per guard (`top_acq_4k_guard0_ci` to
-`guard2_ci`, 18 needed). `make acq-agree` runs the first ten seeds of GI 1/32
+decision. The trials run in `make accept` only, because every cold start of CI
+acquires timing already. `make acq-agree` runs the first ten seeds of GI 1/32
 and 1/16 on the assembly and on the full top and compares the two (see the
 verification document).
 
@@ -140,9 +140,8 @@ reported as known failures and do not fail the run.
 
 The Run column says where each figure comes from. CI is the `.ci/run` of
 this design on a clean clone before it landed. Accept is a part of
-`make accept` (all 200 of its tests) that ran on the RTL and testbench of
-this design (commit a542ce1, known issue 25). Its rows are in
-`dv/results/accept.tsv`. Design is a run of the named
+`make accept` (all 221 of its tests) that ran on the RTL and testbench of
+this design (known issue 25). Its rows are in `dv/results/accept.tsv`. Design is a run of the named
 target on this design outside those two. Earlier is a run on a design before
 this one, either the release before or this release before its last changes
 were joined, and its figure has not been measured again. This release
@@ -163,17 +162,17 @@ requirements.
 | Equalized MER at 25 dB with 200 ppm SCO and `TRK.SEED` = 0, F/M = 8/2 (`top_slip_200ppm_ci`, 76 symbols; `top_slip_200ppm_fast`, `_slow`, accept) | 6 slips under the drift, all while the output is held, none unmatched, the first out is sent symbol 59, 40.1 symbol periods after tracking started, 23.55 dB against 23.72 dB over 14 symbols, first eight within 0.31 dB (CI). The accept cases pass on this design | within 1 dB, no unmatched symbol, at least 2 slips | CI |
 | Integer CFO −32 to +32 carriers (`top_int_offset_*`) and all four pilot phases (`top_sp_phase_*`, accept) | all acquired, MER within 0.46 dB of the reference. `top_int_offset_*` and `top_sp_phase_*` fail on this design (known issue 26) | acquired, MER within 1 dB | earlier |
 | Timing acquisition, 4K, 10 dB, 16-QAM, 20-sample offset, 100 trials on the full top (`acc_acq_4k_guard0/1/2`, accept) | 94 % (GI 1/32), 97 % (GI 1/16), 97 % (GI 1/8), every failed trial one sample late | at least 90 % | earlier |
-| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept), 20 per guard in CI (`top_acq_4k_guard*_ci`) | 94 %, 97 % and 97 % (earlier); 90 %, 95 % and 90 % of the first 20 per guard (CI) | at least 90 % | earlier, CI |
+| The same trials on the acquisition assembly (`top_acq_4k_guard0/1/2`, accept) | 94 %, 97 % and 97 % | at least 90 % | earlier |
 | Frequency tracking from 100 Hz at 10 dB (`top_track_2k`, `top_track_4k`, `top_track_8k`, accept) | 0.14 Hz after 100 symbols (2K), 1.34 Hz after 50 (4K) (accept), 0.27 Hz after 25 (8K, earlier) | 2 Hz or less | earlier |
 | SCO residual at 25 dB with the reset gains over the specification's window (tracking symbols 206 to 935 at F/M = 63/2 in 2K GI 1/4, 306 to 1535 at 1/30), and the pull-in bound from tracking symbol 60 (`acc_sco_2k_jakes_p200`, `_m200`, `_m50`, `_p50`, `_p10`, `_m10`, `acc_sco_2k_static_m200`, `acc_sco_2k_awgn_p200`, accept) | 2K Jakes +200 ppm 0.498, −200 ppm 1.495, −50 ppm 0.661, +50 ppm 0.268, +10 ppm 0.398, −10 ppm 0.404 ppm RMS, pull-in at most 4.66 ppm, quasi-static −200 ppm 0.028 and AWGN +200 ppm 0.004 ppm RMS, the word unmoved (0.0000 ppm) through a loss of lock and a guard change in Jakes (`acc_sco_keep_*`), on this design. Jakes +200, +10 and −50 ppm and the quasi-static cases fail the per-symbol comparison with the genie (known issue 1) | 2 ppm RMS or less, 10 ppm pull-in bound | accept |
 | Channel delay step of 48 samples while tracking, 2K GI 1/32, 25 dB (`top_delay_step_2k`) | 13 slips, `DELAY_EST` back to 0.00, `SCO_EST` at most 3.5 ppm, no `DRIFT` or `LOCK_LOST`, after the step 23.61 dB against the model's 23.76 dB over 34 symbols, none 3 dB below it | window follows, within 1 dB of the model | CI |
-| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`; `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB) (CI). The late case fails as a known failure (known issue 26) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | CI |
+| Channel delay step of 4 samples, under the 6.76-sample hold limit, 2K GI 1/32, 25 dB, −100 ppm (`top_delay_step_small_2k`, `top_delay_step_small_late_2k`, accept) | `SCO_EST` within 0.09 ppm of the truth before the step and 0.08 ppm after it, 4 slips, no `DRIFT` or `LOCK_LOST`, after the step 23.64 dB against the model's 23.79 dB over 34 symbols. The six symbols whose estimates span the step are not judged (the block reads −0.53 dB on them, the model −10.59 dB). The late case fails as a known failure (known issue 26) | `SCO_EST` within 2 ppm of the truth, every symbol after the step correct | accept |
 | Timing step of 80 samples, past half the guard (`top_drift_2k`) | `DRIFT` once, 6.15 symbol periods after the step, two failed verifications, `WARM_FAIL` 1, first symbol after it 37.87 symbol periods after the event, 23.69 dB against 23.69 dB over 17 symbols | recovered without firmware | CI |
 | Integer search against a carrier map that the transmitter does not use, GI 1/32 (`top_int_fail_2k`, `top_int_fail_4k`; 8K `top_int_fail_8k`, accept) | `INT_FAIL` 4 times in 23.3 symbol periods in 2K and 4K, 3 boundaries apart, each 5,972 and 11,776 clocks after the boundary before it (17.7 and 17.4 % of the period), cold acquisition started in the clock of the fourth, no lock, nothing output; 2K recovered after the map commit, INT_EST exact, 23.68 dB against 23.59 dB over 6 symbols (CI). 8K 4 times in 23.3 periods, 3 boundaries apart (accept) | nothing output, retries as the interface document says, recovered after the right map | CI |
 | Warm start, symbol periods from input resuming to the first data window (`top_sleep_ret_2k`, `top_dropout`; `top_sleep_off_2k`, 8K `acc_sleep_ret_8k`, `acc_dropout_8k`, accept) | 2.60 after sleep with retention, 2.16 after a dropout (CI); 2.60 with `PWR_OFF`, 8K 2.53 after sleep and 3.03 after a dropout (earlier). `acc_sleep_ret_8k` fails on this design (known issue 26) | 4 or less | CI, earlier |
 | `CTRL.SLEEP` written as the burst ends and the input stops (`top_sleep_burst_end_2k`; with `PWR_OFF` 3 clocks later, `top_sleep_burst_end_off_2k`, accept) | asleep 10,822 clocks after the request, the three held symbols drained (the last window, sent 41, captured whole and output), none dropped, warm start 2.60, 23.53 dB against 23.45 dB (CI); with `PWR_OFF` the same figures (earlier) | asleep within 13,500 clocks, every window captured whole before the gap output | CI, earlier |
 | Wake with drift beyond the guard (`top_wake_drift_2k`, accept) | two failed verifications, `WARM_FAIL`, cold start locked again, MER 23.36 dB against 23.61 dB | recovered without firmware | earlier |
-| Sink that stops during a sleep with `PWR_OFF`: at the header of the last drained symbol (`top_sleep_stop_2k`), inside the symbol before it (`top_sleep_stop_mid_2k`), and with the wake while the group is held (`top_sleep_stop_wake_2k`) | header stop: none dropped, asleep 200,982 clocks after the request with `OUT_HELD` set and group 4 on, the held symbol (sent 40) out whole with 1,706 beats once the sink took again, then group 4 off, warm start 2.60, 23.51 dB against 23.43 dB; inside stop: stopped after 700 carriers of sent 37, the next drained symbol dropped and counted at its drain timeout, asleep after 329,422 clocks with `OUT_HELD`, sent 38 out whole with its 1,005 remaining beats, warm start 3.00, 28.43 dB against 28.55 dB; wake while held: the held symbol out whole, warm start 2.60 | every presented symbol whole, only unpresented symbols dropped, counted and flagged | CI |
+| Sink that stops during a sleep with `PWR_OFF`: at the header of the last drained symbol (`top_sleep_stop_2k`), inside the symbol before it (`top_sleep_stop_mid_2k`, accept), and with the wake while the group is held (`top_sleep_stop_wake_2k`, accept) | header stop: none dropped, asleep 200,982 clocks after the request with `OUT_HELD` set and group 4 on, the held symbol (sent 40) out whole with 1,706 beats once the sink took again, then group 4 off, warm start 2.60, 23.51 dB against 23.43 dB; inside stop: stopped after 700 carriers of sent 37, the next drained symbol dropped and counted at its drain timeout, asleep after 329,422 clocks with `OUT_HELD`, sent 38 out whole with its 1,005 remaining beats, warm start 3.00, 28.43 dB against 28.55 dB; wake while held: the held symbol out whole, warm start 2.60 | every presented symbol whole, only unpresented symbols dropped, counted and flagged | CI, accept |
 | 8K drain at sleep with a sink taking one beat per 8 clocks, with `PWR_OFF` (`top_drain_slow_8k`) and with retention (`acc_drain_slow_ret_8k`), accept | both: 4 symbols drained, none dropped, group 4 asked to sleep once, with every drained symbol out whole and no beat after, asleep 367,382 clocks after the request | no drop, every drained symbol out before group 4 sleeps | earlier |
 | `CTRL.SLEEP` at every clock of a 2K GI 1/32 period in a small build of the sequencer (`make formal`, `erd_acq_sleep`), and at 12 clocks around a boundary and its window start on the full design (`top_sleep_race_2k`, accept) | proved unbounded: a held sleep is asleep within 78 clocks and no window opens asleep; 12 sleeps at 12 distinct offsets, 2 at or before the boundary, 9 inside the interval to the window start, 1 after it, each asleep and tracking again (accept) | every sleep completes, no window opened asleep | CI, earlier |
 | Blind detection, 2K build, four guards (`top_blind_2k_g0` to `g3`), all twelve pairs on the full build (`acc_blind_*`), accept | all detected, MER within 0.18 dB (2K build) and 0.22 dB (the four 2K pairs on the full build) of the reference (accept); the 4K and 8K pairs within 0.23 dB (earlier). Eleven of the twelve `acc_blind_m*` cases fail on this design (known issue 26) | detected | earlier |
@@ -181,25 +180,25 @@ requirements.
 | Bandwidth change 8, 7, 6 MHz under traffic with restart commits (`top_bandwidth_2k`, accept) | each epoch locks, held symbols drain under the old epoch, MER 23.39, 23.98 and 24.68 dB at 8, 7 and 6 MHz against the model's 23.19, 23.76 and 24.84 dB. `top_bandwidth_2k` fails on this design (known issue 26) | every symbol correct under its epoch | earlier |
 | Restart commit of the carrier map, the boost and the pilot pattern mid-stream (`top_restart_map_2k`, `top_restart_boost_2k`, `top_restart_pilot_2k`, accept) | held symbols drained under the old bank, MAP write refused during the drain, relock, MER before the commit 23.33 dB (map) and 23.35 dB (boost) against 23.07 dB, 23.34 dB (pilot pattern) against 23.11 dB, and after it 23.57 to 23.88 dB against 23.64 to 23.98 dB. The three fail on this design (known issue 26) | every symbol correct under its epoch | earlier |
 | Commit with its access phase in the boundary clock, one clock before and one after (`top_commit_boundary_2k`) | taken at that boundary with the access phase in the boundary clock or one before, and at the next one with the phase one clock after, 28.59 dB against 28.69 dB | as the commit rules say | CI |
-| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP` (CI); the accept case passes on this design | every symbol correct under its epoch | CI |
+| Restart commit in the boundary clock three data symbols after a relock (`top_commit_race_boundary_2k`, accept), 8 placements (`acc_commit_race_2k`, accept) | nothing of the old epoch output, the next header with `GAP`; the 8 placements pass on this design | every symbol correct under its epoch | accept |
 | Park in the boundary clock (`top_park_race_boundary_2k`), 8 placements around a boundary (`acc_park_race_2k`, accept) | one retune request, slot valid, restored (CI); all 8 placements pass (accept) | one retune request per park | CI |
-| Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI |
-| Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`, `top_scan_park_stop_late_2k`; 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI |
-| `CTRL.SLEEP` written in a guard 200 input samples before the planned window opens, as the input stops, 2K GI 1/4 (`top_sleep_guard_stop_2k`), and `SCAN.PARK` placed the same way (`top_scan_park_guard_2k`) | sleep: asleep 11,522 clocks after the request, 4 symbols drained (the last whole window, sent 49, output), no `DROPOUT`, warm start 3.04, 23.56 dB against 23.68 dB; park: the last whole window (sent 41) output, retune request 15,607 clocks after the stop | every window captured whole before the stop output, request within the interface's 17,800 clocks | CI |
-| Input stopping during a sleep drain behind a sink taking one beat in 16 clocks, 2K GI 1/32 (`top_sleep_slow_drain_2k`; 8K GI 1/4 with one beat in 24, `acc_sleep_slow_drain_8k`, accept) | 5 symbols drained, no `WARM_FAIL`, warm start 2.57 symbol periods, 23.60 dB against 23.65 dB (CI); 8K 5 drained, warm start 3.67, 23.53 dB against 23.62 dB (accept) | warm start within 4 symbol periods | CI, accept |
-| `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | CI |
-| Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`) | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | CI |
-| Channel delay step of 4 samples at data symbols 3 and 5 of two warm starts after dropouts, 2K GI 1/32, 25 dB (`top_warm_step_2k`), 3 samples at data symbol 5 with the SCO word still in the pull-in gear and a sleep five symbols later (`top_warm_step_sco_2k`), 4 samples at data symbol 5 after a wake (`acc_wake_step_2k`, accept) and a control at data symbol 12 (`top_warm_step_late_2k`, accept) | CFO word unmoved across the step symbol and the next one in every case (bound 4,000), `SCO_EST` within 0.30 ppm of the truth through the steps (0.22 ppm in the pull-in case), every judged symbol after the held ones within 0.40 dB of the genie, lowest 23.01 dB (CI) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
-| Channel delay step of 4 samples at a start after stretches that must not teach the delay test's mean change: data symbol 3 of the cold start after four periods of noise and a loss of lock, with the batch-driven word kept, 2K GI 1/8 (`top_noise_step_2k`; −4 samples, `top_noise_step_minus_2k`, accept), data symbol 3 of a warm start after four periods of noise that the lock tests ride out (`top_step_warm_noise_2k`; one period, `acc_step_warm_noise_short_2k`, accept), the first data symbol after a hold (`top_step_hold_end_2k`; in steady tracking, `acc_step_hold_end_tracking_2k`, accept), data symbol 3 after a restore that follows four steps (`acc_step_restore_2k`, accept) and data symbol 5 of a third wake after steps of 6 to 14 samples (`acc_steps_wake_step_2k`, accept) | CFO word unmoved across every step (bound 4,000), `SCO_EST` within 0.61 ppm of the truth, every judged symbol after the held ones within 0.40 dB of the genie; after the noise the 16 symbols after the step 23.56 dB against the genie's 23.71 dB (CI) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
+| Restore one clock before a window start of the scanned channel (`top_restore_race_start_2k`, accept), cold restart and cold sleep in the clock of a window sample (`top_restart_race_sample_2k`, accept, and `top_sleep_race_sample_2k`) | no window sample leaves without timing; the restart and the sleep each landed on their first try with one sample held back, and tracked again with 4 symbols at 28.48 and 28.70 dB against 28.33 and 28.55 dB | every restore and stop completes, no sample without timing | CI, accept |
+| Park whose input stops at the write or between its two boundaries (`top_scan_park_stop_2k`; `top_scan_park_stop_late_2k` and 8K `acc_scan_park_stop_8k`, accept), `CTRL.ENABLE` cleared in a park's boundary wait and in its drain (`top_scan_park_disable_2k`, accept), sleep during the tuner wait of a park with a tuner that never answers (`top_scan_sleep_2k`) | window being captured abandoned, the held symbols drained, the last whole window (sent 40 and 41) output, retune request 10,803 and 10,800 clocks after the stop; disable: `SCAN.BUSY` fell 2 clocks after the write, no retune request, first symbol 36.5 symbol periods after the enable, 23.74 and 23.70 dB against 23.59 and 23.60 dB; sleep: 4 symbols drained, asleep 79 clocks after the retune request, `RETUNE_TIMEOUT` 1 (CI). The 8K case failed on the model's pilot history in the accept part, which the last testbench change fixes, and has not run again | every window captured whole before the stop output, no hang | CI, accept |
+| `CTRL.SLEEP` written in a guard 200 input samples before the planned window opens, as the input stops, 2K GI 1/4 (`top_sleep_guard_stop_2k`), and `SCAN.PARK` placed the same way (`top_scan_park_guard_2k`), both accept | sleep: asleep 11,522 clocks after the request, 4 symbols drained (the last whole window, sent 49, output), no `DROPOUT`, warm start 3.04, 23.56 dB against 23.68 dB; park: the last whole window (sent 41) output, retune request 15,607 clocks after the stop | every window captured whole before the stop output, request within the interface's 17,800 clocks | accept |
+| Input stopping during a sleep drain behind a sink taking one beat in 16 clocks, 2K GI 1/32 (`top_sleep_slow_drain_2k`; 8K GI 1/4 with one beat in 24, `acc_sleep_slow_drain_8k`; both accept) | 5 symbols drained, no `WARM_FAIL`, warm start 2.57 symbol periods, 23.60 dB against 23.65 dB; 8K 5 drained, warm start 3.67, 23.53 dB against 23.62 dB | warm start within 4 symbol periods | accept |
+| `CTRL.SLEEP` written during the warm verify after a dropout, 2K GI 1/8 (`top_sleep_verify_2k`, accept) | no assertion, warm start 2.66, CFO_EST 0.400 carriers (true 0.400), 23.60 dB against 23.63 dB | correct frequency after the wake | accept |
+| Restore two periods after the scanned channel locks, while its output is held (`top_scan_restore_held_2k`), and with a batch-driven word at F/M 1/2 (`top_scan_restore_batch_2k`), both accept | first restored window 3.93 symbol periods after input resumed in both, `GAP`, 23.48 and 23.59 dB against 23.54 and 23.68 dB | within 4 symbol periods | accept |
+| Channel delay step of 4 samples at data symbols 3 and 5 of two warm starts after dropouts, 2K GI 1/32, 25 dB (`top_warm_step_2k`), 3 samples at data symbol 5 with the SCO word still in the pull-in gear and a sleep five symbols later (`top_warm_step_sco_2k`, accept), 4 samples at data symbol 5 after a wake (`acc_wake_step_2k`, accept) and a control at data symbol 12 (`top_warm_step_late_2k`, accept) | CFO word unmoved across the step symbol and the next one in every case (bound 4,000), `SCO_EST` within 0.30 ppm of the truth through the steps (0.22 ppm in the pull-in case), every judged symbol after the held ones within 0.40 dB of the genie, lowest 23.01 dB (CI and accept) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
+| Channel delay step of 4 samples at a start after stretches that must not teach the delay test's mean change: data symbol 3 of the cold start after four periods of noise and a loss of lock, with the batch-driven word kept, 2K GI 1/8 (`top_noise_step_2k`; −4 samples, `top_noise_step_minus_2k`; both accept), data symbol 3 of a warm start after four periods of noise that the lock tests ride out (`top_step_warm_noise_2k`; one period, `acc_step_warm_noise_short_2k`; both accept), the first data symbol after a hold (`top_step_hold_end_2k`; in steady tracking, `acc_step_hold_end_tracking_2k`, accept), data symbol 3 after a restore that follows four steps (`acc_step_restore_2k`, accept) and data symbol 5 of a third wake after steps of 6 to 14 samples (`acc_steps_wake_step_2k`, accept) | CFO word unmoved across every step (bound 4,000), `SCO_EST` within 0.61 ppm of the truth, every judged symbol after the held ones within 0.40 dB of the genie; after the noise the 16 symbols after the step 23.56 dB against the genie's 23.71 dB (accept) | loops unmoved, every symbol after the held ones within 1 dB of the genie | CI, accept |
 | Park of a 2K cold start at 170 ppm with `TRK.SEED` = 0 while its output is held and `SCO_EST` sits at the 100 ppm clamp, restore after a second channel (`top_scan_restore_pull_2k`; the full build, four draws from 145 to 199 ppm either way and a control parked after its release, accept) | no restored symbol before the channel's own pull-in release, the first restored header 34.22 symbol periods after input resumed after three pull-in updates, first symbol 23.31 dB against 23.60 dB with `GAP` (CI); all five accept cases and the control pass, the control's first window 3.75 periods after the tuner came back | output held until the restored channel's release, every symbol correct | CI, accept |
-| Sleep behind a sink stopped until the output buffer is full, the input stopping 0.9 to 2.0 symbol periods after the write and the sink taking again 0.65 to 1.55 periods after the stop, every guard, with and without `PWR_OFF` (`top_sleep_sink_gap_2k`; 16 placements on both builds, accept) | asleep 1.89 periods after the input stopped, `DROPOUT` 0, no `WARM_FAIL`, warm start 2.54 periods with `GAP`, 23.57 dB against 23.63 dB over 19 symbols (CI); all 16 accept placements pass | asleep, no `DROPOUT`, the wake ends in data | CI, accept |
-| Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | CI |
+| Sleep behind a sink stopped until the output buffer is full, the input stopping 0.9 to 2.0 symbol periods after the write and the sink taking again 0.65 to 1.55 periods after the stop, every guard, with and without `PWR_OFF` (`top_sleep_sink_gap_2k` and 16 placements on both builds, accept) | asleep 1.89 periods after the input stopped, `DROPOUT` 0, no `WARM_FAIL`, warm start 2.54 periods with `GAP`, 23.57 dB against 23.63 dB over 19 symbols; all 16 accept placements pass | asleep, no `DROPOUT`, the wake ends in data | accept |
+| Restore of a channel at +3.278 carriers after one at −3.3 carriers, 2K GI 1/32, each of the first 8 restored symbols against the genie (`top_scan_restore_mer_2k`, accept) | first restored window 3.65 periods after input resumed, 23.55 dB against 23.62 dB over 18 symbols, none more than 1 dB below | within 1 dB from the first symbol | accept |
 | Noise alone for 4 symbol periods after lock, 2K GI 1/8, −3.153 carriers, −42.6 ppm, `N_LOSS` 2 (`top_lock_lost_noise_2k`; 3.5 and 6 periods, `_short_2k`, `_long_2k`, accept), and a transmitter appearing 7 periods after the enable, 2K GI 1/4 (`top_signal_late_2k`; 5 periods, `top_signal_late_5_2k`, accept) | loss of lock: `LOCK_LOST` 1, first symbol 35.2 periods after the signal returned, `DELAY_EST` −1.5 samples, 32 symbols judged one by one, none more than 1 dB below the genie, 22.89 dB against 23.67 dB; late signal: first symbol 35.2 periods after it appeared, 8 matched, `DELAY_EST` 0.1 samples (CI); the accept draws the same, first symbol 35.2 to 35.7 periods after the signal, none more than 1 dB below | every symbol matched and within 1 dB, output within 84 periods | CI, accept |
 | 8K GI 1/32 cold start at −180, −125 and +170 ppm with `L_FINE` 1 (`acc_sco_start_8k_g0_m180`, `_m125`, `_p170`, accept) | no `LOCK_LOST`, none unmatched, 34 symbols out, the first 13.2 symbol periods after tracking started, MER 23.56, 23.51 and 23.49 dB against 23.72 dB, each of the first eight within 0.20, 0.46 and 0.82 dB | no unmatched symbol, within 1 dB, no `LOCK_LOST` | accept |
 | Equalized MER at GI 1/4, 25 dB AWGN, reset registers, 2K (`top_mer_2k_g4`) and 8K (`acc_mer_8k_g4`, accept) | 2K 24.01 dB against 24.09 dB over 15 symbols, worst symbol 0.23 dB below (CI); 8K 23.99 dB against 24.07 dB over 9 symbols (accept) | within 1 dB | CI, accept |
 | Blind detection with `CPC.L_DET` 1, 2K GI 1/8 (`top_blind_ldet1_2k`; `L_DET` 2 and the full build, `top_blind_ldet2_2k`, `acc_blind_ldet1`, `acc_blind_ldet2`, accept) | first detected pair GI 1/8, `DETECT` 0x28, 23.70 dB against 23.78 dB (CI); `L_DET` 2 and both on the full build the same pair first, within 0.09 dB (accept) | the transmitted pair | CI, accept |
 | Retention sleep and wake behind a power controller that takes each request bit on its own (`top_sleep_sync_2k`) | every group sampled 4 values, each the old or the new request, warm start 2.60, 23.49 dB against 23.50 dB | no value the block did not request | CI |
-| Reset of one clock in mid-traffic with every group on (`top_reset_pulse`), register values right after reset under six draws of the initial state (`top_reset_values_seed1` to `4`, `top_reset_values_full_seed1`, `2`) | no assertion, relock at 28.52 dB against 28.76 dB; every register at its reset value, `DETECT` 0 | as the reset rules say | CI |
+| Reset of one clock in mid-traffic with every group on (`top_reset_pulse`, accept), register values right after reset under six draws of the initial state (`top_reset_values_seed1` to `4`, `top_reset_values_full_seed1`, `2`) | no assertion, relock at 28.52 dB against 28.76 dB; every register at its reset value, `DETECT` 0 | as the reset rules say | CI, accept |
 | Front-end DC offset of 5 % of full scale (`top_dc_offset`, accept) | every symbol within 1 dB of the reference from input sample 97,192, MER 23.59 dB against 23.70 dB from sample 163,840 | settles | earlier |
 | Four branches, Rayleigh channels with the 5.2 µs profile, maximum-ratio combining (`multi_mrc_2k`, accept) | combined 27.36 dB, combined reference 27.97 dB, best branch 14.34 dB. `multi_mrc_2k` fails on this design (known issue 15) | at least 6 dB over the best branch, within 1 dB of the combined reference | earlier |
 | Background scan on one branch (`top_scan_2k`, `top_scan_timeout_2k`, `top_scan_refuse_2k`; `top_scan_late_ack_2k`, `top_scan_auto_2k`, `top_scan_park_early_2k`, accept) | 4 held symbols out before the retune request, scanned channel CFO_EST −3.300 carriers (true −3.300), TIMING_EST 0.02 samples off, SCO_EST −11.87 ppm (true −12.00), first restored symbol 3.84 symbol periods after input resumed with `GAP`, live 23.45 dB against 23.44 dB, every refusal and the timeout as specified (CI); the three accept cases pass | restored service only, correct estimates | CI |
@@ -310,7 +309,7 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
    not judged, because any step spoils them in the model as well. Where the
    fits have no reference (the first data symbols of every start and the end
    of a hold) the step is marked by the measured channel delay instead, and
-   the warm-start tests `top_warm_step_2k`, `top_warm_step_sco_2k` (CI) and
+   the warm-start tests `top_warm_step_2k` (CI), `top_warm_step_sco_2k` and
    `acc_wake_step_2k` (accept) show a 3- and a 4-sample step there held,
    as do the tests of a step after noise, at a hold end and after earlier
    steps (`top_noise_step_2k`, `top_step_warm_noise_2k`,
@@ -443,10 +442,16 @@ Tests that fail stay in the suite and are listed in `dv/known_failures.txt`.
     8 cores shared with a gate-level run and an acceptance part, so a new
     CI test has about 7 CPU-minutes left. No run was pinned to two cores,
     so the 90-minute aim on two cores is not shown.
-25. `make accept` ran all 200 of its tests on the RTL and testbench of
-    this design (rows in `dv/results/accept.tsv`, commit a542ce1, in four
-    parts, `make accept-summary`): 136 passed, and the 64 that failed are
-    known failures (items 1, 5, 15, 26 and 30 to 33). Every failure that
+25. `make accept` ran all 221 of its tests on the RTL and testbench of
+    this design (rows in `dv/results/accept.tsv`, in five parts,
+    `make accept-summary`): 157 passed, and the 64 that failed are
+    known failures (items 1, 5, 15, 26 and 30 to 33). The 21 tests that
+    left CI ran on commit 76a4546 and gave the figures of their last CI
+    run exactly. The other 200 ran on commit a542ce1. Since then only
+    `dv/top/test.mk` has changed among their sources, to move those 21
+    tests and the CI timing trials out of CI and to build the full top
+    with link-time optimization, so `make accept-summary` lists those 178
+    top-level rows as not current and fails. They were not run again. Every failure that
     had no row on an earlier design was run on the release before as well
     and failed there in the same way, except
     `acc_delay_fading_onset_gap_10db_lock_2k`, which was not run there, and
