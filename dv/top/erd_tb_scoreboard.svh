@@ -28,10 +28,10 @@
     // Until this cycle a symbol may match nothing and its CSI may miss the model, for a test
     // that measures a loop only after it settles
     longint unsigned unmatched_allowed_until;
-    // Transmitted symbols whose CSI is not judged, for a test whose channel steps
+    // Transmitted symbols whose CSI is not judged, as a range or a set, for a test whose
+    // channel steps
     int csi_skip_first = 1;
     int csi_skip_last = 0;
-    // and those of a test with several steps
     bit csi_skip_sent[int];
     int last_index;
     int last_epoch;

@@ -96,8 +96,7 @@
     // The first symbols of the new tracking take pilots from both sides of the step and can
     // stay below the search's 3 dB, even in the genie, so the search goes on until one matches
     model.search_after_miss = 1;
-    scoreboard.csi_skip_first = step - 3;
-    scoreboard.csi_skip_last = step + 2;
+    skip_csi_at_steps(scoreboard, '{step});
 
     while (driver.running) @(posedge clk);
     read_count(1, lost);

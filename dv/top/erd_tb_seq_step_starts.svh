@@ -11,29 +11,6 @@
     return 0;
   endfunction
 
-  // The CSI of the six symbols around each step mixes both channels, as in the model
-  function automatic void skip_csi_at_steps(erd_scoreboard board, int steps[$]);
-    foreach (steps[i]) for (int sent = steps[i] - 3; sent <= steps[i] + 2; sent++) board.csi_skip_sent[sent] = 1;
-  endfunction
-
-  // Loop words at the middle of each sent symbol's window on the live channel of a scan. Reads
-  // between the park's request and the restore's acknowledge belong to the scanned channel.
-  task automatic sample_live_words();
-    int half = int'(stimulus.param["fft_size"]) / 2;
-    foreach (stimulus.symbols[s]) begin
-      longint line = longint'(2.0 * (stimulus.symbols[s].useful + real'(half)));
-      logic [31:0] data;
-      if (line < live_line) continue;
-      while (live_line < line && feed_running && !warm_sampler_stop) cycles(8);
-      if (!feed_running || warm_sampler_stop) break;
-      if (retune_requests % 2 == 1 || retune_acks != retune_requests) continue;
-      read_register(REG_CFO_EST, data);
-      warm_cfo_word[stimulus.symbols[s].index] = data;
-      read_register(REG_SCO_EST, data);
-      warm_sco_word[stimulus.symbols[s].index] = data;
-    end
-  endtask
-
   // Loop words and MER over the results first to last of a board, with the steps among them
   task automatic judge_steps(erd_scoreboard board, string what, int first, int last, int steps[$],
                              int min_after);
@@ -300,7 +277,7 @@
     scan_setup(1);
     if (scan_case == null) finish_test("no SCAN_CASE given");
     fork
-      sample_live_words();
+      sample_loop_words(1);
     join_none
     scan_wait_tracking(6);
 

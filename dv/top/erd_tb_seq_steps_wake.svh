@@ -1,22 +1,5 @@
   // Delay steps spread over a cold start and several wakes, included in erd_tb_top
 
-  // First and last sent symbol of the span around each step whose estimates may mix pilots
-  // from both sides of it, in sent order
-  int steps_span_first[$];
-  int steps_span_last[$];
-
-  // The scoreboard takes one CSI skip range at a time, so each span is handed over once the
-  // output has passed the one before it
-  task automatic steps_csi_spans();
-    foreach (steps_span_first[i]) begin
-      scoreboard.csi_skip_first = steps_span_first[i];
-      scoreboard.csi_skip_last  = steps_span_last[i];
-      while (!warm_sampler_stop &&
-             (scoreboard.results.size() == 0 || scoreboard.results[$].tx_index < steps_span_last[i]))
-        cycles(symbol_cycles() / 4);
-    end
-  endtask
-
   // Sleep in the middle of the window of a sent symbol, and wake one period before the input
   // comes back from the gap that follows
   task automatic steps_sleep_wake(int sleep_symbol, int gap_line, string what);
@@ -67,6 +50,7 @@
     int gap_lines[$];
     int steps[$];
     int firsts[$];
+    int middle_steps[$];
     int value;
 
     plusarg_list("STEP_DATA_SYMBOLS", wanted);
@@ -78,16 +62,9 @@
                             gap_lines.size(), steps.size(), sleeps.size(), wanted.size()));
     expect_that(cfo_bound > 0, "no CFO_STEP_BOUND given");
 
-    // Spans of the steps taken in the middle of a stretch, merged where they overlap
-    foreach (steps[i]) begin
-      if (wanted[i] == 0) continue;
-      if (steps_span_last.size() > 0 && steps[i] - 3 <= steps_span_last[$]) begin
-        steps_span_last[$] = steps[i] + 2;
-      end else begin
-        steps_span_first.push_back(steps[i] - 3);
-        steps_span_last.push_back(steps[i] + 2);
-      end
-    end
+    // Steps taken in the middle of a stretch
+    foreach (steps[i]) if (wanted[i] != 0) middle_steps.push_back(steps[i]);
+    skip_csi_at_steps(scoreboard, middle_steps);
 
     firmware.configure(stimulus);
     firmware.commit();
@@ -95,7 +72,6 @@
     start_stream();
     fork
       sample_loop_words();
-      steps_csi_spans();
     join_none
 
     model.keep_offset_at_gap = 1;
@@ -206,14 +182,11 @@
       expect_that(sco_reads > 0 && sco_worst <= sco_limit, $sformatf(
                   "%s: SCO_EST %.2f ppm from the truth over %0d reads, limit %.1f", what, sco_worst, sco_reads, sco_limit));
 
-      // Every symbol outside the spans, each on its own
+      // Every symbol whose estimates span no step, each on its own
       for (int r = first; r <= last; r++) begin
         erd_result result = scoreboard.results[r];
         real shortfall = result.mer - result.genie_mer;
-        bit spanned = 0;
-        foreach (steps_span_first[j])
-          if (result.tx_index >= steps_span_first[j] && result.tx_index <= steps_span_last[j]) spanned = 1;
-        if (spanned) begin
+        if (scoreboard.csi_skip_sent.exists(result.tx_index)) begin
           tb_note($sformatf("%s: sent symbol %0d spans a step: MER %.2f dB, genie %.2f dB (not judged)",
                             what, result.tx_index, result.mer, result.genie_mer));
           continue;

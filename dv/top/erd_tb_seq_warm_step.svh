@@ -15,22 +15,38 @@
     return 32'(position - removed);
   endfunction
 
+  function automatic int unsigned input_line(bit live);
+    return live ? live_line : driver.sent;
+  endfunction
+
+  function automatic bit input_running(bit live);
+    return live ? feed_running : driver.running;
+  endfunction
+
   // The CFO update of a symbol comes after its window has ended and before the middle of the
-  // next window, so the word read at the middle of window s holds every update up to s - 1
-  task automatic sample_loop_words();
+  // next window, so the word read at the middle of window s holds every update up to s - 1.
+  // With live set the input comes from the tuner feed of a scan, and reads between the park's
+  // request and the restore's acknowledge are left out because they belong to the scanned channel.
+  task automatic sample_loop_words(bit live = 0);
     int half = int'(stimulus.param["fft_size"]) / 2;
     foreach (stimulus.symbols[s]) begin
       int unsigned line = line_of(stimulus.symbols[s].useful + real'(half));
       logic [31:0] data;
-      if (line < driver.sent) continue;
-      while (driver.sent < line && driver.running && !warm_sampler_stop) cycles(8);
-      if (!driver.running || warm_sampler_stop) break;
+      if (line < input_line(live)) continue;
+      while (input_line(live) < line && input_running(live) && !warm_sampler_stop) cycles(8);
+      if (!input_running(live) || warm_sampler_stop) break;
+      if (live && (retune_requests % 2 == 1 || retune_acks != retune_requests)) continue;
       read_register(REG_CFO_EST, data);
       warm_cfo_word[stimulus.symbols[s].index] = data;
       read_register(REG_SCO_EST, data);
       warm_sco_word[stimulus.symbols[s].index] = data;
     end
   endtask
+
+  // The CSI of the six symbols around each step mixes both channels, as in the model
+  function automatic void skip_csi_at_steps(erd_scoreboard board, int steps[$]);
+    foreach (steps[i]) for (int sent = steps[i] - 3; sent <= steps[i] + 2; sent++) board.csi_skip_sent[sent] = 1;
+  endfunction
 
   // Colon-separated list of integers from a plusarg, such as +STEP_DATA_SYMBOLS=3:5
   function automatic void plusarg_list(string name, ref int values[$]);
